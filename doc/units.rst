@@ -1,0 +1,172 @@
+Unit boundaries
+===============
+
+This page states the contract between the units of csl_lsu: which unit drives
+each internal signal, in which cycle it is valid, and what each side may rely
+on. The port structs are defined in ``csl_pkg`` and the connections are those
+of ``rtl/csl_lsu.sv``. Cycle numbers count from the cycle in which a µop is
+accepted on an issue port (cycle 0).
+
+Identifiers
+-----------
+
+LQ and SQ identifiers carry a wrap bit above the index (``{wrap, index}``),
+with the index in the range 0 to depth minus one. The index advances from
+depth minus one to zero and the wrap bit toggles there. Between two entries
+in flight, ``lq_older(a, b)`` and ``sq_older(a, b)`` give program order.
+
+Every µop carries both identifiers. A load carries its own LQ id and, as its
+SQ id, the id that the next store dispatched after it receives (its store
+boundary). A store carries its own SQ id and, as its LQ id, the id of the
+next load dispatched after it (its load boundary). The dispatch response
+gives both for every slot.
+
+The LQ allocates an entry for ``MEM_LOAD``, ``MEM_LR`` and ``MEM_AMO``. STB2
+allocates an entry for ``MEM_STORE`` and ``MEM_SC``. Other operations take
+no entry.
+
+Slice pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Signals
+   * - 0
+     - I
+     - ``issue_valid_i`` and ``issue_ready_o`` on port s. Ready depends on
+       registered state only.
+   * - 1
+     - E1
+     - The address unit holds the µop, adds, checks the bank and splits. A
+       part for bank s drives ``e1_valid_o[s]``. Parts for other banks are
+       written into the reroute queue of their bank at the end of the cycle.
+   * - 1
+     - arbitration
+     - Each bank chooses among its requests of this cycle. The winner is
+       registered into E2.
+   * - 2
+     - E2
+     - ``e2_valid_o`` and ``e2_uop_o`` come from the E2 register. The macros
+       and the DTLB lookup take their inputs from it.
+   * - 3
+     - E3
+     - ``e3_o`` combines the E3 register, the macro outputs and the DTLB
+       answer (``tlb_rsp_i``, registered by the DTLB). STB2, the LQ and the
+       miss path read ``e3_o`` in this cycle. STB2 runs the first check
+       stage on loads and writes stores.
+   * - 4
+     - E4
+     - ``e4_o`` holds aligned load data. ``check_rsp_o`` (registered) gives
+       the check result. The LQ drives ``load_ok_o`` from these, which
+       becomes the cancel bit of the load data port.
+
+``slot_allow_o[b]`` in cycle t promises that a µop accepted on port b in
+cycle t and found in E1 for bank b in cycle t+1 wins the arbitration of bank
+b in that cycle. The bank never gives that slot to another source. A µop
+accepted on port b for another bank leaves the slot free for other sources.
+
+The arbitration order, highest first, is fill, loads woken by a fill
+(``lq_replay_wake_i``), probe, write-buffer update when ``wb_force_level`` or
+more entries wait, rerouted µop, LQ replay, STB2 replay, issued µop. The
+write buffer takes any slot left idle. A fill and a write-buffer update each
+hold two back-to-back slots, reserved one cycle ahead.
+
+``reroute_valid_o[b]`` shows the head of the reroute queue of bank b and
+``reroute_pop_i[b]`` removes it in the cycle the bank takes it. The address
+unit withholds issue, from registered state, so that no accepted µop finds
+its reroute queue full.
+
+Kinds of µop
+------------
+
+``UOP_LOAD`` and ``UOP_STORE`` are granule-contained parts of loads and
+stores. An access that crosses an aligned 8-byte granule becomes two parts
+with ``split`` set, ``part`` 0 at the original address and ``part`` 1 at the
+next granule. ``UOP_RETURN`` is a replay slot that returns the assembled data
+of a split load through the load data port. Its data is aligned and extended
+by the LQ, and the bank passes it to ``e4_o.data`` unchanged.
+
+The address unit sets ``agu_fault`` when bits 63 to 47 of the address are
+not all equal (not canonical for Sv48). The DTLB turns it into the fault of
+the current translation mode (a page fault under Sv48) and the µop completes
+with that fault. In bare mode and in M mode the DTLB reports an access fault
+for an address with any of bits 63 to 56 set.
+
+Translation
+-----------
+
+The DTLB answers every E2 lookup in E3. A miss gives a walk id. For a µop
+reported in E3 in cycle t with a miss and walk id w, ``walk_done_valid_o``
+for w is asserted in cycle t or later, never earlier. A unit that sees both
+in the same cycle must treat the µop as woken. ``walk_done_fault_o`` and
+``walk_done_access_o`` say that the walk ended in a page fault or an access
+fault, and the waiting µops then complete with the fault of their kind
+without another lookup.
+
+Misses and fills
+----------------
+
+A load in E3 with a translation and no hit sends a miss request. In cycle 4
+the MSHR unit answers with ``MISS_ALLOCATED`` or ``MISS_MERGED`` and an MSHR
+id, ``MISS_FULL`` when no MSHR is free, or ``MISS_RETRY`` when the load must
+replay at once (its line is being written into the bank). ``wake_valid_o``
+for MSHR m comes strictly after every answer naming m. ``mshr_freed_o``
+pulses when an MSHR becomes free, which wakes the loads that were refused
+with ``MISS_FULL``.
+
+A fill is handed to the bank of its line with a valid and ready handshake.
+The bank takes two reserved slots and pulses ``fill_done_o`` after writing
+the line, and the MSHR unit then wakes the loads of that MSHR. A fill with
+the error flag is not written. Its loads are woken with ``error`` set and
+complete with a load access fault.
+
+``read_sent_valid`` pulses with the line when an MSHR's READ is accepted by
+the L2. The bank of that line drops its write-buffer entries for the line.
+Entries for the line created in or after that cycle wait until the fill of
+the line is written and then apply over it. Before sending a READ, the MSHR
+unit presents the line on ``read_query`` and waits while the drain holds
+stores to it. The query also asks the drain to write those stores first.
+
+Stores
+------
+
+STB2 writes the address, mask and data of a store from E3 and completes it
+on ``complete_o.other`` one cycle later. A store that misses the DTLB waits
+in STB2 and replays through ``sq_replay``. The LQ reads the same E3 record
+and searches for younger performed loads one cycle later, so a load and a
+store that meet in E3 in the same cycle are caught by the search.
+
+The core commits stores with ``commit_i.stores``. Committed stores leave
+STB2 in program order, at most two a cycle, into the drain and into the write
+buffer of their bank. A store leaves only when both accept it.
+``visible_sq_id_o`` is the id of the oldest store not yet in its bank's
+write buffer. Every store older than it is visible to any E2 access from
+the current cycle on.
+
+Load checks
+-----------
+
+STB2 checks every load that translated without a fault. The check passes
+when no older store with a known address that overlaps a byte of the load
+was still invisible to the load when the load was in E2. Stores in the
+written-store window count as invisible to the loads that read the bank
+before they reached the write buffer. Otherwise ``wait_store`` is set with
+the youngest such store in ``wait_sq_id``, and the LQ holds the load until
+``sq_older(wait_sq_id, visible_sq_id)`` and then replays it.
+
+Loads and recovery
+------------------
+
+The LQ completes a load on ``complete_o.load`` once its check has passed
+and no part is outstanding. ``commit_i.loads`` retires the oldest entries,
+which must have completed. A store that finds a younger performed load that
+overlaps it asks for a redispatch from the oldest such load. The core
+answers every redispatch with a flush to the load's identifiers.
+
+A flush in cycle t removes, at the end of cycle t, every LQ entry not older
+than ``flush_i.lq_id`` and every uncommitted STB2 entry not older than
+``flush_i.sq_id``, and kills µops of those entries in every stage and queue.
+The core does not dispatch in a flush cycle.

@@ -1,0 +1,484 @@
+// Cassiar-LSU top level
+
+module csl_lsu
+  import csl_pkg::*;
+#(
+    parameter csl_cfg_t Cfg = CslCfgDefault,
+    parameter type dispatch_t = csl_dispatch_t,
+    parameter type dispatch_rsp_t = csl_dispatch_rsp_t,
+    parameter type predict_t = csl_predict_t,
+    parameter type issue_t = csl_issue_t,
+    parameter type load_data_t = csl_load_data_t,
+    parameter type complete_t = csl_complete_t,
+    parameter type commit_t = csl_commit_t,
+    parameter type redispatch_t = csl_redispatch_t,
+    parameter type flush_t = csl_flush_t,
+    parameter type sfence_t = csl_sfence_t,
+    parameter type xlate_t = csl_xlate_t,
+    parameter type ptw_req_t = csl_ptw_req_t,
+    parameter type ptw_rsp_t = csl_ptw_rsp_t,
+    parameter type l2_req_t = csl_l2_req_t,
+    parameter type l2_rsp_t = csl_l2_rsp_t,
+    parameter type reg_req_t = csl_reg_req_t,
+    parameter type reg_rsp_t = csl_reg_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input  logic          dispatch_valid_i,
+    output logic          dispatch_ready_o,
+    input  dispatch_t     dispatch_i,
+    output dispatch_rsp_t dispatch_rsp_o,
+    output predict_t      predict_o,
+
+    // Issue and load data, one port per slice
+    input  logic       [SLICES-1:0] issue_valid_i,
+    output logic       [SLICES-1:0] issue_ready_o,
+    input  issue_t     [SLICES-1:0] issue_i,
+    output logic       [SLICES-1:0] load_data_valid_o,
+    output load_data_t [SLICES-1:0] load_data_o,
+
+    // Completion, commit and recovery
+    output complete_t   complete_o,
+    input  commit_t     commit_i,
+    output logic        redispatch_valid_o,
+    input  logic        redispatch_ready_i,
+    output redispatch_t redispatch_o,
+    input  logic        flush_valid_i,
+    input  flush_t      flush_i,
+
+    // Translation
+    input  logic     sfence_valid_i,
+    output logic     sfence_ready_o,
+    input  sfence_t  sfence_i,
+    input  xlate_t   xlate_i,
+    output logic     ptw_req_valid_o,
+    input  logic     ptw_req_ready_i,
+    output ptw_req_t ptw_req_o,
+    input  logic     ptw_rsp_valid_i,
+    input  ptw_rsp_t ptw_rsp_i,
+
+    // L2
+    output logic    l2_req_valid_o,
+    input  logic    l2_req_ready_i,
+    output l2_req_t l2_req_o,
+    input  logic    l2_rsp_valid_i,
+    output logic    l2_rsp_ready_o,
+    input  l2_rsp_t l2_rsp_i,
+    output logic    probe_ack_o,
+    output logic    link_active_o,
+    input  logic    link_ready_i,
+
+    // Registers
+    input  logic     reg_req_valid_i,
+    output logic     reg_req_ready_o,
+    input  reg_req_t reg_req_i,
+    output logic     reg_rsp_valid_o,
+    output reg_rsp_t reg_rsp_o
+);
+
+  localparam int unsigned Banks = SLICES;
+
+  // Dispatch handshake
+  logic dispatch_fire;
+  logic lq_dispatch_ready;
+  logic stb2_dispatch_ready;
+  lq_id_t [DISPATCH_WIDTH-1:0] dispatch_lq_id;
+  sq_id_t [DISPATCH_WIDTH-1:0] dispatch_sq_id;
+
+  // Address unit to banks
+  logic [Banks-1:0] slot_allow;
+  logic [Banks-1:0] e1_valid;
+  csl_uop_t [Banks-1:0] e1_uop;
+  logic [Banks-1:0] reroute_valid;
+  csl_uop_t [Banks-1:0] reroute_uop;
+  logic [Banks-1:0] reroute_pop;
+
+  // Replays into the banks
+  logic [Banks-1:0] lq_replay_valid;
+  csl_uop_t [Banks-1:0] lq_replay_uop;
+  logic [Banks-1:0] lq_replay_wake;
+  logic [Banks-1:0] lq_replay_ready;
+  logic [Banks-1:0] sq_replay_valid;
+  csl_uop_t [Banks-1:0] sq_replay_uop;
+  logic [Banks-1:0] sq_replay_ready;
+
+  // Translation
+  logic [Banks-1:0] e2_valid;
+  csl_uop_t [Banks-1:0] e2_uop;
+  csl_tlb_rsp_t [Banks-1:0] tlb_rsp;
+  logic walk_done_valid;
+  walk_id_t walk_done_id;
+  logic walk_done_fault;
+  logic walk_done_access;
+
+  // Slice results
+  csl_e3_t [Banks-1:0] e3;
+  csl_e4_t [Banks-1:0] e4;
+  logic [Banks-1:0] check_rsp_valid;
+  csl_check_rsp_t [Banks-1:0] check_rsp;
+  logic [Banks-1:0] load_ok;
+
+  // Misses, fills and probes
+  logic [Banks-1:0] miss_valid;
+  csl_miss_req_t [Banks-1:0] miss_req;
+  logic [Banks-1:0] miss_rsp_valid;
+  csl_miss_rsp_t [Banks-1:0] miss_rsp;
+  logic [Banks-1:0] fill_valid;
+  csl_fill_t [Banks-1:0] fill;
+  logic [Banks-1:0] fill_ready;
+  logic [Banks-1:0] fill_done;
+  logic [Banks-1:0] wake_valid;
+  csl_wake_t [Banks-1:0] wake;
+  logic mshr_freed;
+  logic read_sent_valid;
+  line_t read_sent_line;
+  logic [Banks-1:0] probe_valid;
+  csl_probe_t [Banks-1:0] probe;
+  logic [Banks-1:0] probe_ready;
+  logic [Banks-1:0] probe_done;
+
+  // Store commit path
+  logic [Banks-1:0] wb_valid;
+  csl_store_commit_t [Banks-1:0] wb_store;
+  logic [Banks-1:0] wb_ready;
+  logic [COMMIT_STORES-1:0] drain_valid;
+  csl_store_commit_t [COMMIT_STORES-1:0] drain_store;
+  logic drain_ready;
+  sq_id_t visible_sq_id;
+  logic stb2_empty;
+
+  // L2 port internals
+  logic read_valid;
+  logic read_ready;
+  csl_l2_req_t read_req;
+  logic write_valid;
+  logic write_ready;
+  csl_l2_req_t write_req;
+  logic fill_rsp_valid;
+  logic fill_rsp_ready;
+  csl_l2_rsp_t fill_rsp;
+  logic write_ack;
+  logic write_ack_error;
+  logic link_up;
+  logic read_query_valid;
+  line_t read_query_line;
+  logic drain_holds_line;
+  logic drain_acked;
+
+  // Control
+  logic tso_mode;
+  logic [Banks-1:0] ev_reroute;
+  logic [Banks-1:0] ev_replay;
+  logic [Banks-1:0] ev_miss;
+  logic [Banks-1:0] ev_load;
+  logic [Banks-1:0] ev_store;
+  logic [Banks-1:0] ev_check_wait;
+  logic ev_order_violation;
+  logic ev_redispatch;
+
+  // Accept a dispatch group whole
+  assign dispatch_ready_o = lq_dispatch_ready & stb2_dispatch_ready;
+  assign dispatch_fire = dispatch_valid_i & dispatch_ready_o;
+
+  for (genvar slot = 0; slot < DISPATCH_WIDTH; slot++) begin : g_dispatch_rsp
+    assign dispatch_rsp_o.slot[slot].lq_id = dispatch_lq_id[slot];
+    assign dispatch_rsp_o.slot[slot].sq_id = dispatch_sq_id[slot];
+  end
+
+  // Predictions are not offered by this build
+  assign predict_o = '0;
+
+  // Address generation, bank check and reroute
+  csl_agu #(
+      .Cfg(Cfg)
+  ) u_agu (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_valid_i  (issue_valid_i),
+      .issue_ready_o  (issue_ready_o),
+      .issue_i        (issue_i),
+      .slot_allow_i   (slot_allow),
+      .e1_valid_o     (e1_valid),
+      .e1_uop_o       (e1_uop),
+      .reroute_valid_o(reroute_valid),
+      .reroute_uop_o  (reroute_uop),
+      .reroute_pop_i  (reroute_pop),
+      .flush_valid_i  (flush_valid_i),
+      .flush_i        (flush_i),
+      .ev_reroute_o   (ev_reroute)
+  );
+
+  // Translation
+  csl_dtlb #(
+      .Cfg(Cfg)
+  ) u_dtlb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_valid_i    (e2_valid),
+      .lookup_uop_i      (e2_uop),
+      .rsp_o             (tlb_rsp),
+      .xlate_i           (xlate_i),
+      .sfence_valid_i    (sfence_valid_i),
+      .sfence_ready_o    (sfence_ready_o),
+      .sfence_i          (sfence_i),
+      .ptw_req_valid_o   (ptw_req_valid_o),
+      .ptw_req_ready_i   (ptw_req_ready_i),
+      .ptw_req_o         (ptw_req_o),
+      .ptw_rsp_valid_i   (ptw_rsp_valid_i),
+      .ptw_rsp_i         (ptw_rsp_i),
+      .walk_done_valid_o (walk_done_valid),
+      .walk_done_id_o    (walk_done_id),
+      .walk_done_fault_o (walk_done_fault),
+      .walk_done_access_o(walk_done_access)
+  );
+
+  // Cache banks
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    csl_dbank #(
+        .Cfg (Cfg),
+        .Bank(bank)
+    ) u_dbank (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .slot_allow_o     (slot_allow[bank]),
+        .e1_valid_i       (e1_valid[bank]),
+        .e1_uop_i         (e1_uop[bank]),
+        .reroute_valid_i  (reroute_valid[bank]),
+        .reroute_uop_i    (reroute_uop[bank]),
+        .reroute_pop_o    (reroute_pop[bank]),
+        .lq_replay_valid_i(lq_replay_valid[bank]),
+        .lq_replay_uop_i  (lq_replay_uop[bank]),
+        .lq_replay_wake_i (lq_replay_wake[bank]),
+        .lq_replay_ready_o(lq_replay_ready[bank]),
+        .sq_replay_valid_i(sq_replay_valid[bank]),
+        .sq_replay_uop_i  (sq_replay_uop[bank]),
+        .sq_replay_ready_o(sq_replay_ready[bank]),
+        .fill_valid_i     (fill_valid[bank]),
+        .fill_i           (fill[bank]),
+        .fill_ready_o     (fill_ready[bank]),
+        .fill_done_o      (fill_done[bank]),
+        .probe_valid_i    (probe_valid[bank]),
+        .probe_i          (probe[bank]),
+        .probe_ready_o    (probe_ready[bank]),
+        .probe_done_o     (probe_done[bank]),
+        .read_sent_valid_i(read_sent_valid),
+        .read_sent_line_i (read_sent_line),
+        .wb_valid_i       (wb_valid[bank]),
+        .wb_i             (wb_store[bank]),
+        .wb_ready_o       (wb_ready[bank]),
+        .e2_valid_o       (e2_valid[bank]),
+        .e2_uop_o         (e2_uop[bank]),
+        .tlb_rsp_i        (tlb_rsp[bank]),
+        .e3_o             (e3[bank]),
+        .e4_o             (e4[bank]),
+        .flush_valid_i    (flush_valid_i),
+        .flush_i          (flush_i)
+    );
+
+    // Form the miss request from E3
+    assign miss_valid[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_LOAD) &&
+        e3[bank].tlb.hit && !e3[bank].tlb.fault && !e3[bank].uop.agu_fault && !e3[bank].hit;
+    assign miss_req[bank].lq_id = e3[bank].uop.lq_id;
+    assign miss_req[bank].line = e3[bank].tlb.pa[PA_W-1:LINE_OFFSET_W];
+    assign miss_req[bank].alias_bits = alias_of(e3[bank].uop.va, Cfg.banks);
+
+    // Drive the load data port in E4
+    assign load_data_valid_o[bank] = e4[bank].valid && (e4[bank].uop.kind != UOP_STORE);
+    assign load_data_o[bank].cancel = !load_ok[bank];
+    assign load_data_o[bank].lq_id = e4[bank].uop.lq_id;
+    assign load_data_o[bank].data = e4[bank].data;
+
+    assign ev_replay[bank] = (lq_replay_valid[bank] && lq_replay_ready[bank]) ||
+        (sq_replay_valid[bank] && sq_replay_ready[bank]);
+    assign ev_miss[bank] = miss_valid[bank];
+    assign ev_load[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_LOAD);
+    assign ev_store[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_STORE);
+    assign ev_check_wait[bank] = check_rsp_valid[bank] && check_rsp[bank].wait_store;
+  end
+
+  // Second-level store buffer
+  csl_stb2 #(
+      .Cfg(Cfg)
+  ) u_stb2 (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .dispatch_valid_i  (dispatch_fire),
+      .dispatch_i        (dispatch_i),
+      .dispatch_ready_o  (stb2_dispatch_ready),
+      .dispatch_sq_id_o  (dispatch_sq_id),
+      .e3_i              (e3),
+      .check_rsp_valid_o (check_rsp_valid),
+      .check_rsp_o       (check_rsp),
+      .complete_o        (complete_o.other),
+      .replay_valid_o    (sq_replay_valid),
+      .replay_uop_o      (sq_replay_uop),
+      .replay_ready_i    (sq_replay_ready),
+      .walk_done_valid_i (walk_done_valid),
+      .walk_done_id_i    (walk_done_id),
+      .walk_done_fault_i (walk_done_fault),
+      .walk_done_access_i(walk_done_access),
+      .commit_stores_i   (commit_i.stores),
+      .drain_valid_o     (drain_valid),
+      .drain_o           (drain_store),
+      .drain_ready_i     (drain_ready),
+      .wb_valid_o        (wb_valid),
+      .wb_o              (wb_store),
+      .wb_ready_i        (wb_ready),
+      .visible_sq_id_o   (visible_sq_id),
+      .empty_o           (stb2_empty),
+      .flush_valid_i     (flush_valid_i),
+      .flush_i           (flush_i)
+  );
+
+  // Load queue
+  csl_lq #(
+      .Cfg(Cfg)
+  ) u_lq (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .dispatch_valid_i    (dispatch_fire),
+      .dispatch_i          (dispatch_i),
+      .dispatch_ready_o    (lq_dispatch_ready),
+      .dispatch_lq_id_o    (dispatch_lq_id),
+      .e3_i                (e3),
+      .check_rsp_valid_i   (check_rsp_valid),
+      .check_rsp_i         (check_rsp),
+      .e4_i                (e4),
+      .load_ok_o           (load_ok),
+      .miss_rsp_valid_i    (miss_rsp_valid),
+      .miss_rsp_i          (miss_rsp),
+      .wake_valid_i        (wake_valid),
+      .wake_i              (wake),
+      .mshr_freed_i        (mshr_freed),
+      .walk_done_valid_i   (walk_done_valid),
+      .walk_done_id_i      (walk_done_id),
+      .walk_done_fault_i   (walk_done_fault),
+      .walk_done_access_i  (walk_done_access),
+      .visible_sq_id_i     (visible_sq_id),
+      .replay_valid_o      (lq_replay_valid),
+      .replay_uop_o        (lq_replay_uop),
+      .replay_wake_o       (lq_replay_wake),
+      .replay_ready_i      (lq_replay_ready),
+      .complete_o          (complete_o.load),
+      .redispatch_valid_o  (redispatch_valid_o),
+      .redispatch_ready_i  (redispatch_ready_i),
+      .redispatch_o        (redispatch_o),
+      .commit_loads_i      (commit_i.loads),
+      .flush_valid_i       (flush_valid_i),
+      .flush_i             (flush_i),
+      .ev_order_violation_o(ev_order_violation),
+      .ev_redispatch_o     (ev_redispatch)
+  );
+
+  // Miss handling
+  csl_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .miss_valid_i      (miss_valid),
+      .miss_req_i        (miss_req),
+      .miss_rsp_valid_o  (miss_rsp_valid),
+      .miss_rsp_o        (miss_rsp),
+      .read_query_valid_o(read_query_valid),
+      .read_query_line_o (read_query_line),
+      .drain_holds_line_i(drain_holds_line),
+      .read_valid_o      (read_valid),
+      .read_ready_i      (read_ready),
+      .read_o            (read_req),
+      .read_sent_valid_o (read_sent_valid),
+      .read_sent_line_o  (read_sent_line),
+      .fill_rsp_valid_i  (fill_rsp_valid),
+      .fill_rsp_ready_o  (fill_rsp_ready),
+      .fill_rsp_i        (fill_rsp),
+      .fill_valid_o      (fill_valid),
+      .fill_o            (fill),
+      .fill_ready_i      (fill_ready),
+      .fill_done_i       (fill_done),
+      .wake_valid_o      (wake_valid),
+      .wake_o            (wake),
+      .mshr_freed_o      (mshr_freed)
+  );
+
+  // Write-through drain
+  csl_drain #(
+      .Cfg(Cfg)
+  ) u_drain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .store_valid_i(drain_valid),
+      .store_i      (drain_store),
+      .store_ready_o(drain_ready),
+      .tso_i        (tso_mode),
+      .query_valid_i(read_query_valid),
+      .query_line_i (read_query_line),
+      .query_hit_o  (drain_holds_line),
+      .write_valid_o(write_valid),
+      .write_ready_i(write_ready),
+      .write_o      (write_req),
+      .write_ack_i  (write_ack),
+      .acked_o      (drain_acked)
+  );
+
+  // L2 channels, probes and link
+  csl_l2_port #(
+      .Cfg(Cfg)
+  ) u_l2_port (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .l2_req_valid_o(l2_req_valid_o),
+      .l2_req_ready_i(l2_req_ready_i),
+      .l2_req_o      (l2_req_o),
+      .l2_rsp_valid_i(l2_rsp_valid_i),
+      .l2_rsp_ready_o(l2_rsp_ready_o),
+      .l2_rsp_i      (l2_rsp_i),
+      .probe_ack_o   (probe_ack_o),
+      .link_active_o (link_active_o),
+      .link_ready_i  (link_ready_i),
+      .link_up_o     (link_up),
+      .read_valid_i  (read_valid),
+      .read_ready_o  (read_ready),
+      .read_i        (read_req),
+      .write_valid_i (write_valid),
+      .write_ready_o (write_ready),
+      .write_i       (write_req),
+      .fill_valid_o  (fill_rsp_valid),
+      .fill_ready_i  (fill_rsp_ready),
+      .fill_o        (fill_rsp),
+      .write_ack_o   (write_ack),
+      .write_error_o (write_ack_error),
+      .probe_valid_o (probe_valid),
+      .probe_o       (probe),
+      .probe_ready_i (probe_ready),
+      .probe_done_i  (probe_done)
+  );
+
+  // Registers and counters
+  csl_ctl #(
+      .Cfg(Cfg)
+  ) u_ctl (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .reg_req_valid_i     (reg_req_valid_i),
+      .reg_req_ready_o     (reg_req_ready_o),
+      .reg_req_i           (reg_req_i),
+      .reg_rsp_valid_o     (reg_rsp_valid_o),
+      .reg_rsp_o           (reg_rsp_o),
+      .tso_o               (tso_mode),
+      .link_up_i           (link_up),
+      .stb2_empty_i        (stb2_empty),
+      .drain_acked_i       (drain_acked),
+      .write_error_i       (write_ack & write_ack_error),
+      .ev_load_i           (ev_load),
+      .ev_store_i          (ev_store),
+      .ev_check_wait_i     (ev_check_wait),
+      .ev_order_violation_i(ev_order_violation),
+      .ev_redispatch_i     (ev_redispatch),
+      .ev_reroute_i        (ev_reroute),
+      .ev_replay_i         (ev_replay),
+      .ev_miss_i           (ev_miss)
+  );
+
+endmodule

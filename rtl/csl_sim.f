@@ -1,0 +1,1 @@
+rtl/sim/fakeram7_64x256.sv
