@@ -1,0 +1,212 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had
+no part in it and worked concrete cases through it. Rows 1 to 11 are the
+faults they showed. Rows 12 to 17 come from a second review of the fixed
+plan, which worked cases across virtual aliases, replicated banks, probes,
+mode switches, SFENCE.VMA and atomics. Every fix is part of the Design and
+Interface pages.
+
+Tests named below are directed top-level tests in ``dv/tb`` and unit tests
+in ``dv/unit/<unit>``. A test marked "planned" does not exist yet, and a
+row whose feature is not in this release says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 28 7 27 24 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - 1
+     - A write-buffer update reads way 2 of a set in an idle slot. A fill
+       to the same set takes the next two slots and installs another line
+       in way 2. The update then writes its old line's bytes into way 2, and
+       loads of the new line read wrong data.
+     - High
+     - Fills and write-buffer updates each take two back-to-back slots
+       reserved a cycle ahead, so nothing touches the set between the read
+       and the write.
+     - ``test_wb_fill_same_set`` (update and fill to one set in adjacent
+       cycles), and an assertion in ``csl_dbank`` that no slot goes to a set
+       between a reserved read and its write
+     - planned
+   * - 2
+     - Store buffering with fences on two harts. A FENCE rw,rw only places a
+       drain barrier and completes while the older store is still unsent,
+       so both younger loads read 0, which RVWMO forbids.
+     - High
+     - A FENCE with W before and R after completes only when every older
+       store is acknowledged. In both modes a probe squashes a performed
+       load while an older FENCE, AMO or acquire is incomplete.
+     - SB litmus test with fences in both modes, with drain backpressure and
+       delayed write acknowledgements (``test_litmus``)
+     - planned, fences not in this release
+   * - 3
+     - ``sw flag=0; sw data=1; fence w,w; sw flag=1`` with the L2 stalled.
+       The last store merges into the older unsent entry of flag, which is
+       written before data, and another hart sees the new flag with the old
+       data. Without a barrier, a store can also merge into an entry older
+       than a store to the same byte, and memory ends with the older value.
+     - High
+     - In RVWMO a store merges only into the youngest unsent entry of its
+       line, and only when no barrier has been placed after it.
+     - MP litmus test with fences under L2 backpressure (``test_litmus``),
+       and a drain unit test of three stores to one line around a barrier
+       (``dv/unit/drain``)
+     - planned, fences not in this release
+   * - 4
+     - A store sits in the write buffer for a line that is not cached. A
+       load misses the line and its READ waits for the drain. The drain
+       writes x=1, another hart writes x=2, and the READ returns x=2. The
+       write buffer then applies x=1 over the fill and the L1 keeps 1 with no
+       probe to clear it.
+     - High
+     - When an MSHR's READ is accepted, the write-buffer entries of the line
+       are dropped, because the L2 already holds their stores. Entries
+       created in or after that cycle wait for the fill.
+     - ``test_miss_remote_write``: committed store, miss on the line, remote
+       write between the drain's WRITE and the READ, then a later load of
+       the line
+     - planned
+   * - 5
+     - A load misses and its READ is accepted just before an AMO to the same
+       line. The fill carries the data from before the AMO and is installed
+       after the AMO invalidated the L1. No probe follows the LSU's own
+       write, so a later load hits stale data.
+     - High
+     - An AMO is sent only when no MSHR is open for its line, and no READ for
+       the line is sent until its AMO_RESP arrives.
+     - ``test_amo_after_miss``: a miss on a line, an AMO to another word of
+       it, then a load of the AMO's word
+     - planned, atomics not in this release
+   * - 6
+     - The LSU is reset alone while MSHR 0 has a READ outstanding and a probe
+       is unacknowledged. After reset MSHR 0 is reused for another line and
+       takes the stale fill, and the L2 waits forever for the lost probe
+       acknowledgement.
+     - High
+     - The link handshake: link-active is low in reset, the L2 drops the
+       LSU's outstanding requests and owed responses, treats its probes as
+       acknowledged and its L1 as empty, and raises link-ready. The LSU sends
+       no request before link-ready.
+     - ``test_reset_traffic``: reset in mid-traffic with misses and probes
+       outstanding, and an access in the first cycle after reset. The L2
+       protocol model (``make model``) checks the handshake.
+     - planned
+   * - 7
+     - A load misses, and the L2 accepts its READ just before a remote write
+       and sends FILL then PROBE. The probe outranks the woken load and
+       invalidates the line, so the load misses again. A hart writing the
+       line every 40 cycles repeats this forever.
+     - Medium
+     - Loads woken by a fill take the next slots of their bank ahead of any
+       probe to the same line.
+     - ``test_fill_probe_race`` with a remote writer on the line of a waiting
+       load, and the replay bound assertion in ``csl_lq``
+     - planned
+   * - 8
+     - Every RAM was put behind one single-port wrapper. Four predictions
+       and six predictor updates a cycle, and STB2's four data writes and
+       two commit reads, cannot go through one port.
+     - High
+     - Only the bank arrays use the single-port wrapper. Every multi-ported
+       structure is a flop array with its port count stated.
+     - Synthesis of the full design (``make synth``) and the
+       four-loads-a-cycle measurement (``test_load_bandwidth``)
+     - planned
+   * - 9
+     - A load rerouted to another slice finds that slice has already
+       accepted µops for its next two E2 slots, so a two-cycle reroute wait
+       cannot hold. Three reroutes to one slice in a cycle need three slots.
+     - Medium
+     - Accepted µops are never preempted, each slice has a 3-deep reroute
+       queue, and the bound counts the reroutes ahead and the slots taken by
+       higher sources.
+     - Reroute bound assertion, and ``test_reroute_one_bank`` with all four
+       ports issuing to one bank
+     - planned
+   * - 10
+     - Under SSBD every load waited for its full check, so data came in
+       cycle 7 or later and each load took a second bank slot, halving load
+       bandwidth.
+     - Medium
+     - The first check stage decides the common case in time for the
+       cycle-4 slot, and only the other loads wait and replay.
+     - Latency measurement with SSBD on and off
+     - planned, SSBD not in this release
+   * - 11
+     - STB1 allocation always overwrote the next slot even when others were
+       free, so a store survived only 16 later allocations, and bursts
+       missed the 98% coverage target.
+     - Medium
+     - A store takes a free entry if there is one and otherwise replaces the
+       least recently allocated entry, kept by a recency matrix. The
+       coverage stream's rates are stated with the measurement.
+     - STB1 allocation-order unit test (``dv/unit/stb1``) and the STB1
+       coverage measurement
+     - planned, STB1 not in this release
+   * - 12
+     - A store through one virtual alias updates the write buffer while the
+       line is cached in the set of another alias. The update misses its own
+       set, and the other copy keeps the old bytes.
+     - High
+     - A write-buffer update that misses its own set searches the other
+       alias sets of its bank and invalidates a copy there. Loads search the
+       write buffer by PA, so they see its bytes through any alias while the
+       entry exists.
+     - ``test_alias_store``: a line cached under one alias, a store through
+       another, loads through both
+     - planned
+   * - 13
+     - In variant B the two banks of a pair choose different victims, so a
+       line can be evicted from one bank and kept in the other, and the
+       copies drift apart.
+     - High
+     - One replacement state per pair. Installs, evictions and invalidations
+       are made in both banks of the pair in the same slots.
+     - Pair replacement test (``dv/unit/dbank``)
+     - planned, replication not in this release
+   * - 14
+     - A load takes all its bytes from a store buffer while its line is not
+       in the L1, so the L2 records no copy. A remote write to the line then
+       sends no probe, and the performed load is never squashed.
+     - High
+     - The L2 probes this LSU before every remote write to a line, even with
+       no recorded copy, and the probe searches the LQ.
+     - ``test_probe_uncached_line`` and the L2 protocol model (``make
+       model``)
+     - planned
+   * - 15
+     - A switch from TSO to RVWMO lets an older load in flight lose the
+       protection of TSO, and a later probe does not squash a younger
+       performed load.
+     - High
+     - Each LQ entry records the mode at dispatch, and the stricter of it and
+       the current mode applies until the load retires.
+     - ``test_mode_switch``: probe during a switch with loads in flight
+     - planned, mode switching not in this release
+   * - 16
+     - A walk is outstanding when an SFENCE.VMA is accepted. Its response,
+       read from the old page table, is installed after the SFENCE.VMA and
+       later accesses use the old translation.
+     - High
+     - The SFENCE.VMA marks the covered walks stale. No later miss merges
+       into them, their responses are not installed, and the waiting µops
+       walk again.
+     - ``test_sfence_walk``: SFENCE.VMA while a walk is outstanding, the
+       walker answering with the old entry, and accesses after it
+     - planned
+   * - 17
+     - A younger load performs before an AMO to the same address and keeps
+       the old value after the AMO.
+     - High
+     - The AMO's own L1 invalidation searches the LQ as a probe does and
+       squashes younger performed loads of the line. A successful SC does
+       the same.
+     - ``test_amo_squash``
+     - planned, atomics not in this release

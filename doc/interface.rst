@@ -1,0 +1,1331 @@
+Interface specification
+=======================
+
+``csl_lsu`` is the load-store subsystem of an eight-wide out-of-order RV64
+core. It connects to the core through dispatch, issue, load-data, complete,
+commit, redispatch and flush ports, to a page-table walker, to a private L2
+through a request channel, a response channel, a probe acknowledgement and a
+link handshake, and to software through a 32-bit register bus. Everything
+runs on one clock, ``clk_i``, with one active-low asynchronous reset,
+``rst_ni``.
+
+This page states what you see at these ports. The units behind them and the
+timing between them are described on the Design and Unit boundaries pages.
+
+Conventions
+-----------
+
+A transfer on a valid/ready port takes place at a rising edge of ``clk_i`` at
+which valid, ready and ``rst_ni`` are all high. Once a sender asserts valid,
+it keeps valid asserted and the payload unchanged until the transfer, unless
+the port description says otherwise. Ports without a ready signal transfer in
+every cycle in which their valid is high, and the receiver must take them.
+
+Cycle numbers on this page count from the cycle of a transfer (cycle 0). "In
+cycle *n*" means that the output is asserted during cycle *n* and sampled at
+the rising edge that ends it.
+
+Fields that a given operation does not use are don't-care. A receiver must
+not depend on their value.
+
+Identifiers
+~~~~~~~~~~~
+
+LQ and SQ identifiers are ``{wrap, index}`` values: 9 bits for the LQ
+(``lq_id_t``, index 0 to 159) and 8 bits for STB2 (``sq_id_t``, index 0 to
+111). The index counts up in allocation order, returns to zero after the last
+entry, and the wrap bit toggles when it does. For two identifiers in flight,
+``lq_older`` and ``sq_older`` in ``csl_pkg`` give program order.
+
+The LQ allocates an entry for ``MEM_LOAD``, ``MEM_LR`` and ``MEM_AMO``. STB2
+allocates an entry for ``MEM_STORE`` and ``MEM_SC``. ``MEM_FENCE`` and
+``MEM_FENCE_TSO`` take no entry. Every µop nevertheless carries both
+identifiers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - µop
+     - ``lq_id``
+     - ``sq_id``
+   * - LQ operation
+     - its own entry
+     - store boundary: the id that the next STB2 operation dispatched after
+       it receives
+   * - STB2 operation
+     - load boundary: the id that the next LQ operation dispatched after it
+       receives
+     - its own entry
+   * - fence
+     - load boundary
+     - store boundary
+
+A store is older than a load when ``sq_older(store.sq_id, load.sq_id)``
+holds. Equivalently, the store's ``lq_id`` is the load's ``lq_id`` or an
+older one.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Parameter
+     - Meaning
+   * - ``Cfg``
+     - Configuration struct (``csl_cfg_t``). The default is ``CslCfgA``, or
+       ``CslCfgB`` when ``CSL_VARIANT_B`` is defined. ``CslCfgFormal`` is the
+       small configuration for proofs. Other values are not supported.
+   * - ``dispatch_t`` to ``reg_rsp_t``
+     - Port payload types. The defaults are the structs of ``csl_pkg`` named
+       in the port tables below. A replacement must keep every field that
+       this page names.
+
+.. list-table:: Configuration fields
+   :header-rows: 1
+   :widths: 25 15 15 45
+
+   * - Field
+     - ``CslCfgA``
+     - ``CslCfgB``
+     - Meaning
+   * - ``variant``
+     - ``VARIANT_A``
+     - ``VARIANT_B``
+     - Read back in CONFIG. Replication of variant B is not in this release,
+       so both variants use the four-bank map.
+   * - ``banks``
+     - 4
+     - 4
+     - Cache banks and slices
+   * - ``stb1_entries``
+     - 16
+     - 16
+     - Entries per STB1 (no STB1 in this release)
+   * - ``stb2_entries``
+     - 112
+     - 112
+     - Stores in flight
+   * - ``window_entries``
+     - 8
+     - 8
+     - Written-store window beside STB2
+   * - ``lq_entries``
+     - 160
+     - 160
+     - Loads in flight (LQ operations)
+   * - ``mshr_entries``
+     - 16
+     - 16
+     - Miss status holding registers
+   * - ``drain_entries``
+     - 8
+     - 8
+     - Line entries of the drain
+   * - ``wb_entries``
+     - 8
+     - 8
+     - Line entries of each bank write buffer
+   * - ``wb_force_level``
+     - 6
+     - 6
+     - Write-buffer occupancy from which an update outranks µops
+   * - ``dtlb_entries``
+     - 64
+     - 64
+     - DTLB entries
+   * - ``walks``
+     - 4
+     - 4
+     - Walks outstanding on the walker port
+   * - ``reroute_depth``
+     - 3
+     - 3
+     - Reroute queue entries per slice
+   * - ``bank_pred_entries``, ``store_set_entries``, ``nfs_entries``
+     - 1024, 1024, 512
+     - 1024, 1024, 512
+     - Predictor sizes (no predictors in this release)
+   * - ``drain_timeout``
+     - 64
+     - 64
+     - Idle cycles after which the drain writes an entry
+   * - ``reset_tso``
+     - 0
+     - 0
+     - Ordering mode after reset (1 selects TSO)
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 25 40
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - Core clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - Asynchronous reset, active low, released synchronously to ``clk_i``
+   * - ``dispatch_valid_i``
+     - in
+     - ``logic``
+     - A dispatch group is offered
+   * - ``dispatch_ready_o``
+     - out
+     - ``logic``
+     - The group is accepted whole
+   * - ``dispatch_i``
+     - in
+     - ``csl_dispatch_t``
+     - Up to four µops in program order
+   * - ``dispatch_rsp_o``
+     - out
+     - ``csl_dispatch_rsp_t``
+     - Identifiers of each slot, in the same cycle
+   * - ``predict_o``
+     - out
+     - ``csl_predict_t``
+     - Predictions for the group accepted in the previous cycle
+   * - ``issue_valid_i[s]``
+     - in
+     - ``logic [3:0]``
+     - A µop is offered on port *s*
+   * - ``issue_ready_o[s]``
+     - out
+     - ``logic [3:0]``
+     - Port *s* accepts a µop
+   * - ``issue_i[s]``
+     - in
+     - ``csl_issue_t [3:0]``
+     - The µop
+   * - ``load_data_valid_o[s]``
+     - out
+     - ``logic [3:0]``
+     - A load return on port *s*
+   * - ``load_data_o[s]``
+     - out
+     - ``csl_load_data_t [3:0]``
+     - Load identifier and data, or a cancel
+   * - ``complete_o``
+     - out
+     - ``csl_complete_t``
+     - Up to four load and four other completions a cycle
+   * - ``commit_i``
+     - in
+     - ``csl_commit_t``
+     - Retire counts and the go signal, every cycle
+   * - ``redispatch_valid_o``
+     - out
+     - ``logic``
+     - A redispatch request is offered
+   * - ``redispatch_ready_i``
+     - in
+     - ``logic``
+     - The core takes the request
+   * - ``redispatch_o``
+     - out
+     - ``csl_redispatch_t``
+     - The load to redispatch from
+   * - ``flush_valid_i``
+     - in
+     - ``logic``
+     - Roll back in this cycle
+   * - ``flush_i``
+     - in
+     - ``csl_flush_t``
+     - First identifiers removed
+   * - ``sfence_valid_i``
+     - in
+     - ``logic``
+     - An SFENCE.VMA is offered
+   * - ``sfence_ready_o``
+     - out
+     - ``logic``
+     - The SFENCE.VMA is accepted
+   * - ``sfence_i``
+     - in
+     - ``csl_sfence_t``
+     - Scope of the SFENCE.VMA
+   * - ``xlate_i``
+     - in
+     - ``csl_xlate_t``
+     - Translation mode, ASID and privilege, every cycle
+   * - ``ptw_req_valid_o``
+     - out
+     - ``logic``
+     - A walk request is offered
+   * - ``ptw_req_ready_i``
+     - in
+     - ``logic``
+     - The walker accepts the request
+   * - ``ptw_req_o``
+     - out
+     - ``csl_ptw_req_t``
+     - Walk request
+   * - ``ptw_rsp_valid_i``
+     - in
+     - ``logic``
+     - A walk response, always taken
+   * - ``ptw_rsp_i``
+     - in
+     - ``csl_ptw_rsp_t``
+     - Walk response
+   * - ``l2_req_valid_o``
+     - out
+     - ``logic``
+     - An L2 request is offered
+   * - ``l2_req_ready_i``
+     - in
+     - ``logic``
+     - The L2 accepts the request
+   * - ``l2_req_o``
+     - out
+     - ``csl_l2_req_t``
+     - READ, WRITE or AMO
+   * - ``l2_rsp_valid_i``
+     - in
+     - ``logic``
+     - An L2 response is offered
+   * - ``l2_rsp_ready_o``
+     - out
+     - ``logic``
+     - The LSU accepts the response
+   * - ``l2_rsp_i``
+     - in
+     - ``csl_l2_rsp_t``
+     - FILL, WRITE_ACK, AMO_RESP or PROBE
+   * - ``probe_ack_o``
+     - out
+     - ``logic``
+     - One-cycle pulse acknowledging the oldest unacknowledged probe
+   * - ``link_active_o``
+     - out
+     - ``logic``
+     - The LSU is out of reset and its L2 state is valid
+   * - ``link_ready_i``
+     - in
+     - ``logic``
+     - The L2 has cleared its state for this LSU and accepts traffic
+   * - ``reg_req_valid_i``
+     - in
+     - ``logic``
+     - A register access is offered
+   * - ``reg_req_ready_o``
+     - out
+     - ``logic``
+     - The access is accepted
+   * - ``reg_req_i``
+     - in
+     - ``csl_reg_req_t``
+     - Address, direction and write data
+   * - ``reg_rsp_valid_o``
+     - out
+     - ``logic``
+     - Response pulse, one cycle after an accepted access
+   * - ``reg_rsp_o``
+     - out
+     - ``csl_reg_rsp_t``
+     - Read data and error
+
+Dispatch
+--------
+
+The core offers a group of up to four µops in program order. Slot 0 is the
+oldest, and the valid slots must be contiguous from slot 0. The LSU accepts
+the whole group or none of it. The core must not assert
+``dispatch_valid_i`` in a cycle in which it asserts ``flush_valid_i``.
+
+.. list-table:: ``csl_dispatch_slot_t`` (``dispatch_i.slot[k]``)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - The slot holds a µop
+   * - ``op``
+     - 3
+     - ``mem_op_e``: load, store, LR, SC, AMO, FENCE or FENCE.TSO
+   * - ``size``
+     - 2
+     - ``mem_size_e``: 1, 2, 4 or 8 bytes
+   * - ``is_unsigned``
+     - 1
+     - Zero-extend a load result
+   * - ``aq``, ``rl``
+     - 1, 1
+     - Acquire and release bits of LR, SC and AMO
+   * - ``amo_op``
+     - 4
+     - ``amo_op_e`` of an AMO
+   * - ``fence_pred``, ``fence_succ``
+     - 4, 4
+     - Predecessor and successor sets of a FENCE (bits ``FENCE_W``,
+       ``FENCE_R``, ``FENCE_O``, ``FENCE_I``)
+   * - ``rob_id``
+     - 9
+     - ROB entry, returned on completion and redispatch
+   * - ``pc``
+     - 64
+     - Program counter of the instruction
+
+``dispatch_ready_o`` is never asserted when the LQ or STB2 lacks an entry
+for an operation of the group. It is asserted in every cycle outside reset
+in which the LQ and STB2 each have four or more free entries. In between, it
+may depend on the group offered in the same cycle. The core must not make
+``dispatch_valid_i`` depend on ``dispatch_ready_o``.
+
+``dispatch_rsp_o.slot[k]`` gives the ``lq_id`` and ``sq_id`` of slot *k* in
+the cycle of the transfer (see Identifiers). The first LQ operation
+dispatched after reset receives LQ id 0, and the first STB2 operation SQ id
+0. After a flush, the next LQ operation receives ``flush_i.lq_id`` and the
+next STB2 operation ``flush_i.sq_id``.
+
+In the cycle after a group is accepted, ``predict_o.slot[k]`` gives the
+prediction for slot *k*: bank, non-forwarding store bit and a store-set wait
+(``wait_valid``, ``wait_sq_id``). The predictors are not in this release and
+``predict_o`` is held at zero, so every ``valid`` is 0 and the core uses its
+own bank prediction.
+
+In this release the core must dispatch only ``MEM_LOAD`` and ``MEM_STORE``.
+The other operations are described under Not in this release.
+
+Issue
+-----
+
+Each slice *s* has its own issue port. The core issues a load on the port of
+its predicted bank, which is VA[7:6] in the four-bank map. A store with
+``nfs`` set is predicted not to forward and may be issued on any port. A
+µop whose prediction is wrong is rerouted inside the LSU and the core is not
+involved.
+
+.. list-table:: ``csl_issue_t`` (``issue_i[s]``)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``is_store``
+     - 1
+     - 1 for a store, 0 for a load
+   * - ``size``
+     - 2
+     - Access size, as dispatched
+   * - ``is_unsigned``
+     - 1
+     - Zero-extend the load result, as dispatched
+   * - ``lq_id``
+     - 9
+     - LQ id from dispatch
+   * - ``sq_id``
+     - 8
+     - SQ id from dispatch
+   * - ``base``
+     - 64
+     - Base register value
+   * - ``offset``
+     - 12
+     - Immediate, sign-extended and added to ``base`` to form the VA
+   * - ``store_data``
+     - 64
+     - Store data in the low ``size`` bytes
+   * - ``pred_bank``
+     - 2
+     - Predicted bank. It must equal *s* except for a store with ``nfs`` set
+   * - ``skip_stb1``
+     - 1
+     - Set on a load re-dispatched after a request with ``skip_stb1`` set
+   * - ``pair_issue``
+     - 1
+     - Variant B pair issue of a store. Must be 0 in this release
+   * - ``nfs``
+     - 1
+     - Store predicted not to forward
+
+``issue_ready_o[s]`` depends on registered state only. The core may issue a
+µop from the cycle after its group was accepted, and issues each µop once per
+dispatch. Its identifiers, size and sign must match its dispatch. A µop
+accepted in the cycle of a flush that removes its entry is discarded.
+
+Loads and stores of any alignment are performed without an exception. An
+access that crosses an
+aligned 8-byte granule is performed as two parts, which may lie in two lines,
+two banks or two pages.
+
+Load data
+---------
+
+``load_data_o[s]`` carries ``cancel``, ``lq_id`` and ``data``. There is no
+ready signal and you must take every return. ``data`` is the loaded value,
+aligned and sign- or zero-extended to 64 bits.
+
+For a load accepted on port *s* in cycle 0, port *s* shows in cycle 4 one of
+these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Return in cycle 4
+     - Meaning
+   * - ``lq_id`` of the load, ``cancel`` = 0
+     - The load hit in its predicted bank. This is its value unless a later
+       non-cancelled return replaces it.
+   * - ``lq_id`` of the load, ``cancel`` = 1
+     - The data will come later.
+   * - No return for this ``lq_id``
+     - The load was rerouted. The data will come later.
+
+The data then comes in a later return with ``cancel`` = 0, on any port,
+unless the load completes with an exception. Cancelled returns may also
+appear for the parts of a split load and for replays, and they carry no
+data. In one cycle at most one non-cancelled return names a given
+``lq_id``. The value of a load is its last non-cancelled return before its completion on
+``complete_o.load``. A load removed by a flush in cycle *t* has no return
+after cycle *t*.
+
+Completion
+----------
+
+``complete_o.load[k]`` and ``complete_o.other[k]`` are four slots each, and
+the slot number carries no meaning. Completions come in any order. Every
+dispatched LQ operation and store completes exactly once unless a flush
+removes it first.
+
+.. list-table:: ``csl_complete_slot_t``
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - The slot holds a completion
+   * - ``rob_id``
+     - 9
+     - ROB id from dispatch
+   * - ``exception``
+     - 1
+     - The µop raised an exception
+   * - ``cause``
+     - 5
+     - Exception cause (see below)
+   * - ``tval``
+     - 64
+     - Virtual address of the first byte of the faulting part
+   * - ``value``
+     - 64
+     - Carries no meaning for loads and stores
+
+A load completes on ``complete_o.load`` once its STB2 check has passed and
+no part of it is outstanding. A load that hits its predicted bank and
+passes its check on the first access completes no later than cycle 7 after
+its issue. A store completes on ``complete_o.other`` one cycle after the last
+of its parts was translated in E3, which is cycle 4 for a store that needs
+no reroute and hits the DTLB.
+
+.. list-table:: Exception causes
+   :header-rows: 1
+   :widths: 45 15 15 25
+
+   * - Event
+     - Load
+     - Store
+     - Source
+   * - Sv48 page fault (permission, non-canonical, walker ``page_fault``)
+     - 13
+     - 15
+     - DTLB
+   * - Access fault (bare or M mode with VA[63:56] not zero, walker
+       ``access_fault``)
+     - 5
+     - 7
+     - DTLB
+   * - FILL with ``error`` set
+     - 5
+     - not applicable
+     - L2
+
+When both parts of a split access fault, the first part is reported.
+
+Commit
+------
+
+``commit_i`` is sampled in every cycle outside reset and has no handshake.
+
+.. list-table:: ``csl_commit_t``
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``loads``
+     - 3
+     - 0 to 4. Retires the oldest LQ entries, which must have completed
+       without an exception in an earlier cycle
+   * - ``stores``
+     - 2
+     - 0 to 2. Commits the oldest uncommitted STB2 entries, which must have
+       completed without an exception in an earlier cycle
+   * - ``go``
+     - 1
+     - The µop at the ROB head (AMO, LR, SC or fence) may execute
+   * - ``go_rob_id``
+     - 9
+     - ROB id of that µop
+
+A committed store is never removed by a flush. It reaches the L2 later
+(see Drain and write acknowledgements under Memory model). The core never
+commits a µop that completed with an exception. It takes the trap and
+flushes it.
+
+Redispatch and flush
+--------------------
+
+The LSU asks for a redispatch when a load has performed in a way that could
+break the memory model. ``redispatch_o`` names the load:
+
+.. list-table:: ``csl_redispatch_t``
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``rob_id``
+     - 9
+     - ROB id of the load
+   * - ``lq_id``
+     - 9
+     - LQ id of the load
+   * - ``sq_id``
+     - 8
+     - Store boundary of the load
+   * - ``skip_stb1``
+     - 1
+     - Issue the re-dispatched load with ``skip_stb1`` set. Always 0 in this
+       release, because no load takes data from STB1
+
+While ``redispatch_valid_o`` waits for ``redispatch_ready_i``, the LSU may
+replace the request with one for an older load, never with one for a younger
+load. When a flush removes the named load, ``redispatch_valid_o`` falls in the
+next cycle. A request accepted in the cycle of a flush that removes its load
+is void. After accepting a request, the core must flush to its ``lq_id`` and
+``sq_id`` and dispatch again from the load.
+
+The core flushes with ``flush_valid_i`` and ``flush_i`` (``lq_id`` and
+``sq_id``), for a redispatch or for its own reasons. A flush in cycle *t*
+removes, at the end of cycle *t*, every LQ entry not older than
+``flush_i.lq_id`` and every uncommitted STB2 entry not older than
+``flush_i.sq_id``, and kills their µops in every stage and queue. From cycle
+*t* + 1 no load data, completion or redispatch request names a removed µop.
+In cycle *t* itself you must ignore outputs that name them.
+
+``flush_i.lq_id`` must lie between the oldest LQ entry and the next LQ id to
+be allocated, both included. ``flush_i.sq_id`` must lie between the oldest
+STB2 entry that is still uncommitted after the commits of cycle *t* and the
+next SQ id to be allocated, both included.
+
+Translation
+-----------
+
+The DTLB translates each access in E2 under the value of ``xlate_i`` in that
+cycle. If you change ``xlate_i`` while µops are in flight, each of them
+translates under either the old or the new value.
+
+.. list-table:: ``csl_xlate_t``
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``sv48``
+     - 1
+     - satp.MODE is Sv48
+   * - ``asid``
+     - 16
+     - Current ASID
+   * - ``priv``
+     - 2
+     - ``priv_e``: effective privilege of loads and stores (U, S or M)
+   * - ``sum``
+     - 1
+     - mstatus.SUM
+   * - ``mxr``
+     - 1
+     - mstatus.MXR
+
+Translation is off when ``sv48`` is 0 or ``priv`` is ``PRIV_M``. The PA is
+then VA[55:0], and an access with any of VA[63:56] set takes an access
+fault. Under Sv48, an address whose bits 63 to 47 are not all equal takes a
+page fault. The leaf permissions are checked as follows, and any failure is
+a page fault:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Requires
+   * - Load
+     - R, or X with MXR
+   * - Store
+     - W and D
+   * - Any access
+     - A
+   * - U mode
+     - U
+   * - S mode on a page with U set
+     - SUM
+
+SFENCE.VMA
+~~~~~~~~~~
+
+``sfence_valid_i`` and ``sfence_ready_o`` form a valid/ready port.
+``sfence_ready_o`` depends on registered state only.
+
+.. list-table:: ``csl_sfence_t``
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``by_va``
+     - 1
+     - Only translations of ``va`` are removed (rs1 not x0)
+   * - ``by_asid``
+     - 1
+     - Only translations of ``asid`` are removed, global ones kept (rs2 not
+       x0)
+   * - ``va``
+     - 64
+     - Virtual address
+   * - ``asid``
+     - 16
+     - Address space
+
+An SFENCE.VMA accepted in cycle *t* removes the DTLB entries in its scope at
+the end of cycle *t*. Lookups in E2 in cycle *t* + 1 or later do not use
+them. Every walk outstanding in cycle *t* whose page it covers becomes stale,
+including a walk whose response arrives in cycle *t*. No later miss merges
+into a stale walk, its response is not installed whether or not it carries
+a fault, and the µops waiting on it
+look up the DTLB again and walk anew.
+
+Walker
+~~~~~~
+
+A DTLB miss sends one walk request per missing page and ASID, and further
+misses to that page merge into it. Up to ``walks`` (4) walks are outstanding,
+each with its own ``id``.
+
+.. list-table:: ``csl_ptw_req_t``
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``id``
+     - 2
+     - Walk id, not reused before its response
+   * - ``vpn``
+     - 36
+     - VA[47:12]
+   * - ``asid``
+     - 16
+     - ASID of the access
+
+.. list-table:: ``csl_ptw_rsp_t``
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``id``
+     - 2
+     - Walk id of the request
+   * - ``ppn``
+     - 44
+     - PPN of the leaf. Bits below the page size are ignored
+   * - ``page_size``
+     - 2
+     - ``page_size_e``: 4 KiB, 2 MiB or 1 GiB
+   * - ``d``, ``a``, ``g``, ``u``, ``x``, ``w``, ``r``
+     - 7
+     - Leaf PTE bits
+   * - ``page_fault``
+     - 1
+     - The walk found no valid leaf (including a misaligned superpage)
+   * - ``access_fault``
+     - 1
+     - The walk's memory access failed
+
+The walker answers every accepted request exactly once, no earlier than the
+cycle after it was accepted, in any order. ``ptw_rsp_valid_i`` has no ready
+and the LSU takes every response. The walker does not set A or D bits. The
+walker must be reset together with the LSU.
+
+L2 channels
+-----------
+
+Requests
+~~~~~~~~
+
+.. list-table:: ``csl_l2_req_t``
+   :header-rows: 1
+   :widths: 20 10 20 50
+
+   * - Field
+     - Bits
+     - Used by
+     - Meaning
+   * - ``op``
+     - 2
+     - all
+     - ``L2_READ``, ``L2_WRITE`` or ``L2_AMO``
+   * - ``line``
+     - 50
+     - all
+     - PA[55:6]
+   * - ``alias_bits``
+     - 2
+     - READ
+     - VA[13:12] of the miss, the alias under which the line is filled
+   * - ``mshr_id``
+     - 4
+     - READ
+     - MSHR that waits for the FILL
+   * - ``data``
+     - 512
+     - WRITE
+     - Byte *i* of the line in ``data[i]``
+   * - ``mask``
+     - 64
+     - WRITE
+     - Bytes to write, never zero
+   * - ``amo_op``, ``amo_size``, ``amo_offset``, ``amo_operand``
+     - 4, 2, 6, 64
+     - AMO
+     - Operation, size, byte offset in the line and operand
+   * - ``aq``, ``rl``
+     - 1, 1
+     - AMO
+     - Ordering bits of the AMO
+
+The LSU keeps at most one READ outstanding per line and per MSHR. It sends
+no READ for a line while the drain holds stores to that line that the L2 has
+not accepted. It sends no request while ``link_ready_i`` is low.
+
+Responses
+~~~~~~~~~
+
+.. list-table:: ``csl_l2_rsp_t``
+   :header-rows: 1
+   :widths: 20 10 25 45
+
+   * - Field
+     - Bits
+     - Used by
+     - Meaning
+   * - ``op``
+     - 2
+     - all
+     - ``L2_FILL``, ``L2_WRITE_ACK``, ``L2_AMO_RESP`` or ``L2_PROBE``
+   * - ``mshr_id``
+     - 4
+     - FILL
+     - MSHR of the READ
+   * - ``line``
+     - 50
+     - PROBE
+     - PA[55:6] of the probed line
+   * - ``alias_bits``
+     - 2
+     - PROBE
+     - Alias of the L1 copy recorded by the L2, or 0 when none is recorded
+   * - ``data``
+     - 512
+     - FILL, AMO_RESP
+     - Line data, or the old value of an AMO in its bytes at
+       ``amo_offset``
+   * - ``error``
+     - 1
+     - FILL, WRITE_ACK, AMO_RESP
+     - The L2 could not perform the request
+
+The L2 sends one FILL per READ and one WRITE_ACK per WRITE. A probe accepted in cycle *t* is
+acknowledged by a ``probe_ack_o`` pulse in cycle *t* + 1 or later, after the
+L1 copy of the line (if any) has been invalidated and the LQ has been
+searched for loads of the line. Acknowledgements come in probe order, one
+pulse per probe.
+
+A FILL with ``error`` set installs nothing, and the loads waiting on it
+complete with a load access fault. A WRITE_ACK with ``error`` set sets
+ERROR.WRITE_ERROR. The store itself has already completed and no exception
+is raised.
+
+L2 contract
+~~~~~~~~~~~
+
+The L2 is outside this block, but the LSU relies on the rules below, and the
+testbench L2 model must keep them.
+
+#. The L2 performs requests to one line in the order it accepts them, and
+   performs this LSU's WRITEs and AMOs in the order it accepts them,
+   whatever their lines.
+#. WRITE_ACKs come in the acceptance order of their WRITEs. A WRITE is
+   globally visible when its WRITE_ACK is sent, and the LSU treats a store as
+   visible to other harts only then.
+#. Before another agent's write to a line is performed, the L2 sends a PROBE
+   for the line and waits for its acknowledgement. It does so even when it
+   has recorded no L1 copy of the line, because the probe must also reach the
+   LQ. Every request accepted before that acknowledgement is ordered before
+   the remote write.
+#. The L2 keeps at most one alias of a line in this L1. Before it fills a
+   line under a new alias, it probes the old one, and that PROBE precedes the
+   FILL on the response channel.
+#. A FILL sent before a pending remote write to its line is performed is
+   followed by a PROBE for the line.
+#. The L2 accepts requests without waiting for probe acknowledgements, and
+   the LSU accepts responses without waiting to send requests.
+#. The L2 sends no response while ``link_ready_i`` is low.
+
+The LSU keeps these rules on its side:
+
+#. A PROBE takes effect after every FILL accepted before it. A fill that
+   precedes a probe of its line is therefore invalidated by it.
+#. A PROBE invalidates the line only in the set of its alias. The other
+   alias sets are kept free of the line by the alias rule above and by the
+   write-buffer rule on the Design page.
+#. When the L2 accepts a READ, the write-buffer entries of that line are
+   dropped, because their stores were accepted by the L2 before the READ,
+   and a copy of the line under another alias is invalidated.
+#. Lines are evicted silently. The L2's record may name a line that the L1
+   no longer holds, and a probe for it is acknowledged like any other.
+
+Link
+~~~~
+
+The link handshake tells the L2 when this LSU has lost its state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Step
+     - LSU
+     - L2
+   * - 1
+     - Holds ``link_active_o`` low in reset.
+     - On ``link_active_o`` low, drops this LSU's outstanding requests and
+       owed responses, treats its pending probes as acknowledged and its L1
+       as empty, then drives ``link_ready_i`` low.
+   * - 2
+     - After reset, raises ``link_active_o`` once ``link_ready_i`` is low.
+     - Keeps ``link_ready_i`` low while ``link_active_o`` is low.
+   * - 3
+     - Sends no request and accepts no response while ``link_ready_i`` is
+       low.
+     - Raises ``link_ready_i`` after ``link_active_o`` rises.
+
+The L2 lowers ``link_ready_i`` only in step 1. Holding ``link_active_o`` low
+until ``link_ready_i`` falls makes sure that the L2 sees even a short reset.
+
+Registers
+---------
+
+The register bus is a valid/ready request port and a response without
+ready. ``reg_req_ready_o`` is high when no response is pending, and depends on
+registered state only. A request accepted in cycle *t* is answered by
+``reg_rsp_valid_o`` in cycle *t* + 1 exactly, so the bus takes at most one
+request every two cycles.
+
+.. list-table:: Register bus payloads
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``reg_req_i.addr``
+     - 12
+     - Byte address, a multiple of 4
+   * - ``reg_req_i.write``
+     - 1
+     - 1 for a write
+   * - ``reg_req_i.wdata``
+     - 32
+     - Write data
+   * - ``reg_rsp_o.rdata``
+     - 32
+     - Read data, 0 for a write
+   * - ``reg_rsp_o.error``
+     - 1
+     - The access was refused and changed nothing
+
+An access to an unmapped or unaligned address, and a write to a read-only
+register, answers ``error`` = 1 and changes nothing. A read of a write-only
+register returns 0 without error. Reserved bits read 0 and ignore writes.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 15 20 10 55
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x43534C55
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00000100
+   * - 0x008
+     - CONFIG
+     - RO
+     - Build configuration (0x08081040 for variant A, 0x08081041 for B)
+   * - 0x00C
+     - STATUS
+     - RO
+     - Live state
+   * - 0x010
+     - ERROR
+     - RW1C
+     - Sticky error flags
+   * - 0x014
+     - COUNTER_CTRL
+     - WO
+     - Counter control
+   * - 0x100 + 8 *n*
+     - COUNTER\ *n*\ _LO
+     - RO
+     - Low half of counter *n*. Reading it captures the high half
+   * - 0x104 + 8 *n*
+     - COUNTER\ *n*\ _HI
+     - RO
+     - High half of counter *n* as captured by the last read of
+       COUNTER\ *n*\ _LO
+
+.. list-table:: CONFIG
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 0
+     - Variant (0 = A, 1 = B)
+   * - 7:4
+     - Banks
+   * - 15:8
+     - MSHR entries
+   * - 23:16
+     - Write-buffer entries per bank
+   * - 31:24
+     - Drain entries
+
+.. list-table:: STATUS
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 0
+     - TSO in force
+   * - 1
+     - SSBD in force (0 in this release)
+   * - 2
+     - L2 link up (``link_active_o`` and ``link_ready_i`` both high)
+   * - 3
+     - STB2 empty
+   * - 4
+     - Drain acknowledged. Every store that has left STB2 has its WRITE_ACK
+   * - 11:8
+     - Active banks, one bit a bank (0xF in this release)
+
+.. list-table:: ERROR and COUNTER_CTRL
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Register
+     - Bits
+     - Field
+   * - ERROR
+     - 0
+     - WRITE_ERROR. Set when a WRITE_ACK carries ``error``. Writing 1 clears
+       it.
+   * - COUNTER_CTRL
+     - 0
+     - Writing 1 clears every counter. Writing 0 has no effect.
+
+The counters are 64 bits wide and wrap to zero. Events at the four slices
+are counted separately, so a counter can advance by up to four in a cycle.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - *n*
+     - Name
+     - Event
+   * - 0
+     - loads
+     - A load part in E3, replays included
+   * - 1
+     - stores
+     - A store part in E3, replays included
+   * - 2
+     - check waits
+     - A load check that found an older store the cache cannot show yet
+   * - 3
+     - ordering violations
+     - A store found a younger performed load that overlaps it
+   * - 4
+     - redispatch requests
+     - A redispatch request accepted by the core
+   * - 5
+     - reroutes
+     - A µop part sent to another slice
+   * - 6
+     - replays
+     - An LQ or STB2 replay given a bank slot
+   * - 7
+     - misses
+     - A translated load part in E3 that missed the L1, merges and refusals
+       included
+
+Memory model
+------------
+
+The LSU keeps RVWMO, or TSO when STATUS.TSO is set. The mode is chosen at
+reset by ``reset_tso`` in this release.
+
+Loads
+~~~~~
+
+A load returns, for each byte, the value of the youngest older store to that
+byte in program order, and otherwise memory. A load never returns a value
+that breaks the ordering mode in force. The LSU reaches this by waiting,
+replaying or asking for a redispatch, and a load that completes has passed
+its check.
+
+Drain and write acknowledgements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every committed store reaches the L2 exactly once, in a WRITE whose mask
+covers its bytes. Stores to one line reach the L2 in program order. Under
+TSO, all stores reach the L2 in program order. Several stores to one line may
+be merged into one WRITE, as the drain rules on the Design page allow.
+STATUS bits 3 and 4 together tell you that every committed store is globally
+visible.
+
+Probes and squashes
+~~~~~~~~~~~~~~~~~~~
+
+A probe invalidates the line and searches the LQ. A performed load that has
+not retired and is hit by the search is squashed (a redispatch from it) when:
+
+* in either mode, an older FENCE, AMO or acquire has not completed;
+* in RVWMO, an older load to the same line has not performed;
+* in TSO, any older load has not performed.
+
+Where requests meet
+-------------------
+
+The table gives the outcome wherever two requests meet on one byte, line,
+set, bank slot, entry or cycle. Where it says the order is free, either
+outcome may be observed, and a test must accept both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Load and older store to the same byte, store address known at the
+       load's check
+     - If the youngest such store is not yet visible in the bank, the load
+       waits until it is, then replays and returns its byte.
+   * - Load and older store to the same byte, store address unknown at the
+       load's check
+     - When the store executes, it finds the performed load and the LSU asks
+       for a redispatch from the load.
+   * - Load and older store to the same byte in E3 in the same cycle
+     - Either the load's check waits for the store or the store's search
+       redispatches the load. The order is free. The load never completes
+       with the older value.
+   * - Load and younger store to the same byte
+     - The load never sees the younger store.
+   * - Load assembled from several stores and memory
+     - Each byte follows the load rule on its own. The load completes after
+       the last byte is known.
+   * - Two stores to the same byte
+     - The younger one wins in the cache and at the L2. Stores of one line
+       reach the L2 in program order.
+   * - Load of a line whose committed store is in the bank write buffer
+     - If the line is cached under any alias, the load sees the store's
+       bytes, because the write buffer is searched by PA. If the line is not
+       cached, the load misses even when the write buffer holds all its
+       bytes.
+   * - Store written to the write buffer while the line is cached under
+       another alias
+     - The copy under the other alias is invalidated or updated, so no alias
+       keeps the old bytes.
+   * - Two misses to one line
+     - The second merges into the MSHR of the first. Two accesses to one
+       line never reach E3 in one cycle, because a line lives in one bank.
+   * - Two misses to one line under different aliases
+     - The second merges. After the fill it replays, misses in the set of its
+       own alias and sends a new READ, before whose FILL the L2 probes the
+       first alias.
+   * - Miss while every MSHR is busy
+     - The load waits and replays when an MSHR frees.
+   * - Miss to a line whose fill is being written
+     - The load replays at once.
+   * - Miss to a line with stores in the drain
+     - The READ waits until the drain has written them, and the FILL
+       includes them.
+   * - Store committed to a line whose READ is outstanding
+     - Its write-buffer entry waits for the FILL and applies after it.
+   * - Fill and write-buffer update to one set
+     - Each takes two back-to-back slots reserved a cycle ahead. Nothing else
+       touches the set between the read and the write.
+   * - Probe and load of one line
+     - A load in an earlier slot has performed and is subject to the squash
+       rules. A load in a later slot misses. They never share a slot.
+   * - PROBE after a FILL of its line
+     - The fill is written and then invalidated. Loads woken by the fill take
+       their slots before the probe, so they perform first.
+   * - PROBE for a line not in the L1
+     - Nothing is invalidated. The LQ is searched and the probe is
+       acknowledged.
+   * - Eviction of a line with performed loads that have not retired
+     - The L2 still probes before every remote write to the line, so those
+       loads stay subject to the squash rules.
+   * - PROBE while the READ of its line is outstanding
+     - The probe is acknowledged without waiting for the FILL. The L2 follows
+       the FILL with another probe if the remote write is still pending.
+   * - PROBE and write-buffer entry of one line
+     - The line is invalidated. The entry stays for loads until it updates
+       the array, finds the line gone and is dropped.
+   * - WRITE and remote write to one line
+     - Ordered by the L2 by acceptance against the probe acknowledgement.
+       The LSU never reorders them.
+   * - Two issued µops for one bank in one cycle
+     - The µop on the bank's own port takes the E2 slot. The others wait in
+       the bank's reroute queue, in an order that is free.
+   * - Bank slot claimed by several sources
+     - Slot priorities on the Design page decide. An accepted µop is never
+       preempted.
+   * - Flush and issue in one cycle
+     - A µop of a removed entry is discarded. Others proceed.
+   * - Flush and completion, load data or redispatch in one cycle
+     - Outputs naming removed µops are void in that cycle and absent after.
+   * - Flush and commit in one cycle
+     - Both apply. Committed stores are never removed.
+   * - Redispatch causes for several loads in one cycle
+     - The oldest is requested. Causes for loads removed by the flush are
+       dropped.
+   * - Store execution and flush of its entry in one cycle
+     - The store is removed and its search result dropped.
+   * - SFENCE.VMA and lookup in the same cycle
+     - The lookup may use the removed entry. The order is free.
+   * - Store merging into a drain entry that is being written
+     - The store does not merge and opens a new entry, written after it.
+   * - Counter event and counter read in one cycle
+     - The read returns the value with or without the event. The order is
+       free.
+   * - Counter event and COUNTER_CTRL clear in one cycle
+     - The event may or may not be counted. The order is free.
+   * - WRITE_ACK error and a write of 1 to ERROR in one cycle
+     - WRITE_ERROR stays set.
+
+Reset
+-----
+
+While ``rst_ni`` is low, every ready output and every valid output is low,
+``probe_ack_o`` and ``link_active_o`` are low, ``predict_o`` and
+``complete_o`` are zero, and no port accepts a transfer. Inputs are ignored.
+
+Reset discards every µop and store in flight, including committed stores
+that the L2 has not accepted, and clears the DTLB, the cache valid bits, the
+MSHRs, the write buffers and the drain. Registers return to their reset
+values, ERROR to 0 and every counter to 0. Array contents are not reset.
+
+``dispatch_ready_o``, every ``issue_ready_o``, ``sfence_ready_o`` and
+``reg_req_ready_o`` are asserted no later than the second cycle after
+``rst_ni`` rises, so a transfer offered in the first cycle after reset is
+accepted at once or in the next cycle. The first LQ and SQ ids after reset
+are 0. The L2 link comes up by the steps under Link, and misses and stores
+wait for it.
+
+The core and the walker must be reset with the LSU. The L2 need not be, and
+learns of the reset through the link.
+
+Not in this release
+-------------------
+
+The following are part of the architecture but not of this release. Their
+intended behaviour is given so that you can plan for it. No register address
+is assigned to them yet.
+
+Ordering-mode and SSBD registers
+   A write selects RVWMO or TSO, or sets speculative-store-bypass disable,
+   for the running context. It takes effect in program order at the point of
+   dispatch where it is accepted. Until every store older than that point
+   has its WRITE_ACK, the rules of both modes apply and the stronger wins.
+   The new mode is in force, and shown in STATUS, within 32 cycles after
+   that acknowledgement. Reservations and µops in flight survive a switch.
+   Each LQ entry records the mode at its dispatch, and the stricter of that
+   and the current mode applies to it until it retires. Under SSBD a load's
+   data is released only when every older store has its address and none
+   that the cache cannot yet show overlaps it.
+
+Bank configuration register
+   A write fences the cache from four banks to two (banks 0 and 1, bank
+   VA[6], set VA[12:7], alias VA[12]) or back. Issue stops on all ports
+   until the slice pipelines, reroute queues and fills are empty. The write
+   buffers are dropped, whose stores are already in the drain, every line is
+   invalidated, and the bank map switches before issue reopens. STB2, the
+   LQ and the drain are untouched. A fence completes within 3,000 cycles
+   with all 16 MSHRs busy against a 20-cycle L2. STATUS bits 11:8 show the
+   active banks.
+
+Atomics and fences
+   LR, SC, AMO, FENCE and FENCE.TSO execute at the head of the ROB when
+   ``commit_i.go`` names them. A FENCE with W in its predecessor set and R
+   in its successor set completes once every older store has its
+   WRITE_ACK, and other fences once their drain barrier is placed. An AMO
+   waits for older stores to be acknowledged and for no MSHR to be open on
+   its line, invalidates its L1 copy, searches the LQ as a probe does, and is
+   performed by the L2 (``L2_AMO`` and ``L2_AMO_RESP``). No READ for that
+   line is sent until the AMO_RESP arrives. An SC with its reservation
+   sends a WRITE, and the LSU holds back the acknowledgement of a probe to
+   that line until the WRITE is accepted. Misaligned LR, SC and AMO raise
+   an address-misaligned exception (causes 4 and 6).
+
+STB1, predictors and variant B replication
+   STB1 forwarding with its ``skip_stb1`` recovery, the bank, store-set and
+   non-forwarding store predictors on ``predict_o``, and the replicated
+   pairs of variant B with ``pair_issue``.
