@@ -1,0 +1,24 @@
+"""Unit testbenches, run under Verilator through dv/unit/run_unit.sh."""
+
+import pathlib
+import subprocess
+
+import pytest
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+UNITS = sorted(p.parent.name for p in (ROOT / "dv" / "unit").glob("*/top"))
+SEEDS = (1, 2)
+
+
+@pytest.mark.parametrize("seed", SEEDS)
+@pytest.mark.parametrize("unit", UNITS)
+def test_unit(unit, seed):
+    run = subprocess.run(
+        [str(ROOT / "dv" / "unit" / "run_unit.sh"), unit, str(seed)],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        timeout=1200,
+    )
+    print(run.stdout[-4000:])
+    assert run.returncode == 0, run.stdout[-2000:] + run.stderr[-2000:]
