@@ -1,0 +1,35 @@
+# Tool commands of the sign-off flow: gatesyn (synthesis, elaboration checks)
+# and Poppy (simulation). Everything that names them lives in this folder.
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+ASAP7_SLOW_LIBS := \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram7_64x256.lib
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_VARIANT ?= a
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	@for v in $(VARIANTS); do \
+	  echo "elab: gatesyn lint variant $$v"; \
+	  gatesyn lint --top csl_lsu --rules chip --no-latches \
+	    --ours rtl/sim/fakeram7_64x256.sv -Irtl -f rtl/csl_lsu_$$v.f || exit 1; \
+	done
+	@echo "elab: clean"
+
+# Synthesis of the whole block at the slow corner
+synth:
+	@mkdir -p $(BUILD)/synth
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	gatesyn --top csl_lsu $(foreach l,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
+	  --blackbox fakeram7_64x256 --threads $(SYNTH_THREADS) \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	  --sdc syn/csl_lsu.sdc --same-polarity -o $(BUILD)/synth/csl_lsu_$(SYNTH_VARIANT).v \
+	  -Irtl -f rtl/csl_lsu_$(SYNTH_VARIANT).f rtl/sim/fakeram7_64x256.sv \
+	  2>&1 | tee $(BUILD)/synth/synth_$(SYNTH_VARIANT).log
+	@grep -q . $(BUILD)/synth/csl_lsu_$(SYNTH_VARIANT).v || { echo "synth: no netlist"; exit 1; }
