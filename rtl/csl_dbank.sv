@@ -1,0 +1,623 @@
+// Data cache bank
+
+module csl_dbank
+  import csl_pkg::*;
+#(
+    parameter csl_cfg_t Cfg = CslCfgDefault,
+    parameter int unsigned Bank = 0
+) (
+    input logic clk_i,
+    // The assertions also sample the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Slot sources
+    output logic     slot_allow_o,
+    input  logic     e1_valid_i,
+    input  csl_uop_t e1_uop_i,
+    input  logic     reroute_valid_i,
+    input  csl_uop_t reroute_uop_i,
+    output logic     reroute_pop_o,
+    input  logic     lq_replay_valid_i,
+    input  csl_uop_t lq_replay_uop_i,
+    input  logic     lq_replay_wake_i,
+    output logic     lq_replay_ready_o,
+    input  logic     sq_replay_valid_i,
+    input  csl_uop_t sq_replay_uop_i,
+    output logic     sq_replay_ready_o,
+
+    // Fills and probes
+    input  logic       fill_valid_i,
+    input  csl_fill_t  fill_i,
+    output logic       fill_ready_o,
+    output logic       fill_done_o,
+    input  logic       probe_valid_i,
+    input  csl_probe_t probe_i,
+    output logic       probe_ready_o,
+    output logic       probe_done_o,
+    input  logic       read_sent_valid_i,
+    input  line_t      read_sent_line_i,
+
+    // Committed stores
+    input  logic              wb_valid_i,
+    input  csl_store_commit_t wb_i,
+    output logic              wb_ready_o,
+
+    // Pipeline
+    output logic         e2_valid_o,
+    output csl_uop_t     e2_uop_o,
+    input  csl_tlb_rsp_t tlb_rsp_i,
+    output csl_e3_t      e3_o,
+    output csl_e4_t      e4_o,
+
+    // Flush
+    input logic       flush_valid_i,
+    input csl_flush_t flush_i
+);
+
+  localparam int unsigned Sets = 1 << SET_W;
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfBytes = LINE_BYTES / Halves;
+  localparam int unsigned HalfW = HalfBytes * 8;
+  localparam int unsigned TagRowW = WAYS * TAG_W;
+  localparam int unsigned PlruW = WAYS - 1;
+  localparam int unsigned Entries = Cfg.wb_entries;
+  localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned HalfBit = LINE_OFFSET_W - 1;
+  localparam int unsigned TagLsb = PAGE_OFFSET_W - LINE_OFFSET_W;
+
+  typedef enum logic [2:0] {
+    OP_IDLE       = 3'd0,
+    OP_UOP        = 3'd1,
+    OP_FILL_READ  = 3'd2,
+    OP_FILL_WRITE = 3'd3,
+    OP_PROBE      = 3'd4,
+    OP_WB_READ    = 3'd5,
+    OP_WB_WRITE   = 3'd6,
+    OP_WB_LOOK    = 3'd7
+  } slot_op_e;
+
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [HalfBytes-1:0][7:0] half_t;
+
+  // Set of a line cached under an alias, from line address bits 5 to 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t line_set(logic [5:1] line_low, logic [ALIAS_W-1:0] alias_bits);
+    return (Cfg.banks == 4) ? {alias_bits, line_low[5:2]} : {alias_bits[0], line_low[5:1]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // µops removed by a flush
+  function automatic logic flushed(uop_kind_e kind, lq_id_t lq_id, sq_id_t sq_id);
+    if (kind == UOP_STORE) begin
+      return !sq_older(sq_id, flush_i.sq_id);
+    end
+    return !lq_older(lq_id, flush_i.lq_id);
+  endfunction
+
+  // Tree pseudo-LRU over four ways
+  function automatic logic [WAY_W-1:0] plru_victim(logic [PlruW-1:0] bits);
+    return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
+  endfunction
+
+  function automatic logic [PlruW-1:0] plru_touch(logic [PlruW-1:0] bits, logic [WAY_W-1:0] way);
+    logic [PlruW-1:0] next;
+    next = bits;
+    next[0] = !way[1];
+    if (way[1]) begin
+      next[2] = !way[0];
+    end else begin
+      next[1] = !way[0];
+    end
+    return next;
+  endfunction
+
+  // Align and extend a load from its granule
+  function automatic logic [XLEN-1:0] align_load(logic [GRANULE_BYTES-1:0][7:0] granule,
+                                                 mem_size_e size, logic is_unsigned,
+                                                 logic [2:0] offset);
+    logic [XLEN-1:0] shifted;
+    logic [XLEN-1:0] value;
+    shifted = granule >> {offset, 3'b000};
+    unique case (size)
+      SIZE_B:  value = {{(XLEN - 8) {!is_unsigned && shifted[7]}}, shifted[7:0]};
+      SIZE_H:  value = {{(XLEN - 16) {!is_unsigned && shifted[15]}}, shifted[15:0]};
+      SIZE_W:  value = {{(XLEN - 32) {!is_unsigned && shifted[31]}}, shifted[31:0]};
+      SIZE_D:  value = shifted;
+      default: value = shifted;
+    endcase
+    return value;
+  endfunction
+
+  // Arbiter
+  logic running;
+  logic write_slot;
+  logic fill_request;
+  logic wake_request;
+  logic lq_request;
+  logic grant_e1;
+  logic grant_fill;
+  logic grant_wake;
+  logic grant_probe;
+  logic grant_wb;
+  logic grant_reroute;
+  logic grant_lq;
+  logic grant_sq;
+
+  // Write buffer
+  logic [Entries-1:0] wb_busy;
+  logic job_valid;
+  logic [IdxW-1:0] job_idx;
+  logic job_look;
+  set_t job_set;
+  tag_t job_tag;
+  logic wb_forced;
+  logic rmw_valid;
+  logic rmw_ok;
+  logic rmw_write;
+  logic [LINE_BYTES-1:0] rmw_mask;
+  logic [LINE_BYTES-1:0][7:0] rmw_data;
+  logic look_valid;
+  logic look_ok;
+  logic [GRANULE_BYTES-1:0] wb_mask;
+  logic [GRANULE_BYTES-1:0][7:0] wb_data;
+
+  // Stages
+  slot_op_e e2_op_q;
+  slot_op_e e2_op_d;
+  set_t e2_set_q;
+  set_t e2_set_d;
+  tag_t e2_tag_q;
+  tag_t e2_tag_d;
+  logic [IdxW-1:0] e2_idx_q;
+  logic [IdxW-1:0] e2_idx_d;
+  csl_uop_t e2_uop_q;
+  csl_uop_t e2_uop_d;
+  slot_op_e e3_op_q;
+  set_t e3_set_q;
+  tag_t e3_tag_q;
+  logic [IdxW-1:0] e3_idx_q;
+  csl_uop_t e3_uop_q;
+  logic e4_valid_q;
+  csl_uop_t e4_uop_q;
+  logic [XLEN-1:0] e4_data_q;
+  logic [GRANULE_BYTES-1:0][7:0] e4_raw_q;
+  logic fill_done_q;
+  logic probe_done_q;
+
+  // Arrays
+  logic [Sets-1:0][WAYS-1:0] valid_q;
+  logic [Sets-1:0][WAYS-1:0] valid_d;
+  logic [Sets-1:0][PlruW-1:0] plru_q;
+  logic [Sets-1:0][PlruW-1:0] plru_d;
+  logic tag_req;
+  logic tag_we;
+  tag_t [WAYS-1:0] tag_rdata;
+  tag_t [WAYS-1:0] tag_wdata;
+  logic [WAYS-1:0][Halves-1:0] data_req;
+  logic [WAYS-1:0][Halves-1:0] data_we;
+  half_t [WAYS-1:0][Halves-1:0] data_rdata;
+  half_t [WAYS-1:0][Halves-1:0] data_wdata;
+
+  // Compare and select
+  tag_t compare_tag;
+  logic [WAYS-1:0] tag_match;
+  logic tag_hit;
+  logic [WAY_W-1:0] hit_way;
+  logic [WAY_W-1:0] victim;
+  logic e3_uop_valid;
+  logic e3_load;
+  logic translated;
+  logic load_tag_hit;
+  logic covered;
+  logic [GRANULE_BYTES-1:0][7:0] array_granule;
+  logic [GRANULE_BYTES-1:0][7:0] merged;
+
+  // Arbitrate the slot
+  assign write_slot   = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
+  assign fill_request = fill_valid_i && (e2_op_q != OP_FILL_READ) && (e2_op_q != OP_FILL_WRITE);
+  assign wake_request = lq_replay_valid_i && lq_replay_wake_i;
+  assign lq_request   = lq_replay_valid_i && !lq_replay_wake_i;
+
+  csl_dbank_arb u_arb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_slot_i   (write_slot),
+      .e1_valid_i     (e1_valid_i),
+      .fill_valid_i   (fill_request),
+      .wake_valid_i   (wake_request),
+      .probe_valid_i  (probe_valid_i),
+      .wb_valid_i     (job_valid),
+      .wb_two_slot_i  (!job_look),
+      .wb_forced_i    (wb_forced),
+      .reroute_valid_i(reroute_valid_i),
+      .lq_valid_i     (lq_request),
+      .sq_valid_i     (sq_replay_valid_i),
+      .running_o      (running),
+      .slot_allow_o   (slot_allow_o),
+      .grant_e1_o     (grant_e1),
+      .grant_fill_o   (grant_fill),
+      .grant_wake_o   (grant_wake),
+      .grant_probe_o  (grant_probe),
+      .grant_wb_o     (grant_wb),
+      .grant_reroute_o(grant_reroute),
+      .grant_lq_o     (grant_lq),
+      .grant_sq_o     (grant_sq)
+  );
+
+  assign reroute_pop_o = grant_reroute;
+  assign lq_replay_ready_o = grant_wake || grant_lq;
+  assign sq_replay_ready_o = grant_sq;
+  assign probe_ready_o = grant_probe;
+
+  // Hand the fill over in its write slot
+  assign fill_ready_o = e2_op_q == OP_FILL_WRITE;
+
+  // Load the winner into E2
+  always_comb begin
+    csl_uop_t uop;
+    logic take_uop;
+    e2_op_d = OP_IDLE;
+    e2_set_d = e2_set_q;
+    e2_tag_d = e2_tag_q;
+    e2_idx_d = e2_idx_q;
+    e2_uop_d = e2_uop_q;
+    take_uop = 1'b1;
+    uop = e1_uop_i;
+    unique case (1'b1)
+      grant_reroute: uop = reroute_uop_i;
+      grant_wake, grant_lq: uop = lq_replay_uop_i;
+      grant_sq: uop = sq_replay_uop_i;
+      grant_e1: uop = e1_uop_i;
+      default: take_uop = 1'b0;
+    endcase
+
+    if (e2_op_q == OP_FILL_READ) begin
+      e2_op_d = OP_FILL_WRITE;
+    end else if (e2_op_q == OP_WB_READ) begin
+      e2_op_d = OP_WB_WRITE;
+    end else if (take_uop) begin
+      e2_uop_d = uop;
+      e2_set_d = set_of(uop.va, Cfg.banks);
+      e2_op_d  = (flush_valid_i && flushed(uop.kind, uop.lq_id, uop.sq_id)) ? OP_IDLE : OP_UOP;
+    end else if (grant_fill) begin
+      e2_op_d  = OP_FILL_READ;
+      e2_set_d = fill_i.set;
+      e2_tag_d = fill_i.line[LINE_W-1:TagLsb];
+    end else if (grant_probe) begin
+      e2_op_d  = OP_PROBE;
+      e2_set_d = line_set(probe_i.line[5:1], probe_i.alias_bits);
+      e2_tag_d = probe_i.line[LINE_W-1:TagLsb];
+    end else if (grant_wb) begin
+      e2_op_d  = job_look ? OP_WB_LOOK : OP_WB_READ;
+      e2_set_d = job_set;
+      e2_tag_d = job_tag;
+      e2_idx_d = job_idx;
+    end
+  end
+
+  // Translate loads and stores in E2
+  assign e2_valid_o = (e2_op_q == OP_UOP) && (e2_uop_q.kind != UOP_RETURN);
+  assign e2_uop_o = e2_uop_q;
+
+  // Compare the tag row read in E2
+  assign compare_tag = (e3_op_q == OP_UOP) ? tlb_rsp_i.pa[PA_W-1:PAGE_OFFSET_W] : e3_tag_q;
+  always_comb begin
+    hit_way = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      tag_match[w] = valid_q[e3_set_q][w] && (tag_rdata[w] == compare_tag);
+      if (tag_match[w]) begin
+        hit_way = WAY_W'(w);
+      end
+    end
+  end
+  assign tag_hit = |tag_match;
+
+  // Choose the fill victim, a present copy first, then an invalid way
+  always_comb begin
+    victim = plru_victim(plru_q[e3_set_q]);
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (!valid_q[e3_set_q][w]) begin
+        victim = WAY_W'(w);
+      end
+    end
+    if (tag_hit) begin
+      victim = hit_way;
+    end
+  end
+
+  // Write buffer read-modify-write and alias lookups
+  assign rmw_valid  = e2_op_q == OP_WB_WRITE;
+  assign rmw_write  = rmw_valid && rmw_ok && tag_hit;
+  assign look_valid = e3_op_q == OP_WB_LOOK;
+
+  always_comb begin
+    wb_busy = '0;
+    if (e2_op_q inside {OP_WB_READ, OP_WB_WRITE, OP_WB_LOOK}) begin
+      wb_busy[e2_idx_q] = 1'b1;
+    end
+    if (e3_op_q inside {OP_WB_READ, OP_WB_WRITE, OP_WB_LOOK}) begin
+      wb_busy[e3_idx_q] = 1'b1;
+    end
+  end
+
+  csl_dbank_wb #(
+      .Cfg (Cfg),
+      .Bank(Bank)
+  ) u_wb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (running),
+      .store_valid_i    (wb_valid_i),
+      .store_i          (wb_i),
+      .store_ready_o    (wb_ready_o),
+      .read_sent_valid_i(read_sent_valid_i),
+      .read_sent_line_i (read_sent_line_i),
+      .fill_write_i     (e2_op_q == OP_FILL_WRITE),
+      .fill_line_i      (fill_i.line),
+      .busy_i           (wb_busy),
+      .job_grant_i      (grant_wb),
+      .job_valid_o      (job_valid),
+      .job_idx_o        (job_idx),
+      .job_look_o       (job_look),
+      .job_set_o        (job_set),
+      .job_tag_o        (job_tag),
+      .forced_o         (wb_forced),
+      .rmw_valid_i      (rmw_valid),
+      .rmw_idx_i        (e2_idx_q),
+      .rmw_hit_i        (tag_hit),
+      .rmw_ok_o         (rmw_ok),
+      .rmw_mask_o       (rmw_mask),
+      .rmw_data_o       (rmw_data),
+      .look_valid_i     (look_valid),
+      .look_idx_i       (e3_idx_q),
+      .look_hit_i       (tag_hit),
+      .look_ok_o        (look_ok),
+      .lookup_line_i    (tlb_rsp_i.pa[PA_W-1:LINE_OFFSET_W]),
+      .lookup_granule_i (e3_uop_q.va[LINE_OFFSET_W-1:3]),
+      .lookup_mask_o    (wb_mask),
+      .lookup_data_o    (wb_data)
+  );
+
+  // Drive the macros from E2
+  always_comb begin
+    tag_req = 1'b0;
+    tag_we = 1'b0;
+    tag_wdata = tag_rdata;
+    data_req = '0;
+    data_we = '0;
+    unique case (e2_op_q)
+      OP_UOP: begin
+        if (e2_uop_q.kind == UOP_LOAD) begin
+          tag_req = 1'b1;
+          for (int w = 0; w < WAYS; w++) begin
+            data_req[w][e2_uop_q.va[HalfBit]] = 1'b1;
+          end
+        end
+      end
+      OP_FILL_READ, OP_PROBE, OP_WB_LOOK: begin
+        tag_req = 1'b1;
+      end
+      OP_WB_READ: begin
+        tag_req  = 1'b1;
+        data_req = '1;
+      end
+      OP_FILL_WRITE: begin
+        tag_req = 1'b1;
+        tag_we = 1'b1;
+        tag_wdata[victim] = e2_tag_q;
+        data_req[victim] = '1;
+        data_we[victim] = '1;
+      end
+      OP_WB_WRITE: begin
+        for (int h = 0; h < Halves; h++) begin
+          data_req[hit_way][h] = rmw_write && (|rmw_mask[h*HalfBytes+:HalfBytes]);
+          data_we[hit_way][h]  = rmw_write && (|rmw_mask[h*HalfBytes+:HalfBytes]);
+        end
+      end
+      OP_IDLE: begin
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Write fill halves, or merge entry bytes over the halves just read
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      for (int h = 0; h < Halves; h++) begin
+        for (int b = 0; b < HalfBytes; b++) begin
+          if (e2_op_q == OP_FILL_WRITE) begin
+            data_wdata[w][h][b] = fill_i.data[h*HalfBytes+b];
+          end else if (rmw_mask[h*HalfBytes+b]) begin
+            data_wdata[w][h][b] = rmw_data[h*HalfBytes+b];
+          end else begin
+            data_wdata[w][h][b] = data_rdata[w][h][b];
+          end
+        end
+      end
+    end
+  end
+
+  csl_ram_sp #(
+      .Depth(Sets),
+      .Width(TagRowW)
+  ) u_tag_ram (
+      .clk_i  (clk_i),
+      .req_i  (tag_req),
+      .we_i   (tag_we),
+      .addr_i (e2_set_q),
+      .wdata_i(tag_wdata),
+      .rdata_o(tag_rdata)
+  );
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_way
+    for (genvar half = 0; half < Halves; half++) begin : g_half
+      csl_ram_sp #(
+          .Depth(Sets),
+          .Width(HalfW)
+      ) u_data_ram (
+          .clk_i  (clk_i),
+          .req_i  (data_req[way][half]),
+          .we_i   (data_we[way][half]),
+          .addr_i (e2_set_q),
+          .wdata_i(data_wdata[way][half]),
+          .rdata_o(data_rdata[way][half])
+      );
+    end
+  end
+
+  // Select the way and merge write-buffer bytes in E3
+  assign e3_uop_valid = e3_op_q == OP_UOP;
+  assign e3_load = e3_uop_valid && (e3_uop_q.kind == UOP_LOAD);
+  assign translated = tlb_rsp_i.hit && !tlb_rsp_i.fault && !e3_uop_q.agu_fault;
+  assign load_tag_hit = e3_load && translated && tag_hit;
+  assign array_granule = data_rdata[hit_way][e3_uop_q.va[HalfBit]][e3_uop_q.va[HalfBit-1:3]*GRANULE_BYTES+:GRANULE_BYTES];
+
+  always_comb begin
+    for (int b = 0; b < GRANULE_BYTES; b++) begin
+      merged[b] = wb_mask[b] ? wb_data[b] : array_granule[b];
+    end
+  end
+  assign covered = (e3_uop_q.mask & ~wb_mask) == '0;
+
+  assign e3_o.valid = e3_uop_valid;
+  assign e3_o.uop = e3_uop_q;
+  assign e3_o.tlb = tlb_rsp_i;
+  assign e3_o.hit = e3_load && translated && (tag_hit || covered);
+  assign e3_o.way = hit_way;
+
+  // Update valid bits and pseudo-LRU
+  always_comb begin
+    valid_d = valid_q;
+    plru_d  = plru_q;
+    if (e2_op_q == OP_FILL_WRITE) begin
+      valid_d[e2_set_q][victim] = 1'b1;
+      plru_d[e2_set_q] = plru_touch(plru_q[e2_set_q], victim);
+    end
+    if (load_tag_hit) begin
+      plru_d[e3_set_q] = plru_touch(plru_q[e3_set_q], hit_way);
+    end
+    if (tag_hit && ((e3_op_q == OP_PROBE) || (look_valid && look_ok))) begin
+      valid_d[e3_set_q][hit_way] = 1'b0;
+    end
+  end
+
+  // Advance the stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_op_q <= OP_IDLE;
+      e3_op_q <= OP_IDLE;
+      e4_valid_q <= 1'b0;
+      fill_done_q <= 1'b0;
+      probe_done_q <= 1'b0;
+      valid_q <= '0;
+      plru_q <= '0;
+    end else begin
+      e2_op_q <= e2_op_d;
+      if ((e2_op_q == OP_UOP) && (flush_valid_i && flushed(
+              e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
+          ))) begin
+        e3_op_q <= OP_IDLE;
+      end else begin
+        e3_op_q <= e2_op_q;
+      end
+      e4_valid_q <= e3_uop_valid && !(flush_valid_i && flushed(
+          e3_uop_q.kind, e3_uop_q.lq_id, e3_uop_q.sq_id
+      ));
+      fill_done_q <= e2_op_q == OP_FILL_WRITE;
+      probe_done_q <= e3_op_q == OP_PROBE;
+      valid_q <= valid_d;
+      plru_q <= plru_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    e2_set_q <= e2_set_d;
+    e2_tag_q <= e2_tag_d;
+    e2_idx_q <= e2_idx_d;
+    e2_uop_q <= e2_uop_d;
+    e3_set_q <= e2_set_q;
+    e3_tag_q <= e2_tag_q;
+    e3_idx_q <= e2_idx_q;
+    e3_uop_q <= e2_uop_q;
+    e4_uop_q <= e3_uop_q;
+    e4_raw_q <= merged;
+    if (e3_uop_q.kind == UOP_RETURN) begin
+      e4_data_q <= e3_uop_q.data;
+    end else begin
+      e4_data_q <= align_load(merged, e3_uop_q.size, e3_uop_q.is_unsigned, e3_uop_q.va[2:0]);
+    end
+  end
+
+  assign e4_o.valid = e4_valid_q;
+  assign e4_o.uop = e4_uop_q;
+  assign e4_o.data = e4_data_q;
+  assign e4_o.raw = e4_raw_q;
+  assign fill_done_o = fill_done_q;
+  assign probe_done_o = probe_done_q;
+
+`ifndef SYNTHESIS
+  logic fill_set_ok;
+  assign fill_set_ok = fill_i.set == line_set(fill_i.line[5:1], fill_i.set[SET_W-1-:ALIAS_W]);
+
+  // Reserved pairs: nothing touches the set between read and write
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e3_op_q == OP_FILL_READ |-> e2_op_q == OP_FILL_WRITE && e2_set_q == e3_set_q)
+  else $error("fill read not followed by its write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e3_op_q == OP_WB_READ |-> e2_op_q == OP_WB_WRITE && e2_set_q == e3_set_q &&
+      e2_idx_q == e3_idx_q)
+  else $error("write-buffer read not followed by its write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e2_op_q inside {OP_FILL_WRITE, OP_WB_WRITE} |-> e3_op_q inside {OP_FILL_READ, OP_WB_READ})
+  else $error("array write without its reserved read");
+
+  // Fill handshake
+  logic fill_held;
+  csl_fill_t fill_last;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_held <= 1'b0;
+    end else begin
+      fill_held <= fill_valid_i && !fill_ready_o;
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    fill_last <= fill_i;
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_held |-> fill_valid_i && fill_i == fill_last)
+  else $error("fill withdrawn or changed before ready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ready_o |-> fill_valid_i)
+  else $error("fill ready without a fill");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_fill |-> fill_set_ok)
+  else $error("fill set does not match its line");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ready_o |=> fill_done_o)
+  else $error("fill done missing after the write");
+
+  // Probe handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_ready_o |-> probe_valid_i)
+  else $error("probe ready without a probe");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_ready_o |-> ##3 probe_done_o)
+  else $error("probe done missing");
+
+  // Every µop in E2 reaches E3 unless flushed
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e2_op_q == OP_UOP && !(flush_valid_i && flushed(
+      e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
+  )) |=> e3_o.valid)
+  else $error("µop lost between E2 and E3");
+
+  // Write-buffer writes only into the way that hit
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> $onehot(tag_match))
+  else $error("write-buffer update hit more than one way");
+`endif
+
+  // Fill identifiers stay with the miss unit
+  logic unused_fill;
+  assign unused_fill = ^fill_i.mshr_id;
+
+endmodule

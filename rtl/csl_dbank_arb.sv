@@ -1,0 +1,174 @@
+// Bank slot arbiter
+
+module csl_dbank_arb (
+    input logic clk_i,
+    // The assertions also sample the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Requests of this cycle
+    input logic write_slot_i,
+    input logic e1_valid_i,
+    input logic fill_valid_i,
+    input logic wake_valid_i,
+    input logic probe_valid_i,
+    input logic wb_valid_i,
+    input logic wb_two_slot_i,
+    input logic wb_forced_i,
+    input logic reroute_valid_i,
+    input logic lq_valid_i,
+    input logic sq_valid_i,
+
+    // Issue readiness and grants
+    output logic running_o,
+    output logic slot_allow_o,
+    output logic grant_e1_o,
+    output logic grant_fill_o,
+    output logic grant_wake_o,
+    output logic grant_probe_o,
+    output logic grant_wb_o,
+    output logic grant_reroute_o,
+    output logic grant_lq_o,
+    output logic grant_sq_o
+);
+
+  logic running_q;
+  logic withhold_q;
+  logic withhold_d;
+  logic allow_q;
+  logic wb_want_q;
+  logic wb_want_d;
+  logic yield_q;
+  logic yield_d;
+
+  logic promised;
+  logic two_slot_ok;
+  logic wb_ok;
+  logic wb_high;
+  logic wb_mid;
+  logic idle;
+  logic waiting;
+
+  // Issue readiness comes from registered state only
+  assign running_o = running_q;
+  assign slot_allow_o = !withhold_q;
+
+  // A slot promised last cycle belongs to the issued µop
+  assign promised = allow_q && e1_valid_i;
+
+  // A two-slot read needs the following slot unpromised
+  assign two_slot_ok = withhold_q;
+  assign wb_ok = wb_valid_i && (!wb_two_slot_i || two_slot_ok);
+
+  // Forced updates yield once to a waiting reroute
+  assign wb_high = wb_ok && wb_forced_i && !(yield_q && reroute_valid_i);
+  assign wb_mid = wb_ok && wb_forced_i;
+
+  // Pick the winner, highest priority first
+  always_comb begin
+    grant_e1_o = 1'b0;
+    grant_fill_o = 1'b0;
+    grant_wake_o = 1'b0;
+    grant_probe_o = 1'b0;
+    grant_wb_o = 1'b0;
+    grant_reroute_o = 1'b0;
+    grant_lq_o = 1'b0;
+    grant_sq_o = 1'b0;
+    if (!running_q || write_slot_i) begin
+      // Reset, or the write half of a reserved pair
+    end else if (promised) begin
+      grant_e1_o = 1'b1;
+    end else if (fill_valid_i && two_slot_ok) begin
+      grant_fill_o = 1'b1;
+    end else if (wake_valid_i) begin
+      grant_wake_o = 1'b1;
+    end else if (probe_valid_i) begin
+      grant_probe_o = 1'b1;
+    end else if (wb_high) begin
+      grant_wb_o = 1'b1;
+    end else if (reroute_valid_i) begin
+      grant_reroute_o = 1'b1;
+    end else if (wb_mid) begin
+      grant_wb_o = 1'b1;
+    end else if (lq_valid_i) begin
+      grant_lq_o = 1'b1;
+    end else if (sq_valid_i) begin
+      grant_sq_o = 1'b1;
+    end else if (e1_valid_i) begin
+      grant_e1_o = 1'b1;
+    end else if (wb_ok) begin
+      grant_wb_o = 1'b1;
+    end
+  end
+
+  // Withhold issue while another source waits for a slot
+  assign idle = !e1_valid_i && !fill_valid_i && !wake_valid_i && !probe_valid_i &&
+      !reroute_valid_i && !lq_valid_i && !sq_valid_i;
+  assign wb_want_d = wb_valid_i && !grant_wb_o && (wb_want_q || idle);
+  assign waiting = (fill_valid_i && !grant_fill_o) || (wake_valid_i && !grant_wake_o) ||
+      (probe_valid_i && !grant_probe_o) || (reroute_valid_i && !grant_reroute_o) ||
+      (lq_valid_i && !grant_lq_o) || (sq_valid_i && !grant_sq_o) ||
+      (wb_valid_i && !grant_wb_o && wb_forced_i) || wb_want_d;
+  assign withhold_d = !running_q || waiting;
+
+  // Track the one forced update granted while a reroute waits
+  always_comb begin
+    yield_d = yield_q;
+    if (grant_reroute_o || !reroute_valid_i) begin
+      yield_d = 1'b0;
+    end else if (grant_wb_o && wb_forced_i) begin
+      yield_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      withhold_q <= 1'b1;
+      allow_q <= 1'b0;
+      wb_want_q <= 1'b0;
+      yield_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+      withhold_q <= withhold_d;
+      allow_q <= slot_allow_o;
+      wb_want_q <= wb_want_d;
+      yield_q <= yield_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [7:0] grants;
+  assign grants = {
+    grant_e1_o,
+    grant_fill_o,
+    grant_wake_o,
+    grant_probe_o,
+    grant_wb_o,
+    grant_reroute_o,
+    grant_lq_o,
+    grant_sq_o
+  };
+
+  // One grant per slot, none in a reserved write slot
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grants))
+  else $error("more than one grant in a slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_slot_i |-> grants == '0)
+  else $error("grant in a reserved write slot");
+
+  // A promised slot goes to the issued µop
+  assert property (@(posedge clk_i) disable iff (!rst_ni) allow_q && e1_valid_i |-> grant_e1_o)
+  else $error("slot_allow promise broken");
+
+  // Issued µops arrive only in promised slots
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_i |-> allow_q)
+  else $error("issued µop without slot_allow");
+
+  // A two-slot read is granted only when its write slot is unpromised
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_fill_o || (grant_wb_o && wb_two_slot_i) |-> !slot_allow_o)
+  else $error("two-slot read granted under a promise");
+`endif
+
+endmodule

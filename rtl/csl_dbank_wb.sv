@@ -1,0 +1,401 @@
+// Bank write buffer
+
+module csl_dbank_wb
+  import csl_pkg::*;
+#(
+    parameter csl_cfg_t Cfg = CslCfgDefault,
+    parameter int unsigned Bank = 0,
+    localparam int unsigned Entries = Cfg.wb_entries,
+    localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1,
+    localparam int unsigned GranuleIdxW = LINE_OFFSET_W - 3
+) (
+    input logic clk_i,
+    // The assertions also sample the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic enable_i,
+
+    // Committed stores
+    input  logic              store_valid_i,
+    input  csl_store_commit_t store_i,
+    output logic              store_ready_o,
+
+    // READ sent for a line, and fill written
+    input logic  read_sent_valid_i,
+    input line_t read_sent_line_i,
+    input logic  fill_write_i,
+    input line_t fill_line_i,
+
+    // Update jobs
+    input  logic [Entries-1:0] busy_i,
+    input  logic               job_grant_i,
+    output logic               job_valid_o,
+    output logic [   IdxW-1:0] job_idx_o,
+    output logic               job_look_o,
+    output logic [  SET_W-1:0] job_set_o,
+    output logic [  TAG_W-1:0] job_tag_o,
+    output logic               forced_o,
+
+    // Read-modify-write, in its write slot
+    input  logic                       rmw_valid_i,
+    input  logic [      IdxW-1:0]      rmw_idx_i,
+    input  logic                       rmw_hit_i,
+    output logic                       rmw_ok_o,
+    output logic [LINE_BYTES-1:0]      rmw_mask_o,
+    output logic [LINE_BYTES-1:0][7:0] rmw_data_o,
+
+    // Lookup of another alias set, in its compare cycle
+    input  logic            look_valid_i,
+    input  logic [IdxW-1:0] look_idx_i,
+    input  logic            look_hit_i,
+    output logic            look_ok_o,
+
+    // Load lookup by physical line
+    input  line_t                          lookup_line_i,
+    input  logic  [  GranuleIdxW-1:0]      lookup_granule_i,
+    output logic  [GRANULE_BYTES-1:0]      lookup_mask_o,
+    output logic  [GRANULE_BYTES-1:0][7:0] lookup_data_o
+);
+
+  localparam int unsigned ReadSlots = Cfg.mshr_entries;
+  localparam int unsigned AliasCount = (Cfg.banks == 4) ? 4 : 2;
+  localparam int unsigned CountW = $clog2(Entries + 1);
+  localparam logic [ALIAS_W-1:0] LastPhase = ALIAS_W'(AliasCount - 1);
+
+  typedef logic [LINE_BYTES-1:0] line_mask_t;
+  typedef logic [LINE_BYTES-1:0][7:0] line_data_t;
+
+  // Set of a line cached under an alias, from line address bits 5 to 1
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SET_W-1:0] line_set(logic [5:1] line_low,
+                                                logic [ALIAS_W-1:0] alias_bits);
+    return (Cfg.banks == 4) ? {alias_bits, line_low[5:2]} : {alias_bits[0], line_low[5:1]};
+  endfunction
+
+  // Lines whose fills this bank writes
+  function automatic logic owns_line(logic [SLICE_W-1:0] line_low);
+    return (Cfg.banks == 4) ? (line_low == SLICE_W'(Bank)) : (line_low[0] == Bank[0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entries
+  logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] valid_d;
+  logic [Entries-1:0] wait_q;
+  logic [Entries-1:0] wait_d;
+  logic [Entries-1:0][ALIAS_W-1:0] phase_q;
+  logic [Entries-1:0][ALIAS_W-1:0] phase_d;
+  line_t [Entries-1:0] line_q;
+  line_t [Entries-1:0] line_d;
+  logic [Entries-1:0][ALIAS_W-1:0] alias_q;
+  logic [Entries-1:0][ALIAS_W-1:0] alias_d;
+  line_mask_t [Entries-1:0] mask_q;
+  line_mask_t [Entries-1:0] mask_d;
+  line_data_t [Entries-1:0] data_q;
+  line_data_t [Entries-1:0] data_d;
+  logic [IdxW-1:0] next_q;
+
+  // Lines with a READ outstanding
+  logic [ReadSlots-1:0] read_valid_q;
+  logic [ReadSlots-1:0] read_valid_d;
+  line_t [ReadSlots-1:0] read_line_q;
+  line_t [ReadSlots-1:0] read_line_d;
+
+  // Incoming store
+  line_t store_line;
+  line_mask_t store_mask;
+  line_data_t store_data;
+  logic store_fire;
+  logic [Entries-1:0] store_match;
+  logic [Entries-1:0] free;
+  logic [IdxW-1:0] match_idx;
+  logic [IdxW-1:0] free_idx;
+  logic sent_own;
+  logic store_sent;
+  logic store_waits;
+  logic read_pending;
+  logic read_known;
+  logic [Entries-1:0] retire_rmw;
+  logic [Entries-1:0] retire_look;
+  logic [CountW-1:0] occupancy;
+  logic [Entries-1:0] candidate;
+
+  // Decode the store into line mask and data
+  assign store_line = store_i.pa[PA_W-1:LINE_OFFSET_W];
+  always_comb begin
+    store_mask = '0;
+    store_data = '0;
+    for (int unsigned g = 0; g < LINE_BYTES / GRANULE_BYTES; g++) begin
+      for (int unsigned b = 0; b < GRANULE_BYTES; b++) begin
+        if (store_i.pa[LINE_OFFSET_W-1:3] == GranuleIdxW'(g)) begin
+          store_mask[g*GRANULE_BYTES+b] = store_i.mask[b];
+          store_data[g*GRANULE_BYTES+b] = store_i.data[b];
+        end
+      end
+    end
+  end
+
+  // Match the store against entries and find a free one
+  always_comb begin
+    match_idx = '0;
+    free_idx  = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      store_match[i] = valid_q[i] && (line_q[i] == store_line);
+      free[i] = !valid_q[i] && !busy_i[i];
+      if (store_match[i]) begin
+        match_idx = IdxW'(i);
+      end
+      if (free[i]) begin
+        free_idx = IdxW'(i);
+      end
+    end
+  end
+
+  assign store_ready_o = enable_i && ((|store_match) || (|free));
+  assign store_fire = store_valid_i && store_ready_o;
+
+  // Decide whether a new entry waits for the fill of its line
+  assign sent_own = read_sent_valid_i && owns_line(read_sent_line_i[SLICE_W-1:0]);
+  assign store_sent = sent_own && (read_sent_line_i == store_line);
+  always_comb begin
+    read_pending = 1'b0;
+    for (int unsigned r = 0; r < ReadSlots; r++) begin
+      if (read_valid_q[r] && (read_line_q[r] == store_line)) begin
+        read_pending = 1'b1;
+      end
+    end
+  end
+  assign store_waits = store_sent ||
+      (read_pending && !(fill_write_i && (fill_line_i == store_line)));
+
+  // Track READs outstanding for lines of this bank
+  always_comb begin
+    logic placed;
+    read_valid_d = read_valid_q;
+    read_line_d = read_line_q;
+    read_known = 1'b0;
+    placed = 1'b0;
+    for (int unsigned r = 0; r < ReadSlots; r++) begin
+      if (fill_write_i && read_valid_q[r] && (read_line_q[r] == fill_line_i)) begin
+        read_valid_d[r] = 1'b0;
+      end
+      if (read_valid_q[r] && (read_line_q[r] == read_sent_line_i)) begin
+        read_known = 1'b1;
+      end
+    end
+    if (sent_own && !read_known) begin
+      for (int unsigned r = 0; r < ReadSlots; r++) begin
+        if (!placed && !read_valid_q[r]) begin
+          read_valid_d[r] = 1'b1;
+          read_line_d[r] = read_sent_line_i;
+          placed = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Select the next update job round robin
+  assign candidate = valid_q & ~wait_q & ~busy_i;
+  always_comb begin
+    logic upper_found;
+    logic [IdxW-1:0] lowest;
+    logic [IdxW-1:0] upper;
+    upper_found = 1'b0;
+    lowest = '0;
+    upper = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (candidate[i]) begin
+        lowest = IdxW'(i);
+        if (IdxW'(i) >= next_q) begin
+          upper = IdxW'(i);
+          upper_found = 1'b1;
+        end
+      end
+    end
+    job_idx_o = upper_found ? upper : lowest;
+  end
+
+  assign job_valid_o = |candidate;
+  assign job_look_o  = phase_q[job_idx_o] != '0;
+  assign job_set_o   = line_set(line_q[job_idx_o][5:1], alias_q[job_idx_o] ^ phase_q[job_idx_o]);
+  assign job_tag_o   = line_q[job_idx_o][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
+
+  // Force updates at the configured occupancy
+  always_comb begin
+    occupancy = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      occupancy = occupancy + CountW'(valid_q[i]);
+    end
+  end
+  assign forced_o   = occupancy >= CountW'(Cfg.wb_force_level);
+
+  // Expose the entry being written or looked up
+  assign rmw_ok_o   = valid_q[rmw_idx_i] && !wait_q[rmw_idx_i];
+  assign rmw_mask_o = mask_q[rmw_idx_i];
+  assign rmw_data_o = data_q[rmw_idx_i];
+  assign look_ok_o  = valid_q[look_idx_i] && !wait_q[look_idx_i];
+
+  // Merge the bytes of the matching entry for a load
+  always_comb begin
+    lookup_mask_o = '0;
+    lookup_data_o = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (valid_q[i] && (line_q[i] == lookup_line_i)) begin
+        for (int unsigned b = 0; b < GRANULE_BYTES; b++) begin
+          lookup_mask_o[b] = lookup_mask_o[b] | mask_q[i][{lookup_granule_i, 3'(b)}];
+          lookup_data_o[b] = lookup_data_o[b] | data_q[i][{lookup_granule_i, 3'(b)}];
+        end
+      end
+    end
+  end
+
+  // Update entries: job results, drops, fill release, then the store
+  always_comb begin
+    valid_d = valid_q;
+    wait_d = wait_q;
+    phase_d = phase_q;
+    line_d = line_q;
+    alias_d = alias_q;
+    mask_d = mask_q;
+    data_d = data_q;
+    retire_rmw = '0;
+    retire_look = '0;
+
+    // Retire after the line write, or move on to the other aliases. No load reads the array in
+    // the read or write slot, so every load that read the old line still finds the entry in E3.
+    if (rmw_valid_i && rmw_ok_o) begin
+      if (rmw_hit_i) begin
+        valid_d[rmw_idx_i] = 1'b0;
+        retire_rmw[rmw_idx_i] = 1'b1;
+      end else begin
+        phase_d[rmw_idx_i] = ALIAS_W'(1);
+      end
+    end
+
+    // Retire when a copy was invalidated or every alias was searched
+    if (look_valid_i && look_ok_o) begin
+      if (look_hit_i || (phase_q[look_idx_i] == LastPhase)) begin
+        valid_d[look_idx_i] = 1'b0;
+        retire_look[look_idx_i] = 1'b1;
+      end else begin
+        phase_d[look_idx_i] = phase_q[look_idx_i] + ALIAS_W'(1);
+      end
+    end
+
+    for (int unsigned i = 0; i < Entries; i++) begin
+      // Drop entries whose stores the READ already carries to the L2
+      if (sent_own && valid_q[i] && (line_q[i] == read_sent_line_i)) begin
+        valid_d[i] = 1'b0;
+      end
+
+      // Release entries held for the fill just written
+      if (fill_write_i && wait_q[i] && (line_q[i] == fill_line_i)) begin
+        wait_d[i] = 1'b0;
+      end
+    end
+
+    if (store_fire) begin
+      if (|store_match) begin
+        if (store_sent) begin
+          // Reuse the dropped entry for a store that must wait for the fill
+          valid_d[match_idx] = 1'b1;
+          wait_d[match_idx]  = 1'b1;
+          phase_d[match_idx] = '0;
+          alias_d[match_idx] = store_i.alias_bits;
+          mask_d[match_idx]  = store_mask;
+          data_d[match_idx]  = store_data;
+        end else if (retire_rmw[match_idx]) begin
+          // Keep only the new bytes, the rest is in the array now
+          valid_d[match_idx] = 1'b1;
+          mask_d[match_idx]  = store_mask;
+          data_d[match_idx]  = store_data;
+        end else if (!retire_look[match_idx]) begin
+          // Coalesce, unless the last lookup just found no copy left to update
+          mask_d[match_idx] = mask_q[match_idx] | store_mask;
+          for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+            if (store_mask[b]) begin
+              data_d[match_idx][b] = store_data[b];
+            end
+          end
+        end
+      end else begin
+        valid_d[free_idx] = 1'b1;
+        wait_d[free_idx]  = store_waits;
+        phase_d[free_idx] = '0;
+        line_d[free_idx]  = store_line;
+        alias_d[free_idx] = store_i.alias_bits;
+        mask_d[free_idx]  = store_mask;
+        data_d[free_idx]  = store_data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      wait_q <= '0;
+      phase_q <= '0;
+      next_q <= '0;
+      read_valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      wait_q <= wait_d;
+      phase_q <= phase_d;
+      read_valid_q <= read_valid_d;
+      if (job_grant_i) begin
+        next_q <= (job_idx_o == IdxW'(Entries - 1)) ? '0 : job_idx_o + IdxW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    line_q <= line_d;
+    alias_q <= alias_d;
+    mask_q <= mask_d;
+    data_q <= data_d;
+    read_line_q <= read_line_d;
+  end
+
+`ifndef SYNTHESIS
+  // At most one entry per line
+  for (genvar i = 0; i < Entries; i++) begin : g_unique
+    for (genvar j = i + 1; j < Entries; j++) begin : g_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(valid_q[i] && valid_q[j] && (line_q[i] == line_q[j])))
+      else $error("write buffer entries %0d and %0d share a line", i, j);
+    end
+  end
+
+  // Entries waiting for a fill have their READ tracked
+  for (genvar i = 0; i < Entries; i++) begin : g_wait
+    logic tracked;
+    always_comb begin
+      tracked = 1'b0;
+      for (int unsigned r = 0; r < ReadSlots; r++) begin
+        if (read_valid_q[r] && (read_line_q[r] == line_q[i])) begin
+          tracked = 1'b1;
+        end
+      end
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[i] && wait_q[i] |-> tracked)
+    else $error("write buffer entry %0d waits for an untracked fill", i);
+  end
+
+  // Occupancy and acceptance
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      occupancy == CountW'(Entries) && !(|store_match) |-> !store_ready_o)
+  else $error("write buffer accepted a store while full");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_fire && !(|store_match) |-> |free)
+  else $error("write buffer allocated without a free entry");
+
+  // READ tracking never overflows
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_own && !read_known |-> !(&read_valid_q))
+  else $error("READ tracking table full");
+`endif
+
+  // Store identifiers and barriers concern the drain only
+  logic unused_store;
+  assign unused_store = ^{store_i.sq_id, store_i.barrier, store_i.pa[2:0]};
+
+endmodule
