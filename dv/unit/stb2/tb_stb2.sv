@@ -1,0 +1,47 @@
+// STB2 unit testbench
+
+module tb_stb2;
+  import csl_pkg::*;
+
+  logic clk;
+  logic done_full;
+  logic done_small;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Full size and the small proof configuration, side by side
+  tb_stb2_env #(
+      .Cfg         (CslCfgA),
+      .SeedOffset  (0),
+      .Name        ("stb2 full"),
+      .RandomCycles(6000)
+  ) u_full (
+      .clk_i (clk),
+      .done_o(done_full)
+  );
+
+  tb_stb2_env #(
+      .Cfg         (CslCfgFormal),
+      .SeedOffset  (1),
+      .Name        ("stb2 small"),
+      .RandomCycles(4000)
+  ) u_small (
+      .clk_i (clk),
+      .done_o(done_small)
+  );
+
+  initial begin
+    wait (done_full && done_small);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $fatal(1, "time-out");
+  end
+
+endmodule

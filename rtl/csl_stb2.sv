@@ -1,0 +1,791 @@
+// Second-level store buffer
+
+module csl_stb2
+  import csl_pkg::*;
+#(
+    parameter csl_cfg_t Cfg = CslCfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input  logic                               dispatch_valid_i,
+    input  csl_dispatch_t                      dispatch_i,
+    output logic                               dispatch_ready_o,
+    output sq_id_t        [DISPATCH_WIDTH-1:0] dispatch_sq_id_o,
+
+    // Slices in E3
+    input  csl_e3_t            [SLICES-1:0] e3_i,
+    output logic               [SLICES-1:0] check_rsp_valid_o,
+    output csl_check_rsp_t     [SLICES-1:0] check_rsp_o,
+    output csl_complete_slot_t [SLICES-1:0] complete_o,
+
+    // Replays of stores that missed the DTLB
+    output logic     [SLICES-1:0] replay_valid_o,
+    output csl_uop_t [SLICES-1:0] replay_uop_o,
+    input  logic     [SLICES-1:0] replay_ready_i,
+    input  logic                  walk_done_valid_i,
+    input  walk_id_t              walk_done_id_i,
+    input  logic                  walk_done_fault_i,
+    input  logic                  walk_done_access_i,
+
+    // Commit and write-out
+    input  logic              [COMMIT_STORES-1:0] commit_stores_i,
+    output logic              [COMMIT_STORES-1:0] drain_valid_o,
+    output csl_store_commit_t [COMMIT_STORES-1:0] drain_o,
+    input  logic                                  drain_ready_i,
+    output logic              [       SLICES-1:0] wb_valid_o,
+    output csl_store_commit_t [       SLICES-1:0] wb_o,
+    input  logic              [       SLICES-1:0] wb_ready_i,
+    output sq_id_t                                visible_sq_id_o,
+    output logic                                  empty_o,
+
+    // Recovery
+    input logic       flush_valid_i,
+    input csl_flush_t flush_i
+);
+
+  localparam int unsigned Depth = Cfg.stb2_entries;
+  localparam int unsigned Parts = 2;
+  localparam int unsigned Banks = SLICES;
+  localparam int unsigned FindW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned PartFindW = $clog2(Depth * Parts);
+  localparam int unsigned GranuleLsb = $clog2(GRANULE_BYTES);
+  localparam int unsigned CountW = SQ_ID_W + 1;
+
+  typedef enum logic [2:0] {
+    PART_IDLE   = 3'd0,
+    PART_WALK   = 3'd1,
+    PART_REPLAY = 3'd2,
+    PART_SENT   = 3'd3,
+    PART_DONE   = 3'd4
+  } part_state_e;
+
+  typedef struct packed {
+    pa_t                           pa;
+    va_t                           va;
+    logic [GRANULE_BYTES-1:0]      mask;
+    logic [GRANULE_BYTES-1:0][7:0] data;
+  } part_t;
+
+  // Identifier arithmetic
+  function automatic sq_id_t sq_add(sq_id_t id, logic [2:0] count);
+    logic [SQ_IDX_W:0] sum;
+    sum = {1'b0, id[SQ_IDX_W-1:0]} + {{(SQ_IDX_W - 2) {1'b0}}, count};
+    if (sum >= (SQ_IDX_W + 1)'(Depth)) begin
+      return {~id[SQ_ID_W-1], SQ_IDX_W'(sum - (SQ_IDX_W + 1)'(Depth))};
+    end
+    return {id[SQ_ID_W-1], sum[SQ_IDX_W-1:0]};
+  endfunction
+
+  function automatic logic [CountW-1:0] sq_distance(sq_id_t from, sq_id_t to);
+    logic [CountW-1:0] span;
+    span = CountW'(to[SQ_IDX_W-1:0]) - CountW'(from[SQ_IDX_W-1:0]);
+    if (from[SQ_ID_W-1] != to[SQ_ID_W-1]) span = span + CountW'(Depth);
+    return span;
+  endfunction
+
+  // An entry with the reference index but the other wrap bit lies a whole
+  // queue before the reference, which sq_older would call younger.
+  function automatic logic entry_older(logic wrap, logic [SQ_IDX_W-1:0] index, sq_id_t reference);
+    if (wrap == reference[SQ_ID_W-1]) return index < reference[SQ_IDX_W-1:0];
+    return index >= reference[SQ_IDX_W-1:0];
+  endfunction
+
+  // Variant B writes both banks of the pair
+  function automatic logic [Banks-1:0] target_banks(va_t va);
+    logic [Banks-1:0] targets;
+    if (Cfg.variant == VARIANT_B) begin
+      targets = va[6] ? Banks'(4'b1100) : Banks'(4'b0011);
+    end else begin
+      targets = Banks'(1) << bank_of(va, Cfg.banks);
+    end
+    return targets;
+  endfunction
+
+  // Pointers
+  sq_id_t head_q;
+  sq_id_t commit_q;
+  sq_id_t tail_q;
+  logic head_part_q;
+  logic dispatch_ready_q;
+  sq_id_t head_d;
+  sq_id_t commit_d;
+  sq_id_t tail_d;
+  logic head_part_d;
+
+  // Entry control
+  logic [Depth-1:0] valid_q;
+  logic [Depth-1:0] committed_q;
+  logic [Depth-1:0] wrap_q;
+  logic [Depth-1:0] split_q;
+  logic [Depth-1:0] pending_q;
+  logic [Depth-1:0] exc_q;
+  logic [Depth-1:0] exc_part_q;
+  logic [CAUSE_W-1:0] cause_q[Depth];
+  logic [Parts-1:0] resolved_q[Depth];
+  logic [Parts-1:0] known_q[Depth];
+  part_state_e state_q[Depth][Parts];
+  walk_id_t walk_q[Depth][Parts];
+
+  logic [Depth-1:0] valid_d;
+  logic [Depth-1:0] committed_d;
+  logic [Depth-1:0] wrap_d;
+  logic [Depth-1:0] split_d;
+  logic [Depth-1:0] pending_d;
+  logic [Depth-1:0] exc_d;
+  logic [Depth-1:0] exc_part_d;
+  logic [CAUSE_W-1:0] cause_d[Depth];
+  logic [Parts-1:0] resolved_d[Depth];
+  logic [Parts-1:0] known_d[Depth];
+  part_state_e state_d[Depth][Parts];
+  walk_id_t walk_d[Depth][Parts];
+
+  // Entry payload
+  rob_id_t rob_q[Depth];
+  mem_size_e size_q[Depth];
+  lq_id_t lq_q[Depth];
+  logic [Depth-1:0] nfs_q;
+  logic [Depth-1:0] skip_q;
+  part_t part_q[Depth][Parts];
+
+  // Dispatch
+
+  logic [DISPATCH_WIDTH-1:0] slot_store;
+  logic [2:0] alloc_count;
+
+  always_comb begin
+    alloc_count = '0;
+    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      slot_store[slot] = dispatch_i.slot[slot].valid &&
+          ((dispatch_i.slot[slot].op == MEM_STORE) || (dispatch_i.slot[slot].op == MEM_SC));
+      dispatch_sq_id_o[slot] = sq_add(tail_q, alloc_count);
+      if (slot_store[slot]) alloc_count = alloc_count + 3'd1;
+    end
+  end
+
+  assign dispatch_ready_o = dispatch_ready_q;
+
+  // Stores in E3
+
+  logic [Banks-1:0] store_valid;
+  logic [Banks-1:0] store_part;
+  logic [Banks-1:0] store_fault;
+  logic [Banks-1:0] store_miss;
+  logic [Banks-1:0] store_woken;
+  logic [Banks-1:0] store_resolves;
+  logic [Banks-1:0][SQ_IDX_W-1:0] store_index;
+  logic [Banks-1:0][CAUSE_W-1:0] store_cause;
+
+  logic walk_fault;
+  logic [CAUSE_W-1:0] walk_cause;
+
+  assign walk_fault = walk_done_fault_i || walk_done_access_i;
+  assign walk_cause = walk_done_access_i ? CauseStoreAccess : CauseStorePage;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_store
+    assign store_valid[bank] = e3_i[bank].valid && (e3_i[bank].uop.kind == UOP_STORE);
+    assign store_index[bank] = e3_i[bank].uop.sq_id[SQ_IDX_W-1:0];
+    assign store_part[bank] = e3_i[bank].uop.split && e3_i[bank].uop.part;
+    assign store_fault[bank] = e3_i[bank].tlb.fault || e3_i[bank].uop.agu_fault;
+    assign store_miss[bank] = !store_fault[bank] && e3_i[bank].tlb.miss;
+    assign store_woken[bank] = store_miss[bank] && walk_done_valid_i &&
+        (walk_done_id_i == e3_i[bank].tlb.walk_id);
+    assign store_resolves[bank] = !store_miss[bank] || (store_woken[bank] && walk_fault);
+    assign store_cause[bank] = e3_i[bank].tlb.fault ? e3_i[bank].tlb.cause : CauseStorePage;
+  end
+
+  // Flush
+
+  logic [Depth-1:0] commit_mark;
+  logic [Depth-1:0] removed;
+
+  always_comb begin
+    commit_mark = '0;
+    for (int unsigned step = 0; step < COMMIT_STORES; step++) begin
+      logic [SQ_IDX_W-1:0] index;
+      index = sq_add(commit_q, 3'(step)) [SQ_IDX_W-1:0];
+      if (step < 32'(commit_stores_i)) commit_mark[index] = 1'b1;
+    end
+  end
+
+  // Remove the uncommitted entries from the flush point on
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      removed[entry] = flush_valid_i && valid_q[entry] && !committed_q[entry] &&
+          !commit_mark[entry] && !entry_older(wrap_q[entry], SQ_IDX_W'(entry), flush_i.sq_id);
+    end
+  end
+
+  // Completion
+
+  logic [Banks-1:0] direct;
+  logic [Depth-1:0] direct_entry;
+  logic [Banks-1:0] complete_valid_q;
+  logic [Banks-1:0][SQ_IDX_W-1:0] complete_index_q;
+  logic [Banks-1:0] complete_valid_d;
+  logic [Banks-1:0][SQ_IDX_W-1:0] complete_index_d;
+
+  // Complete in the next cycle once the other part has resolved
+  always_comb begin
+    direct_entry = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      logic other_done;
+      logic other_now;
+      other_done = !e3_i[bank].uop.split || resolved_q[store_index[bank]][!store_part[bank]];
+      other_now  = 1'b0;
+      for (int unsigned peer = 0; peer < Banks; peer++) begin
+        if ((peer != bank) && store_valid[peer] && store_resolves[peer] &&
+            (store_index[peer] == store_index[bank]) &&
+            (store_part[peer] != store_part[bank])) begin
+          other_now = 1'b1;
+        end
+      end
+      direct[bank] = store_valid[bank] && store_resolves[bank] && valid_q[store_index[bank]] &&
+          (other_done || (other_now && store_part[bank]));
+      if (direct[bank]) direct_entry[store_index[bank]] = 1'b1;
+    end
+  end
+
+  // Send stores resolved by a failed walk through a free slot, oldest first
+  logic pending_found;
+  logic [FindW-1:0] pending_pick;
+
+  csl_stb2_find #(
+      .Width   (Depth),
+      .Backward(1'b0)
+  ) u_pending_find (
+      .req_i  (pending_q),
+      .start_i(FindW'(head_q[SQ_IDX_W-1:0])),
+      .found_o(pending_found),
+      .index_o(pending_pick)
+  );
+
+  logic pending_take;
+
+  always_comb begin
+    pending_take = 1'b0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      complete_valid_d[bank] = direct[bank] && !removed[store_index[bank]];
+      complete_index_d[bank] = store_index[bank];
+    end
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (!direct[bank] && pending_found && !pending_take) begin
+        pending_take = 1'b1;
+        complete_valid_d[bank] = !removed[pending_pick];
+        complete_index_d[bank] = SQ_IDX_W'(pending_pick);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      logic [SQ_IDX_W-1:0] entry;
+      entry = complete_index_q[bank];
+      complete_o[bank].valid = complete_valid_q[bank];
+      complete_o[bank].rob_id = rob_q[entry];
+      complete_o[bank].exception = exc_q[entry];
+      complete_o[bank].cause = exc_q[entry] ? cause_q[entry] : '0;
+      complete_o[bank].tval = part_q[entry][exc_part_q[entry]].va;
+      complete_o[bank].value = '0;
+    end
+  end
+
+  // Replay
+  logic [Depth*Parts-1:0] replay_due;
+  logic [Banks-1:0] replay_load;
+  logic [Banks-1:0][PartFindW-1:0] replay_pick;
+  va_t part_va[Depth][Parts];
+  logic [GRANULE_BYTES-1:0] part_mask[Depth][Parts];
+  logic [GRANULE_BYTES-1:0][7:0] part_data[Depth][Parts];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      for (int unsigned part = 0; part < Parts; part++) begin
+        replay_due[entry*Parts+part] = valid_q[entry] && (state_q[entry][part] == PART_REPLAY);
+        part_va[entry][part] = part_q[entry][part].va;
+        part_mask[entry][part] = part_q[entry][part].mask;
+        part_data[entry][part] = part_q[entry][part].data;
+      end
+    end
+  end
+
+  csl_stb2_replay #(
+      .Cfg  (Cfg),
+      .Parts(Parts)
+  ) u_replay (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .due_i         (replay_due),
+      .head_index_i  (head_q[SQ_IDX_W-1:0]),
+      .removed_i     (removed),
+      .wrap_i        (wrap_q),
+      .split_i       (split_q),
+      .nfs_i         (nfs_q),
+      .skip_i        (skip_q),
+      .size_i        (size_q),
+      .lq_id_i       (lq_q),
+      .va_i          (part_va),
+      .mask_i        (part_mask),
+      .data_i        (part_data),
+      .replay_valid_o(replay_valid_o),
+      .replay_uop_o  (replay_uop_o),
+      .replay_ready_i(replay_ready_i),
+      .sent_o        (replay_load),
+      .sent_pick_o   (replay_pick)
+  );
+
+  // Write-out of committed stores
+
+  logic [COMMIT_STORES-1:0][SQ_IDX_W-1:0] out_index;
+  logic [COMMIT_STORES-1:0] out_part;
+  logic [COMMIT_STORES-1:0] out_ready;
+  logic [COMMIT_STORES-1:0] out_last;
+  logic [COMMIT_STORES-1:0][Banks-1:0] out_targets;
+  logic [COMMIT_STORES-1:0][Banks-1:0] out_others;
+  logic [COMMIT_STORES-1:0] out_go;
+  csl_store_commit_t [COMMIT_STORES-1:0] out_record;
+
+  // Offer the head part and the part after it
+  always_comb begin
+    logic [SQ_IDX_W-1:0] next;
+    next = sq_add(head_q, 3'd1) [SQ_IDX_W-1:0];
+    out_index[0] = head_q[SQ_IDX_W-1:0];
+    out_part[0] = head_part_q;
+    out_last[0] = head_part_q || !split_q[out_index[0]];
+    if (out_last[0]) begin
+      out_index[1] = next;
+      out_part[1]  = 1'b0;
+      out_last[1]  = !split_q[out_index[1]];
+    end else begin
+      out_index[1] = out_index[0];
+      out_part[1]  = 1'b1;
+      out_last[1]  = 1'b1;
+    end
+    for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
+      logic [SQ_IDX_W-1:0] entry;
+      part_t record;
+      entry = out_index[slot];
+      record = part_q[entry][out_part[slot]];
+      out_ready[slot] = valid_q[entry] && committed_q[entry];
+      out_targets[slot] = target_banks(record.va);
+      out_record[slot].sq_id = {wrap_q[entry], entry};
+      out_record[slot].pa = record.pa;
+      out_record[slot].alias_bits = alias_of(record.va, Cfg.banks);
+      out_record[slot].mask = record.mask;
+      out_record[slot].data = record.data;
+      out_record[slot].barrier = 1'b0;
+    end
+  end
+
+  // Leave only when the drain and every target write buffer accept. A
+  // second part leaves only beside the first and never into the same bank.
+  always_comb begin
+    for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
+      out_others[slot] = ~out_targets[slot] | wb_ready_i;
+    end
+    drain_valid_o[0] = out_ready[0] && (&out_others[0]);
+    drain_valid_o[1] = drain_valid_o[0] && out_ready[1] && (&out_others[1]) &&
+        ((out_targets[0] & out_targets[1]) == '0);
+    out_go = drain_valid_o & {COMMIT_STORES{drain_ready_i}};
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      logic [Banks-1:0] own;
+      own = Banks'(1) << bank;
+      wb_valid_o[bank] = 1'b0;
+      wb_o[bank] = out_record[0];
+      if (out_targets[0][bank]) begin
+        wb_valid_o[bank] = out_ready[0] && drain_ready_i && (&(out_others[0] | own));
+      end else if (out_targets[1][bank]) begin
+        wb_valid_o[bank] = out_go[0] && out_ready[1] && drain_ready_i &&
+            (&(out_others[1] | own)) && ((out_targets[0] & out_targets[1]) == '0);
+        wb_o[bank] = out_record[1];
+      end
+    end
+  end
+
+  assign drain_o = out_record;
+  assign visible_sq_id_o = head_q;
+  assign empty_o = (head_q == tail_q);
+
+  // Keep the parts that left in this cycle for the next cycle's checks
+  logic [COMMIT_STORES-1:0] window_valid_q;
+  logic [COMMIT_STORES-1:0][PA_W-1:GranuleLsb] window_granule_q;
+  logic [COMMIT_STORES-1:0][GRANULE_BYTES-1:0] window_mask_q;
+  sq_id_t [COMMIT_STORES-1:0] window_sq_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_valid_q <= '0;
+    end else begin
+      window_valid_q <= out_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
+      window_granule_q[slot] <= out_record[slot].pa[PA_W-1:GranuleLsb];
+      window_mask_q[slot] <= out_record[slot].mask;
+      window_sq_id_q[slot] <= out_record[slot].sq_id;
+    end
+  end
+
+  // Pointers
+
+  logic [1:0] entries_out;
+  logic flush_before_commit;
+  logic flush_after_tail;
+
+  always_comb begin
+    entries_out = 2'(out_go[0] && out_last[0]) + 2'(out_go[1] && out_last[1]);
+    head_d = sq_add(head_q, 3'(entries_out));
+    if (out_go[1]) begin
+      head_part_d = !out_last[1];
+    end else if (out_go[0]) begin
+      head_part_d = !out_last[0];
+    end else begin
+      head_part_d = head_part_q;
+    end
+
+    commit_d = sq_add(commit_q, 3'(commit_stores_i));
+
+    flush_before_commit = sq_older(flush_i.sq_id, commit_d);
+    flush_after_tail = sq_older(tail_q, flush_i.sq_id);
+    if (flush_valid_i) begin
+      if (flush_before_commit) begin
+        tail_d = commit_d;
+      end else if (flush_after_tail) begin
+        tail_d = tail_q;
+      end else begin
+        tail_d = flush_i.sq_id;
+      end
+    end else if (dispatch_valid_i) begin
+      tail_d = sq_add(tail_q, alloc_count);
+    end else begin
+      tail_d = tail_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      head_part_q <= 1'b0;
+      commit_q <= '0;
+      tail_q <= '0;
+      dispatch_ready_q <= 1'b0;
+      complete_valid_q <= '0;
+    end else begin
+      head_q <= head_d;
+      head_part_q <= head_part_d;
+      commit_q <= commit_d;
+      tail_q <= tail_d;
+      dispatch_ready_q <= (CountW'(Depth) - sq_distance(head_d, tail_d)) >= CountW'(DISPATCH_WIDTH);
+      complete_valid_q <= complete_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    complete_index_q <= complete_index_d;
+  end
+
+  // Entry state
+
+  logic [Depth-1:0] alloc;
+  logic [Depth-1:0] alloc_wrap;
+
+  always_comb begin
+    alloc = '0;
+    alloc_wrap = '0;
+    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (dispatch_valid_i && !flush_valid_i && slot_store[slot]) begin
+        alloc[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] = 1'b1;
+        alloc_wrap[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] = dispatch_sq_id_o[slot][SQ_ID_W-1];
+      end
+    end
+  end
+
+  always_comb begin
+    valid_d = valid_q;
+    committed_d = committed_q | commit_mark;
+    wrap_d = wrap_q;
+    split_d = split_q;
+    pending_d = pending_q;
+    exc_d = exc_q;
+    exc_part_d = exc_part_q;
+    cause_d = cause_q;
+    resolved_d = resolved_q;
+    known_d = known_q;
+    state_d = state_q;
+    walk_d = walk_q;
+
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      logic [Parts-1:0] fault_now;
+      logic [Parts-1:0][CAUSE_W-1:0] fault_cause;
+      fault_now   = '0;
+      fault_cause = '0;
+
+      // Allocate at dispatch
+      if (alloc[entry]) begin
+        valid_d[entry] = 1'b1;
+        committed_d[entry] = 1'b0;
+        wrap_d[entry] = alloc_wrap[entry];
+        split_d[entry] = 1'b0;
+        pending_d[entry] = 1'b0;
+        exc_d[entry] = 1'b0;
+        exc_part_d[entry] = 1'b0;
+        resolved_d[entry] = '0;
+        known_d[entry] = '0;
+        for (int unsigned part = 0; part < Parts; part++) state_d[entry][part] = PART_IDLE;
+      end
+
+      if (valid_q[entry]) begin
+        // Resolve parts whose walk has ended
+        for (int unsigned part = 0; part < Parts; part++) begin
+          if ((state_q[entry][part] == PART_WALK) && walk_done_valid_i &&
+              (walk_q[entry][part] == walk_done_id_i)) begin
+            if (walk_fault) begin
+              state_d[entry][part] = PART_DONE;
+              fault_now[part] = 1'b1;
+              fault_cause[part] = walk_cause;
+              resolved_d[entry][part] = 1'b1;
+              if (!split_q[entry]) resolved_d[entry] = '1;
+            end else begin
+              state_d[entry][part] = PART_REPLAY;
+            end
+          end
+        end
+
+        // Write parts executed in E3
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          if (store_valid[bank] && (store_index[bank] == SQ_IDX_W'(entry))) begin
+            split_d[entry] = e3_i[bank].uop.split;
+            if (store_fault[bank]) begin
+              state_d[entry][store_part[bank]] = PART_DONE;
+              fault_now[store_part[bank]] = 1'b1;
+              fault_cause[store_part[bank]] = store_cause[bank];
+            end else if (store_woken[bank] && walk_fault) begin
+              state_d[entry][store_part[bank]] = PART_DONE;
+              fault_now[store_part[bank]] = 1'b1;
+              fault_cause[store_part[bank]] = walk_cause;
+            end else if (store_woken[bank]) begin
+              state_d[entry][store_part[bank]] = PART_REPLAY;
+            end else if (store_miss[bank]) begin
+              state_d[entry][store_part[bank]] = PART_WALK;
+              walk_d[entry][store_part[bank]]  = e3_i[bank].tlb.walk_id;
+            end else begin
+              state_d[entry][store_part[bank]] = PART_DONE;
+              known_d[entry][store_part[bank]] = 1'b1;
+            end
+            if (store_resolves[bank]) begin
+              resolved_d[entry][store_part[bank]] = 1'b1;
+              if (!e3_i[bank].uop.split) resolved_d[entry] = '1;
+            end
+          end
+        end
+
+        // Keep the fault of the lower part
+        if (fault_now[0]) begin
+          exc_d[entry] = 1'b1;
+          exc_part_d[entry] = 1'b0;
+          cause_d[entry] = fault_cause[0];
+        end else if (fault_now[1] && !(exc_q[entry] && !exc_part_q[entry])) begin
+          exc_d[entry] = 1'b1;
+          exc_part_d[entry] = 1'b1;
+          cause_d[entry] = fault_cause[1];
+        end
+
+        // Queue a completion that no E3 slot carries
+        if ((&resolved_d[entry]) && !(&resolved_q[entry]) && !direct_entry[entry]) begin
+          pending_d[entry] = 1'b1;
+        end
+      end
+
+      // Leave toward the drain and the write buffers
+      for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
+        if (out_go[slot] && (out_index[slot] == SQ_IDX_W'(entry))) begin
+          known_d[entry][out_part[slot]] = 1'b0;
+          if (out_last[slot]) valid_d[entry] = 1'b0;
+        end
+      end
+
+      // Remove on a flush
+      if (removed[entry]) begin
+        valid_d[entry]   = 1'b0;
+        pending_d[entry] = 1'b0;
+        for (int unsigned part = 0; part < Parts; part++) state_d[entry][part] = PART_IDLE;
+      end
+    end
+
+    // Take the picked pending completion
+    if (pending_take) pending_d[pending_pick] = 1'b0;
+
+    // Mark parts handed to a replay slot
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (replay_load[bank]) begin
+        state_d[FindW'(replay_pick[bank]>>1)][replay_pick[bank][0]] = PART_SENT;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      committed_q <= '0;
+      wrap_q <= '0;
+      split_q <= '0;
+      pending_q <= '0;
+      exc_q <= '0;
+      exc_part_q <= '0;
+      cause_q <= '{default: '0};
+      resolved_q <= '{default: '0};
+      known_q <= '{default: '0};
+      state_q <= '{default: PART_IDLE};
+      walk_q <= '{default: '0};
+    end else begin
+      valid_q <= valid_d;
+      committed_q <= committed_d;
+      wrap_q <= wrap_d;
+      split_q <= split_d;
+      pending_q <= pending_d;
+      exc_q <= exc_d;
+      exc_part_q <= exc_part_d;
+      cause_q <= cause_d;
+      resolved_q <= resolved_d;
+      known_q <= known_d;
+      state_q <= state_d;
+      walk_q <= walk_d;
+    end
+  end
+
+  // Payload written at dispatch and in E3
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (dispatch_valid_i && !flush_valid_i && slot_store[slot]) begin
+        rob_q[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]]  <= dispatch_i.slot[slot].rob_id;
+        size_q[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] <= dispatch_i.slot[slot].size;
+      end
+    end
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (store_valid[bank]) begin
+        lq_q[store_index[bank]] <= e3_i[bank].uop.lq_id;
+        nfs_q[store_index[bank]] <= e3_i[bank].uop.nfs;
+        skip_q[store_index[bank]] <= e3_i[bank].uop.skip_stb1;
+        part_q[store_index[bank]][store_part[bank]] <= '{
+            pa: e3_i[bank].tlb.pa,
+            va: e3_i[bank].uop.va,
+            mask: e3_i[bank].uop.mask,
+            data: e3_i[bank].uop.data
+        };
+      end
+    end
+  end
+
+  // Load checks
+
+  logic [PA_W-1:GranuleLsb] granule[Depth][Parts];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      for (int unsigned part = 0; part < Parts; part++) begin
+        granule[entry][part] = part_q[entry][part].pa[PA_W-1:GranuleLsb];
+      end
+    end
+  end
+
+  csl_stb2_check #(
+      .Cfg  (Cfg),
+      .Parts(Parts)
+  ) u_check (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .e3_i             (e3_i),
+      .entry_valid_i    (valid_q),
+      .entry_wrap_i     (wrap_q),
+      .known_i          (known_q),
+      .granule_i        (granule),
+      .mask_i           (part_mask),
+      .window_valid_i   (window_valid_q),
+      .window_granule_i (window_granule_q),
+      .window_mask_i    (window_mask_q),
+      .window_sq_id_i   (window_sq_id_q),
+      .flush_valid_i    (flush_valid_i),
+      .flush_lq_id_i    (flush_i.lq_id),
+      .check_rsp_valid_o(check_rsp_valid_o),
+      .check_rsp_o      (check_rsp_o)
+  );
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  logic [CountW-1:0] occupancy;
+  logic [CountW-1:0] committed_count;
+  logic [ Banks-1:0] wb_fire;
+  logic [ Banks-1:0] wb_expect;
+
+  assign occupancy = sq_distance(head_q, tail_q);
+  assign committed_count = sq_distance(head_q, commit_q);
+  assign wb_fire = wb_valid_o & wb_ready_i;
+  assign wb_expect = (out_go[0] ? out_targets[0] : '0) | (out_go[1] ? out_targets[1] : '0);
+
+  // Occupancy and pointer order
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= CountW'(Depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) committed_count <= occupancy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (head_q[SQ_IDX_W-1:0] < SQ_IDX_W'(Depth)) && (tail_q[SQ_IDX_W-1:0] < SQ_IDX_W'(Depth)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == 32'(occupancy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      committed_q & valid_q
+  ) == 32'(committed_count));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_ready_o |-> (CountW'(Depth) - occupancy) >= CountW'(DISPATCH_WIDTH));
+
+  // Dispatch only when ready and never in a flush cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_valid_i |-> dispatch_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch_valid_i && flush_valid_i));
+
+  // Commit only executed stores without an exception, in order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(commit_stores_i) <= 32'(occupancy - committed_count));
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_commit_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_mark[entry] |-> valid_q[entry] && (&resolved_q[entry]) && !exc_q[entry] &&
+        !pending_q[entry]);
+  end
+
+  // Flush to a point between the committed stores and the tail
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_valid_i |-> !flush_before_commit && !flush_after_tail);
+
+  // Leave in program order, both sides together
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_valid_o[0] |-> drain_o[0].sq_id == head_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid_o[1] |-> drain_valid_o[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_fire == wb_expect);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |out_go |-> committed_count != '0);
+
+  // Stores in E3 name live entries and one slot writes each part
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_e3_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        store_valid[bank] |-> (store_index[bank] < SQ_IDX_W'(Depth)) &&
+        valid_q[store_index[bank]] && !committed_q[store_index[bank]] &&
+        (wrap_q[store_index[bank]] == e3_i[bank].uop.sq_id[SQ_ID_W-1]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        store_valid[bank] |-> e3_i[bank].tlb.hit || e3_i[bank].tlb.miss || store_fault[bank]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        store_valid[bank] |->
+        (state_q[store_index[bank]][store_part[bank]] inside {PART_IDLE, PART_SENT}));
+    for (genvar peer = bank + 1; peer < Banks; peer++) begin : g_peer
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          store_valid[bank] && store_valid[peer] |->
+          (store_index[bank] != store_index[peer]) || (store_part[bank] != store_part[peer]));
+    end
+  end
+
+  // Fit the identifiers
+  initial begin
+    assert (Depth <= (1 << SQ_IDX_W) && Depth >= DISPATCH_WIDTH);
+    assert (Cfg.window_entries >= COMMIT_STORES);
+    assert (COMMIT_STORES == 2);
+  end
+`endif
+
+endmodule
