@@ -1,0 +1,328 @@
+// Register block testbench
+
+module tb_ctl;
+  import csl_pkg::*;
+
+  localparam csl_cfg_t Cfg = CslCfgA;
+  localparam int Counters = 8;
+
+  logic clk;
+  logic rst_n;
+  logic req_valid;
+  logic req_ready;
+  csl_reg_req_t req;
+  logic rsp_valid;
+  csl_reg_rsp_t rsp;
+  logic tso;
+  logic link_up;
+  logic stb2_empty;
+  logic drain_acked;
+  logic write_error;
+  logic [SLICES-1:0] ev_load;
+  logic [SLICES-1:0] ev_store;
+  logic [SLICES-1:0] ev_check_wait;
+  logic ev_order_violation;
+  logic ev_redispatch;
+  logic [SLICES-1:0] ev_reroute;
+  logic [SLICES-1:0] ev_replay;
+  logic [SLICES-1:0] ev_miss;
+
+  csl_ctl #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .reg_req_valid_i     (req_valid),
+      .reg_req_ready_o     (req_ready),
+      .reg_req_i           (req),
+      .reg_rsp_valid_o     (rsp_valid),
+      .reg_rsp_o           (rsp),
+      .tso_o               (tso),
+      .link_up_i           (link_up),
+      .stb2_empty_i        (stb2_empty),
+      .drain_acked_i       (drain_acked),
+      .write_error_i       (write_error),
+      .ev_load_i           (ev_load),
+      .ev_store_i          (ev_store),
+      .ev_check_wait_i     (ev_check_wait),
+      .ev_order_violation_i(ev_order_violation),
+      .ev_redispatch_i     (ev_redispatch),
+      .ev_reroute_i        (ev_reroute),
+      .ev_replay_i         (ev_replay),
+      .ev_miss_i           (ev_miss)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Reference counts. A read sees the events up to two cycles before it is
+  // accepted, so keep the totals of the previous cycle too.
+  longint unsigned count[Counters];
+  longint unsigned count_seen[Counters];
+  bit events_on;
+  int checks;
+
+  task automatic fail(string message);
+    $display("[%0t] MISMATCH: %s", $time, message);
+    $fatal(1, "%s", message);
+  endtask
+
+  function automatic int ones(logic [SLICES-1:0] bits);
+    return $countones(bits);
+  endfunction
+
+  // Drive random events and count them as the registers must
+  always @(negedge clk) begin
+    if (events_on && rst_n) begin
+      ev_load = SLICES'($urandom());
+      ev_store = SLICES'($urandom());
+      ev_check_wait = SLICES'($urandom());
+      ev_order_violation = 1'($urandom());
+      ev_redispatch = 1'($urandom());
+      ev_reroute = SLICES'($urandom());
+      ev_replay = SLICES'($urandom());
+      ev_miss = SLICES'($urandom());
+    end else begin
+      ev_load = '0;
+      ev_store = '0;
+      ev_check_wait = '0;
+      ev_order_violation = 1'b0;
+      ev_redispatch = 1'b0;
+      ev_reroute = '0;
+      ev_replay = '0;
+      ev_miss = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_seen = count;
+      count[0] += longint'(ones(ev_load));
+      count[1] += longint'(ones(ev_store));
+      count[2] += longint'(ones(ev_check_wait));
+      count[3] += longint'(ev_order_violation);
+      count[4] += longint'(ev_redispatch);
+      count[5] += longint'(ones(ev_reroute));
+      count[6] += longint'(ones(ev_replay));
+      count[7] += longint'(ones(ev_miss));
+    end
+  end
+
+  // One bus access, checking the handshake and the response timing
+  task automatic access (input logic [REG_ADDR_W-1:0] addr, input logic write,
+                         input logic [REG_DATA_W-1:0] wdata, output logic [REG_DATA_W-1:0] rdata,
+                         output logic error);
+    @(negedge clk);
+    req_valid = 1'b1;
+    req.addr  = addr;
+    req.write = write;
+    req.wdata = wdata;
+    while (!req_ready) @(negedge clk);
+    @(negedge clk);
+    req_valid = 1'b0;
+    req = '0;
+    if (!rsp_valid) fail($sformatf("no response one cycle after the request to %03h", addr));
+    if (req_ready) fail("ready while a response is pending");
+    rdata = rsp.rdata;
+    error = rsp.error;
+    @(negedge clk);
+    if (rsp_valid) fail("response held for more than one cycle");
+    checks++;
+  endtask
+
+  task automatic expect_read(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] value,
+                             input logic [REG_DATA_W-1:0] mask = '1);
+    logic [REG_DATA_W-1:0] rdata;
+    logic error;
+    access (addr, 1'b0, '0, rdata, error);
+    if (error || ((rdata & mask) != (value & mask))) begin
+      fail($sformatf("read %03h gave %08h error %0d, expected %08h", addr, rdata, error, value));
+    end
+  endtask
+
+  task automatic expect_error(input logic [REG_ADDR_W-1:0] addr, input logic write);
+    logic [REG_DATA_W-1:0] rdata;
+    logic error;
+    access (addr, write, 32'hFFFF_FFFF, rdata, error);
+    if (!error) fail($sformatf("access to %03h (write %0d) did not answer an error", addr, write));
+  endtask
+
+  task automatic expect_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data);
+    logic [REG_DATA_W-1:0] rdata;
+    logic error;
+    access (addr, 1'b1, data, rdata, error);
+    if (error) fail($sformatf("write to %03h answered an error", addr));
+  endtask
+
+  // Read a counter while events run, checking both halves
+  task automatic check_counter(int index);
+    logic [REG_DATA_W-1:0] low;
+    logic [REG_DATA_W-1:0] high;
+    logic error;
+    longint unsigned expected;
+    @(negedge clk);
+    req_valid = 1'b1;
+    req.addr  = REG_ADDR_W'(12'h100 + 8 * index);
+    req.write = 1'b0;
+    req.wdata = '0;
+    while (!req_ready) @(negedge clk);
+    expected = count_seen[index];
+    @(negedge clk);
+    req_valid = 1'b0;
+    if (!rsp_valid || rsp.error) fail("counter read failed");
+    low = rsp.rdata;
+    access (REG_ADDR_W'(12'h104 + 8 * index), 1'b0, '0, high, error);
+    if (error || {high, low} != expected) begin
+      fail($sformatf("counter %0d read %08h_%08h, expected %016h", index, high, low, expected));
+    end
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (req_ready || rsp_valid) fail("bus active during reset");
+    end
+    #2;
+    rst_n = 1'b1;
+    for (int index = 0; index < Counters; index++) begin
+      count[index] = 0;
+      count_seen[index] = 0;
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    logic [REG_DATA_W-1:0] config_value;
+    logic [REG_DATA_W-1:0] rdata;
+    logic error;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    req_valid = 1'b0;
+    req = '0;
+    link_up = 1'b0;
+    stb2_empty = 1'b1;
+    drain_acked = 1'b1;
+    write_error = 1'b0;
+    events_on = 1'b0;
+    checks = 0;
+    apply_reset();
+
+    // Access in the first cycle after reset
+    expect_read(12'h000, 32'h4353_4C55);
+    $display("ctl: identification");
+    expect_read(12'h004, 32'h0000_0100);
+    config_value = {8'd8, 8'd8, 8'd16, 4'd4, 3'b000, 1'b0};
+    expect_read(12'h008, config_value);
+
+    // Status follows its inputs
+    $display("ctl: status");
+    for (int trial = 0; trial < 16; trial++) begin
+      link_up = trial[0];
+      stb2_empty = trial[1];
+      drain_acked = trial[2];
+      expect_read(12'h00C, {20'h0, 4'hF, 3'b000, trial[2], trial[1], trial[0], 1'b0, Cfg.reset_tso
+                  });
+    end
+    if (tso != Cfg.reset_tso) fail("ordering mode differs from its reset value");
+
+    // Unmapped addresses and writes to read-only registers
+    $display("ctl: errors");
+    expect_error(12'h018, 1'b0);
+    expect_error(12'h0FC, 1'b0);
+    expect_error(12'h140, 1'b0);
+    expect_error(12'h101, 1'b0);
+    expect_error(12'h002, 1'b0);
+    expect_error(12'hFFC, 1'b1);
+    expect_error(12'h000, 1'b1);
+    expect_error(12'h004, 1'b1);
+    expect_error(12'h008, 1'b1);
+    expect_error(12'h00C, 1'b1);
+    expect_error(12'h100, 1'b1);
+    expect_error(12'h13C, 1'b1);
+    expect_read(12'h000, 32'h4353_4C55);
+    expect_read(12'h014, 32'h0);
+
+    // Sticky write error, cleared by a written one
+    $display("ctl: write error");
+    expect_read(12'h010, 32'h0);
+    @(negedge clk);
+    write_error = 1'b1;
+    @(negedge clk);
+    write_error = 1'b0;
+    expect_read(12'h010, 32'h1);
+    expect_write(12'h010, 32'h0);
+    expect_read(12'h010, 32'h1);
+    expect_write(12'h010, 32'h1);
+    expect_read(12'h010, 32'h0);
+
+    // A new error in the clearing cycle stays set
+    @(negedge clk);
+    req_valid = 1'b1;
+    req.addr = 12'h010;
+    req.write = 1'b1;
+    req.wdata = 32'h1;
+    write_error = 1'b1;
+    @(negedge clk);
+    req_valid   = 1'b0;
+    write_error = 1'b0;
+    @(negedge clk);
+    expect_read(12'h010, 32'h1);
+
+    // Counters under random events
+    $display("ctl: counters");
+    events_on = 1'b1;
+    for (int round = 0; round < 40; round++) check_counter($urandom_range(Counters - 1, 0));
+
+    // Carry into the high half and read the captured value
+    events_on = 1'b0;
+    repeat (2) @(negedge clk);
+    u_dut.counter_q[2] = 64'h0000_0006_FFFF_FFF0;
+    count[2] = 64'h0000_0006_FFFF_FFF0;
+    count_seen[2] = 64'h0000_0006_FFFF_FFF0;
+    events_on = 1'b1;
+    repeat (20) @(negedge clk);
+    check_counter(2);
+    check_counter(2);
+
+    // Clear every counter
+    events_on = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_write(12'h014, 32'h1);
+    for (int index = 0; index < Counters; index++) begin
+      count[index] = 0;
+      count_seen[index] = 0;
+    end
+    for (int index = 0; index < Counters; index++) check_counter(index);
+    events_on = 1'b1;
+    for (int round = 0; round < 10; round++) check_counter($urandom_range(Counters - 1, 0));
+
+    // Reset in the middle of traffic
+    $display("ctl: reset under traffic");
+    fork
+      apply_reset();
+      begin
+        @(negedge clk);
+        req_valid = 1'b1;
+        req.addr  = 12'h000;
+        req.write = 1'b0;
+      end
+    join
+    req_valid = 1'b0;
+    events_on = 1'b0;
+    access (12'h010, 1'b0, '0, rdata, error);
+    if (error || rdata != 32'h0) fail("error bit survived reset");
+    for (int index = 0; index < Counters; index++) check_counter(index);
+
+    $display("ctl: %0d accesses checked", checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

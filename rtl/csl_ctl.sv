@@ -1,0 +1,243 @@
+// Control and status registers
+
+module csl_ctl
+  import csl_pkg::*;
+#(
+    parameter csl_cfg_t Cfg = CslCfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register bus
+    input  logic         reg_req_valid_i,
+    output logic         reg_req_ready_o,
+    input  csl_reg_req_t reg_req_i,
+    output logic         reg_rsp_valid_o,
+    output csl_reg_rsp_t reg_rsp_o,
+
+    // Modes and status
+    output logic tso_o,
+    input  logic link_up_i,
+    input  logic stb2_empty_i,
+    input  logic drain_acked_i,
+    input  logic write_error_i,
+
+    // Events
+    input logic [SLICES-1:0] ev_load_i,
+    input logic [SLICES-1:0] ev_store_i,
+    input logic [SLICES-1:0] ev_check_wait_i,
+    input logic              ev_order_violation_i,
+    input logic              ev_redispatch_i,
+    input logic [SLICES-1:0] ev_reroute_i,
+    input logic [SLICES-1:0] ev_replay_i,
+    input logic [SLICES-1:0] ev_miss_i
+);
+
+  // Register map
+  localparam logic [REG_ADDR_W-1:0] AddrId = 12'h000;
+  localparam logic [REG_ADDR_W-1:0] AddrVersion = 12'h004;
+  localparam logic [REG_ADDR_W-1:0] AddrConfig = 12'h008;
+  localparam logic [REG_ADDR_W-1:0] AddrStatus = 12'h00C;
+  localparam logic [REG_ADDR_W-1:0] AddrError = 12'h010;
+  localparam logic [REG_ADDR_W-1:0] AddrCounterCtrl = 12'h014;
+  localparam logic [REG_ADDR_W-1:0] AddrCounterBase = 12'h100;
+
+  localparam logic [REG_DATA_W-1:0] IdValue = 32'h4353_4C55;
+  localparam logic [REG_DATA_W-1:0] VersionValue = 32'h0000_0100;
+
+  localparam int unsigned Counters = 8;
+  localparam int unsigned CounterW = 64;
+  localparam int unsigned CounterSelW = $clog2(Counters);
+  localparam int unsigned IncrementW = $clog2(SLICES + 1);
+
+  localparam int unsigned CounterLoad = 0;
+  localparam int unsigned CounterStore = 1;
+  localparam int unsigned CounterCheckWait = 2;
+  localparam int unsigned CounterOrderViolation = 3;
+  localparam int unsigned CounterRedispatch = 4;
+  localparam int unsigned CounterReroute = 5;
+  localparam int unsigned CounterReplay = 6;
+  localparam int unsigned CounterMiss = 7;
+
+  // Fixed register contents
+  logic [REG_DATA_W-1:0] config_value;
+  logic [SLICES-1:0] active_banks;
+
+  assign config_value = {
+    8'(Cfg.drain_entries),
+    8'(Cfg.wb_entries),
+    8'(Cfg.mshr_entries),
+    4'(Cfg.banks),
+    3'b000,
+    (Cfg.variant == VARIANT_B)
+  };
+  assign active_banks = SLICES'((1 << Cfg.banks) - 1);
+
+  // Accept one request and answer it in the next cycle
+  logic ready_q;
+  logic accept;
+
+  assign accept = reg_req_valid_i && ready_q;
+  assign reg_req_ready_o = ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      reg_rsp_valid_o <= 1'b0;
+    end else begin
+      ready_q <= !accept;
+      reg_rsp_valid_o <= accept;
+    end
+  end
+
+  // Decode the address
+  logic counter_hit;
+  logic counter_high;
+  logic [CounterSelW-1:0] counter_sel;
+  logic aligned;
+
+  assign aligned = (reg_req_i.addr[1:0] == 2'b00);
+  assign counter_hit = aligned &&
+      (reg_req_i.addr[REG_ADDR_W-1:CounterSelW+3] == AddrCounterBase[REG_ADDR_W-1:CounterSelW+3]);
+  assign counter_high = reg_req_i.addr[2];
+  assign counter_sel = reg_req_i.addr[CounterSelW+2:3];
+
+  // Mode and error registers
+  logic tso_q;
+  logic write_error_q;
+  logic clear_counters;
+  logic error_write;
+
+  assign error_write = accept && reg_req_i.write && (reg_req_i.addr == AddrError);
+  assign clear_counters = accept && reg_req_i.write && (reg_req_i.addr == AddrCounterCtrl) &&
+      reg_req_i.wdata[0];
+
+  // The ordering-mode switch is not built, so the mode keeps its reset value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tso_q <= Cfg.reset_tso;
+    end else begin
+      tso_q <= tso_q;
+    end
+  end
+
+  // Clear on a written one and let a new error in the same cycle win
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_error_q <= 1'b0;
+    end else if (write_error_i) begin
+      write_error_q <= 1'b1;
+    end else if (error_write && reg_req_i.wdata[0]) begin
+      write_error_q <= 1'b0;
+    end
+  end
+
+  assign tso_o = tso_q;
+
+  // Count the set event bits of each cycle, one cycle late
+  logic [Counters-1:0][IncrementW-1:0] increment;
+  logic [Counters-1:0][IncrementW-1:0] increment_q;
+  logic [Counters-1:0][  CounterW-1:0] counter_q;
+  logic [Counters-1:0][REG_DATA_W-1:0] captured_q;
+
+  always_comb begin
+    increment[CounterLoad] = IncrementW'($countones(ev_load_i));
+    increment[CounterStore] = IncrementW'($countones(ev_store_i));
+    increment[CounterCheckWait] = IncrementW'($countones(ev_check_wait_i));
+    increment[CounterOrderViolation] = IncrementW'(ev_order_violation_i);
+    increment[CounterRedispatch] = IncrementW'(ev_redispatch_i);
+    increment[CounterReroute] = IncrementW'($countones(ev_reroute_i));
+    increment[CounterReplay] = IncrementW'($countones(ev_replay_i));
+    increment[CounterMiss] = IncrementW'($countones(ev_miss_i));
+  end
+
+  // Clearing also drops the events of the clearing cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      increment_q <= '0;
+      counter_q   <= '0;
+      captured_q  <= '0;
+    end else if (clear_counters) begin
+      increment_q <= '0;
+      counter_q   <= '0;
+      captured_q  <= '0;
+    end else begin
+      increment_q <= increment;
+      for (int unsigned index = 0; index < Counters; index++) begin
+        counter_q[index] <= counter_q[index] + CounterW'(increment_q[index]);
+      end
+      if (accept && !reg_req_i.write && counter_hit && !counter_high) begin
+        captured_q[counter_sel] <= counter_q[counter_sel][CounterW-1:REG_DATA_W];
+      end
+    end
+  end
+
+  // Read data and errors
+  logic [REG_DATA_W-1:0] rdata;
+  logic error;
+
+  always_comb begin
+    rdata = '0;
+    error = 1'b0;
+    if (counter_hit) begin
+      rdata = counter_high ? captured_q[counter_sel] : counter_q[counter_sel][REG_DATA_W-1:0];
+      error = reg_req_i.write;
+    end else begin
+      unique case (reg_req_i.addr)
+        AddrId: begin
+          rdata = IdValue;
+          error = reg_req_i.write;
+        end
+        AddrVersion: begin
+          rdata = VersionValue;
+          error = reg_req_i.write;
+        end
+        AddrConfig: begin
+          rdata = config_value;
+          error = reg_req_i.write;
+        end
+        AddrStatus: begin
+          rdata = {
+            20'h0, active_banks, 3'b000, drain_acked_i, stb2_empty_i, link_up_i, 1'b0, tso_q
+          };
+          error = reg_req_i.write;
+        end
+        AddrError: begin
+          rdata = {31'h0, write_error_q};
+        end
+        AddrCounterCtrl: begin
+          rdata = '0;
+        end
+        default: begin
+          error = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      reg_rsp_o.rdata <= reg_req_i.write ? '0 : rdata;
+      reg_rsp_o.error <= error;
+    end
+  end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // Answer every accepted request in the next cycle and take no request meanwhile
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> reg_rsp_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_valid_o |-> !reg_req_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_valid_o |-> $past(accept));
+
+  // Keep the mode at its reset value
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tso_o == Cfg.reset_tso);
+
+  // Fit the configuration into its fields
+  initial begin
+    assert (Cfg.banks <= SLICES && Cfg.banks < 16);
+    assert (Cfg.mshr_entries < 256 && Cfg.wb_entries < 256 && Cfg.drain_entries < 256);
+  end
+`endif
+
+endmodule
