@@ -1,0 +1,3 @@
+rtl/csl_pkg.sv
+rtl/csl_agu.sv
+dv/unit/agu/tb_csl_agu.sv

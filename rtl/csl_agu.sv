@@ -1,0 +1,449 @@
+// Address generation and reroute
+
+module csl_agu
+  import csl_pkg::*;
+#(
+    parameter csl_cfg_t Cfg = CslCfgDefault,
+    // Assumes fills, woken loads, probes and forced write-buffer updates hold
+    // a bank for at most RerouteWaitMax - 2 slots in a row. One more slot may
+    // belong to the issued µop promised a cycle earlier.
+    parameter int unsigned RerouteWaitMax = 16
+) (
+    input logic clk_i,
+    // Assertions disable on the reset, which lint counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic       [SLICES-1:0] issue_valid_i,
+    output logic       [SLICES-1:0] issue_ready_o,
+    input  csl_issue_t [SLICES-1:0] issue_i,
+    input  logic       [SLICES-1:0] slot_allow_i,
+
+    output logic     [SLICES-1:0] e1_valid_o,
+    output csl_uop_t [SLICES-1:0] e1_uop_o,
+
+    output logic     [SLICES-1:0] reroute_valid_o,
+    output csl_uop_t [SLICES-1:0] reroute_uop_o,
+    input  logic     [SLICES-1:0] reroute_pop_i,
+
+    input logic       flush_valid_i,
+    input csl_flush_t flush_i,
+
+    output logic [SLICES-1:0] ev_reroute_o
+);
+
+  localparam int unsigned Depth = Cfg.reroute_depth;
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned WideCountW = $clog2(Depth + 2 * SLICES + 1);
+  localparam int unsigned OffsetW = 12;
+  localparam int unsigned NextOffsetW = OffsetW + 1;
+  localparam int unsigned LowW = 8;
+  localparam int unsigned BankLsb = LINE_OFFSET_W;
+  localparam int unsigned GranuleOffsetW = 3;
+  localparam int unsigned CanonicalLsb = 47;
+  localparam int unsigned LaneW = 2 * GRANULE_BYTES;
+
+  typedef logic [SLICE_W-1:0] slice_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [WideCountW-1:0] wide_count_t;
+
+  // Map the bank bits of an address to the slice that owns it
+  function automatic slice_t target_of(logic [1:0] bank_bits, logic slice_low);
+    slice_t target;
+    if (Cfg.variant == VARIANT_B) begin
+      target = {bank_bits[0], slice_low};
+    end else if (Cfg.banks == 2) begin
+      target = {1'b0, bank_bits[0]};
+    end else begin
+      target = bank_bits;
+    end
+    return target;
+  endfunction
+
+  // Carry-free A+B=K check of the bank bits
+  function automatic logic bank_matches(logic [LowW-1:0] a, logic [LowW-1:0] b, slice_t slice);
+    logic [BankLsb:0] low_sum;
+    logic carry6;
+    logic carry7;
+    logic k6;
+    logic k7;
+    logic ok6;
+    logic ok7;
+    low_sum = {1'b0, a[BankLsb-1:0]} + {1'b0, b[BankLsb-1:0]};
+    carry6  = low_sum[BankLsb];
+    if (Cfg.variant == VARIANT_B) begin
+      k6 = slice[1];
+      k7 = 1'b0;
+    end else if (Cfg.banks == 2) begin
+      k6 = slice[0];
+      k7 = 1'b0;
+    end else begin
+      k6 = slice[0];
+      k7 = slice[1];
+    end
+    ok6 = (a[6] ^ b[6] ^ k6) == carry6;
+    carry7 = (a[6] & b[6]) | ((a[6] ^ b[6]) & ~k6);
+    ok7 = (a[7] ^ b[7] ^ k7) == carry7;
+    if (Cfg.variant == VARIANT_B) begin
+      return ok6;
+    end else if (Cfg.banks == 2) begin
+      return ok6 & ~slice[1];
+    end
+    return ok6 & ok7;
+  endfunction
+
+  function automatic logic [GRANULE_BYTES-1:0] size_mask(mem_size_e size);
+    logic [GRANULE_BYTES-1:0] mask;
+    unique case (size)
+      SIZE_B:  mask = 8'h01;
+      SIZE_H:  mask = 8'h03;
+      SIZE_W:  mask = 8'h0f;
+      default: mask = 8'hff;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic logic flushed(logic is_store, lq_id_t lq_id, sq_id_t sq_id);
+    logic younger;
+    younger = is_store ? !sq_older(sq_id, flush_i.sq_id) : !lq_older(lq_id, flush_i.lq_id);
+    return flush_valid_i && younger;
+  endfunction
+
+  // Slice state
+  logic [SLICES-1:0] active_q;
+  logic [SLICES-1:0] e1_valid_q;
+  logic [SLICES-1:0] second_q;
+  logic [SLICES-1:0] slot_q;
+  logic [SLICES-1:0] grant_q;
+  csl_issue_t [SLICES-1:0] e1_issue_q;
+  logic [SLICES-1:0][NextOffsetW-1:0] next_offset_q;
+
+  // Slice decode
+  logic [SLICES-1:0][XLEN-1:0] operand;
+  logic [SLICES-1:0][XLEN-1:0] sum;
+  logic [SLICES-1:0][LowW-1:0] low_sum;
+  logic [SLICES-1:0] abk_match;
+  logic [SLICES-1:0] needs_split;
+  logic [SLICES-1:0] nfs_store;
+  slice_t [SLICES-1:0] part_target;
+  slice_t [SLICES-1:0] next_target;
+  logic [SLICES-1:0] direct;
+  logic [SLICES-1:0] part_done;
+  logic [SLICES-1:0] present;
+  logic [SLICES-1:0] push;
+  logic [SLICES-1:0] kill;
+  logic [SLICES-1:0] busy_next;
+  logic [SLICES-1:0] need_grant;
+  slice_t [SLICES-1:0] grant_target;
+  csl_uop_t [SLICES-1:0] part_uop;
+
+  // Budget
+  count_t [SLICES-1:0] count_q;
+  wide_count_t [SLICES-1:0] push_count;
+  wide_count_t [SLICES-1:0] room;
+  logic [SLICES-1:0] grant;
+  logic [SLICES-1:0] accept_ok;
+  slice_t rotate_q;
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    localparam slice_t Slice = slice_t'(s);
+    logic [LaneW-1:0] lane_mask;
+    logic [LaneW-1:0][7:0] lane_data;
+    logic [GranuleOffsetW-1:0] granule_offset;
+    logic [GranuleOffsetW:0] end_offset;
+    logic [XLEN-1:0] part_va;
+    logic [1:0] next_bank_bits;
+
+    // Add base and offset, or offset plus a granule for the second part
+    assign operand[s] = second_q[s] ? {{(XLEN - NextOffsetW) {next_offset_q[s][NextOffsetW-1]}},
+                                       next_offset_q[s]}
+                                    : {{(XLEN - OffsetW) {e1_issue_q[s].offset[OffsetW-1]}},
+                                       e1_issue_q[s].offset};
+    assign sum[s] = e1_issue_q[s].base + operand[s];
+    assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + operand[s][LowW-1:0];
+    assign abk_match[s] = bank_matches(e1_issue_q[s].base[LowW-1:0], operand[s][LowW-1:0], Slice);
+
+    // Decode the split from the low byte only
+    assign granule_offset = low_sum[s][GranuleOffsetW-1:0];
+    assign end_offset = {1'b0, granule_offset} + ((GranuleOffsetW + 1)'(1) << e1_issue_q[s].size);
+    assign needs_split[s] = !second_q[s] && (end_offset > (GranuleOffsetW + 1)'(GRANULE_BYTES));
+    assign nfs_store[s] = e1_issue_q[s].is_store && e1_issue_q[s].nfs;
+    assign next_bank_bits = low_sum[s][BankLsb+1:BankLsb] +
+        2'(low_sum[s][BankLsb-1:GranuleOffsetW] == '1);
+    assign part_target[s] = nfs_store[s] ? Slice : target_of(
+        low_sum[s][BankLsb+1:BankLsb], Slice[0]
+    );
+    assign next_target[s] = nfs_store[s] ? Slice : target_of(next_bank_bits, Slice[0]);
+    assign direct[s] = nfs_store[s] || abk_match[s];
+
+    // Form the part in granule lanes
+    assign lane_mask = {{GRANULE_BYTES{1'b0}}, size_mask(e1_issue_q[s].size)} << granule_offset;
+    assign lane_data = e1_issue_q[s].is_store ? {{XLEN{1'b0}}, e1_issue_q[s].store_data} <<
+        {granule_offset, 3'b000} : '0;
+    assign part_va = second_q[s] ? {sum[s][XLEN-1:GranuleOffsetW], GranuleOffsetW'(0)} : sum[s];
+
+    always_comb begin
+      part_uop[s] = '0;
+      part_uop[s].kind = e1_issue_q[s].is_store ? UOP_STORE : UOP_LOAD;
+      part_uop[s].size = e1_issue_q[s].size;
+      part_uop[s].is_unsigned = e1_issue_q[s].is_unsigned;
+      part_uop[s].lq_id = e1_issue_q[s].lq_id;
+      part_uop[s].sq_id = e1_issue_q[s].sq_id;
+      part_uop[s].va = part_va;
+      part_uop[s].mask = second_q[s] ? lane_mask[LaneW-1:GRANULE_BYTES]
+                                     : lane_mask[GRANULE_BYTES-1:0];
+      part_uop[s].data = second_q[s] ? lane_data[LaneW-1:GRANULE_BYTES]
+                                     : lane_data[GRANULE_BYTES-1:0];
+      part_uop[s].split = second_q[s] || needs_split[s];
+      part_uop[s].part = second_q[s];
+      part_uop[s].skip_stb1 = e1_issue_q[s].skip_stb1;
+      part_uop[s].nfs = e1_issue_q[s].nfs;
+      part_uop[s].agu_fault = !((&part_va[XLEN-1:CanonicalLsb]) ||
+                                !(|part_va[XLEN-1:CanonicalLsb]));
+    end
+
+    // Send the part on: the first part of an accepted µop always has its slot
+    // or its queue room, and a second part waits for a promised slot or a grant.
+    assign part_done[s] = !second_q[s] || (direct[s] ? slot_q[s] : grant_q[s]);
+    assign kill[s] = flushed(e1_issue_q[s].is_store, e1_issue_q[s].lq_id, e1_issue_q[s].sq_id);
+    assign present[s] = e1_valid_q[s] && direct[s] && part_done[s] && !kill[s];
+    assign push[s] = e1_valid_q[s] && !direct[s] && part_done[s] && !kill[s];
+
+    assign e1_valid_o[s] = present[s];
+    assign e1_uop_o[s] = part_uop[s];
+    assign ev_reroute_o[s] = push[s];
+
+    // Hold the slice while a second part remains
+    assign busy_next[s] = e1_valid_q[s] && (needs_split[s] || !part_done[s]);
+
+    // Ask for queue room for a second part bound to another bank
+    always_comb begin
+      need_grant[s]   = 1'b0;
+      grant_target[s] = part_target[s];
+      if (e1_valid_q[s] && needs_split[s] && (next_target[s] != Slice)) begin
+        need_grant[s]   = 1'b1;
+        grant_target[s] = next_target[s];
+      end else if (e1_valid_q[s] && second_q[s] && !part_done[s] && !direct[s]) begin
+        need_grant[s] = 1'b1;
+      end
+    end
+
+    // Advance the slice
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[s] <= 1'b0;
+        e1_valid_q[s] <= 1'b0;
+        second_q[s] <= 1'b0;
+        slot_q[s] <= 1'b0;
+        grant_q[s] <= 1'b0;
+      end else begin
+        active_q[s] <= 1'b1;
+        slot_q[s]   <= slot_allow_i[s];
+        grant_q[s]  <= grant[s];
+        if (e1_valid_q[s] && !kill[s] && needs_split[s]) begin
+          second_q[s] <= 1'b1;
+        end else if (e1_valid_q[s] && !kill[s] && !part_done[s]) begin
+          second_q[s] <= 1'b1;
+        end else begin
+          e1_valid_q[s] <= issue_valid_i[s] && issue_ready_o[s] && !flushed(
+              issue_i[s].is_store, issue_i[s].lq_id, issue_i[s].sq_id
+          );
+          second_q[s] <= 1'b0;
+        end
+      end
+    end
+
+    // Capture the issued µop
+    always_ff @(posedge clk_i) begin
+      if (issue_valid_i[s] && issue_ready_o[s]) begin
+        e1_issue_q[s] <= issue_i[s];
+        next_offset_q[s] <= {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
+            NextOffsetW'(GRANULE_BYTES);
+      end
+    end
+  end
+
+  // Count the pushes of this cycle into each queue
+  always_comb begin
+    for (int b = 0; b < SLICES; b++) begin
+      push_count[b] = '0;
+      for (int s = 0; s < SLICES; s++) begin
+        if (e1_valid_q[s] && !direct[s] && part_done[s] && part_target[s] == slice_t'(b)) begin
+          push_count[b] = push_count[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Grant queue room to waiting second parts, then to new issue
+  always_comb begin
+    wide_count_t used;
+    slice_t slice;
+    logic fits;
+    for (int b = 0; b < SLICES; b++) begin
+      used = wide_count_t'(count_q[b]) + push_count[b];
+      room[b] = (used >= wide_count_t'(Depth)) ? '0 : wide_count_t'(Depth) - used;
+    end
+    for (int s = 0; s < SLICES; s++) begin
+      grant[s] = need_grant[s] && (room[grant_target[s]] != '0);
+      if (grant[s]) begin
+        room[grant_target[s]] = room[grant_target[s]] - 1'b1;
+      end
+    end
+    accept_ok = '0;
+    for (int k = 0; k < SLICES; k++) begin
+      slice = rotate_q + slice_t'(k);
+      fits  = active_q[slice] && !busy_next[slice];
+      for (int b = 0; b < SLICES; b++) begin
+        if (b != int'(slice) && room[b] == '0) begin
+          fits = 1'b0;
+        end
+      end
+      accept_ok[slice] = fits;
+      if (fits) begin
+        for (int b = 0; b < SLICES; b++) begin
+          if (b != int'(slice)) begin
+            room[b] = room[b] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign issue_ready_o = accept_ok & slot_allow_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+    end else begin
+      rotate_q <= rotate_q + 1'b1;
+    end
+  end
+
+  // Reroute queues, one per target bank, head at entry zero
+  for (genvar b = 0; b < SLICES; b++) begin : g_queue
+    csl_uop_t [Depth-1:0] entry_q;
+    csl_uop_t [Depth-1:0] entry_d;
+    logic [Depth-1:0] keep;
+    count_t count_d;
+    wide_count_t total;
+
+    for (genvar i = 0; i < Depth; i++) begin : g_keep
+      assign keep[i] = (count_q[b] > count_t'(i)) && !flushed(
+          entry_q[i].kind == UOP_STORE, entry_q[i].lq_id, entry_q[i].sq_id
+      ) && !(i == 0 && reroute_pop_i[b]);
+    end
+
+    assign reroute_valid_o[b] = (count_q[b] != '0) && !flushed(
+        entry_q[0].kind == UOP_STORE, entry_q[0].lq_id, entry_q[0].sq_id
+    );
+    assign reroute_uop_o[b] = entry_q[0];
+
+    // Compact the survivors, then append pushes in slice order
+    always_comb begin
+      entry_d = entry_q;
+      total   = '0;
+      for (int i = 0; i < Depth; i++) begin
+        if (keep[i]) begin
+          entry_d[total[CountW-1:0]] = entry_q[i];
+          total = total + 1'b1;
+        end
+      end
+      for (int s = 0; s < SLICES; s++) begin
+        if (push[s] && part_target[s] == slice_t'(b)) begin
+          if (total < wide_count_t'(Depth)) begin
+            entry_d[total[CountW-1:0]] = part_uop[s];
+          end
+          total = total + 1'b1;
+        end
+      end
+      count_d = (total > wide_count_t'(Depth)) ? count_t'(Depth) : count_t'(total);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[b] <= '0;
+      end else begin
+        count_q[b] <= count_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      entry_q <= entry_d;
+    end
+
+`ifndef SYNTHESIS
+    // Queue never overflows
+    assert property (@(posedge clk_i) disable iff (!rst_ni) total <= wide_count_t'(Depth))
+    else $error("reroute queue %0d overflows", b);
+
+    // Pop only a shown head
+    assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_pop_i[b] |-> reroute_valid_o[b])
+    else $error("reroute queue %0d popped while empty", b);
+
+    // Head is stable until popped or flushed
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        reroute_valid_o[b] && !reroute_pop_i[b] && !flush_valid_i
+        |=> (reroute_valid_o[b] || flush_valid_i) && $stable(
+        reroute_uop_o[b]
+    ))
+    else $error("reroute queue %0d head changed before pop", b);
+
+    // Head leaves within the stated wait
+    int unsigned head_wait;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_wait <= 0;
+      end else if (!reroute_valid_o[b] || reroute_pop_i[b]) begin
+        head_wait <= 0;
+      end else begin
+        head_wait <= head_wait + 1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) head_wait < RerouteWaitMax)
+    else $error("reroute queue %0d head waited %0d cycles", b, head_wait);
+`endif
+  end
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice_check
+    localparam slice_t Slice = slice_t'(s);
+    logic [1:0] sum_bank_bits;
+    logic sum_match;
+
+    assign sum_bank_bits = sum[s][BankLsb+1:BankLsb];
+    assign sum_match = (Cfg.variant == VARIANT_B) ? (sum_bank_bits[0] == Slice[1]) :
+        (Cfg.banks == 2) ? (sum_bank_bits[0] == Slice[0] && !Slice[1]) : (sum_bank_bits == Slice);
+
+    // A+B=K equals the bank bits of the full sum
+    assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_q[s] |-> abk_match[s] == sum_match)
+    else $error("slice %0d bank check differs from the sum", s);
+
+    // Issue is held stable until accepted, unless flushed
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_valid_i[s] && !issue_ready_o[s] && !flush_valid_i
+        |=> issue_valid_i[s] && $stable(
+        issue_i[s]
+    ))
+    else $error("slice %0d issue changed before acceptance", s);
+
+    // Accept only into a promised slot
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready_o[s] |-> slot_allow_i[s])
+    else $error("slice %0d ready without a slot", s);
+
+    // Present only in a promised slot
+    assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_o[s] |-> $past(
+        slot_allow_i[s]
+    ))
+    else $error("slice %0d presented without a slot", s);
+
+    // Present only parts of this bank
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        e1_valid_o[s] && !nfs_store[s] |-> part_target[s] == Slice)
+    else $error("slice %0d presented a part of bank %0d", s, part_target[s]);
+  end
+`endif
+
+endmodule
