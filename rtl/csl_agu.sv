@@ -3,11 +3,7 @@
 module csl_agu
   import csl_pkg::*;
 #(
-    parameter csl_cfg_t Cfg = CslCfgDefault,
-    // Assumes fills, woken loads, probes and forced write-buffer updates hold
-    // a bank for at most RerouteWaitMax - 2 slots in a row. One more slot may
-    // belong to the issued µop promised a cycle earlier.
-    parameter int unsigned RerouteWaitMax = 16
+    parameter csl_cfg_t Cfg = CslCfgDefault
 ) (
     input logic clk_i,
     // Assertions disable on the reset, which lint counts as a synchronous use
@@ -390,20 +386,6 @@ module csl_agu
     ))
     else $error("reroute queue %0d head changed before pop", b);
 
-    // Head leaves within the stated wait
-    int unsigned head_wait;
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_wait <= 0;
-      end else if (!reroute_valid_o[b] || reroute_pop_i[b]) begin
-        head_wait <= 0;
-      end else begin
-        head_wait <= head_wait + 1;
-      end
-    end
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) head_wait < RerouteWaitMax)
-    else $error("reroute queue %0d head waited %0d cycles", b, head_wait);
 `endif
   end
 

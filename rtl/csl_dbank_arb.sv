@@ -165,6 +165,35 @@ module csl_dbank_arb (
   assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_i |-> allow_q)
   else $error("issued µop without slot_allow");
 
+  // Reroute bound: a waiting reroute loses at most RerouteLostMax slots to
+  // sources below fills, woken loads, probes and forced updates. The two
+  // slots promised to issue before it arrived and the write half of a pair
+  // already started account for the allowance of three.
+  localparam int unsigned RerouteLostMax = 3;
+  logic higher_taken;
+  logic higher_pair_q;
+  logic [3:0] reroute_lost_q;
+  assign higher_taken = grant_fill_o || grant_wake_o || grant_probe_o ||
+      (grant_wb_o && wb_forced_i) || (write_slot_i && higher_pair_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      higher_pair_q <= 1'b0;
+    end else begin
+      higher_pair_q <= grant_fill_o || (grant_wb_o && wb_forced_i);
+    end
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reroute_lost_q <= '0;
+    end else if (!reroute_valid_i || grant_reroute_o) begin
+      reroute_lost_q <= '0;
+    end else if (!higher_taken && (reroute_lost_q != '1)) begin
+      reroute_lost_q <= reroute_lost_q + 4'd1;
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_lost_q <= 4'(RerouteLostMax))
+  else $error("reroute waited past its bound");
+
   // A two-slot read is granted only when its write slot is unpromised
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_fill_o || (grant_wb_o && wb_two_slot_i) |-> !slot_allow_o)
