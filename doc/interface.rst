@@ -534,9 +534,11 @@ removes it first.
 A load completes on ``complete_o.load`` once its STB2 check has passed and
 no part of it is outstanding. A load that hits its predicted bank and
 passes its check on the first access completes no later than cycle 7 after
-its issue. A store completes on ``complete_o.other`` one cycle after the last
-of its parts was translated in E3, which is cycle 4 for a store that needs
-no reroute and hits the DTLB.
+its issue. A store completes on ``complete_o.other`` three cycles after the
+last of its parts was translated in E3, which is cycle 6 for a store that
+needs no reroute and hits the DTLB. The delay lets the ordering search of the
+store finish first: a redispatch request that a store causes is presented on
+``redispatch_o`` no later than the cycle in which that store completes.
 
 .. list-table:: Exception causes
    :header-rows: 1
@@ -621,9 +623,11 @@ break the memory model. ``redispatch_o`` names the load:
      - Issue the re-dispatched load with ``skip_stb1`` set. Always 0 in this
        release, because no load takes data from STB1
 
-While ``redispatch_valid_o`` waits for ``redispatch_ready_i``, the LSU may
-replace the request with one for an older load, never with one for a younger
-load. When a flush removes the named load, ``redispatch_valid_o`` falls in the
+While ``redispatch_valid_o`` waits for ``redispatch_ready_i``, the LSU
+replaces the request with one for an older load as soon as such a cause
+arises, and never with one for a younger load. The core must not commit a
+load while a request names that load or an older one, because the load may
+hold a stale value. When a flush removes the named load, ``redispatch_valid_o`` falls in the
 next cycle. A request accepted in the cycle of a flush that removes its load
 is void. After accepting a request, the core must flush to its ``lq_id`` and
 ``sq_id`` and dispatch again from the load.
@@ -1274,9 +1278,9 @@ MSHRs, the write buffers and the drain. Registers return to their reset
 values, ERROR to 0 and every counter to 0. Array contents are not reset.
 
 ``dispatch_ready_o``, every ``issue_ready_o``, ``sfence_ready_o`` and
-``reg_req_ready_o`` are asserted no later than the second cycle after
+``reg_req_ready_o`` are asserted no later than the fourth cycle after
 ``rst_ni`` rises, so a transfer offered in the first cycle after reset is
-accepted at once or in the next cycle. The first LQ and SQ ids after reset
+held until then and accepted. The first LQ and SQ ids after reset
 are 0. The L2 link comes up by the steps under Link, and misses and stores
 wait for it.
 

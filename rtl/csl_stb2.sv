@@ -278,11 +278,33 @@ module csl_stb2
     end
   end
 
+  // Hold completions two more cycles, so that the LQ ordering search of a
+  // store has raised its redispatch before the core can commit a younger load
+  logic [Banks-1:0] hold_valid_q[2];
+  logic [Banks-1:0][SQ_IDX_W-1:0] hold_index_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q[0] <= '0;
+      hold_valid_q[1] <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        hold_valid_q[0][bank] <= complete_valid_q[bank] && !removed[complete_index_q[bank]];
+        hold_valid_q[1][bank] <= hold_valid_q[0][bank] && !removed[hold_index_q[0][bank]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hold_index_q[0] <= complete_index_q;
+    hold_index_q[1] <= hold_index_q[0];
+  end
+
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       logic [SQ_IDX_W-1:0] entry;
-      entry = complete_index_q[bank];
-      complete_o[bank].valid = complete_valid_q[bank];
+      entry = hold_index_q[1][bank];
+      complete_o[bank].valid = hold_valid_q[1][bank];
       complete_o[bank].rob_id = rob_q[entry];
       complete_o[bank].exception = exc_q[entry];
       complete_o[bank].cause = exc_q[entry] ? cause_q[entry] : '0;

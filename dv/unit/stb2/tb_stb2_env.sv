@@ -881,7 +881,7 @@ module tb_stb2_env
         store.expect_complete = 1'b1;
         store.expect_exact = !store.resolved_by_walk;
         store.slots = store.resolved_slots;
-        store.due = now + 1;
+        store.due = now + 3;
         if (store.resolved_by_walk) n_pending_completes++;
       end
     end
