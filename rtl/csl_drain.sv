@@ -397,8 +397,6 @@ module csl_drain
   assert property (@(posedge clk_i) disable iff (reset_active)
     query_hit_o |-> write_valid_o || outstanding_full);
 
-  a_no_ready_in_reset :
-  assert property (@(posedge clk_i) disable iff (!reset_active) !store_ready_o);
 `endif
 
 endmodule

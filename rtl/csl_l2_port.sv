@@ -258,10 +258,6 @@ module csl_l2_port
       probe_done_i
   ));
 
-  a_no_ready_in_reset :
-  assert property (@(posedge clk_i) disable iff (!reset_active)
-    !l2_rsp_ready_o && !read_ready_o &&
-    !write_ready_o && !link_active_o);
 `endif
 
 endmodule

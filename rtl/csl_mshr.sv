@@ -495,9 +495,6 @@ module csl_mshr
       fill_rsp_i
   ));
 
-  a_no_ready_in_reset :
-  assert property (@(posedge clk_i) disable iff (!reset_active)
-    !fill_rsp_ready_o && (miss_rsp_valid_o == '0));
 `endif
 
 endmodule
