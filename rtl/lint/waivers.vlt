@@ -1,8 +1,8 @@
 `verilator_config
 // Macro model pins are fixed by the hard macro
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/sim/fakeram7_64x256.sv"
+lint_off -rule UNUSEDSIGNAL -file "*fakeram7_64x256.sv"
 // Assertions sample the asynchronous reset in their disable condition
-lint_off -rule SYNCASYNCNET -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // Shared package constants and address helpers are used by some units only
-lint_off -rule UNUSEDPARAM -file "*/rtl/csl_pkg.sv"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/csl_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*csl_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*csl_pkg.sv"
