@@ -1,0 +1,1 @@
+# Cassiar-LSU reference model

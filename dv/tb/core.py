@@ -1,0 +1,674 @@
+# Core model: dispatch, issue, commit and recovery
+
+from dataclasses import dataclass, field
+
+from .env import Component
+from .structs import (
+    COMMIT,
+    DISPATCH_IDS,
+    DISPATCH_SLOT,
+    DISPATCH_WIDTH,
+    FLUSH,
+    ISSUE,
+    LOAD_DATA,
+    MEM_LOAD,
+    MEM_STORE,
+    REDISPATCH,
+    SIZE_CODE,
+    SLICES,
+    lq_inc,
+    pack_array,
+    sq_inc,
+    unpack_array,
+    unpack_complete,
+)
+
+PENDING = "pending"
+DISPATCHED = "dispatched"
+ISSUED = "issued"
+COMPLETED = "completed"
+
+MASK64 = (1 << 64) - 1
+
+
+@dataclass
+class CoreConfig:
+    """Timing knobs of the core model; probabilities are per cycle."""
+
+    lq_depth: int = 160
+    sq_depth: int = 112
+    banks: int = 4
+    dispatch_rate: float = 0.8
+    issue_rate: float = 0.7
+    issue_window: int = 24
+    mispredict: float = 0.05
+    commit_rate: float = 0.8
+    redispatch_ready: float = 0.8
+    flush_delay: tuple = (1, 3)
+    wrong_path_flush_delay: tuple = (0, 12)
+    window_limit: int = 400
+    offset_mode: str = "signed"
+    check_ids: bool = True
+    group_sizes: tuple = (1, 2, 3, 4)
+    load_commit_limits: tuple = (1, 2, 3, 4, 4, 4)
+    store_commit_limits: tuple = (1, 2, 2)
+    commit_delay: int = 0
+
+
+@dataclass
+class CoreUop:
+    """One µop as the core tracks it."""
+
+    op: object
+    seq: int | None
+    wrong_path: bool = False
+    block: int | None = None
+    state: str = PENDING
+    rob_id: int = 0
+    lq_id: int = 0
+    sq_id: int = 0
+    skip_stb1: bool = False
+    port: int = 0
+    pred_bank: int = 0
+    issue_cycle: int | None = None
+    data: int | None = None
+    data_cycle: int | None = None
+    first_data_cycle: int | None = None
+    complete_cycle: int | None = None
+    exception: bool = False
+    cause: int = 0
+    tval: int = 0
+    redispatches: int = 0
+    issue_word: int = 0
+    history: list = field(default_factory=list)
+
+    @property
+    def is_load(self):
+        return not self.op.is_store
+
+    def describe(self):
+        kind = "store" if self.op.is_store else "load"
+        tag = "wrong-path " if self.wrong_path else ""
+        return (
+            f"{tag}{kind} #{self.seq} va={self.op.va:#x} size={self.op.size} "
+            f"rob={self.rob_id} lq={self.lq_id:#x} sq={self.sq_id:#x}"
+        )
+
+
+def bank_of(va, banks):
+    if banks == 4:
+        return (va >> 6) & 3
+    return (va >> 6) & 1
+
+
+class CoreModel(Component):
+    """Dispatches a stream in order, issues out of order, commits in order.
+
+    The stream is a list of (op, seq, block) entries: seq is the index of the
+    op in the reference program, or None for a wrong-path op of block number
+    block, which the core flushes after dispatching the block.
+    """
+
+    def __init__(self, env, stream, outcomes, config=None, scoreboard=None):
+        super().__init__(env)
+        self.config = config or CoreConfig()
+        self.stream = list(stream)
+        self.outcomes = outcomes
+        self.scoreboard = scoreboard
+        self.stream_pos = 0
+        self.window = []
+        self.dispatch_ptr = 0
+        self.group = None
+        self.ports = [None] * SLICES
+        self.next_rob = 0
+        self.next_lq = 0
+        self.next_sq = 0
+        self.ids_known = True
+        self.pending_flushes = []
+        self.flush_now = None
+        self.flush_index = None
+        self.commit_now = ([], [])
+        self.retired = 0
+        self.program_length = sum(1 for _, seq, _ in self.stream if seq is not None)
+        self.issue_filter = None
+        self.port_filter = None
+        self.stats = {
+            "dispatched": 0,
+            "issued": 0,
+            "loads_committed": 0,
+            "stores_committed": 0,
+            "redispatches": 0,
+            "wrong_path_flushes": 0,
+            "traps": 0,
+            "mispredicts": 0,
+        }
+        self.load_latencies = []
+        self.issue_cycles = []
+        self.trap_causes = []
+        self.retired_stores = {}
+        self.rob_history = {}
+        self.check_latencies = []
+        self.listeners = []
+        self.enabled = True
+
+    # State queries
+    def done(self):
+        return self.retired == self.program_length
+
+    def busy(self):
+        return not self.done()
+
+    def live(self):
+        return [uop for uop in self.window if uop.state != PENDING]
+
+    def find_rob(self, rob_id):
+        for uop in self.window:
+            if uop.state != PENDING and uop.rob_id == rob_id:
+                return uop
+        return None
+
+    def find_load(self, lq_id):
+        for uop in self.window:
+            if uop.state != PENDING and uop.is_load and uop.lq_id == lq_id:
+                return uop
+        return None
+
+    def _owner_note(self, rob_id):
+        owners = self.rob_history.get(rob_id, [])[-3:]
+        notes = [f"from cycle {cycle} {uop.describe()} [{' '.join(str(e) for e in uop.history[-6:])}]" for cycle, uop in owners]
+        return "; rob id given " + ", ".join(notes) if notes else ""
+
+    def _find_seq(self, seq):
+        for uop in self.window:
+            if uop.seq == seq:
+                return uop
+        return self.retired_stores.get(seq)
+
+    def index_of(self, uop):
+        for index, each in enumerate(self.window):
+            if each is uop:
+                return index
+        return None
+
+    # Reset
+    def reset(self):
+        """Drop every µop in flight; the stream restarts at the oldest unretired op."""
+        survivors = []
+        for uop in self.window:
+            if uop.wrong_path:
+                continue
+            self._clear(uop)
+            survivors.append(uop)
+        self.window = survivors
+        self.dispatch_ptr = 0
+        self.group = None
+        self.ports = [None] * SLICES
+        self.pending_flushes = []
+        self.flush_now = None
+        self.commit_now = ([], [])
+        self.next_lq = 0
+        self.next_sq = 0
+
+    def _clear(self, uop):
+        uop.state = PENDING
+        uop.issue_cycle = None
+        uop.data = None
+        uop.data_cycle = None
+        uop.first_data_cycle = None
+        uop.complete_cycle = None
+        uop.exception = False
+
+    # Drive
+    def drive(self):
+        bus = self.bus
+        if self.env.in_reset or not self.enabled:
+            self._drive_idle_or_noise()
+            return
+
+        self._fill_window()
+        self.flush_now = self._choose_flush()
+        self.flush_index = None
+        if self.flush_now is not None:
+            self.flush_index = self.index_of(self.flush_now[0])
+            target, _, _ = self.flush_now
+            bus.set("flush_valid_i", 1)
+            bus.set("flush_i", FLUSH.pack(lq_id=target.lq_id, sq_id=target.sq_id))
+        else:
+            bus.set("flush_valid_i", 0)
+
+        self._drive_dispatch()
+        self._drive_issue()
+        self._drive_commit()
+        bus.set("redispatch_ready_i", int(self.rng.random() < self.config.redispatch_ready))
+
+    def _drive_idle_or_noise(self):
+        """Drive random valids in reset, which the design must not accept."""
+        bus = self.bus
+        noise = self.env.in_reset
+        bus.set("dispatch_valid_i", int(noise and self.rng.random() < 0.5))
+        bus.set("dispatch_i", self.rng.getrandbits(DISPATCH_WIDTH * DISPATCH_SLOT.width) if noise else 0)
+        bus.set("issue_valid_i", self.rng.getrandbits(SLICES) if noise else 0)
+        bus.set("issue_i", 0)
+        bus.set("flush_valid_i", 0)
+        bus.set("flush_i", 0)
+        bus.set("commit_i", 0)
+        bus.set("redispatch_ready_i", int(noise))
+
+    def _fill_window(self):
+        while self.stream_pos < len(self.stream) and len(self.window) < self.config.window_limit:
+            op, seq, block = self.stream[self.stream_pos]
+            self.stream_pos += 1
+            self.window.append(CoreUop(op=op, seq=seq, wrong_path=seq is None, block=block))
+
+    def _choose_flush(self):
+        """Pick the oldest due flush; return (target, skip_stb1, kind)."""
+        now = self.env.cycle
+        due = [entry for entry in self.pending_flushes if entry[3] <= now]
+        if not due:
+            return None
+        best = None
+        best_index = None
+        for entry in due:
+            index = self.index_of(entry[0])
+            if index is None or entry[0].state == PENDING:
+                continue
+            if best is None or index < best_index:
+                best, best_index = entry, index
+        self.pending_flushes = [e for e in self.pending_flushes if e is not best and self.index_of(e[0]) is not None]
+        if best is None:
+            return None
+        return best[0], best[1], best[2]
+
+    def _drive_dispatch(self):
+        bus = self.bus
+        if self.flush_now is not None:
+            self.group = None
+            bus.set("dispatch_valid_i", 0)
+            return
+        if self.group is None and self.dispatch_ptr < len(self.window) and self.rng.random() < self.config.dispatch_rate:
+            size = self.rng.choice(self.config.group_sizes)
+            self.group = self.window[self.dispatch_ptr : self.dispatch_ptr + size]
+            live = {uop.rob_id for uop in self.window if uop.state != PENDING}
+            for uop in self.group:
+                while self.next_rob in live:
+                    self.next_rob = (self.next_rob + 1) % 512
+                self.rob_history.setdefault(self.next_rob, []).append((self.env.cycle, uop))
+                uop.rob_id = self.next_rob
+                self.next_rob = (self.next_rob + 1) % 512
+        if self.group is None:
+            bus.set("dispatch_valid_i", 0)
+            return
+        slots = []
+        for uop in self.group:
+            slots.append(
+                DISPATCH_SLOT.pack(
+                    valid=1,
+                    op=MEM_STORE if uop.op.is_store else MEM_LOAD,
+                    size=SIZE_CODE[uop.op.size],
+                    is_unsigned=int(uop.op.is_unsigned),
+                    rob_id=uop.rob_id,
+                    pc=(0x8000_0000 + 4 * (uop.seq if uop.seq is not None else 0x10000 + uop.block)) & MASK64,
+                )
+            )
+        bus.set("dispatch_valid_i", 1)
+        bus.set("dispatch_i", pack_array(slots, DISPATCH_SLOT.width))
+
+    def _issue_fields(self, uop):
+        va = uop.op.va
+        offset = 0
+        if self.config.offset_mode == "signed":
+            offset = self.rng.randint(-2048, 2047)
+        elif self.config.offset_mode == "unsigned":
+            offset = self.rng.randint(0, 4095)
+        base = (va - offset) & MASK64
+        return ISSUE.pack(
+            is_store=int(uop.op.is_store),
+            size=SIZE_CODE[uop.op.size],
+            is_unsigned=int(uop.op.is_unsigned),
+            lq_id=uop.lq_id,
+            sq_id=uop.sq_id,
+            base=base,
+            offset=offset & 0xFFF,
+            store_data=uop.op.data if uop.op.is_store else 0,
+            pred_bank=uop.pred_bank,
+            skip_stb1=int(uop.skip_stb1),
+        )
+
+    def _flushed_by_now(self, uop, index=None):
+        if self.flush_now is None:
+            return False
+        if index is None:
+            index = self.index_of(uop)
+        return index >= self.flush_index
+
+    def _drive_issue(self):
+        bus = self.bus
+        candidates = None
+        valid = 0
+        words = []
+        for port in range(SLICES):
+            uop = self.ports[port]
+            if uop is None and self.rng.random() < self.config.issue_rate:
+                if candidates is None:
+                    candidates = self._issue_candidates()
+                mine = [c for c in candidates if c.port == port]
+                if mine:
+                    uop = self.rng.choice(mine)
+                    candidates.remove(uop)
+                    self.ports[port] = uop
+                    uop.issue_word = self._issue_fields(uop)
+            if uop is not None:
+                valid |= 1 << port
+                words.append(uop.issue_word)
+            else:
+                words.append(0)
+        bus.set("issue_valid_i", valid)
+        bus.set("issue_i", pack_array(words, ISSUE.width))
+
+    def _issue_candidates(self):
+        on_port = {id(uop) for uop in self.ports if uop is not None}
+        eligible = []
+        for index, uop in enumerate(self.window[: self.dispatch_ptr]):
+            if uop.state != DISPATCHED or id(uop) in on_port or self._flushed_by_now(uop, index):
+                continue
+            if self.issue_filter is not None and not self.issue_filter(self, uop):
+                continue
+            eligible.append(uop)
+            if len(eligible) >= self.config.issue_window:
+                break
+        return eligible
+
+    def _drive_commit(self):
+        loads = []
+        stores = []
+        blocked = {id(entry[0]) for entry in self.pending_flushes}
+        if self.flush_now is not None:
+            blocked.add(id(self.flush_now[0]))
+        if self.rng.random() < self.config.commit_rate:
+            load_limit = self.rng.choice(self.config.load_commit_limits)
+            store_limit = self.rng.choice(self.config.store_commit_limits)
+            for uop in self.window[: self.dispatch_ptr]:
+                if uop.wrong_path or uop.state != COMPLETED or id(uop) in blocked:
+                    break
+                if uop is getattr(self, "redispatch_named", None):
+                    break
+                if self.env.cycle - uop.complete_cycle <= self.config.commit_delay:
+                    break
+                if uop.exception:
+                    self._trap(uop)
+                    break
+                if uop.is_load:
+                    if len(loads) == load_limit:
+                        break
+                    loads.append(uop)
+                else:
+                    if len(stores) == store_limit:
+                        break
+                    stores.append(uop)
+        self.commit_now = (loads, stores)
+        self.bus.set("commit_i", COMMIT.pack(loads=len(loads), stores=len(stores)))
+
+    def _trap(self, uop):
+        """Check the fault against the model and flush from the faulting µop."""
+        if uop.seq is None:
+            return
+        expected = self.outcomes[uop.seq]
+        if not expected.faults:
+            self.env.error(f"{uop.describe()} completed with cause {uop.cause}, the model expects no fault")
+        if uop.cause != expected.cause:
+            self.env.error(f"{uop.describe()} cause {uop.cause}, the model expects {expected.cause}")
+        if uop.tval not in expected.tvals:
+            self.env.error(f"{uop.describe()} tval {uop.tval:#x}, the model expects one of {[hex(t) for t in expected.tvals]}")
+        if not any(entry[0] is uop for entry in self.pending_flushes):
+            self.trap_causes.append(uop.cause)
+            self.pending_flushes.append((uop, False, "trap", self.env.cycle + 1))
+
+    # Sample
+    def sample(self):
+        bus = self.bus
+        if self.env.in_reset:
+            return
+        self._sample_dispatch()
+        self._sample_issue()
+        self._sample_load_data()
+        self._sample_complete()
+        self._sample_redispatch()
+        self._apply_commit()
+        if self.flush_now is not None:
+            self._apply_flush(*self.flush_now)
+            self.flush_now = None
+
+    def _sample_dispatch(self):
+        bus = self.bus
+        if not (bus.get("dispatch_valid_i") and bus.get("dispatch_ready_o")) or self.group is None:
+            return
+        words = unpack_array(bus.get("dispatch_rsp_o"), DISPATCH_IDS.width, DISPATCH_WIDTH)
+        for slot, uop in enumerate(self.group):
+            ids = DISPATCH_IDS.unpack(words[slot])
+            uop.lq_id = ids.lq_id
+            uop.sq_id = ids.sq_id
+            if self.config.check_ids:
+                self._check_ids(uop)
+            uop.state = DISPATCHED
+            uop.history.append(("dispatch", self.env.cycle))
+            bank = bank_of(uop.op.va, self.config.banks)
+            uop.port = bank
+            if self.rng.random() < self.config.mispredict:
+                uop.port = self.rng.choice([p for p in range(SLICES) if p != bank])
+                self.stats["mispredicts"] += 1
+            if self.port_filter is not None:
+                uop.port = self.port_filter(self, uop, uop.port)
+            uop.pred_bank = uop.port
+        self.dispatch_ptr += len(self.group)
+        self.stats["dispatched"] += len(self.group)
+        self.group = None
+        self.env.progress()
+        self._schedule_wrong_path()
+
+    def _check_ids(self, uop):
+        if uop.op.is_store:
+            self.env.check(
+                uop.sq_id == self.next_sq and uop.lq_id == self.next_lq,
+                f"{uop.describe()}: dispatch ids lq {uop.lq_id:#x} sq {uop.sq_id:#x}, "
+                f"expected lq boundary {self.next_lq:#x} and sq {self.next_sq:#x}",
+            )
+            self.next_sq = sq_inc(self.next_sq, self.config.sq_depth)
+        else:
+            self.env.check(
+                uop.lq_id == self.next_lq and uop.sq_id == self.next_sq,
+                f"{uop.describe()}: dispatch ids lq {uop.lq_id:#x} sq {uop.sq_id:#x}, "
+                f"expected lq {self.next_lq:#x} and sq boundary {self.next_sq:#x}",
+            )
+            self.next_lq = lq_inc(self.next_lq, self.config.lq_depth)
+
+    def _sample_issue(self):
+        bus = self.bus
+        fired = bus.get("issue_valid_i") & bus.get("issue_ready_o")
+        for port in range(SLICES):
+            uop = self.ports[port]
+            if uop is None or not (fired >> port) & 1:
+                continue
+            uop.state = ISSUED
+            uop.issue_cycle = self.env.cycle
+            uop.data = None
+            uop.first_data_cycle = None
+            uop.history.append(("issue", self.env.cycle, port))
+            self.ports[port] = None
+            self.stats["issued"] += 1
+            if uop.is_load:
+                self.issue_cycles.append(self.env.cycle)
+            self.env.progress()
+
+    def _sample_load_data(self):
+        bus = self.bus
+        valid = bus.get("load_data_valid_o")
+        if not valid:
+            return
+        words = unpack_array(bus.get("load_data_o"), LOAD_DATA.width, SLICES)
+        for slice_index in range(SLICES):
+            if not (valid >> slice_index) & 1:
+                continue
+            data = LOAD_DATA.unpack(words[slice_index])
+            if data.cancel:
+                continue
+            uop = self.find_load(data.lq_id)
+            if uop is None or uop.state not in (ISSUED, COMPLETED):
+                state = "not dispatched" if uop is None else uop.state
+                self.env.error(f"load data on slice {slice_index} for lq {data.lq_id:#x}, which is {state}")
+            if uop.state == COMPLETED:
+                self.env.error(f"load data on slice {slice_index} after completion of {uop.describe()}")
+            uop.data = data.data
+            uop.data_cycle = self.env.cycle
+            if uop.first_data_cycle is None:
+                uop.first_data_cycle = self.env.cycle
+            uop.history.append(("data", self.env.cycle, slice_index, data.data))
+            for listener in self.listeners:
+                listener("data", uop, slice_index)
+
+    def _sample_complete(self):
+        word = self.bus.get("complete_o")
+        if not word:
+            return
+        loads, others = unpack_complete(word)
+        for kind, slots in (("load", loads), ("other", others)):
+            for slot_index, slot in enumerate(slots):
+                if not slot.valid:
+                    continue
+                uop = self.find_rob(slot.rob_id)
+                if uop is None:
+                    self.env.error(f"complete_o.{kind}[{slot_index}] for unknown rob id {slot.rob_id}")
+                if kind == "load" and not uop.is_load or kind == "other" and uop.is_load:
+                    self.env.error(f"complete_o.{kind}[{slot_index}] names {uop.describe()}{self._owner_note(slot.rob_id)}")
+                if uop.state != ISSUED:
+                    self.env.error(
+                        f"complete_o.{kind}[{slot_index}] for {uop.describe()} in state {uop.state}{self._owner_note(slot.rob_id)}"
+                    )
+                uop.state = COMPLETED
+                uop.complete_cycle = self.env.cycle
+                uop.exception = bool(slot.exception)
+                uop.cause = slot.cause
+                uop.tval = slot.tval
+                uop.history.append(("complete", self.env.cycle, slot.exception, slot.cause))
+                if uop.is_load and not uop.exception and uop.data is None:
+                    self.env.error(f"{uop.describe()} completed without load data")
+                if uop.is_load and not uop.exception:
+                    self.check_latencies.append(self.env.cycle - uop.issue_cycle)
+                    self.load_latencies.append(uop.first_data_cycle - uop.issue_cycle)
+                for listener in self.listeners:
+                    listener("complete", uop, slot_index)
+                self.env.progress()
+
+    def _sample_redispatch(self):
+        bus = self.bus
+        # Remember the load a request names, because no load from it on may commit
+        self.redispatch_named = None
+        if bus.get("redispatch_valid_o"):
+            self.redispatch_named = self.find_rob(REDISPATCH.unpack(bus.get("redispatch_o")).rob_id)
+        if bus.get("redispatch_valid_o") and not bus.get("redispatch_ready_i"):
+            offered = self.find_rob(REDISPATCH.unpack(bus.get("redispatch_o")).rob_id)
+            if offered is not None:
+                offered.history.append(("redispatch_offered", self.env.cycle))
+        if not (bus.get("redispatch_valid_o") and bus.get("redispatch_ready_i")):
+            return
+        request = REDISPATCH.unpack(bus.get("redispatch_o"))
+        uop = self.find_rob(request.rob_id)
+        if uop is None:
+            self.env.error(f"redispatch for unknown rob id {request.rob_id}")
+        self.env.check(
+            uop.lq_id == request.lq_id and uop.sq_id == request.sq_id,
+            f"redispatch ids lq {request.lq_id:#x} sq {request.sq_id:#x} do not match {uop.describe()}",
+        )
+        uop.history.append(("redispatch", self.env.cycle, request.skip_stb1))
+        uop.redispatches += 1
+        self.stats["redispatches"] += 1
+        low, high = self.config.flush_delay
+        due = self.env.cycle + self.rng.randint(low, high)
+        self.pending_flushes.append((uop, bool(request.skip_stb1), "redispatch", due))
+        for listener in self.listeners:
+            listener("redispatch", uop, request.skip_stb1)
+
+    def _apply_commit(self):
+        loads, stores = self.commit_now
+        self.commit_now = ([], [])
+        if not loads and not stores:
+            return
+        committed = {id(uop) for uop in loads + stores}
+        for uop in loads:
+            expected = self.outcomes[uop.seq]
+            if expected.faults:
+                self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")
+            if uop.data is None or uop.data != expected.value:
+                seen = "no data" if uop.data is None else f"{uop.data:#018x}"
+                trace = " ".join(str(event) for event in uop.history[-8:])
+                writers = sorted(expected.store_sources)
+                older = ""
+                if writers:
+                    store = self._find_seq(writers[-1])
+                    if store is not None:
+                        older = f"; youngest older store {store.describe()} [{' '.join(str(e) for e in store.history[-8:])}]"
+                self.env.error(
+                    f"{uop.describe()} returned {seen}, the model expects {expected.value:#018x} [{trace}]{older}"
+                )
+            self.stats["loads_committed"] += 1
+            for listener in self.listeners:
+                listener("commit", uop, 0)
+        for uop in stores:
+            expected = self.outcomes[uop.seq]
+            if expected.faults:
+                self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")
+            if self.scoreboard is not None:
+                self.scoreboard.store_committed(uop, expected)
+            self.retired_stores[uop.seq] = uop
+            self.stats["stores_committed"] += 1
+            for listener in self.listeners:
+                listener("commit", uop, 0)
+        self.window = [uop for uop in self.window if id(uop) not in committed]
+        self.dispatch_ptr -= len(committed)
+        self.retired += len(committed)
+        self.env.progress()
+
+    def _apply_flush(self, target, skip_stb1, kind):
+        index = self.index_of(target)
+        if index is None:
+            return
+        if kind == "redispatch":
+            target.skip_stb1 = target.skip_stb1 or skip_stb1
+        elif kind == "wrong_path":
+            self.stats["wrong_path_flushes"] += 1
+        kept = self.window[:index]
+        for uop in self.window[index:]:
+            if uop.wrong_path and uop.state != PENDING:
+                continue
+            if kind == "trap" and uop is target:
+                self.retired += 1
+                self.stats["traps"] += 1
+                continue
+            self._clear(uop)
+            kept.append(uop)
+        removed = {id(uop) for uop in self.window} - {id(uop) for uop in kept}
+        self.window = kept
+        self.dispatch_ptr = index
+        self.ports = [None if uop is None or self.index_of(uop) is None or uop.state == PENDING else uop for uop in self.ports]
+        self.pending_flushes = [
+            entry for entry in self.pending_flushes if id(entry[0]) not in removed and entry[0].state != PENDING
+        ]
+        self.group = None
+        self.next_lq = target.lq_id
+        self.next_sq = target.sq_id
+        target.history.append(("flush", self.env.cycle, kind))
+        self.env.progress()
+        self._schedule_wrong_path()
+
+    def _schedule_wrong_path(self):
+        """Flush every dispatched wrong-path block once it is whole in the window."""
+        seen = set()
+        for index, uop in enumerate(self.window):
+            if not uop.wrong_path or uop.state == PENDING or uop.block in seen:
+                continue
+            seen.add(uop.block)
+            if any(entry[0] is uop for entry in self.pending_flushes):
+                continue
+            rest = [u for u in self.window[index:] if u.wrong_path and u.block == uop.block]
+            if all(u.state != PENDING for u in rest):
+                low, high = self.config.wrong_path_flush_delay
+                self.pending_flushes.append((uop, False, "wrong_path", self.env.cycle + self.rng.randint(low, high)))

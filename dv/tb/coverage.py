@@ -1,0 +1,149 @@
+# Functional cover points
+
+import os
+import pathlib
+
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+
+SOURCE_BINS = ["memory", "one_store", "one_store_and_memory", "stores", "two_stores_and_memory"]
+CROSSING_BINS = ["inside", "granule", "line", "page"]
+CAUSE_BINS = [5, 7, 13, 15]
+PAGE_BINS = [0, 1, 2]
+L2_EVENTS = [
+    "fill",
+    "fill_error",
+    "write",
+    "write_ack_error",
+    "probe",
+    "alias_probe",
+    "fill_then_probe",
+    "remote_write",
+    "link_down",
+    "reset_with_misses_and_probes",
+]
+CORE_EVENTS = ["redispatch", "wrong_path_flush", "trap", "mispredicted_issue", "redispatch_of_completed_load"]
+
+# Corner cases of the requirements that this release cannot reach from its ports
+UNREACHABLE = [
+    "STB1 overwriting the very store a load needs (no STB1 in this release)",
+    "bank reroute during an STB1 purge (no STB1 in this release)",
+    "invalidation of a performed, unretired load during a switch to TSO (no mode-switch register)",
+    "bank fence with a fill in flight (no bank configuration register)",
+    "LR/SC across a mode switch (no LR/SC and no mode switch)",
+]
+
+
+def sources_of(outcome):
+    stores = len(outcome.store_sources)
+    memory = outcome.memory_bytes
+    if stores == 0:
+        return "memory"
+    if stores == 1:
+        return "one_store_and_memory" if memory else "one_store"
+    return "two_stores_and_memory" if memory else "stores"
+
+
+def crossing_of(op):
+    first = op.va
+    last = op.va + op.size - 1
+    if first >> 12 != last >> 12:
+        return "page"
+    if first >> 6 != last >> 6:
+        return "line"
+    if first >> 3 != last >> 3:
+        return "granule"
+    return "inside"
+
+
+@CoverPoint("top.load.size", xf=lambda op, outcome: op.size, bins=[1, 2, 4, 8])
+@CoverPoint("top.load.sources", xf=lambda op, outcome: sources_of(outcome), bins=SOURCE_BINS)
+@CoverPoint("top.load.crossing", xf=lambda op, outcome: crossing_of(op), bins=CROSSING_BINS)
+@CoverPoint("top.load.offset", xf=lambda op, outcome: op.va & 7, bins=list(range(8)))
+@CoverCross("top.load.size_x_crossing", items=["top.load.size", "top.load.crossing"], ign_bins=[(1, "granule"), (1, "line"), (1, "page")])
+def sample_load(op, outcome):
+    pass
+
+
+@CoverPoint("top.store.size", xf=lambda op: op.size, bins=[1, 2, 4, 8])
+@CoverPoint("top.store.crossing", xf=lambda op: crossing_of(op), bins=CROSSING_BINS)
+def sample_store(op):
+    pass
+
+
+@CoverPoint("top.fault.cause", xf=lambda cause: cause, bins=CAUSE_BINS)
+def sample_fault(cause):
+    pass
+
+
+@CoverPoint("top.walk.page_size", xf=lambda leaf: leaf.page_size if not leaf.page_fault and not leaf.access_fault else None, bins=PAGE_BINS)
+@CoverPoint("top.walk.result", xf=lambda leaf: "access_fault" if leaf.access_fault else "page_fault" if leaf.page_fault else "leaf", bins=["leaf", "page_fault", "access_fault"])
+def sample_walk(leaf):
+    pass
+
+
+@CoverPoint("top.l2.event", xf=lambda name: name, bins=L2_EVENTS)
+def sample_l2(name):
+    pass
+
+
+@CoverPoint("top.core.event", xf=lambda name: name, bins=CORE_EVENTS)
+def sample_core(name):
+    pass
+
+
+def attach(harness):
+    """Sample the cover points from the models' events."""
+    def on_core(event, uop, detail):
+        if event == "commit" and uop.seq is not None:
+            outcome = harness.core.outcomes[uop.seq]
+            if uop.op.is_store:
+                sample_store(uop.op)
+            else:
+                sample_load(uop.op, outcome)
+        elif event == "redispatch":
+            sample_core("redispatch")
+            if uop.state == "completed":
+                sample_core("redispatch_of_completed_load")
+
+    harness.core.listeners.append(on_core)
+
+    def on_l2(event, *args):
+        if event == "fill":
+            sample_l2("fill_error" if args[2] else "fill")
+        elif event in ("write", "probe", "alias_probe", "remote_write"):
+            sample_l2(event)
+        elif event == "link_down":
+            sample_l2("link_down")
+            if harness.l2.unsent_fills and harness.l2.probes_out:
+                sample_l2("reset_with_misses_and_probes")
+
+    harness.l2.listeners.append(on_l2)
+    harness.walker.listeners.append(lambda event, request, leaf: sample_walk(leaf))
+
+
+def sample_stats(harness):
+    """Sample events that the models count rather than report."""
+    stats = harness.core.stats
+    if stats["wrong_path_flushes"]:
+        sample_core("wrong_path_flush")
+    if stats["traps"]:
+        sample_core("trap")
+    if stats["mispredicts"]:
+        sample_core("mispredicted_issue")
+    for uop_cause in harness.core.trap_causes:
+        sample_fault(uop_cause)
+    if harness.l2.stats["fill_then_probes"]:
+        sample_l2("fill_then_probe")
+    if harness.l2.stats["ack_errors"]:
+        sample_l2("write_ack_error")
+
+
+def export(name):
+    directory = os.environ.get("CSL_COVERAGE_DIR")
+    if not directory:
+        return None
+    path = pathlib.Path(directory)
+    path.mkdir(parents=True, exist_ok=True)
+    target = path / f"{name}.yml"
+    coverage_db.export_to_yaml(filename=str(target))
+    return target

@@ -1,0 +1,380 @@
+# Private L2 model
+
+from collections import deque
+from dataclasses import dataclass
+
+from .env import Component
+from .structs import (
+    L2_AMO,
+    L2_AMO_RESP,
+    L2_FILL,
+    L2_PROBE,
+    L2_READ,
+    L2_REQ,
+    L2_RSP,
+    L2_WRITE,
+    L2_WRITE_ACK,
+    LINE_BYTES,
+    bytes_to_int,
+    int_to_bytes,
+)
+
+OP_NAMES = {L2_FILL: "FILL", L2_WRITE_ACK: "WRITE_ACK", L2_AMO_RESP: "AMO_RESP", L2_PROBE: "PROBE"}
+
+
+@dataclass
+class L2Config:
+    latency: int = 20
+    fill_jitter: int = 0
+    request_ready: float = 0.9
+    stall_start: float = 0.0
+    stall_length: tuple = (20, 80)
+    fill_error_rate: float = 0.0
+    ack_error_rate: float = 0.0
+    link_delay: tuple = (2, 8)
+    alias_probe_waits_for_ack: bool = False
+
+
+@dataclass
+class Response:
+    op: int
+    line: int
+    alias: int = 0
+    mshr_id: int = 0
+    data: bytes = bytes(LINE_BYTES)
+    error: bool = False
+    ready_cycle: int = 0
+    order: int = 0
+    blocked: bool = False
+    probe_after: bool = False
+    on_sent: object = None
+    on_ack: object = None
+
+    def word(self):
+        return L2_RSP.pack(
+            op=self.op,
+            mshr_id=self.mshr_id,
+            line=self.line,
+            alias_bits=self.alias,
+            data=bytes_to_int(self.data),
+            error=int(self.error),
+        )
+
+
+@dataclass
+class RemoteWrite:
+    line: int
+    values: dict
+    on_done: object = None
+    started: int | None = None
+
+
+class L2Model(Component):
+    """Performs requests at acceptance, answers after the latency, and probes.
+
+    Requests to one line are performed in acceptance order and the LSU's
+    writes are acknowledged in that order. Another agent's write is preceded
+    by a probe and performed at its ack. A fill that carries data from
+    before such a write is followed by a probe, and a fill under a new alias
+    waits until the old alias has been probed.
+    """
+
+    def __init__(self, env, memory, config=None, scoreboard=None):
+        super().__init__(env)
+        self.memory = memory
+        self.config = config or L2Config()
+        self.scoreboard = scoreboard
+        self.l1 = {}
+        self.responses = []
+        self.presenting = None
+        self.probes_out = deque()
+        self.unsent_fills = {}
+        self.remote_active = {}
+        self.remote_queue = {}
+        self.order = 0
+        self.link_ready = False
+        self.link_timer = None
+        self.link_seen_inactive = False
+        self.stall_until = 0
+        self.request_ready = False
+        self.listeners = []
+        self.fill_error_lines = set()
+        self.ack_error_next = 0
+        self.write_log = []
+        self.stats = {
+            "reads": 0,
+            "writes": 0,
+            "amos": 0,
+            "fills": 0,
+            "fill_errors": 0,
+            "ack_errors": 0,
+            "probes": 0,
+            "alias_probes": 0,
+            "fill_then_probes": 0,
+            "remote_writes": 0,
+            "link_resets": 0,
+            "request_stall_cycles": 0,
+        }
+
+    # State
+    def busy(self):
+        return bool(self.responses or self.presenting or self.probes_out or self.remote_active)
+
+    def idle(self):
+        return not self.busy()
+
+    def _emit(self, event, *args):
+        for listener in self.listeners:
+            listener(event, *args)
+
+    def _queue(self, response, delay=0):
+        response.ready_cycle = self.env.cycle + delay
+        response.order = self.order
+        self.order += 1
+        self.responses.append(response)
+        return response
+
+    # Remote agents
+    def remote_write(self, pa_values, on_done=None):
+        """Another agent writes bytes of one line ({pa: value})."""
+        lines = {pa // LINE_BYTES for pa in pa_values}
+        assert len(lines) == 1, "a remote write covers one line"
+        line = lines.pop()
+        write = RemoteWrite(line=line, values=dict(pa_values), on_done=on_done)
+        if line in self.remote_active:
+            self.remote_queue.setdefault(line, deque()).append(write)
+        else:
+            self._start_remote(write)
+        return write
+
+    def _start_remote(self, write):
+        self.remote_active[write.line] = write
+        write.started = self.env.cycle
+        if not self.link_ready:
+            self._perform_remote(write)
+            return
+        alias = self.l1.get(write.line, 0)
+        self._probe(write.line, alias, on_ack=lambda: self._perform_remote(write))
+
+    def _perform_remote(self, write):
+        for pa, value in write.values.items():
+            self.memory.write_byte(pa, value)
+        self.l1.pop(write.line, None)
+        for fill in self.unsent_fills.get(write.line, []):
+            fill.probe_after = True
+        self.stats["remote_writes"] += 1
+        self._emit("remote_write", write.line)
+        del self.remote_active[write.line]
+        if write.on_done:
+            write.on_done(write)
+        queue = self.remote_queue.get(write.line)
+        if queue:
+            self._start_remote(queue.popleft())
+
+    def _probe(self, line, alias, on_ack=None):
+        self.stats["probes"] += 1
+        return self._queue(Response(op=L2_PROBE, line=line, alias=alias, on_ack=on_ack))
+
+    # Reset
+    def reset(self):
+        pass
+
+    def _link_down(self):
+        """Drop owed work, take pending probes as acknowledged and L1 as empty."""
+        self.stats["link_resets"] += 1
+        self._emit("link_down")
+        pending = list(self.probes_out) + [r for r in self.responses if r.op == L2_PROBE]
+        if self.presenting is not None and self.presenting.op == L2_PROBE:
+            pending.append(self.presenting)
+        self.responses = []
+        self.presenting = None
+        self.probes_out.clear()
+        self.unsent_fills = {}
+        self.l1 = {}
+        for probe in pending:
+            if probe.on_ack:
+                probe.on_ack()
+
+    # Drive
+    def drive(self):
+        bus = self.bus
+        config = self.config
+
+        # link
+        if self.link_timer is not None and self.env.cycle >= self.link_timer:
+            self.link_ready = True
+            self.link_timer = None
+        bus.set("link_ready_i", int(self.link_ready))
+
+        # request channel
+        ready = False
+        if self.link_ready:
+            if self.env.cycle < self.stall_until:
+                self.stats["request_stall_cycles"] += 1
+            elif config.stall_start and self.rng.random() < config.stall_start:
+                self.stall_until = self.env.cycle + self.rng.randint(*config.stall_length)
+            else:
+                ready = self.rng.random() < config.request_ready
+        self.request_ready = ready
+        bus.set("l2_req_ready_i", int(ready))
+
+        # response channel
+        if self.presenting is None and self.link_ready:
+            self.presenting = self._next_response()
+        if self.presenting is not None:
+            bus.set("l2_rsp_valid_i", 1)
+            bus.set("l2_rsp_i", self.presenting.word())
+        else:
+            bus.set("l2_rsp_valid_i", 0)
+            bus.set("l2_rsp_i", 0)
+
+    def _next_response(self):
+        best = None
+        now = self.env.cycle
+        for response in self.responses:
+            if response.blocked or response.ready_cycle > now:
+                continue
+            if best is None or (response.ready_cycle, response.order) < (best.ready_cycle, best.order):
+                best = response
+        if best is None:
+            return None
+        if best.op == L2_FILL:
+            recorded = self.l1.get(best.line)
+            if recorded is not None and recorded != best.alias:
+                self.stats["alias_probes"] += 1
+                self._emit("alias_probe", best.line, recorded, best.alias)
+                self.l1.pop(best.line, None)
+                if self.config.alias_probe_waits_for_ack:
+                    best.blocked = True
+
+                    def release(fill=best):
+                        fill.blocked = False
+
+                    probe = self._probe(best.line, recorded, on_ack=release)
+                else:
+                    probe = self._probe(best.line, recorded)
+                    best.ready_cycle = now
+                    best.order = -1
+                self.responses.remove(probe)
+                return probe
+        self.responses.remove(best)
+        return best
+
+    # Sample
+    def sample(self):
+        bus = self.bus
+        if not bus.get("link_active_o"):
+            if not self.link_seen_inactive:
+                self.link_seen_inactive = True
+                self._link_down()
+            self.link_ready = False
+            self.link_timer = None
+            if bus.get("l2_req_valid_o"):
+                self.env.error("l2 request while link_active_o is low")
+            if bus.get("probe_ack_o"):
+                self.env.error("probe ack while link_active_o is low")
+            return
+        if self.link_seen_inactive:
+            self.link_seen_inactive = False
+            if self.bus.get("link_ready_i"):
+                self.env.error("link_active_o rose while link_ready_i was still high")
+            self.link_timer = self.env.cycle + self.rng.randint(*self.config.link_delay)
+            self._emit("link_active")
+
+        if bus.get("l2_req_valid_o") and not self.link_ready:
+            self.env.error("l2 request before link_ready_i")
+
+        if bus.get("l2_req_valid_o") and self.request_ready:
+            self._accept(L2_REQ.unpack(bus.get("l2_req_o")))
+
+        if self.presenting is not None and bus.get("l2_rsp_ready_o"):
+            self._sent(self.presenting)
+            self.presenting = None
+
+        if bus.get("probe_ack_o"):
+            if not self.probes_out:
+                self.env.error("probe ack with no probe outstanding")
+            probe = self.probes_out.popleft()
+            self._emit("probe_ack", probe.line, probe.alias)
+            if probe.on_ack:
+                probe.on_ack()
+
+    def _accept(self, request):
+        self.env.progress()
+        if request.op == L2_READ:
+            self.stats["reads"] += 1
+            data = self.memory.read_line(request.line)
+            error = request.line in self.fill_error_lines or self.rng.random() < self.config.fill_error_rate
+            if error:
+                self.stats["fill_errors"] += 1
+            delay = self.config.latency + (self.rng.randint(0, self.config.fill_jitter) if self.config.fill_jitter else 0)
+            fill = Response(
+                op=L2_FILL, line=request.line, alias=request.alias_bits, mshr_id=request.mshr_id, data=data, error=error
+            )
+            self._queue(fill, delay)
+            self.unsent_fills.setdefault(request.line, []).append(fill)
+            self._emit("read", request.line, request.alias_bits, request.mshr_id)
+        elif request.op == L2_WRITE:
+            self.stats["writes"] += 1
+            data = int_to_bytes(request.data)
+            if self.scoreboard is not None:
+                self.scoreboard.check_write(request.line, data, request.mask)
+            self.memory.write_masked(request.line, data, request.mask)
+            self.write_log.append((self.env.cycle, request.line, request.mask))
+            error = False
+            if self.ack_error_next > 0 or self.rng.random() < self.config.ack_error_rate:
+                error = True
+                self.ack_error_next = max(0, self.ack_error_next - 1)
+                self.stats["ack_errors"] += 1
+            self._queue(Response(op=L2_WRITE_ACK, line=request.line, error=error), self.config.latency)
+            self._emit("write", request.line, request.mask)
+        elif request.op == L2_AMO:
+            self.stats["amos"] += 1
+            old = self._perform_amo(request)
+            self._queue(Response(op=L2_AMO_RESP, line=request.line, data=old.to_bytes(8, "little") + bytes(56)), self.config.latency)
+        else:
+            self.env.error(f"l2 request with unknown op {request.op}")
+
+    def _perform_amo(self, request):
+        size = 1 << request.amo_size
+        address = request.line * LINE_BYTES + request.amo_offset
+        old = self.memory.read(address, size)
+        bits = 8 * size
+        mask = (1 << bits) - 1
+        operand = request.amo_operand & mask
+
+        def signed(value):
+            return value - (1 << bits) if value >> (bits - 1) else value
+
+        results = {
+            0: operand,
+            1: (old + operand) & mask,
+            2: old ^ operand,
+            3: old & operand,
+            4: old | operand,
+            5: old if signed(old) < signed(operand) else operand,
+            6: old if signed(old) > signed(operand) else operand,
+            7: min(old, operand),
+            8: max(old, operand),
+        }
+        self.memory.write(address, size, results.get(request.amo_op, old))
+        return old
+
+    def _sent(self, response):
+        self.env.progress()
+        if response.op == L2_FILL:
+            self.stats["fills"] += 1
+            unsent = self.unsent_fills.get(response.line, [])
+            if response in unsent:
+                unsent.remove(response)
+            if not response.error:
+                self.l1[response.line] = response.alias
+            if response.probe_after:
+                self.stats["fill_then_probes"] += 1
+                self._probe(response.line, response.alias)
+            self._emit("fill", response.line, response.alias, response.error)
+        elif response.op == L2_PROBE:
+            self.probes_out.append(response)
+            self._emit("probe", response.line, response.alias)
+        if response.on_sent:
+            response.on_sent(response)
