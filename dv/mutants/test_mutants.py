@@ -1,0 +1,62 @@
+# Mutants of the units that run in CI
+
+import pytest
+
+from . import mutants
+
+ROWS = mutants.read_table()
+MAX_WAIVERS = 2
+
+
+def ci_units():
+    units = set()
+    for line in mutants.CI_UNITS.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if line:
+            units.add(line)
+    return units
+
+
+CI_ROWS = [row for row in ROWS if row["unit"] in ci_units()]
+
+
+@pytest.fixture(scope="session")
+def baselines():
+    """Each named test on an unmutated copy, run once when first needed."""
+    cache = {}
+
+    class Lookup(dict):
+        def get(self, test, default=False):
+            if test not in cache:
+                cache[test] = mutants.baseline(test)
+            return cache[test]
+
+    return Lookup()
+
+
+def test_table():
+    assert ROWS, "no mutant table"
+    ids = [row["id"] for row in ROWS]
+    assert len(ids) == len(set(ids)), "duplicate mutant ids"
+    assert len(ROWS) == mutants.TOTAL, f"{len(ROWS)} rows, expected {mutants.TOTAL}"
+    control = sum(1 for row in ROWS if row["class"] == "control")
+    assert control == mutants.TOTAL // 2, f"{control} control rows"
+    for row in ROWS:
+        assert (mutants.ROOT / row["file"]).exists(), row["file"]
+        assert row["operator"] in mutants.OPERATORS, row["operator"]
+        assert row["old"] != row["new"], row["id"]
+    waived = [row for row in ROWS if row["waiver"].strip()]
+    assert len(waived) <= MAX_WAIVERS, f"{len(waived)} waivers"
+    units = ci_units()
+    print(f"{len(ROWS)} mutants, {len(CI_ROWS)} in CI for units {sorted(units) or 'none'}")
+
+
+@pytest.mark.parametrize("row", CI_ROWS, ids=[f"m{row['id']}-{row['unit']}" for row in CI_ROWS])
+def test_mutant(row, baselines):
+    print(f"mutant {row['id']}: {row['file']}:{row['line']} {row['operator']}: {row['old']} -> {row['new']}")
+    outcome, seconds, note = mutants.run_mutant(row, baselines)
+    print(f"mutant {row['id']}: {outcome} after {seconds:.0f} s {note}")
+    if outcome == mutants.SURVIVED and row["waiver"].strip():
+        print(f"mutant {row['id']} survives, waived: {row['waiver']}")
+        return
+    assert outcome == mutants.KILLED, f"mutant {row['id']} ({row['test']}): {outcome} {note}"
