@@ -34,7 +34,7 @@ row whose feature is not in this release says so.
      - ``test_wb_fill_same_set`` (update and fill to one set in adjacent
        cycles), and an assertion in ``csl_dbank`` that no slot goes to a set
        between a reserved read and its write
-     - planned
+     - run: the ``dv/unit/dbank`` directed case (16 update and fill pairs to one set) and the reservation assertion pass. The top-level test is not written
    * - 2
      - Store buffering with fences on two harts. A FENCE rw,rw only places a
        drain barrier and completes while the older store is still unsent,
@@ -58,7 +58,7 @@ row whose feature is not in this release says so.
      - MP litmus test with fences under L2 backpressure (``test_litmus``),
        and a drain unit test of three stores to one line around a barrier
        (``dv/unit/drain``)
-     - planned, fences not in this release
+     - run: the three-stores-around-a-barrier case of ``dv/unit/drain`` passes. The MP litmus test is not written, fences not in this release
    * - 4
      - A store sits in the write buffer for a line that is not cached. A
        load misses the line and its READ waits for the drain. The drain
@@ -72,7 +72,7 @@ row whose feature is not in this release says so.
      - ``test_miss_remote_write``: committed store, miss on the line, remote
        write between the drain's WRITE and the READ, then a later load of
        the line
-     - planned
+     - run: the READ-sent drop and held entries of ``dv/unit/dbank`` pass. The top-level multi-hart test is not written
    * - 5
      - A load misses and its READ is accepted just before an AMO to the same
        line. The fill carries the data from before the AMO and is installed
@@ -97,7 +97,7 @@ row whose feature is not in this release says so.
      - ``test_reset_traffic``: reset in mid-traffic with misses and probes
        outstanding, and an access in the first cycle after reset. The L2
        protocol model (``make model``) checks the handshake.
-     - planned
+     - run: ``reset_in_mid_traffic`` in ``dv/tb`` passes, and ``make model`` checks the link handshake
    * - 7
      - A load misses, and the L2 accepts its READ just before a remote write
        and sends FILL then PROBE. The probe outranks the woken load and
@@ -118,7 +118,7 @@ row whose feature is not in this release says so.
        structure is a flop array with its port count stated.
      - Synthesis of the full design (``make synth``) and the
        four-loads-a-cycle measurement (``test_load_bandwidth``)
-     - planned
+     - run: ``make synth`` (no RAM inferred for flop arrays) and ``sustained_loads`` (4.0 loads a cycle)
    * - 9
      - A load rerouted to another slice finds that slice has already
        accepted µops for its next two E2 slots, so a two-cycle reroute wait
@@ -129,7 +129,7 @@ row whose feature is not in this release says so.
        higher sources.
      - Reroute bound assertion, and ``test_reroute_one_bank`` with all four
        ports issuing to one bank
-     - planned
+     - run: the four-slices-to-one-bank case of ``dv/unit/agu`` and the reroute bound assertion in ``csl_dbank_arb``, on in every test
    * - 10
      - Under SSBD every load waited for its full check, so data came in
        cycle 7 or later and each load took a second bank slot, halving load
@@ -161,7 +161,7 @@ row whose feature is not in this release says so.
        entry exists.
      - ``test_alias_store``: a line cached under one alias, a store through
        another, loads through both
-     - planned
+     - still open at the top: the alias case of ``dv/unit/dbank`` passes, but ``alias_probe`` in ``dv/tb`` fails (known issue)
    * - 13
      - In variant B the two banks of a pair choose different victims, so a
        line can be evicted from one bank and kept in the other, and the
@@ -180,7 +180,7 @@ row whose feature is not in this release says so.
        no recorded copy, and the probe searches the LQ.
      - ``test_probe_uncached_line`` and the L2 protocol model (``make
        model``)
-     - planned
+     - the L2 model of ``dv/tb`` and ``make model`` follow the rule. The LQ squash on probes is not in this release
    * - 15
      - A switch from TSO to RVWMO lets an older load in flight lose the
        protection of TSO, and a later probe does not squash a younger
@@ -200,7 +200,7 @@ row whose feature is not in this release says so.
        walk again.
      - ``test_sfence_walk``: SFENCE.VMA while a walk is outstanding, the
        walker answering with the old entry, and accesses after it
-     - planned
+     - run: the stale-walk case of ``dv/unit/dtlb`` passes. The top-level test is not written
    * - 17
      - A younger load performs before an AMO to the same address and keeps
        the old value after the AMO.
