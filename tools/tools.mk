@@ -33,3 +33,4 @@ synth:
 	  -Irtl -f rtl/csl_lsu_$(SYNTH_VARIANT).f rtl/sim/fakeram7_64x256.sv \
 	  2>&1 | tee $(BUILD)/synth/synth_$(SYNTH_VARIANT).log
 	@grep -q . $(BUILD)/synth/csl_lsu_$(SYNTH_VARIANT).v || { echo "synth: no netlist"; exit 1; }
+include tools/cocotb_sim.mk
