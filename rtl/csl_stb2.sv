@@ -688,10 +688,22 @@ module csl_stb2
     end
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (store_valid[bank]) begin
-        lq_q[store_index[bank]] <= e3_i[bank].uop.lq_id;
-        nfs_q[store_index[bank]] <= e3_i[bank].uop.nfs;
+        lq_q[store_index[bank]]   <= e3_i[bank].uop.lq_id;
+        nfs_q[store_index[bank]]  <= e3_i[bank].uop.nfs;
         skip_q[store_index[bank]] <= e3_i[bank].uop.skip_stb1;
-        part_q[store_index[bank]][store_part[bank]] <= '{
+      end
+    end
+  end
+
+  // Write store parts into the flop array. The whole array is assigned so that
+  // synthesis builds registers with four write ports, not a RAM.
+  part_t part_d[Depth][Parts];
+
+  always_comb begin
+    part_d = part_q;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (store_valid[bank]) begin
+        part_d[store_index[bank]][store_part[bank]] = '{
             pa: e3_i[bank].tlb.pa,
             va: e3_i[bank].uop.va,
             mask: e3_i[bank].uop.mask,
@@ -699,6 +711,10 @@ module csl_stb2
         };
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    part_q <= part_d;
   end
 
   // Load checks
