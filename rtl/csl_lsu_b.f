@@ -3,11 +3,23 @@ rtl/csl_pkg.sv
 rtl/csl_ram_sp.sv
 rtl/csl_agu.sv
 rtl/csl_dtlb.sv
+rtl/csl_dbank_arb.sv
+rtl/csl_dbank_wb.sv
 rtl/csl_dbank.sv
 rtl/csl_mshr.sv
 rtl/csl_l2_port.sv
 rtl/csl_drain.sv
+rtl/csl_stb2_find.sv
+rtl/csl_stb2_check.sv
+rtl/csl_stb2_replay.sv
 rtl/csl_stb2.sv
+rtl/csl_lq_pkg.sv
+rtl/csl_lq_pick.sv
+rtl/csl_lq_replay.sv
+rtl/csl_lq_order.sv
+rtl/csl_lq_complete.sv
+rtl/csl_lq_redispatch.sv
+rtl/csl_lq_entry.sv
 rtl/csl_lq.sv
 rtl/csl_ctl.sv
 rtl/csl_lsu.sv

@@ -1,0 +1,988 @@
+// Load queue unit testbench
+
+module csl_lq_tb;
+  import csl_pkg::*;
+
+`ifdef CSL_LQ_TB_SMALL
+  // Small queue for quick runs and frequent wrap-around
+  localparam csl_cfg_t Cfg = '{
+      variant: VARIANT_A,
+      banks: 4,
+      stb1_entries: 16,
+      stb2_entries: 112,
+      window_entries: 8,
+      lq_entries: 16,
+      mshr_entries: 16,
+      drain_entries: 8,
+      wb_entries: 8,
+      wb_force_level: 6,
+      dtlb_entries: 64,
+      walks: 4,
+      reroute_depth: 3,
+      bank_pred_entries: 1024,
+      store_set_entries: 1024,
+      nfs_entries: 512,
+      drain_timeout: 64,
+      reset_tso: 1'b0
+  };
+`else
+  localparam csl_cfg_t Cfg = CslCfgA;
+`endif
+  localparam int N = Cfg.lq_entries;
+  localparam int SqDepth = Cfg.stb2_entries;
+  localparam int GrantGap = 8;
+  localparam int unsigned ReplayBound = 2 * N * GrantGap + 4 + N / 4 + 4;
+  localparam int MshrCount = 4;
+  localparam int Walks = 4;
+
+  // Slot of the modelled bank pipeline
+  typedef struct packed {
+    logic         valid;
+    csl_uop_t     uop;
+    csl_tlb_rsp_t tlb;
+    logic         hit;
+  } stage_t;
+
+  logic                                    clk;
+  logic                                    rst_n;
+
+  logic                                    dispatch_valid;
+  csl_dispatch_t                           dispatch;
+  logic                                    dispatch_ready;
+  lq_id_t             [DISPATCH_WIDTH-1:0] dispatch_lq_id;
+  csl_e3_t            [        SLICES-1:0] e3;
+  logic               [        SLICES-1:0] check_rsp_valid;
+  csl_check_rsp_t     [        SLICES-1:0] check_rsp;
+  csl_e4_t            [        SLICES-1:0] e4;
+  logic               [        SLICES-1:0] load_ok;
+  logic               [        SLICES-1:0] miss_rsp_valid;
+  csl_miss_rsp_t      [        SLICES-1:0] miss_rsp;
+  logic               [        SLICES-1:0] wake_valid;
+  csl_wake_t          [        SLICES-1:0] wake;
+  logic                                    mshr_freed;
+  logic                                    walk_done_valid;
+  walk_id_t                                walk_done_id;
+  logic                                    walk_done_fault;
+  logic                                    walk_done_access;
+  sq_id_t                                  visible_sq_id;
+  logic               [        SLICES-1:0] replay_valid;
+  csl_uop_t           [        SLICES-1:0] replay_uop;
+  logic               [        SLICES-1:0] replay_wake;
+  logic               [        SLICES-1:0] replay_ready;
+  csl_complete_slot_t [        SLICES-1:0] complete;
+  logic                                    redispatch_valid;
+  logic                                    redispatch_ready;
+  csl_redispatch_t                         redispatch;
+  logic               [               2:0] commit_loads;
+  logic                                    flush_valid;
+  csl_flush_t                              flush;
+  logic                                    ev_order_violation;
+  logic                                    ev_redispatch;
+  logic               [DISPATCH_WIDTH-1:0] note_valid;
+  va_t                [DISPATCH_WIDTH-1:0] note_addr;
+
+  int unsigned                             max_busy;
+  int unsigned                             completions;
+  int unsigned                             returns;
+  int unsigned                             violations;
+  int unsigned                             redispatches;
+  int unsigned                             replays;
+  int unsigned                             same_cycle;
+  int unsigned                             exceptions;
+  int unsigned                             flushes;
+  int unsigned                             wraps;
+
+  csl_lq #(
+      .Cfg        (Cfg),
+      .ReplayBound(ReplayBound)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .dispatch_valid_i    (dispatch_valid),
+      .dispatch_i          (dispatch),
+      .dispatch_ready_o    (dispatch_ready),
+      .dispatch_lq_id_o    (dispatch_lq_id),
+      .e3_i                (e3),
+      .check_rsp_valid_i   (check_rsp_valid),
+      .check_rsp_i         (check_rsp),
+      .e4_i                (e4),
+      .load_ok_o           (load_ok),
+      .miss_rsp_valid_i    (miss_rsp_valid),
+      .miss_rsp_i          (miss_rsp),
+      .wake_valid_i        (wake_valid),
+      .wake_i              (wake),
+      .mshr_freed_i        (mshr_freed),
+      .walk_done_valid_i   (walk_done_valid),
+      .walk_done_id_i      (walk_done_id),
+      .walk_done_fault_i   (walk_done_fault),
+      .walk_done_access_i  (walk_done_access),
+      .visible_sq_id_i     (visible_sq_id),
+      .replay_valid_o      (replay_valid),
+      .replay_uop_o        (replay_uop),
+      .replay_wake_o       (replay_wake),
+      .replay_ready_i      (replay_ready),
+      .complete_o          (complete),
+      .redispatch_valid_o  (redispatch_valid),
+      .redispatch_ready_i  (redispatch_ready),
+      .redispatch_o        (redispatch),
+      .commit_loads_i      (commit_loads),
+      .flush_valid_i       (flush_valid),
+      .flush_i             (flush),
+      .ev_order_violation_o(ev_order_violation),
+      .ev_redispatch_o     (ev_redispatch)
+  );
+
+  csl_lq_ref #(
+      .Cfg        (Cfg),
+      .ReplayBound(ReplayBound)
+  ) u_ref (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .dispatch_valid_i    (dispatch_valid),
+      .dispatch_i          (dispatch),
+      .dispatch_ready_i    (dispatch_ready),
+      .dispatch_lq_id_i    (dispatch_lq_id),
+      .e3_i                (e3),
+      .check_rsp_valid_i   (check_rsp_valid),
+      .check_rsp_i         (check_rsp),
+      .e4_i                (e4),
+      .load_ok_i           (load_ok),
+      .miss_rsp_valid_i    (miss_rsp_valid),
+      .miss_rsp_i          (miss_rsp),
+      .wake_valid_i        (wake_valid),
+      .wake_i              (wake),
+      .mshr_freed_i        (mshr_freed),
+      .walk_done_valid_i   (walk_done_valid),
+      .walk_done_id_i      (walk_done_id),
+      .walk_done_fault_i   (walk_done_fault),
+      .walk_done_access_i  (walk_done_access),
+      .visible_sq_id_i     (visible_sq_id),
+      .replay_valid_i      (replay_valid),
+      .replay_uop_i        (replay_uop),
+      .replay_wake_i       (replay_wake),
+      .replay_ready_i      (replay_ready),
+      .complete_i          (complete),
+      .redispatch_valid_i  (redispatch_valid),
+      .redispatch_ready_i  (redispatch_ready),
+      .redispatch_i        (redispatch),
+      .commit_loads_i      (commit_loads),
+      .flush_valid_i       (flush_valid),
+      .flush_i             (flush),
+      .ev_order_violation_i(ev_order_violation),
+      .ev_redispatch_i     (ev_redispatch),
+      .note_valid_i        (note_valid),
+      .note_addr_i         (note_addr),
+      .max_busy_o          (max_busy),
+      .completions_o       (completions),
+      .returns_o           (returns),
+      .violations_o        (violations),
+      .redispatches_o      (redispatches),
+      .replays_o           (replays),
+      .same_cycle_o        (same_cycle),
+      .exceptions_o        (exceptions),
+      .flushes_o           (flushes),
+      .wraps_o             (wraps)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Knobs of the running phase, in percent
+  int              p_dispatch;
+  int              p_load;
+  int              p_store;
+  int              p_misaligned;
+  int              p_tlb_miss;
+  int              p_tlb_fault;
+  int              p_cache_miss;
+  int              p_check_wait;
+  int              p_check_fail;
+  int              p_grant;
+  int              p_issue;
+  int              p_flush;
+  int              p_redispatch_ready;
+  int              p_walk_error;
+  int              p_fill_error;
+  int              p_retry;
+  int              address_lines;
+
+  // Core view of loads, by LQ index
+  bit              l_valid            [        N];
+  lq_id_t          l_id               [        N];
+  rob_id_t         l_rob              [        N];
+  mem_size_e       l_size             [        N];
+  bit              l_uns              [        N];
+  va_t             l_addr             [        N];
+  sq_id_t          l_sq               [        N];
+  bit              l_amo              [        N];
+  bit              l_skip             [        N];
+  bit              l_issued           [        N] [2];
+  bit              l_done             [        N];
+
+  // Core view of stores, by SQ index
+  bit              s_valid            [  SqDepth];
+  sq_id_t          s_id               [  SqDepth];
+  lq_id_t          s_lq               [  SqDepth];
+  va_t             s_addr             [  SqDepth];
+  mem_size_e       s_size             [  SqDepth];
+  bit              s_issued           [  SqDepth];
+  longint          s_exec_at          [  SqDepth];
+
+  lq_id_t          lq_head;
+  lq_id_t          lq_tail;
+  sq_id_t          sq_tail;
+  sq_id_t          sq_commit;
+  rob_id_t         rob_next;
+  longint unsigned cycle;
+  bit              group_held;
+
+  // Bank pipelines
+  stage_t          arb                [   SLICES];
+  stage_t          stage_e2           [   SLICES];
+  stage_t          stage_e3           [   SLICES];
+  stage_t          stage_e4           [   SLICES];
+  int              refused            [   SLICES];
+
+  // Walker and MSHRs
+  bit              walk_busy          [    Walks];
+  longint          walk_due           [    Walks];
+  bit              mshr_busy          [MshrCount];
+  mshr_id_t        mshr_tag           [MshrCount];
+  longint          mshr_due           [MshrCount];
+  bit              freed_next;
+
+  // Pending core flush
+  bit              flush_pending;
+  longint          flush_at;
+  csl_flush_t      flush_point;
+
+  function automatic int percent();
+    return $urandom_range(99, 0);
+  endfunction
+
+  function automatic lq_id_t lq_add(lq_id_t id, int amount);
+    int index;
+    bit wrap;
+    index = int'(id[LQ_IDX_W-1:0]) + amount;
+    wrap  = id[LQ_ID_W-1];
+    if (index >= N) begin
+      index -= N;
+      wrap = !wrap;
+    end
+    return {wrap, LQ_IDX_W'(index)};
+  endfunction
+
+  function automatic sq_id_t sq_add(sq_id_t id, int amount);
+    int index;
+    bit wrap;
+    index = int'(id[SQ_IDX_W-1:0]) + amount;
+    wrap  = id[SQ_ID_W-1];
+    if (index >= SqDepth) begin
+      index -= SqDepth;
+      wrap = !wrap;
+    end
+    return {wrap, SQ_IDX_W'(index)};
+  endfunction
+
+  function automatic int lq_count(lq_id_t from, lq_id_t to);
+    int d;
+    d = int'(to[LQ_IDX_W-1:0]) - int'(from[LQ_IDX_W-1:0]);
+    if (from[LQ_ID_W-1] != to[LQ_ID_W-1]) d += N;
+    return d;
+  endfunction
+
+  function automatic int sq_count(sq_id_t from, sq_id_t to);
+    int d;
+    d = int'(to[SQ_IDX_W-1:0]) - int'(from[SQ_IDX_W-1:0]);
+    if (from[SQ_ID_W-1] != to[SQ_ID_W-1]) d += SqDepth;
+    return d;
+  endfunction
+
+  function automatic pa_t translate(va_t va);
+    return {va[PA_W-1:12] ^ 44'h0_0000_0abc, va[11:0]};
+  endfunction
+
+  function automatic va_t pick_address(mem_size_e size);
+    va_t base;
+    va_t addr;
+    int  which;
+    which = $urandom_range(3, 0);
+    base  = (which == 3) ? 64'h0000_0000_2000_3fc0 : 64'h0000_0000_1000_0000 + 64'(which) * 64'h40;
+    addr  = base + 64'($urandom_range(address_lines * 64 - 1, 0));
+    if (percent() >= p_misaligned) addr = addr & ~64'((1 << size) - 1);
+    return addr;
+  endfunction
+
+  function automatic logic [15:0] wide_mask(va_t addr, mem_size_e size);
+    return ((16'd1 << (1 << size)) - 16'd1) << addr[2:0];
+  endfunction
+
+  function automatic bit crosses(va_t addr, mem_size_e size);
+    return (int'(addr[2:0]) + (1 << size)) > 8;
+  endfunction
+
+  // Build a load part as the address unit would
+  function automatic csl_uop_t load_part(int i, int part);
+    csl_uop_t u;
+    logic [15:0] m;
+    u = '0;
+    m = wide_mask(l_addr[i], l_size[i]);
+    u.kind = UOP_LOAD;
+    u.size = l_size[i];
+    u.is_unsigned = l_uns[i];
+    u.lq_id = l_id[i];
+    u.sq_id = l_sq[i];
+    u.split = crosses(l_addr[i], l_size[i]);
+    u.part = 1'(part);
+    u.va = part == 0 ? l_addr[i] : ((l_addr[i] & ~64'h7) + 64'd8);
+    u.mask = part == 0 ? m[7:0] : m[15:8];
+    u.skip_stb1 = l_skip[i];
+    return u;
+  endfunction
+
+  function automatic csl_uop_t store_uop(int s);
+    csl_uop_t u;
+    logic [15:0] m;
+    u = '0;
+    m = wide_mask(s_addr[s], s_size[s]);
+    u.kind = UOP_STORE;
+    u.size = s_size[s];
+    u.lq_id = s_lq[s];
+    u.sq_id = s_id[s];
+    u.va = s_addr[s];
+    u.mask = m[7:0];
+    return u;
+  endfunction
+
+  function automatic bit lq_flushed(lq_id_t id);
+    return flush_valid && !lq_older(id, flush.lq_id);
+  endfunction
+
+  function automatic bit uop_flushed(csl_uop_t u);
+    if (!flush_valid) return 0;
+    return (u.kind == UOP_STORE) ? !sq_older(
+        u.sq_id, flush.sq_id
+    ) : !lq_older(
+        u.lq_id, flush.lq_id
+    );
+  endfunction
+
+  task automatic clear_state();
+    for (int i = 0; i < N; i++) l_valid[i] = 0;
+    for (int s = 0; s < SqDepth; s++) s_valid[s] = 0;
+    for (int b = 0; b < SLICES; b++) begin
+      arb[b] = '0;
+      stage_e2[b] = '0;
+      stage_e3[b] = '0;
+      stage_e4[b] = '0;
+      refused[b] = 0;
+    end
+    for (int w = 0; w < Walks; w++) walk_busy[w] = 0;
+    for (int m = 0; m < MshrCount; m++) mshr_busy[m] = 0;
+    lq_head = '0;
+    lq_tail = '0;
+    sq_tail = '0;
+    sq_commit = '0;
+    freed_next = 0;
+    flush_pending = 0;
+    group_held = 0;
+  endtask
+
+  task automatic drive_idle();
+    dispatch_valid = 0;
+    dispatch = '0;
+    note_valid = '0;
+    note_addr = '0;
+    e3 = '0;
+    check_rsp_valid = '0;
+    check_rsp = '0;
+    e4 = '0;
+    miss_rsp_valid = '0;
+    miss_rsp = '0;
+    wake_valid = '0;
+    wake = '0;
+    mshr_freed = 0;
+    walk_done_valid = 0;
+    walk_done_id = '0;
+    walk_done_fault = 0;
+    walk_done_access = 0;
+    replay_ready = '0;
+    redispatch_ready = 0;
+    commit_loads = '0;
+    flush_valid = 0;
+    flush = '0;
+  endtask
+
+  // Translation outcome, decided as the part enters E3
+  task automatic translate_part(int b);
+    stage_t st;
+    st = stage_e3[b];
+    st.tlb = '0;
+    st.tlb.pa = translate(st.uop.va);
+    if (st.uop.kind == UOP_RETURN) begin
+      stage_e3[b] = st;
+      return;
+    end
+    if (st.uop.kind == UOP_STORE) begin
+      st.tlb.hit  = 1;
+      stage_e3[b] = st;
+      return;
+    end
+    if (percent() < p_tlb_fault) begin
+      st.tlb.fault = 1;
+      st.tlb.cause = percent() < 50 ? CauseLoadPage : CauseLoadAccess;
+    end else if (percent() < p_tlb_miss) begin
+      int w;
+      w = $urandom_range(Walks - 1, 0);
+      if (!walk_busy[w]) begin
+        walk_busy[w] = 1;
+        walk_due[w]  = longint'(cycle) + longint'($urandom_range(12, 0));
+      end
+      st.tlb.miss = 1;
+      st.tlb.walk_id = walk_id_t'(w);
+    end else begin
+      st.tlb.hit = 1;
+    end
+    st.hit = percent() >= p_cache_miss;
+    stage_e3[b] = st;
+  endtask
+
+  // Answers of cycle 4 for the part that was in E3
+  task automatic answer_part(int b);
+    stage_t st;
+    st = stage_e4[b];
+    if (!st.valid) return;
+    e4[b].valid = 1;
+    e4[b].uop   = st.uop;
+    e4[b].raw   = {$urandom, $urandom};
+    e4[b].data  = (st.uop.kind == UOP_RETURN) ? st.uop.data : {$urandom, $urandom};
+    if (st.uop.kind != UOP_LOAD || !st.tlb.hit || st.tlb.fault) return;
+
+    // Second-level store buffer check
+    check_rsp_valid[b] = 1;
+    check_rsp[b].lq_id = st.uop.lq_id;
+    check_rsp[b].pass  = 1;
+    if (percent() < p_check_fail) begin
+      check_rsp[b].pass = 0;
+    end else if (percent() < p_check_wait && sq_older(visible_sq_id, st.uop.sq_id)) begin
+      int span;
+      span = sq_count(visible_sq_id, st.uop.sq_id);
+      check_rsp[b].pass = 0;
+      check_rsp[b].wait_store = 1;
+      check_rsp[b].wait_sq_id = sq_add(visible_sq_id, $urandom_range(span - 1, 0));
+    end
+
+    // Miss handling
+    if (!st.hit) begin
+      int choice;
+      miss_rsp_valid[b] = 1;
+      miss_rsp[b].lq_id = st.uop.lq_id;
+      miss_rsp[b].status = MISS_FULL;
+      choice = -1;
+      if (percent() < p_retry) begin
+        miss_rsp[b].status = MISS_RETRY;
+        return;
+      end
+      for (int m = 0; m < MshrCount; m++) begin
+        if (mshr_busy[m] && mshr_due[m] > longint'(cycle) && percent() < 40) choice = m;
+      end
+      if (choice >= 0) begin
+        miss_rsp[b].status  = MISS_MERGED;
+        miss_rsp[b].mshr_id = mshr_tag[choice];
+        return;
+      end
+      for (int m = 0; m < MshrCount; m++) begin
+        if (!mshr_busy[m] && choice < 0) choice = m;
+      end
+      if (choice >= 0 && percent() >= 5) begin
+        mshr_busy[choice] = 1;
+        mshr_tag[choice] = mshr_id_t'(choice * 4 + $urandom_range(3, 0));
+        mshr_due[choice] = longint'(cycle) + longint'($urandom_range(30, 1));
+        miss_rsp[b].status = MISS_ALLOCATED;
+        miss_rsp[b].mshr_id = mshr_tag[choice];
+      end
+    end
+  endtask
+
+  // Fills, walks and visibility of this cycle
+  task automatic drive_events();
+    int port;
+    longint oldest;
+    int chosen;
+
+    port = 0;
+    mshr_freed = freed_next || (percent() < 2);
+    freed_next = 0;
+    for (int m = 0; m < MshrCount; m++) begin
+      if (mshr_busy[m] && mshr_due[m] <= longint'(cycle)) begin
+        if (port < SLICES) begin
+          wake_valid[port]   = 1;
+          wake[port].mshr_id = mshr_tag[m];
+          wake[port].error   = percent() < p_fill_error;
+          port++;
+          mshr_busy[m] = 0;
+          freed_next   = 1;
+        end else begin
+          mshr_due[m] = longint'(cycle) + 1;
+        end
+      end
+    end
+
+    chosen = -1;
+    oldest = 64'h7fff_ffff_ffff_ffff;
+    for (int w = 0; w < Walks; w++) begin
+      if (walk_busy[w] && walk_due[w] <= longint'(cycle) && walk_due[w] < oldest) begin
+        chosen = w;
+        oldest = walk_due[w];
+      end
+    end
+    if (chosen >= 0) begin
+      walk_done_valid = 1;
+      walk_done_id = walk_id_t'(chosen);
+      if (percent() < p_walk_error) begin
+        if (percent() < 50) walk_done_fault = 1;
+        else walk_done_access = 1;
+      end
+      walk_busy[chosen] = 0;
+    end
+  endtask
+
+  // Core: commit stores and retire loads in order
+  task automatic drive_commit();
+    int retire;
+    int limit;
+    lq_id_t id;
+    sq_id_t boundary;
+
+    for (int k = 0; k < COMMIT_STORES; k++) begin
+      int s;
+      if (sq_commit == sq_tail) break;
+      s = int'(sq_commit[SQ_IDX_W-1:0]);
+      if (!s_issued[s] || s_exec_at[s] > longint'(cycle) - 2) break;
+      if (lq_head != lq_tail && !sq_older(sq_commit, l_sq[int'(lq_head[LQ_IDX_W-1:0])])) break;
+      sq_commit = sq_add(sq_commit, 1);
+    end
+
+    if (visible_sq_id != sq_commit && percent() < 40) visible_sq_id = sq_add(visible_sq_id, 1);
+
+    retire = 0;
+    limit = $urandom_range(COMMIT_LOADS, 0);
+    id = lq_head;
+    if (!redispatch_valid) begin
+      while (retire < limit && id != lq_tail) begin
+        int i;
+        i = int'(id[LQ_IDX_W-1:0]);
+        boundary = l_sq[i];
+        if (!l_done[i]) break;
+        if (flush_pending && !lq_older(id, flush_point.lq_id)) break;
+        if (sq_older(sq_commit, boundary)) break;
+        retire++;
+        l_valid[i] = 0;
+        id = lq_add(id, 1);
+      end
+    end
+    commit_loads = 3'(retire);
+    lq_head = id;
+  endtask
+
+  // Core flush to a point, removing younger work everywhere
+  task automatic apply_flush(csl_flush_t point);
+    if (flush_pending && !lq_older(flush_point.lq_id, point.lq_id)) flush_pending = 0;
+    flush_valid = 1;
+    flush = point;
+
+    // Reuse the ROB ids of removed work, as the core does
+    if (l_valid[int'(point.lq_id[LQ_IDX_W-1:0])] && l_id[int'(point.lq_id[LQ_IDX_W-1:0])] == point.lq_id) begin
+      rob_next = l_rob[int'(point.lq_id[LQ_IDX_W-1:0])];
+    end
+    for (int i = 0; i < N; i++) begin
+      if (l_valid[i] && !lq_older(l_id[i], point.lq_id)) l_valid[i] = 0;
+    end
+    for (int s = 0; s < SqDepth; s++) begin
+      if (s_valid[s] && !sq_older(s_id[s], point.sq_id)) s_valid[s] = 0;
+    end
+    lq_tail = point.lq_id;
+    sq_tail = point.sq_id;
+    group_held = 0;
+    for (int b = 0; b < SLICES; b++) begin
+      if (stage_e2[b].valid && uop_flushed(stage_e2[b].uop)) stage_e2[b].valid = 0;
+    end
+  endtask
+
+  task automatic drive_flush();
+    if (flush_pending && flush_at <= longint'(cycle)) begin
+      flush_pending = 0;
+      apply_flush(flush_point);
+    end else if (percent() < p_flush && lq_head != lq_tail) begin
+      int pick;
+      lq_id_t id;
+      csl_flush_t point;
+      pick = $urandom_range(lq_count(lq_head, lq_tail) - 1, 0);
+      id = lq_add(lq_head, pick);
+      point.lq_id = id;
+      point.sq_id = l_sq[int'(id[LQ_IDX_W-1:0])];
+      apply_flush(point);
+    end
+  endtask
+
+  // Core dispatch of a group, held until accepted
+  task automatic drive_dispatch();
+    if (flush_valid) return;
+    if (!group_held) begin
+      if (percent() >= p_dispatch) return;
+      dispatch   = '0;
+      note_valid = '0;
+      note_addr  = '0;
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        int r;
+        mem_op_e op;
+        r = percent();
+        if (r < p_load) op = (percent() < 5) ? MEM_LR : MEM_LOAD;
+        else if (r < p_load + p_store) op = MEM_STORE;
+        else if (r < p_load + p_store + 3) op = MEM_AMO;
+        else op = MEM_FENCE;
+        dispatch.slot[k].valid = percent() < 92;
+        dispatch.slot[k].op = op;
+        dispatch.slot[k].size = mem_size_e'($urandom_range(3, 0));
+        dispatch.slot[k].is_unsigned = $urandom_range(1, 0);
+        dispatch.slot[k].rob_id = rob_next;
+        rob_next = rob_next + 1;
+        note_addr[k] = pick_address(dispatch.slot[k].size);
+        note_valid[k] = dispatch.slot[k].valid && (op inside {MEM_LOAD, MEM_LR});
+      end
+      group_held = 1;
+    end
+    dispatch_valid = 1;
+  endtask
+
+  // Record an accepted group
+  task automatic accept_dispatch();
+    sq_id_t sq;
+    sq = sq_tail;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      csl_dispatch_slot_t slot;
+      slot = dispatch.slot[k];
+      if (!slot.valid) continue;
+      if (slot.op inside {MEM_LOAD, MEM_LR, MEM_AMO}) begin
+        int i;
+        i = int'(dispatch_lq_id[k][LQ_IDX_W-1:0]);
+        l_valid[i] = 1;
+        l_id[i] = dispatch_lq_id[k];
+        l_rob[i] = slot.rob_id;
+        l_size[i] = slot.size;
+        l_uns[i] = slot.is_unsigned;
+        l_addr[i] = note_addr[k];
+        l_sq[i] = sq;
+        l_amo[i] = slot.op == MEM_AMO;
+        l_skip[i] = percent() < 10;
+        l_issued[i][0] = l_amo[i];
+        l_issued[i][1] = l_amo[i] || !crosses(note_addr[k], slot.size);
+        l_done[i] = l_amo[i];
+        lq_tail = lq_add(dispatch_lq_id[k], 1);
+      end else if (slot.op == MEM_STORE) begin
+        int s;
+        s = int'(sq[SQ_IDX_W-1:0]);
+        s_valid[s] = 1;
+        s_id[s] = sq;
+        s_lq[s] = dispatch_lq_id[k];
+        s_addr[s] = note_addr[k];
+        s_size[s] = slot.size;
+        s_issued[s] = 0;
+        sq = sq_add(sq, 1);
+      end
+    end
+    sq_tail = sq;
+    group_held = 0;
+  endtask
+
+  // Bank arbitration: replay grant, else a new part or store
+  task automatic arbitrate(int b);
+    arb[b] = '0;
+    if (replay_valid[b]) begin
+      if (percent() < p_grant || refused[b] >= GrantGap - 1) begin
+        replay_ready[b] = 1;
+        refused[b] = 0;
+        arb[b].valid = 1;
+        arb[b].uop = replay_uop[b];
+        return;
+      end
+      refused[b]++;
+    end else begin
+      refused[b] = 0;
+    end
+    if (percent() >= p_issue) return;
+    if (percent() < 25) begin
+      int start;
+      start = $urandom_range(SqDepth - 1, 0);
+      for (int k = 0; k < SqDepth; k++) begin
+        int s;
+        s = (start + k) % SqDepth;
+        // Stores also enter the partner bank of their pair, as in variant B,
+        // so that a store and a load of one granule can meet in E3
+        if (s_valid[s] && !s_issued[s] && (bank_of(
+                s_addr[s], Cfg.banks
+            ) | 2'd1) == (SLICE_W'(b) | 2'd1)) begin
+          s_issued[s]  = 1;
+          s_exec_at[s] = longint'(cycle) + 2;
+          arb[b].valid = 1;
+          arb[b].uop   = store_uop(s);
+          return;
+        end
+      end
+    end else begin
+      int start;
+      start = $urandom_range(N - 1, 0);
+      for (int k = 0; k < N; k++) begin
+        int i;
+        i = (start + k) % N;
+        if (!l_valid[i]) continue;
+        for (int p = 0; p < 2; p++) begin
+          csl_uop_t u;
+          if (l_issued[i][p]) continue;
+          u = load_part(i, p);
+          if (bank_of(u.va, Cfg.banks) != SLICE_W'(b)) continue;
+          l_issued[i][p] = 1;
+          arb[b].valid = 1;
+          arb[b].uop = u;
+          return;
+        end
+      end
+    end
+  endtask
+
+  // Observe completions and redispatch requests
+  task automatic observe();
+    for (int k = 0; k < SLICES; k++) begin
+      if (complete[k].valid) begin
+        for (int i = 0; i < N; i++) begin
+          if (l_valid[i] && l_rob[i] == complete[k].rob_id && !l_amo[i]) l_done[i] = 1;
+        end
+      end
+    end
+    if (redispatch_valid && redispatch_ready) begin
+      if (!flush_pending || lq_older(redispatch.lq_id, flush_point.lq_id)) begin
+        flush_pending = 1;
+        flush_point.lq_id = redispatch.lq_id;
+        flush_point.sq_id = redispatch.sq_id;
+      end
+      flush_at = longint'(cycle) + longint'($urandom_range(6, 1));
+    end
+  endtask
+
+  task automatic run_cycle();
+    @(posedge clk);
+    #1;
+    cycle_body();
+  endtask
+
+  // One clock cycle of the environment, from just after the edge
+  task automatic cycle_body();
+    cycle++;
+
+    // Advance the bank pipelines
+    for (int b = 0; b < SLICES; b++) begin
+      stage_e4[b] = stage_e3[b];
+      stage_e3[b] = stage_e2[b];
+      stage_e2[b] = arb[b];
+      arb[b] = '0;
+    end
+
+    drive_idle();
+    drive_flush();
+
+    // E3 of this cycle
+    for (int b = 0; b < SLICES; b++) begin
+      if (stage_e3[b].valid) begin
+        translate_part(b);
+        e3[b].valid = 1;
+        e3[b].uop   = stage_e3[b].uop;
+        e3[b].tlb   = stage_e3[b].tlb;
+        e3[b].hit   = stage_e3[b].hit;
+        if (stage_e3[b].uop.kind == UOP_STORE && !stage_e3[b].tlb.hit) begin
+          s_issued[int'(stage_e3[b].uop.sq_id[SQ_IDX_W-1:0])] = 0;
+        end
+      end
+    end
+
+    for (int b = 0; b < SLICES; b++) answer_part(b);
+    drive_events();
+    drive_commit();
+    drive_dispatch();
+
+    #1;
+    if (dispatch_valid && dispatch_ready) accept_dispatch();
+    for (int b = 0; b < SLICES; b++) arbitrate(b);
+    redispatch_ready = redispatch_valid && !lq_flushed(redispatch.lq_id) &&
+        (percent() < p_redispatch_ready);
+    observe();
+
+    // The bank kills work of a flushed entry after E3
+    if (flush_valid) begin
+      for (int b = 0; b < SLICES; b++) begin
+        if (stage_e3[b].valid && uop_flushed(stage_e3[b].uop)) stage_e3[b].valid = 0;
+        if (arb[b].valid && arb[b].uop.kind != UOP_STORE && uop_flushed(arb[b].uop)) begin
+          arb[b].valid = 0;
+        end
+      end
+    end
+  endtask
+
+  task automatic set_defaults();
+    p_dispatch = 50;
+    p_load = 65;
+    p_store = 25;
+    p_misaligned = 30;
+    p_tlb_miss = 8;
+    p_tlb_fault = 2;
+    p_cache_miss = 20;
+    p_check_wait = 8;
+    p_check_fail = 1;
+    p_grant = 60;
+    p_issue = 70;
+    p_flush = 1;
+    p_redispatch_ready = 70;
+    p_walk_error = 10;
+    p_fill_error = 3;
+    p_retry = 5;
+    address_lines = 4;
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n = 0;
+    drive_idle();
+    clear_state();
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1;
+  endtask
+
+  task automatic run_phase(string name, int cycles);
+    int unsigned completions_before;
+    completions_before = completions;
+    $display("lq tb: phase %s, %0d cycles", name, cycles);
+    for (int c = 0; c < cycles; c++) begin
+      run_cycle();
+      if (c % 5000 == 4999) begin
+        $display("lq tb:   cycle %0d completions %0d returns %0d violations %0d redispatches %0d",
+                 cycle, completions, returns, violations, redispatches);
+      end
+    end
+    if (completions == completions_before) $fatal(1, "lq tb: phase %s completed no load", name);
+  endtask
+
+  // Require that a phase reached the events it was written for
+  task automatic require(string what, int unsigned first, int unsigned last);
+    if (last == first) $fatal(1, "lq tb: no %s seen in this phase", what);
+    $display("lq tb:   %0d %s", last - first, what);
+  endtask
+
+  // Let the queue drain with no new work
+  task automatic drain(string name);
+    int saved_dispatch;
+    int saved_flush;
+    saved_dispatch = p_dispatch;
+    saved_flush = p_flush;
+    p_dispatch = 0;
+    p_flush = 0;
+    for (int c = 0; c < 4000 && lq_head != lq_tail; c++) run_cycle();
+    if (lq_head != lq_tail)
+      $fatal(1, "lq tb: %s did not drain, %0d loads left", name, lq_count(lq_head, lq_tail));
+    p_dispatch = saved_dispatch;
+    p_flush = saved_flush;
+    $display("lq tb: %s drained at cycle %0d", name, cycle);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned mark;
+    int unsigned mark2;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("lq tb: seed %0d, %0d entries, replay bound %0d cycles", seed, N, ReplayBound);
+    rob_next = '0;
+    cycle = 0;
+    set_defaults();
+    do_reset(5);
+
+    // Plain hits, no misses or faults
+    p_tlb_miss = 0;
+    p_tlb_fault = 0;
+    p_cache_miss = 0;
+    p_check_wait = 0;
+    p_check_fail = 0;
+    p_flush = 0;
+    p_misaligned = 0;
+    run_phase("aligned hits", 3000);
+    drain("aligned hits");
+
+    // Split loads only
+    p_misaligned = 100;
+    mark = returns;
+    run_phase("split loads", 3000);
+    require("split returns", mark, returns);
+    drain("split loads");
+
+    // Dense store traffic on two lines for ordering violations
+    set_defaults();
+    p_tlb_miss = 0;
+    p_tlb_fault = 0;
+    p_check_fail = 0;
+    p_store = 45;
+    p_load = 50;
+    address_lines = 1;
+    mark = violations;
+    mark2 = same_cycle;
+    run_phase("store ordering", 6000);
+    require("ordering violations", mark, violations);
+    require("same-cycle store and load meetings", mark2, same_cycle);
+    drain("store ordering");
+
+    // Misses, walks and faults
+    set_defaults();
+    p_tlb_miss = 25;
+    p_cache_miss = 50;
+    p_fill_error = 5;
+    p_walk_error = 20;
+    mark = exceptions;
+    run_phase("misses and walks", 8000);
+    require("faulting completions", mark, exceptions);
+    drain("misses and walks");
+
+    // Full queue with slow grants
+    set_defaults();
+    p_dispatch = 100;
+    p_grant = 10;
+    p_cache_miss = 40;
+    run_phase("full queue", 8000);
+    drain("full queue");
+
+    // Mixed traffic with flushes
+    set_defaults();
+    p_flush = 3;
+    mark = flushes;
+    mark2 = wraps;
+    run_phase("random", 30000);
+    require("flushes", mark, flushes);
+    require("identifier wraps", mark2, wraps);
+
+    // Reset in the middle of traffic, dispatch in the first cycle after it
+    $display("lq tb: reset under traffic at cycle %0d", cycle);
+    @(posedge clk);
+    #1;
+    do_reset(3);
+    set_defaults();
+    p_dispatch = 100;
+    cycle_body();
+    if (dispatch_ready) $fatal(1, "lq tb: dispatch accepted in the first cycle after reset");
+    run_phase("after reset", 20000);
+    drain("after reset");
+
+    $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
+             completions, returns, replays, violations, redispatches);
+    $display("lq tb: longest wait from last event to completion %0d cycles (bound %0d)", max_busy,
+             ReplayBound);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

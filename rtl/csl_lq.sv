@@ -1,0 +1,718 @@
+// Cassiar-LSU load queue
+
+module csl_lq
+  import csl_pkg::*;
+  import csl_lq_pkg::*;
+#(
+    parameter csl_cfg_t Cfg = CslCfgDefault,
+    // A woken part has at most 2 * lq_entries - 1 older parts of its bank
+    // ahead of it in the picker, and the bound assumes that the bank grants an
+    // offered LQ replay at least once every 8 cycles. The rest covers the
+    // pipeline from grant to result (4 cycles) and the completion slot, which
+    // serves lq_entries / 4 entries.
+    parameter int unsigned ReplayBound = 2 * Cfg.lq_entries * 8 + 4 + Cfg.lq_entries / 4 + 4
+) (
+    input logic clk_i,
+    // The assertions also sample the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Dispatch
+    input  logic                               dispatch_valid_i,
+    input  csl_dispatch_t                      dispatch_i,
+    output logic                               dispatch_ready_o,
+    output lq_id_t        [DISPATCH_WIDTH-1:0] dispatch_lq_id_o,
+
+    // Slice results
+    input  csl_e3_t        [SLICES-1:0] e3_i,
+    input  logic           [SLICES-1:0] check_rsp_valid_i,
+    input  csl_check_rsp_t [SLICES-1:0] check_rsp_i,
+    input  csl_e4_t        [SLICES-1:0] e4_i,
+    output logic           [SLICES-1:0] load_ok_o,
+
+    // Misses, walks and stores
+    input logic          [SLICES-1:0] miss_rsp_valid_i,
+    input csl_miss_rsp_t [SLICES-1:0] miss_rsp_i,
+    input logic          [SLICES-1:0] wake_valid_i,
+    input csl_wake_t     [SLICES-1:0] wake_i,
+    input logic                       mshr_freed_i,
+    input logic                       walk_done_valid_i,
+    input walk_id_t                   walk_done_id_i,
+    input logic                       walk_done_fault_i,
+    input logic                       walk_done_access_i,
+    input sq_id_t                     visible_sq_id_i,
+
+    // Replay
+    output logic     [SLICES-1:0] replay_valid_o,
+    output csl_uop_t [SLICES-1:0] replay_uop_o,
+    output logic     [SLICES-1:0] replay_wake_o,
+    input  logic     [SLICES-1:0] replay_ready_i,
+
+    // Completion and recovery
+    output csl_complete_slot_t [SLICES-1:0] complete_o,
+    output logic                            redispatch_valid_o,
+    input  logic                            redispatch_ready_i,
+    output csl_redispatch_t                 redispatch_o,
+    input  logic               [       2:0] commit_loads_i,
+    input  logic                            flush_valid_i,
+    input  csl_flush_t                      flush_i,
+
+    // Events
+    output logic ev_order_violation_o,
+    output logic ev_redispatch_o
+);
+
+  localparam int unsigned Entries = Cfg.lq_entries;
+  localparam int unsigned Parts = LQ_PARTS;
+  localparam int unsigned TagW = LQ_TAG_W;
+  localparam int unsigned CountW = LQ_IDX_W + 1;
+
+  typedef logic [LQ_IDX_W-1:0] lq_idx_t;
+
+  // Identifier helpers
+  function automatic lq_id_t lq_add(lq_id_t id, logic [2:0] amount);
+    logic [CountW-1:0] sum;
+    sum = {1'b0, id[LQ_IDX_W-1:0]} + CountW'(amount);
+    if (sum >= CountW'(Entries)) begin
+      return {~id[LQ_ID_W-1], LQ_IDX_W'(sum - CountW'(Entries))};
+    end
+    return {id[LQ_ID_W-1], sum[LQ_IDX_W-1:0]};
+  endfunction
+
+  function automatic logic [CountW-1:0] lq_distance(lq_id_t from, lq_id_t to);
+    if (from[LQ_ID_W-1] == to[LQ_ID_W-1]) begin
+      return CountW'(to[LQ_IDX_W-1:0]) - CountW'(from[LQ_IDX_W-1:0]);
+    end
+    return CountW'(to[LQ_IDX_W-1:0]) + CountW'(Entries) - CountW'(from[LQ_IDX_W-1:0]);
+  endfunction
+
+  function automatic logic [3:0] size_bytes(mem_size_e size);
+    return 4'd1 << size;
+  endfunction
+
+  function automatic logic [3:0] count_ones(byte_mask_t mask);
+    logic [3:0] ones;
+    ones = '0;
+    for (int j = 0; j < GRANULE_BYTES; j++) begin
+      ones = ones + 4'(mask[j]);
+    end
+    return ones;
+  endfunction
+
+  function automatic logic flushes(lq_id_t id);
+    return flush_valid_i && !lq_older(id, flush_i.lq_id);
+  endfunction
+
+  // Queue pointers
+  lq_id_t head_q;
+  lq_id_t tail_q;
+  logic [CountW-1:0] count_q;
+  logic ready_q;
+
+  // Entry state seen by the submodules
+  logic [Entries-1:0] entry_valid;
+  logic [Entries-1:0] entry_wrap;
+  logic [Entries-1:0] entry_completed;
+  logic [Entries-1:0] entry_busy;
+  logic [Entries-1:0] entry_halted;
+  logic [Entries-1:0][Parts-1:0] part_ready;
+  logic [Entries-1:0][Parts-1:0] part_woken;
+  logic [Entries-1:0][Parts-1:0] part_done;
+  logic [Entries-1:0][Parts-1:0][SLICE_W-1:0] part_bank;
+  logic [Entries-1:0][Parts-1:0] performed;
+  logic [Entries-1:0][Parts-1:0][PA_W-1:3] part_granule;
+  logic [Entries-1:0][Parts-1:0][GRANULE_BYTES-1:0] part_mask;
+  logic [Entries-1:0] return_ready;
+  logic [Entries-1:0] completion_pending;
+  csl_complete_slot_t [Entries-1:0] completion_info;
+  lq_id_t [Entries-1:0] entry_id;
+  logic [Entries-1:0] cause_eligible;
+  csl_redispatch_t [Entries-1:0] redispatch_info;
+  va_t [Entries-1:0] entry_addr;
+  mem_size_e [Entries-1:0] entry_size;
+  logic [Entries-1:0] entry_unsigned;
+  sq_id_t [Entries-1:0] entry_sq_id;
+  logic [Entries-1:0] entry_skip_stb1;
+  logic [Entries-1:0] entry_split;
+  granule_data_t [Entries-1:0] entry_value;
+
+  // Dispatch
+  logic [DISPATCH_WIDTH-1:0] slot_alloc;
+  lq_id_t [DISPATCH_WIDTH-1:0] slot_id;
+  logic [2:0] alloc_count;
+  logic dispatch_fire;
+
+  // Retire and flush
+  lq_id_t [COMMIT_LOADS-1:0] retire_id;
+  lq_id_t head_d;
+  lq_id_t tail_d;
+  logic [CountW-1:0] count_d;
+
+  // Slice results in cycle 4
+  logic [SLICES-1:0] e3_valid_q;
+  csl_e3_t [SLICES-1:0] e3_q;
+  logic [SLICES-1:0] walk_seen_q;
+  logic [SLICES-1:0] walk_fault_q;
+  logic [SLICES-1:0] walk_access_q;
+  lq_result_t [SLICES-1:0] result;
+  logic [SLICES-1:0] store_valid;
+  csl_store_search_t [SLICES-1:0] store_search;
+  logic [SLICES-1:0] perform_valid;
+  csl_check_req_t [SLICES-1:0] perform;
+
+  // Replay grants
+  logic [SLICES-1:0] grant_fire;
+  logic [SLICES-1:0][Entries-1:0] grant;
+  logic [SLICES-1:0] grant_part;
+  logic [SLICES-1:0] grant_return;
+
+  // Ordering, completion and redispatch
+  logic [Entries-1:0] violation;
+  logic any_violation;
+  logic [Entries-1:0] completion_sent;
+  logic redispatch_take;
+  logic [Entries-1:0] redispatch_grant;
+  lq_id_t redispatch_take_id;
+  logic last_sent_valid_q;
+  lq_id_t last_sent_q;
+  logic ev_order_violation_q;
+
+  // Allocate for loads, LR and AMO
+  always_comb begin
+    alloc_count = '0;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      slot_alloc[k] = dispatch_i.slot[k].valid &&
+          (dispatch_i.slot[k].op inside {MEM_LOAD, MEM_LR, MEM_AMO});
+      slot_id[k] = lq_add(tail_q, alloc_count);
+      alloc_count = alloc_count + 3'(slot_alloc[k]);
+    end
+  end
+
+  assign dispatch_fire = dispatch_valid_i && dispatch_ready_o;
+  assign dispatch_ready_o = ready_q;
+  assign dispatch_lq_id_o = slot_id;
+
+  // Advance the pointers
+  for (genvar j = 0; j < COMMIT_LOADS; j++) begin : g_retire_id
+    assign retire_id[j] = lq_add(head_q, 3'(j));
+  end
+
+  always_comb begin
+    head_d = lq_add(head_q, commit_loads_i);
+    tail_d = tail_q;
+    if (flush_valid_i) begin
+      tail_d = flush_i.lq_id;
+    end else if (dispatch_fire) begin
+      tail_d = lq_add(tail_q, alloc_count);
+    end
+    count_d = lq_distance(head_d, tail_d);
+  end
+
+  // Keep four entries free so a whole group always fits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      count_q <= count_d;
+      ready_q <= (count_d + CountW'(DISPATCH_WIDTH) <= CountW'(Entries));
+    end
+  end
+
+  // Register the slice results of E3
+  for (genvar b = 0; b < SLICES; b++) begin : g_slice
+    logic kill;
+    logic walk_hit;
+
+    assign kill = flush_valid_i && ((e3_i[b].uop.kind == UOP_STORE) ? !sq_older(
+        e3_i[b].uop.sq_id, flush_i.sq_id
+    ) : !lq_older(
+        e3_i[b].uop.lq_id, flush_i.lq_id
+    ));
+    assign walk_hit = walk_done_valid_i && (walk_done_id_i == e3_i[b].tlb.walk_id);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        e3_valid_q[b] <= 1'b0;
+      end else begin
+        e3_valid_q[b] <= e3_i[b].valid && !kill;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      e3_q[b] <= e3_i[b];
+      walk_seen_q[b] <= walk_hit;
+      walk_fault_q[b] <= walk_done_fault_i;
+      walk_access_q[b] <= walk_done_access_i;
+    end
+  end
+
+  // Resolve each slice result in cycle 4
+  for (genvar b = 0; b < SLICES; b++) begin : g_result
+    // The way and the copy of the valid bit are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    csl_e3_t       e3;
+    /* verilator lint_on UNUSEDSIGNAL */
+    lq_idx_t       index;
+    logic          present;
+    logic          live;
+    logic          is_load;
+    logic          is_return;
+    logic          fault;
+    logic          walk_woken;
+    logic          walk_fault;
+    logic          walk_access;
+    logic          pass;
+    logic          wait_store;
+    logic    [3:0] first_bytes;
+    logic    [2:0] offset;
+    logic          load_hit;
+
+    assign e3 = e3_q[b];
+    assign index = e3.uop.lq_id[LQ_IDX_W-1:0];
+    assign present = e3_valid_q[b] && (index < LQ_IDX_W'(Entries)) && entry_valid[index] &&
+        (entry_wrap[index] == e3.uop.lq_id[LQ_ID_W-1]) && !flushes(
+        e3.uop.lq_id
+    );
+    assign live = present && !entry_halted[index];
+    assign is_load = e3.uop.kind == UOP_LOAD;
+    assign is_return = e3.uop.kind == UOP_RETURN;
+    assign fault = e3.tlb.fault || e3.uop.agu_fault;
+
+    // A walk that ends in cycle 3 or 4 has woken the part
+    assign walk_woken = walk_seen_q[b] || (walk_done_valid_i && (walk_done_id_i == e3.tlb.walk_id));
+    assign walk_fault = walk_seen_q[b] ? walk_fault_q[b] : walk_done_fault_i;
+    assign walk_access = walk_seen_q[b] ? walk_access_q[b] : walk_done_access_i;
+
+    assign pass = check_rsp_valid_i[b] && check_rsp_i[b].pass;
+    assign wait_store = check_rsp_valid_i[b] && !check_rsp_i[b].pass && check_rsp_i[b].wait_store;
+    assign load_hit = e3.tlb.hit && !fault && e3.hit && pass;
+
+    // Place the part bytes in load order
+    assign first_bytes = size_bytes(e3.uop.size) - count_ones(e3.uop.mask);
+    assign offset = e3.uop.part ? 3'(4'd8 - first_bytes) : e3.uop.va[2:0];
+
+    always_comb begin
+      result[b] = '0;
+      result[b].valid = live && (is_load || is_return);
+      result[b].index = index;
+      result[b].is_return = is_return;
+      result[b].part = e3.uop.part;
+      result[b].split = e3.uop.split;
+      result[b].sq_id = e3.uop.sq_id;
+      result[b].skip_stb1 = e3.uop.skip_stb1;
+      result[b].granule = e3.tlb.pa[PA_W-1:3];
+      result[b].mask = e3.uop.mask;
+      result[b].addr = e3.uop.part ? {e3.uop.va[XLEN-1:3] - (XLEN - 3)'(1), offset} : e3.uop.va;
+      result[b].state = PART_DONE;
+
+      if (is_return) begin
+        result[b].complete = 1'b1;
+      end else if (fault) begin
+        result[b].exception = 1'b1;
+        result[b].cause = e3.tlb.fault ? e3.tlb.cause : CauseLoadPage;
+      end else if (!e3.tlb.hit) begin
+        if (!walk_woken) begin
+          result[b].state = PART_WAIT_WALK;
+          result[b].tag   = TagW'(e3.tlb.walk_id);
+        end else if (walk_fault || walk_access) begin
+          result[b].exception = 1'b1;
+          result[b].cause = walk_access ? CauseLoadAccess : CauseLoadPage;
+        end else begin
+          result[b].state = PART_READY;
+        end
+      end else if (!pass && !wait_store) begin
+        result[b].fail = 1'b1;
+      end else if (!e3.hit) begin
+        result[b].state = PART_READY;
+        if (miss_rsp_valid_i[b]) begin
+          unique case (miss_rsp_i[b].status)
+            MISS_ALLOCATED, MISS_MERGED: begin
+              result[b].state = PART_WAIT_FILL;
+              result[b].tag   = TagW'(miss_rsp_i[b].mshr_id);
+            end
+            MISS_FULL: begin
+              if (!mshr_freed_i) begin
+                result[b].state = PART_WAIT_MSHR;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end else if (wait_store) begin
+        if (!sq_older(check_rsp_i[b].wait_sq_id, visible_sq_id_i)) begin
+          result[b].state = PART_WAIT_STORE;
+          result[b].tag   = check_rsp_i[b].wait_sq_id;
+        end else begin
+          result[b].state = PART_READY;
+        end
+      end else if (e3.uop.split) begin
+        result[b].data_enable = e3.uop.part ? (8'hff << first_bytes) : (8'hff >> offset);
+        result[b].data = e3.uop.part ? (e4_i[b].raw << (8 * first_bytes)) :
+            (e4_i[b].raw >> (8 * offset));
+      end else begin
+        result[b].complete = 1'b1;
+      end
+    end
+
+    // Release load data
+    assign load_ok_o[b] = present && ((is_load && !e3.uop.split && load_hit) || is_return);
+
+    // Offer parts that perform now to the ordering search
+    assign perform_valid[b] = live && is_load && load_hit;
+    assign perform[b].lq_id = e3.uop.lq_id;
+    assign perform[b].sq_id = e3.uop.sq_id;
+    assign perform[b].granule = e3.tlb.pa[PA_W-1:3];
+    assign perform[b].mask = e3.uop.mask;
+
+    // Search with translated stores one cycle after E3
+    assign store_valid[b] = e3_valid_q[b] && (e3.uop.kind == UOP_STORE) && e3.tlb.hit && !fault;
+    assign store_search[b].sq_id = e3.uop.sq_id;
+    assign store_search[b].lq_id = e3.uop.lq_id;
+    assign store_search[b].granule = e3.tlb.pa[PA_W-1:3];
+    assign store_search[b].mask = e3.uop.mask;
+  end
+
+  // Entries
+  for (genvar i = 0; i < Entries; i++) begin : g_entry
+    logic [SLICES-1:0] entry_grant;
+
+    for (genvar b = 0; b < SLICES; b++) begin : g_grant
+      assign entry_grant[b] = grant_fire[b] && grant[b][i];
+    end
+
+    csl_lq_entry #(
+        .Cfg  (Cfg),
+        .Index(i)
+    ) u_entry (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .dispatch_fire_i     (dispatch_fire),
+        .dispatch_i          (dispatch_i),
+        .slot_alloc_i        (slot_alloc),
+        .slot_id_i           (slot_id),
+        .commit_loads_i      (commit_loads_i),
+        .retire_id_i         (retire_id),
+        .flush_valid_i       (flush_valid_i),
+        .flush_lq_id_i       (flush_i.lq_id),
+        .wake_valid_i        (wake_valid_i),
+        .wake_i              (wake_i),
+        .mshr_freed_i        (mshr_freed_i),
+        .walk_done_valid_i   (walk_done_valid_i),
+        .walk_done_id_i      (walk_done_id_i),
+        .walk_done_fault_i   (walk_done_fault_i),
+        .walk_done_access_i  (walk_done_access_i),
+        .visible_sq_id_i     (visible_sq_id_i),
+        .grant_i             (entry_grant),
+        .grant_part_i        (grant_part),
+        .grant_return_i      (grant_return),
+        .result_i            (result),
+        .violation_i         (violation[i]),
+        .take_i              (redispatch_grant[i]),
+        .completion_sent_i   (completion_sent[i]),
+        .last_sent_valid_i   (last_sent_valid_q),
+        .last_sent_i         (last_sent_q),
+        .valid_o             (entry_valid[i]),
+        .id_o                (entry_id[i]),
+        .halted_o            (entry_halted[i]),
+        .completed_o         (entry_completed[i]),
+        .busy_o              (entry_busy[i]),
+        .ready_o             (part_ready[i]),
+        .woken_o             (part_woken[i]),
+        .done_o              (part_done[i]),
+        .bank_o              (part_bank[i]),
+        .performed_o         (performed[i]),
+        .granule_o           (part_granule[i]),
+        .mask_o              (part_mask[i]),
+        .return_ready_o      (return_ready[i]),
+        .completion_pending_o(completion_pending[i]),
+        .completion_o        (completion_info[i]),
+        .cause_eligible_o    (cause_eligible[i]),
+        .redispatch_o        (redispatch_info[i]),
+        .addr_o              (entry_addr[i]),
+        .size_o              (entry_size[i]),
+        .unsigned_o          (entry_unsigned[i]),
+        .sq_id_o             (entry_sq_id[i]),
+        .skip_stb1_o         (entry_skip_stb1[i]),
+        .split_o             (entry_split[i]),
+        .value_o             (entry_value[i])
+    );
+
+    assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];
+  end
+
+  // Replay pickers
+  for (genvar b = 0; b < SLICES; b++) begin : g_replay
+    logic valid;
+    logic [Entries-1:0] entry_grant;
+    logic part;
+    logic is_return;
+    logic wake;
+    va_t addr;
+    mem_size_e size;
+    logic is_unsigned;
+    lq_id_t id;
+    sq_id_t sq_id;
+    logic skip_stb1;
+    logic split;
+    granule_data_t value;
+    byte_mask_t [Parts-1:0] mask;
+    logic [XLEN-1:0] extended;
+    logic flushed;
+
+    csl_lq_replay #(
+        .Cfg (Cfg),
+        .Bank(b)
+    ) u_replay (
+        .head_i  (head_q[LQ_IDX_W-1:0]),
+        .ready_i (part_ready),
+        .woken_i (part_woken),
+        .bank_i  (part_bank),
+        .return_i(return_ready),
+        .valid_o (valid),
+        .grant_o (entry_grant),
+        .part_o  (part),
+        .return_o(is_return),
+        .wake_o  (wake)
+    );
+
+    // Read the granted entry
+    always_comb begin
+      addr = '0;
+      size = SIZE_B;
+      is_unsigned = 1'b0;
+      id = '0;
+      sq_id = '0;
+      skip_stb1 = 1'b0;
+      split = 1'b0;
+      value = '0;
+      mask = '0;
+      for (int i = 0; i < Entries; i++) begin
+        if (entry_grant[i]) begin
+          addr = addr | entry_addr[i];
+          size = mem_size_e'(size | entry_size[i]);
+          is_unsigned = is_unsigned | entry_unsigned[i];
+          id = id | entry_id[i];
+          sq_id = sq_id | entry_sq_id[i];
+          skip_stb1 = skip_stb1 | entry_skip_stb1[i];
+          split = split | entry_split[i];
+          value = value | entry_value[i];
+          mask = mask | part_mask[i];
+        end
+      end
+    end
+
+    // Extend the assembled value of a split load
+    always_comb begin
+      unique case (size)
+        SIZE_B:  extended = {{(XLEN - 8) {!is_unsigned && value[0][7]}}, value[0]};
+        SIZE_H:  extended = {{(XLEN - 16) {!is_unsigned && value[1][7]}}, value[1:0]};
+        SIZE_W:  extended = {{(XLEN - 32) {!is_unsigned && value[3][7]}}, value[3:0]};
+        default: extended = value;
+      endcase
+    end
+
+    // Hold back an entry that the flush of this cycle removes
+    assign flushed = flush_valid_i && !lq_older(id, flush_i.lq_id);
+
+    assign replay_valid_o[b] = valid && !flushed;
+    assign replay_wake_o[b] = wake;
+    assign grant_fire[b] = replay_valid_o[b] && replay_ready_i[b];
+    assign grant[b] = entry_grant;
+    assign grant_part[b] = part;
+    assign grant_return[b] = is_return;
+
+    always_comb begin
+      replay_uop_o[b] = '0;
+      replay_uop_o[b].kind = is_return ? UOP_RETURN : UOP_LOAD;
+      replay_uop_o[b].size = size;
+      replay_uop_o[b].is_unsigned = is_unsigned;
+      replay_uop_o[b].lq_id = id;
+      replay_uop_o[b].sq_id = sq_id;
+      replay_uop_o[b].va = part ? {addr[XLEN-1:3] + (XLEN - 3)'(1), 3'b000} : addr;
+      replay_uop_o[b].mask = mask[part];
+      replay_uop_o[b].data = is_return ? extended : '0;
+      replay_uop_o[b].split = split;
+      replay_uop_o[b].part = part;
+      replay_uop_o[b].skip_stb1 = skip_stb1;
+    end
+  end
+
+  // Store ordering search
+  csl_lq_order #(
+      .Entries(Entries)
+  ) u_order (
+      .store_valid_i(store_valid),
+      .store_i      (store_search),
+      .wrap_i       (entry_wrap),
+      .performed_i  (performed),
+      .granule_i    (part_granule),
+      .mask_i       (part_mask),
+      .load_valid_i (perform_valid),
+      .load_i       (perform),
+      .violation_o  (violation),
+      .any_o        (any_violation)
+  );
+
+  // Completion
+  csl_lq_complete #(
+      .Entries(Entries)
+  ) u_complete (
+      .pending_i    (completion_pending),
+      .info_i       (completion_info),
+      .lq_id_i      (entry_id),
+      .flush_valid_i(flush_valid_i),
+      .flush_lq_id_i(flush_i.lq_id),
+      .complete_o   (complete_o),
+      .sent_o       (completion_sent)
+  );
+
+  // Redispatch
+  csl_lq_redispatch #(
+      .Entries(Entries)
+  ) u_redispatch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cause_i      (cause_eligible),
+      .info_i       (redispatch_info),
+      .head_i       (head_q[LQ_IDX_W-1:0]),
+      .flush_valid_i(flush_valid_i),
+      .flush_lq_id_i(flush_i.lq_id),
+      .valid_o      (redispatch_valid_o),
+      .ready_i      (redispatch_ready_i),
+      .redispatch_o (redispatch_o),
+      .take_o       (redispatch_take),
+      .take_grant_o (redispatch_grant),
+      .take_id_o    (redispatch_take_id)
+  );
+
+  // Track the last request until its flush
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_sent_valid_q <= 1'b0;
+      last_sent_q <= '0;
+      ev_order_violation_q <= 1'b0;
+    end else begin
+      if (redispatch_take) begin
+        last_sent_valid_q <= 1'b1;
+        last_sent_q <= redispatch_take_id;
+      end else if (flushes(last_sent_q)) begin
+        last_sent_valid_q <= 1'b0;
+      end
+      ev_order_violation_q <= any_violation;
+    end
+  end
+
+  assign ev_order_violation_o = ev_order_violation_q;
+  assign ev_redispatch_o = redispatch_valid_o && redispatch_ready_i;
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  logic [Entries-1:0][$clog2(ReplayBound+2)-1:0] busy_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_cycles_q <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        busy_cycles_q[i] <= entry_busy[i] ? busy_cycles_q[i] + 1'b1 : '0;
+      end
+    end
+  end
+
+  function automatic int unsigned count_valid(logic [Entries-1:0] valid);
+    int unsigned total;
+    total = 0;
+    for (int i = 0; i < Entries; i++) begin
+      total += int'(valid[i]);
+    end
+    return total;
+  endfunction
+
+  // Occupancy
+  a_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (count_q <= CountW'(Entries)) && (int'(count_q) == count_valid(
+      entry_valid
+  )) && (count_q == lq_distance(
+      head_q, tail_q
+  )));
+
+  a_dispatch_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_fire |-> (count_q + CountW'(alloc_count) <= CountW'(Entries)));
+
+  a_flush_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_valid_i |-> (lq_distance(
+      head_q, flush_i.lq_id
+  ) <= count_q));
+
+  a_no_dispatch_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch_valid_i && flush_valid_i));
+
+  // Retire only completed entries
+  for (genvar j = 0; j < COMMIT_LOADS; j++) begin : g_retire_check
+    a_retire_completed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (3'(j) < commit_loads_i) |->
+        entry_valid[retire_id[j][LQ_IDX_W-1:0]] && entry_completed[retire_id[j][LQ_IDX_W-1:0]]);
+  end
+
+  a_retire_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (commit_loads_i <= 3'(COMMIT_LOADS)) && (CountW'(commit_loads_i) <= count_q));
+
+  // One offer a bank, never the same part on two banks
+  for (genvar b = 0; b < SLICES; b++) begin : g_replay_check
+    a_one_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[b]));
+
+    a_offer_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        replay_valid_o[b] |-> |(grant[b] & entry_valid));
+
+    for (genvar c = b + 1; c < SLICES; c++) begin : g_pair
+      a_distinct_offer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          replay_valid_o[b] && replay_valid_o[c] |->
+          (grant[b] != grant[c]) || (grant_part[b] != grant_part[c]));
+    end
+  end
+
+  // Redispatch stability
+  a_redispatch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redispatch_valid_o && !redispatch_ready_i && !flushes(
+      redispatch_o.lq_id
+  ) |=> redispatch_valid_o && $stable(
+      redispatch_o
+  ));
+
+  // No completion before the check
+  for (genvar i = 0; i < Entries; i++) begin : g_entry_check
+    a_complete_after_check :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        completion_sent[i] && !completion_info[i].exception |->
+        part_done[i][0] && part_done[i][1]);
+
+    a_replay_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_cycles_q[i] <= ($clog2(
+        ReplayBound + 2
+    ))'(ReplayBound));
+  end
+
+  // Slice results agree with their answers
+  for (genvar b = 0; b < SLICES; b++) begin : g_answer_check
+    a_check_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check_rsp_valid_i[b] && e3_valid_q[b] |-> check_rsp_i[b].lq_id == e3_q[b].uop.lq_id);
+  end
+`endif
+
+endmodule

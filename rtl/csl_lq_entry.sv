@@ -1,0 +1,444 @@
+// Cassiar-LSU load queue entry
+
+module csl_lq_entry
+  import csl_pkg::*;
+  import csl_lq_pkg::*;
+#(
+    parameter csl_cfg_t    Cfg   = CslCfgDefault,
+    parameter int unsigned Index = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation, retire and flush
+    input logic                               dispatch_fire_i,
+    input csl_dispatch_t                      dispatch_i,
+    input logic          [DISPATCH_WIDTH-1:0] slot_alloc_i,
+    input lq_id_t        [DISPATCH_WIDTH-1:0] slot_id_i,
+    input logic          [               2:0] commit_loads_i,
+    input lq_id_t        [  COMMIT_LOADS-1:0] retire_id_i,
+    input logic                               flush_valid_i,
+    input lq_id_t                             flush_lq_id_i,
+
+    // Wake-up events
+    input logic      [SLICES-1:0] wake_valid_i,
+    input csl_wake_t [SLICES-1:0] wake_i,
+    input logic                   mshr_freed_i,
+    input logic                   walk_done_valid_i,
+    input walk_id_t               walk_done_id_i,
+    input logic                   walk_done_fault_i,
+    input logic                   walk_done_access_i,
+    input sq_id_t                 visible_sq_id_i,
+
+    // Replay grants and slice results
+    input logic       [SLICES-1:0] grant_i,
+    input logic       [SLICES-1:0] grant_part_i,
+    input logic       [SLICES-1:0] grant_return_i,
+    input lq_result_t [SLICES-1:0] result_i,
+
+    // Ordering, redispatch and completion
+    input logic   violation_i,
+    input logic   take_i,
+    input logic   completion_sent_i,
+    input logic   last_sent_valid_i,
+    input lq_id_t last_sent_i,
+
+    // Views of the entry
+    output logic                                           valid_o,
+    output lq_id_t                                         id_o,
+    output logic                                           halted_o,
+    output logic                                           completed_o,
+    output logic                                           busy_o,
+    output logic               [LQ_PARTS-1:0]              ready_o,
+    output logic               [LQ_PARTS-1:0]              woken_o,
+    output logic               [LQ_PARTS-1:0]              done_o,
+    output logic               [LQ_PARTS-1:0][SLICE_W-1:0] bank_o,
+    output logic               [LQ_PARTS-1:0]              performed_o,
+    output granule_t           [LQ_PARTS-1:0]              granule_o,
+    output byte_mask_t         [LQ_PARTS-1:0]              mask_o,
+    output logic                                           return_ready_o,
+    output logic                                           completion_pending_o,
+    output csl_complete_slot_t                             completion_o,
+    output logic                                           cause_eligible_o,
+    output csl_redispatch_t                                redispatch_o,
+    output va_t                                            addr_o,
+    output mem_size_e                                      size_o,
+    output logic                                           unsigned_o,
+    output sq_id_t                                         sq_id_o,
+    output logic                                           skip_stb1_o,
+    output logic                                           split_o,
+    output granule_data_t                                  value_o
+);
+
+  localparam logic [LQ_IDX_W-1:0] EntryIndex = LQ_IDX_W'(Index);
+  localparam int unsigned SlotW = $clog2(DISPATCH_WIDTH);
+
+  logic valid_q;
+  logic valid_d;
+  logic wrap_q;
+  logic wrap_d;
+  logic load_op_q;
+  logic load_op_d;
+  part_state_e [LQ_PARTS-1:0] state_q;
+  part_state_e [LQ_PARTS-1:0] state_d;
+  logic [LQ_PARTS-1:0] woken_q;
+  logic [LQ_PARTS-1:0] woken_d;
+  logic split_q;
+  logic split_d;
+  logic return_sent_q;
+  logic return_sent_d;
+  logic pending_q;
+  logic pending_d;
+  logic completed_q;
+  logic completed_d;
+  logic exception_q;
+  logic exception_d;
+  logic halted_q;
+  logic halted_d;
+  logic cause_q;
+  logic cause_d;
+  logic skip_cause_q;
+  logic skip_cause_d;
+
+  rob_id_t rob_id_q;
+  mem_size_e size_q;
+  logic unsigned_q;
+  va_t addr_q;
+  sq_id_t sq_id_q;
+  logic skip_stb1_q;
+  granule_t [LQ_PARTS-1:0] granule_q;
+  byte_mask_t [LQ_PARTS-1:0] mask_q;
+  wait_tag_t [LQ_PARTS-1:0] tag_q;
+  logic [CAUSE_W-1:0] exc_cause_q;
+  granule_data_t value_q;
+
+  logic alloc;
+  logic [SlotW-1:0] alloc_slot;
+  logic remove;
+  logic [SLICES-1:0] result_hit;
+  logic fail_now;
+  sq_id_t sq_id_now;
+  logic new_exception;
+  logic [CAUSE_W-1:0] new_cause;
+  logic [LQ_PARTS-1:0] waiting;
+  lq_id_t id;
+
+  assign id = {wrap_q, EntryIndex};
+
+  // Find the dispatch slot that takes this entry
+  always_comb begin
+    alloc = 1'b0;
+    alloc_slot = '0;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (dispatch_fire_i && slot_alloc_i[k] && (slot_id_i[k][LQ_IDX_W-1:0] == EntryIndex)) begin
+        alloc = 1'b1;
+        alloc_slot = SlotW'(k);
+      end
+    end
+  end
+
+  // Remove on retire or flush
+  always_comb begin
+    remove = valid_q && flush_valid_i && !lq_older(id, flush_lq_id_i);
+    for (int j = 0; j < COMMIT_LOADS; j++) begin
+      if ((3'(j) < commit_loads_i) && (retire_id_i[j][LQ_IDX_W-1:0] == EntryIndex)) begin
+        remove = 1'b1;
+      end
+    end
+  end
+
+  // Slice results for this entry, with check failures and the store boundary
+  always_comb begin
+    fail_now  = 1'b0;
+    sq_id_now = sq_id_q;
+    for (int b = 0; b < SLICES; b++) begin
+      result_hit[b] = result_i[b].valid && (result_i[b].index == EntryIndex);
+      if (result_hit[b] && !result_i[b].is_return) begin
+        fail_now  = fail_now || result_i[b].fail;
+        sq_id_now = result_i[b].sq_id;
+      end
+    end
+  end
+
+  // Next state
+  always_comb begin
+    valid_d = valid_q;
+    wrap_d = wrap_q;
+    load_op_d = load_op_q;
+    state_d = state_q;
+    woken_d = woken_q;
+    split_d = split_q;
+    return_sent_d = return_sent_q;
+    pending_d = pending_q;
+    completed_d = completed_q;
+    exception_d = exception_q;
+    halted_d = halted_q;
+    cause_d = cause_q;
+    skip_cause_d = skip_cause_q;
+    new_exception = 1'b0;
+    new_cause = '0;
+
+    // Wake waiting parts of a live entry
+    for (int p = 0; p < LQ_PARTS; p++) begin
+      unique case (valid_q && !halted_q ? state_q[p] : PART_IDLE)
+        PART_WAIT_FILL: begin
+          for (int k = 0; k < SLICES; k++) begin
+            if (wake_valid_i[k] && (wake_i[k].mshr_id == tag_q[p][MSHR_ID_W-1:0])) begin
+              if (wake_i[k].error) begin
+                new_cause = new_exception ? new_cause : CauseLoadAccess;
+                new_exception = 1'b1;
+              end else begin
+                state_d[p] = PART_READY;
+                woken_d[p] = 1'b1;
+              end
+            end
+          end
+        end
+        PART_WAIT_MSHR: begin
+          if (mshr_freed_i) begin
+            state_d[p] = PART_READY;
+          end
+        end
+        PART_WAIT_WALK: begin
+          if (walk_done_valid_i && (walk_done_id_i == tag_q[p][WALK_ID_W-1:0])) begin
+            if (walk_done_fault_i || walk_done_access_i) begin
+              if (!new_exception) begin
+                new_cause = walk_done_access_i ? CauseLoadAccess : CauseLoadPage;
+              end
+              new_exception = 1'b1;
+            end else begin
+              state_d[p] = PART_READY;
+            end
+          end
+        end
+        PART_WAIT_STORE: begin
+          if (sq_older(tag_q[p], visible_sq_id_i)) begin
+            state_d[p] = PART_READY;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // Take replay grants
+    for (int b = 0; b < SLICES; b++) begin
+      if (grant_i[b]) begin
+        if (grant_return_i[b]) begin
+          return_sent_d = 1'b1;
+        end else begin
+          state_d[grant_part_i[b]] = PART_PIPE;
+          woken_d[grant_part_i[b]] = 1'b0;
+        end
+      end
+    end
+
+    // Apply slice results
+    for (int b = 0; b < SLICES; b++) begin
+      if (result_hit[b]) begin
+        if (result_i[b].complete) begin
+          pending_d = 1'b1;
+        end
+        if (!result_i[b].is_return) begin
+          state_d[result_i[b].part] = result_i[b].state;
+          split_d = result_i[b].split;
+          if (!result_i[b].split) begin
+            state_d[1] = PART_DONE;
+          end
+          if (result_i[b].exception && !new_exception) begin
+            new_exception = 1'b1;
+            new_cause = result_i[b].cause;
+          end
+          if (result_i[b].fail) begin
+            cause_d = 1'b1;
+            skip_cause_d = 1'b1;
+            halted_d = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Complete with the first fault
+    if (new_exception && !halted_q) begin
+      exception_d = 1'b1;
+      halted_d = 1'b1;
+      pending_d = 1'b1;
+    end
+
+    // Store-load ordering cause
+    if (violation_i) begin
+      cause_d = 1'b1;
+    end
+
+    // Clear a cause once the redispatch register takes it
+    if (take_i) begin
+      cause_d = 1'b0;
+      skip_cause_d = 1'b0;
+    end
+
+    if (completion_sent_i) begin
+      pending_d   = 1'b0;
+      completed_d = 1'b1;
+    end
+
+    if (remove) begin
+      valid_d   = 1'b0;
+      pending_d = 1'b0;
+      cause_d   = 1'b0;
+      halted_d  = 1'b0;
+    end
+
+    // Allocate, AMO entries are completed by the atomics unit
+    if (alloc) begin
+      valid_d = 1'b1;
+      wrap_d = slot_id_i[alloc_slot][LQ_ID_W-1];
+      load_op_d = dispatch_i.slot[alloc_slot].op != MEM_AMO;
+      state_d = {LQ_PARTS{PART_IDLE}};
+      woken_d = '0;
+      split_d = 1'b0;
+      return_sent_d = 1'b0;
+      pending_d = 1'b0;
+      completed_d = dispatch_i.slot[alloc_slot].op == MEM_AMO;
+      exception_d = 1'b0;
+      halted_d = 1'b0;
+      cause_d = 1'b0;
+      skip_cause_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      wrap_q <= 1'b0;
+      load_op_q <= 1'b0;
+      state_q <= {LQ_PARTS{PART_IDLE}};
+      woken_q <= '0;
+      split_q <= 1'b0;
+      return_sent_q <= 1'b0;
+      pending_q <= 1'b0;
+      completed_q <= 1'b0;
+      exception_q <= 1'b0;
+      halted_q <= 1'b0;
+      cause_q <= 1'b0;
+      skip_cause_q <= 1'b0;
+    end else begin
+      valid_q <= valid_d;
+      wrap_q <= wrap_d;
+      load_op_q <= load_op_d;
+      state_q <= state_d;
+      woken_q <= woken_d;
+      split_q <= split_d;
+      return_sent_q <= return_sent_d;
+      pending_q <= pending_d;
+      completed_q <= completed_d;
+      exception_q <= exception_d;
+      halted_q <= halted_d;
+      cause_q <= cause_d;
+      skip_cause_q <= skip_cause_d;
+    end
+  end
+
+  // Payload
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      rob_id_q <= dispatch_i.slot[alloc_slot].rob_id;
+      size_q <= dispatch_i.slot[alloc_slot].size;
+      unsigned_q <= dispatch_i.slot[alloc_slot].is_unsigned;
+    end
+    for (int b = 0; b < SLICES; b++) begin
+      if (result_hit[b] && !result_i[b].is_return) begin
+        addr_q <= result_i[b].addr;
+        sq_id_q <= result_i[b].sq_id;
+        skip_stb1_q <= result_i[b].skip_stb1;
+        granule_q[result_i[b].part] <= result_i[b].granule;
+        mask_q[result_i[b].part] <= result_i[b].mask;
+        tag_q[result_i[b].part] <= result_i[b].tag;
+        for (int j = 0; j < GRANULE_BYTES; j++) begin
+          if (result_i[b].data_enable[j]) begin
+            value_q[j] <= result_i[b].data[j];
+          end
+        end
+      end
+    end
+    if (new_exception && !halted_q) begin
+      exc_cause_q <= new_cause;
+    end
+  end
+
+  // Views
+  assign valid_o = valid_q;
+  assign id_o = id;
+  assign halted_o = halted_q;
+  assign completed_o = completed_q;
+
+  for (genvar p = 0; p < LQ_PARTS; p++) begin : g_part
+    assign ready_o[p] = valid_q && !halted_q && (state_q[p] == PART_READY);
+    assign woken_o[p] = woken_q[p];
+    assign done_o[p] = state_q[p] == PART_DONE;
+    assign granule_o[p] = granule_q[p];
+    assign mask_o[p] = mask_q[p];
+    assign waiting[p] = state_q[p] inside {PART_IDLE, PART_WAIT_FILL, PART_WAIT_MSHR,
+        PART_WAIT_WALK, PART_WAIT_STORE};
+  end
+
+  assign performed_o[0] = valid_q && load_op_q && !halted_q && (state_q[0] == PART_DONE);
+  assign performed_o[1] = valid_q && load_op_q && !halted_q && split_q && (state_q[1] == PART_DONE);
+  assign bank_o[0] = bank_of(addr_q, Cfg.banks);
+  assign bank_o[1] = bank_of({addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000}, Cfg.banks);
+  assign return_ready_o = valid_q && !halted_q && split_q && !return_sent_q &&
+      (state_q[0] == PART_DONE) && (state_q[1] == PART_DONE);
+
+  assign completion_pending_o = valid_q && pending_q;
+  assign completion_o.valid = 1'b1;
+  assign completion_o.rob_id = rob_id_q;
+  assign completion_o.exception = exception_q;
+  assign completion_o.cause = exception_q ? exc_cause_q : '0;
+  assign completion_o.tval = exception_q ? addr_q : '0;
+  assign completion_o.value = '0;
+
+  // Causes of this cycle count, so that a violation found in cycle 4 is on
+  // the port in cycle 5, before the store can commit. Causes younger than the
+  // last request wait for its flush.
+  assign cause_eligible_o = valid_q && (cause_q || violation_i || fail_now) &&
+      !(flush_valid_i && !lq_older(
+      id, flush_lq_id_i
+  )) && !(last_sent_valid_i && !lq_older(
+      id, last_sent_i
+  ));
+  assign redispatch_o.rob_id = rob_id_q;
+  assign redispatch_o.lq_id = id;
+  assign redispatch_o.sq_id = sq_id_now;
+  assign redispatch_o.skip_stb1 = skip_cause_q || fail_now;
+
+  assign addr_o = addr_q;
+  assign size_o = size_q;
+  assign unsigned_o = unsigned_q;
+  assign sq_id_o = sq_id_q;
+  assign skip_stb1_o = skip_stb1_q;
+  assign split_o = split_q;
+  assign value_o = value_q;
+
+  // Time since the last awaited event counts toward the replay bound
+  assign busy_o = valid_q && load_op_q && !completed_q &&
+      (pending_q || (!halted_q && !waiting[0] && !waiting[1]));
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_completed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(completed_q && pending_q));
+
+  a_return_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) return_sent_q |-> split_q);
+
+  a_unsplit_second_part :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && !split_q |-> state_q[1] inside {PART_IDLE, PART_DONE});
+
+  a_grant_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |grant_i |-> valid_q && !halted_q);
+
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid_q);
+`endif
+
+endmodule

@@ -1,0 +1,68 @@
+// Cassiar-LSU load queue ordering search
+
+module csl_lq_order
+  import csl_pkg::*;
+#(
+    parameter int unsigned Entries = 160
+) (
+    input  logic              [ SLICES-1:0]                         store_valid_i,
+    input  csl_store_search_t [ SLICES-1:0]                         store_i,
+    input  logic              [Entries-1:0]                         wrap_i,
+    input  logic              [Entries-1:0][1:0]                    performed_i,
+    input  logic              [Entries-1:0][1:0][         PA_W-1:3] granule_i,
+    input  logic              [Entries-1:0][1:0][GRANULE_BYTES-1:0] mask_i,
+    input  logic              [ SLICES-1:0]                         load_valid_i,
+    input  csl_check_req_t    [ SLICES-1:0]                         load_i,
+    output logic              [Entries-1:0]                         violation_o,
+    output logic                                                    any_o
+);
+
+  logic [SLICES-1:0][SLICES-1:0] load_match;
+
+  // Search performed parts of younger entries
+  for (genvar i = 0; i < Entries; i++) begin : g_entry
+    lq_id_t id;
+    logic [SLICES-1:0] store_match;
+    logic [SLICES-1:0] load_hit;
+
+    assign id = {wrap_i[i], LQ_IDX_W'(i)};
+
+    for (genvar s = 0; s < SLICES; s++) begin : g_store
+      logic [1:0] part_match;
+
+      for (genvar p = 0; p < 2; p++) begin : g_part
+        assign part_match[p] = performed_i[i][p] && (granule_i[i][p] == store_i[s].granule) &&
+            |(mask_i[i][p] & store_i[s].mask);
+      end
+
+      assign store_match[s] = store_valid_i[s] && !lq_older(id, store_i[s].lq_id) && |part_match;
+    end
+
+    // Add parts that perform in this cycle
+    for (genvar l = 0; l < SLICES; l++) begin : g_load
+      assign load_hit[l] = |load_match[l] && (load_i[l].lq_id[LQ_IDX_W-1:0] == LQ_IDX_W'(i));
+    end
+
+    assign violation_o[i] = |store_match || |load_hit;
+  end
+
+  // Compare stores with parts performing now
+  for (genvar l = 0; l < SLICES; l++) begin : g_load_match
+    for (genvar s = 0; s < SLICES; s++) begin : g_store
+      assign load_match[l][s] = load_valid_i[l] && store_valid_i[s] && !lq_older(
+          load_i[l].lq_id, store_i[s].lq_id
+      ) && (load_i[l].granule == store_i[s].granule) && |(load_i[l].mask & store_i[s].mask);
+    end
+  end
+
+  assign any_o = |violation_o;
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  always_comb begin
+    a_needs_store : assert ((store_valid_i != '0) || (violation_o == '0));
+  end
+`endif
+
+endmodule

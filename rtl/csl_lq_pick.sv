@@ -1,0 +1,42 @@
+// Cassiar-LSU load queue age picker
+
+module csl_lq_pick
+  import csl_pkg::*;
+#(
+    parameter int unsigned Entries = 160
+) (
+    input  logic [ Entries-1:0] request_i,
+    input  logic [LQ_IDX_W-1:0] head_i,
+    output logic                valid_o,
+    output logic [ Entries-1:0] grant_o
+);
+
+  logic [Entries-1:0] from_head;
+  logic [Entries-1:0] masked;
+  logic [Entries-1:0] first_masked;
+  logic [Entries-1:0] first_any;
+
+  // Split requests at the head
+  for (genvar i = 0; i < Entries; i++) begin : g_from_head
+    assign from_head[i] = (LQ_IDX_W'(i) >= head_i);
+  end
+
+  // Isolate the lowest set bit with a carry chain
+  assign masked = request_i & from_head;
+  assign first_masked = masked & (~masked + Entries'(1));
+  assign first_any = request_i & (~request_i + Entries'(1));
+
+  assign valid_o = |request_i;
+  assign grant_o = (|masked) ? first_masked : first_any;
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  always_comb begin
+    a_one_grant : assert ($onehot0(grant_o));
+    a_grant_requested : assert ((grant_o & ~request_i) == '0);
+    a_grant_when_valid : assert (valid_o == |grant_o);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,48 @@
+// Cassiar-LSU load queue types
+
+package csl_lq_pkg;
+
+  import csl_pkg::*;
+
+  localparam int unsigned LQ_PARTS = 2;
+  localparam int unsigned LQ_TAG_W = SQ_ID_W;
+
+  typedef logic [GRANULE_BYTES-1:0] byte_mask_t;
+  typedef logic [GRANULE_BYTES-1:0][7:0] granule_data_t;
+  typedef logic [PA_W-1:3] granule_t;
+  typedef logic [LQ_TAG_W-1:0] wait_tag_t;
+
+  typedef enum logic [2:0] {
+    PART_IDLE       = 3'd0,
+    PART_PIPE       = 3'd1,
+    PART_WAIT_FILL  = 3'd2,
+    PART_WAIT_MSHR  = 3'd3,
+    PART_WAIT_WALK  = 3'd4,
+    PART_WAIT_STORE = 3'd5,
+    PART_READY      = 3'd6,
+    PART_DONE       = 3'd7
+  } part_state_e;
+
+  // Result of one slice in cycle 4
+  typedef struct packed {
+    logic                valid;
+    logic [LQ_IDX_W-1:0] index;
+    logic                is_return;
+    logic                part;
+    part_state_e         state;
+    wait_tag_t           tag;
+    logic                exception;
+    logic [CAUSE_W-1:0]  cause;
+    logic                fail;
+    logic                complete;
+    logic                split;
+    va_t                 addr;
+    sq_id_t              sq_id;
+    logic                skip_stb1;
+    granule_t            granule;
+    byte_mask_t          mask;
+    byte_mask_t          data_enable;
+    granule_data_t       data;
+  } lq_result_t;
+
+endpackage

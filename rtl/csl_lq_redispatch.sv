@@ -1,0 +1,84 @@
+// Cassiar-LSU load queue redispatch request
+
+module csl_lq_redispatch
+  import csl_pkg::*;
+#(
+    parameter int unsigned Entries = 160
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic            [ Entries-1:0] cause_i,
+    input  csl_redispatch_t [ Entries-1:0] info_i,
+    input  logic            [LQ_IDX_W-1:0] head_i,
+    input  logic                           flush_valid_i,
+    input  lq_id_t                         flush_lq_id_i,
+    output logic                           valid_o,
+    input  logic                           ready_i,
+    output csl_redispatch_t                redispatch_o,
+    output logic                           take_o,
+    output logic            [ Entries-1:0] take_grant_o,
+    output lq_id_t                         take_id_o
+);
+
+  logic                          any_cause;
+  logic            [Entries-1:0] grant;
+  csl_redispatch_t               pick;
+  logic                          dropped;
+  logic                          valid_q;
+  csl_redispatch_t               redispatch_q;
+
+  // Pick the oldest cause
+  csl_lq_pick #(
+      .Entries(Entries)
+  ) u_pick (
+      .request_i(cause_i),
+      .head_i   (head_i),
+      .valid_o  (any_cause),
+      .grant_o  (grant)
+  );
+
+  always_comb begin
+    pick = '0;
+    for (int i = 0; i < Entries; i++) begin
+      pick = pick | (info_i[i] & {$bits(csl_redispatch_t) {grant[i]}});
+    end
+  end
+
+  // Load a new request once the register is free
+  assign take_o = any_cause && (!valid_q || ready_i || dropped);
+  assign take_grant_o = grant & {Entries{take_o}};
+  assign take_id_o = pick.lq_id;
+
+  // Drop a held request that a flush removes
+  assign dropped = valid_q && flush_valid_i && !lq_older(redispatch_q.lq_id, flush_lq_id_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else if (take_o) begin
+      valid_q <= 1'b1;
+    end else if (ready_i || dropped) begin
+      valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_o) begin
+      redispatch_q <= pick;
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign redispatch_o = redispatch_q;
+
+  // Hold a request until it is accepted or removed
+  a_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && !ready_i && !dropped |=> valid_o && $stable(
+      redispatch_o
+  ));
+
+  a_one_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_grant_o));
+
+endmodule
