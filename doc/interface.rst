@@ -908,7 +908,8 @@ testbench L2 model must keep them.
    line under a new alias, it probes the old one, and that PROBE precedes the
    FILL on the response channel.
 #. A FILL sent before a pending remote write to its line is performed is
-   followed by a PROBE for the line.
+   followed by a PROBE for the line, and the remote write is performed only
+   once that PROBE has been acknowledged as well.
 #. The L2 accepts requests without waiting for probe acknowledgements, and
    the LSU accepts responses without waiting to send requests.
 #. The L2 sends no response while ``link_ready_i`` is low.
@@ -920,9 +921,12 @@ The LSU keeps these rules on its side:
 #. A PROBE invalidates the line only in the set of its alias. The other
    alias sets are kept free of the line by the alias rule above and by the
    write-buffer rule on the Design page.
-#. When the L2 accepts a READ, the write-buffer entries of that line are
-   dropped, because their stores were accepted by the L2 before the READ,
-   and a copy of the line under another alias is invalidated.
+#. When a READ leaves its MSHR for the L2 port, the write-buffer entries of
+   that line are dropped, because the drain has already written their
+   stores, and a copy of the line under another alias is invalidated.
+   Entries for the line created from that cycle on wait for the FILL and
+   apply over it. This release does not yet invalidate the other alias at
+   that point (see the README's known issues).
 #. Lines are evicted silently. The L2's record may name a line that the L1
    no longer holds, and a probe for it is acknowledged like any other.
 

@@ -263,3 +263,37 @@ which ``python3 -m pytest dv/model dv/tb/test_selfcheck.py -q`` runs in a few
 seconds. The self-tests run the whole testbench against a behavioural LSU
 written for that purpose, and also check that the testbench catches a
 missing forward, a lost store and two writes sent out of order.
+
+Cases from the second review
+----------------------------
+
+Each case of the second review of the plan has a test here. A case whose
+unit is not part of this release is planned, and the rule it needs is stated
+on the Interface and Design pages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Test
+     - Status
+   * - A store through one alias leaves a stale copy under another
+     - Alias case of ``dv/unit/dbank``, and ``alias_probe`` at the top
+     - Unit case passes, ``alias_probe`` fails (known issue)
+   * - Replicated banks of variant B choose different victims
+     - Pair replacement case of ``dv/unit/dbank`` with variant B
+     - Planned, replication not in this release
+   * - A remote write sends no probe for a line that was only forwarded
+     - The L2 model probes before every remote write; ``remote_writes_and_probes``
+     - The L2 model follows the rule; the LQ squash it feeds is not in this release
+   * - A switch from TSO to RVWMO drops TSO protection of older loads
+     - A probe during a mode switch with an older load waiting for a walk
+     - Planned, mode switching not in this release
+   * - A walk outstanding at SFENCE.VMA installs the old translation
+     - Stale-walk case of ``dv/unit/dtlb``
+     - Passes; the top-level case is planned
+   * - A younger load performs before an AMO to its address
+     - An AMO followed by a load of its address issued first
+     - Planned, atomics not in this release
+
