@@ -6,3 +6,5 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // Shared package constants and address helpers are used by some units only
 lint_off -rule UNUSEDPARAM -file "*csl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*csl_pkg.sv"
+// The go fields of the commit port serve atomics and fences, not in this release
+lint_off -rule UNUSEDSIGNAL -file "*csl_lsu.sv" -match "*commit_i*"
