@@ -623,11 +623,11 @@ break the memory model. ``redispatch_o`` names the load:
      - Issue the re-dispatched load with ``skip_stb1`` set. Always 0 in this
        release, because no load takes data from STB1
 
-While ``redispatch_valid_o`` waits for ``redispatch_ready_i``, the LSU
-replaces the request with one for an older load as soon as such a cause
-arises, and never with one for a younger load. The core must not commit a
-load while a request names that load or an older one, because the load may
-hold a stale value. When a flush removes the named load, ``redispatch_valid_o`` falls in the
+While ``redispatch_valid_o`` waits for ``redispatch_ready_i``, the LSU may
+replace the request with one for an older load, never with one for a younger
+load. The core must not commit any load in a cycle in which
+``redispatch_valid_o`` is high, because a load older than the named one may
+have a cause that is not yet presented. When a flush removes the named load, ``redispatch_valid_o`` falls in the
 next cycle. A request accepted in the cycle of a flush that removes its load
 is void. After accepting a request, the core must flush to its ``lq_id`` and
 ``sq_id`` and dispatch again from the load.

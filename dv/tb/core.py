@@ -390,7 +390,7 @@ class CoreModel(Component):
             for uop in self.window[: self.dispatch_ptr]:
                 if uop.wrong_path or uop.state != COMPLETED or id(uop) in blocked:
                     break
-                if uop is getattr(self, "redispatch_named", None):
+                if uop.is_load and getattr(self, "redispatch_pending", False):
                     break
                 if self.env.cycle - uop.complete_cycle <= self.config.commit_delay:
                     break
@@ -560,10 +560,8 @@ class CoreModel(Component):
 
     def _sample_redispatch(self):
         bus = self.bus
-        # Remember the load a request names, because no load from it on may commit
-        self.redispatch_named = None
-        if bus.get("redispatch_valid_o"):
-            self.redispatch_named = self.find_rob(REDISPATCH.unpack(bus.get("redispatch_o")).rob_id)
+        # No load may commit while a redispatch request is presented
+        self.redispatch_pending = bool(bus.get("redispatch_valid_o"))
         if bus.get("redispatch_valid_o") and not bus.get("redispatch_ready_i"):
             offered = self.find_rob(REDISPATCH.unpack(bus.get("redispatch_o")).rob_id)
             if offered is not None:

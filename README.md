@@ -124,8 +124,6 @@ is not built, with its reason.
 - Synthesis warns (SV-222) that functions in `csl_agu` and `csl_lq` read
   flush inputs outside their arguments, which simulation and the netlist may
   treat differently.
-- The LQ replaces a waiting redispatch request with one for an older load
-  only once the waiting one is taken, which the interface requires at once.
 - A fill that carries the error flag never reaches the bank, so write-buffer
   entries waiting for that fill are never released.
 - Review finding 7 is open: the wake-up of loads comes one cycle after the
