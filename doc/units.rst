@@ -163,7 +163,9 @@ Loads and recovery
 
 The LQ completes a load on ``complete_o.load`` once its check has passed
 and no part is outstanding. ``commit_i.loads`` retires the oldest entries,
-which must have completed. A store that finds a younger performed load that
+which must have completed, and is zero in every cycle in which
+``redispatch_valid_o`` is high. Completion slot k carries entries whose
+index is k modulo four. A store that finds a younger performed load that
 overlaps it asks for a redispatch from the oldest such load. The core
 answers every redispatch with a flush to the load's identifiers.
 
