@@ -32,7 +32,7 @@ for test in "${tests[@]}"; do
   results=$build/$test.xml
   rm -f "$results"
   echo "sim_tb: $test (variant $variant, seed $seed)"
-  COCOTB_TEST_FILTER="^${test}\$" COCOTB_RESULTS_FILE=$results COCOTB_RANDOM_SEED=$seed \
+  COCOTB_TEST_FILTER="[.]${test}\$" COCOTB_RESULTS_FILE=$results COCOTB_RANDOM_SEED=$seed \
     poppy sim -Irtl -f "rtl/csl_lsu_$variant.f" -f rtl/csl_sim.f dv/tb/csl_lsu_tb.sv --top csl_lsu_tb --seed "$seed" \
     --timescale 1ns/1ps -vpi "$vpi" >"$build/$test.log" 2>&1 || true
   if python3 - "$results" <<'PY'
