@@ -100,10 +100,11 @@ module csl_agu
     return mask;
   endfunction
 
-  function automatic logic flushed(logic is_store, lq_id_t lq_id, sq_id_t sq_id);
+  function automatic logic flushed(logic is_store, lq_id_t lq_id, sq_id_t sq_id, logic valid,
+                                   csl_flush_t flush);
     logic younger;
-    younger = is_store ? !sq_older(sq_id, flush_i.sq_id) : !lq_older(lq_id, flush_i.lq_id);
-    return flush_valid_i && younger;
+    younger = is_store ? !sq_older(sq_id, flush.sq_id) : !lq_older(lq_id, flush.lq_id);
+    return valid && younger;
   endfunction
 
   // Slice state
@@ -202,7 +203,9 @@ module csl_agu
     // Send the part on: the first part of an accepted µop always has its slot
     // or its queue room, and a second part waits for a promised slot or a grant.
     assign part_done[s] = !second_q[s] || (direct[s] ? slot_q[s] : grant_q[s]);
-    assign kill[s] = flushed(e1_issue_q[s].is_store, e1_issue_q[s].lq_id, e1_issue_q[s].sq_id);
+    assign kill[s] = flushed(
+        e1_issue_q[s].is_store, e1_issue_q[s].lq_id, e1_issue_q[s].sq_id, flush_valid_i, flush_i
+    );
     assign present[s] = e1_valid_q[s] && direct[s] && part_done[s] && !kill[s];
     assign push[s] = e1_valid_q[s] && !direct[s] && part_done[s] && !kill[s];
 
@@ -243,7 +246,7 @@ module csl_agu
           second_q[s] <= 1'b1;
         end else begin
           e1_valid_q[s] <= issue_valid_i[s] && issue_ready_o[s] && !flushed(
-              issue_i[s].is_store, issue_i[s].lq_id, issue_i[s].sq_id
+              issue_i[s].is_store, issue_i[s].lq_id, issue_i[s].sq_id, flush_valid_i, flush_i
           );
           second_q[s] <= 1'b0;
         end
@@ -327,12 +330,12 @@ module csl_agu
 
     for (genvar i = 0; i < Depth; i++) begin : g_keep
       assign keep[i] = (count_q[b] > count_t'(i)) && !flushed(
-          entry_q[i].kind == UOP_STORE, entry_q[i].lq_id, entry_q[i].sq_id
+          entry_q[i].kind == UOP_STORE, entry_q[i].lq_id, entry_q[i].sq_id, flush_valid_i, flush_i
       ) && !(i == 0 && reroute_pop_i[b]);
     end
 
     assign reroute_valid_o[b] = (count_q[b] != '0) && !flushed(
-        entry_q[0].kind == UOP_STORE, entry_q[0].lq_id, entry_q[0].sq_id
+        entry_q[0].kind == UOP_STORE, entry_q[0].lq_id, entry_q[0].sq_id, flush_valid_i, flush_i
     );
     assign reroute_uop_o[b] = entry_q[0];
 
