@@ -142,12 +142,16 @@ module csl_l2_port
   assign response_live = l2_rsp_valid_i && link_up_q;
   assign probe_free = (probe_state_q == PROBE_IDLE) || (probe_state_q == PROBE_ACK);
 
+  // Decode the payload only under valid, so an idle channel never makes ready unknown
   always_comb begin
-    unique case (l2_rsp_i.op)
-      L2_FILL:  l2_rsp_ready_o = link_up_q && fill_ready_i;
-      L2_PROBE: l2_rsp_ready_o = link_up_q && probe_free;
-      default:  l2_rsp_ready_o = link_up_q;
-    endcase
+    l2_rsp_ready_o = link_up_q;
+    if (l2_rsp_valid_i) begin
+      unique case (l2_rsp_i.op)
+        L2_FILL:  l2_rsp_ready_o = link_up_q && fill_ready_i;
+        L2_PROBE: l2_rsp_ready_o = link_up_q && probe_free;
+        default:  l2_rsp_ready_o = link_up_q;
+      endcase
+    end
   end
 
   assign fill_valid_o = response_live && (l2_rsp_i.op == L2_FILL);
