@@ -127,14 +127,18 @@ is not built, with its reason.
   fill, and a probe to the same line can take the bank slot in between.
 - LQ replays rank below reroutes, so a steady stream of reroutes into one bank
   can delay them without bound.
+- The counterexamples of the Murphi models are written up as directed tests
+  in `doc/models.rst` but are not yet coded as top-level tests.
 - The STB2 unit testbench and its reference model were written by the same
   designer, so that model is not independent. Mutant 33 (the written-store
   window ignoring PA bit 55) survives its test.
 - The mutant table was first run before it was committed. Mutants run
   outside CI; `dv/mutants/ci_units.txt` lists no unit yet.
-- The simulator flow of the top-level tests (`make test-top-sim`) is written
-  but has not been run. Variant B has been linted and elaborated but not
-  simulated; its replicated banks are not built, so it behaves as variant A.
+- The top-level tests also run in four-state simulation (`make
+  test-top-sim`, outside CI): 19 of 21 pass, and `alias_probe` and
+  `check_latency` fail as under Verilator. Variant B has been linted and
+  elaborated but not simulated; its replicated banks are not built, so it
+  behaves as variant A.
 - Not in this release: the predictors (the predict port is driven to zero),
   STB1 and the skip-STB1 retry, atomics, FENCE and FENCE.TSO (only loads and
   stores may be dispatched), live RVWMO/TSO and SSBD switching (the mode is
