@@ -100,8 +100,8 @@ module csl_lq
     return ones;
   endfunction
 
-  function automatic logic flushes(lq_id_t id, logic valid, csl_flush_t flush);
-    return valid && !lq_older(id, flush.lq_id);
+  function automatic logic flushes(lq_id_t id, logic valid, lq_id_t flush_lq_id);
+    return valid && !lq_older(id, flush_lq_id);
   endfunction
 
   // Queue pointers
@@ -277,7 +277,7 @@ module csl_lq
     assign index = e3.uop.lq_id[LQ_IDX_W-1:0];
     assign present = e3_valid_q[b] && (index < LQ_IDX_W'(Entries)) && entry_valid[index] &&
         (entry_wrap[index] == e3.uop.lq_id[LQ_ID_W-1]) && !flushes(
-        e3.uop.lq_id, flush_valid_i, flush_i
+        e3.uop.lq_id, flush_valid_i, flush_i.lq_id
     );
     assign live = present && !entry_halted[index];
     assign is_load = e3.uop.kind == UOP_LOAD;
@@ -601,7 +601,7 @@ module csl_lq
       if (redispatch_take) begin
         last_sent_valid_q <= 1'b1;
         last_sent_q <= redispatch_take_id;
-      end else if (flushes(last_sent_q, flush_valid_i, flush_i)) begin
+      end else if (flushes(last_sent_q, flush_valid_i, flush_i.lq_id)) begin
         last_sent_valid_q <= 1'b0;
       end
       ev_order_violation_q <= any_violation;
@@ -689,7 +689,7 @@ module csl_lq
   a_redispatch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redispatch_valid_o && !redispatch_ready_i && !flushes(
-      redispatch_o.lq_id, flush_valid_i, flush_i
+      redispatch_o.lq_id, flush_valid_i, flush_i.lq_id
   ) |=> redispatch_valid_o && $stable(
       redispatch_o
   ));
