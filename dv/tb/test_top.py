@@ -159,8 +159,6 @@ def results_of(path):
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_FAILURES = {
-    "order_violation_redispatch": "a load re-executed after its redispatch can still return the value from before the store",
-    "tlb_faults": "the LQ completion assertion fires for a load completed by a walk fault",
     "alias_probe": "a load through one virtual alias can return data older than a store through the other alias",
     "check_latency": "load completion reaches 7 cycles after the bank access for a few loads, target at most 4",
 }
