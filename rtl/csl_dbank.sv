@@ -82,13 +82,6 @@ module csl_dbank
   typedef logic [SET_W-1:0] set_t;
   typedef logic [HalfBytes-1:0][7:0] half_t;
 
-  // Set of a line cached under an alias, from line address bits 5 to 1
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic set_t line_set(logic [5:1] line_low, logic [ALIAS_W-1:0] alias_bits);
-    return (Cfg.banks == 4) ? {alias_bits, line_low[5:2]} : {alias_bits[0], line_low[5:1]};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // µops removed by a flush
   function automatic logic flushed(uop_kind_e kind, lq_id_t lq_id, sq_id_t sq_id);
     if (kind == UOP_STORE) begin
@@ -288,7 +281,7 @@ module csl_dbank
       e2_tag_d = fill_i.line[LINE_W-1:TagLsb];
     end else if (grant_probe) begin
       e2_op_d  = OP_PROBE;
-      e2_set_d = line_set(probe_i.line[5:1], probe_i.alias_bits);
+      e2_set_d = set_of_line(probe_i.line, probe_i.alias_bits, Cfg.banks);
       e2_tag_d = probe_i.line[LINE_W-1:TagLsb];
     end else if (grant_wb) begin
       e2_op_d  = job_look ? OP_WB_LOOK : OP_WB_READ;
@@ -561,7 +554,9 @@ module csl_dbank
 
 `ifndef SYNTHESIS
   logic fill_set_ok;
-  assign fill_set_ok = fill_i.set == line_set(fill_i.line[5:1], fill_i.set[SET_W-1-:ALIAS_W]);
+  assign fill_set_ok = fill_i.set == set_of_line(
+      fill_i.line, fill_i.set[SET_W-1-:ALIAS_W], Cfg.banks
+  );
 
   // Reserved pairs: nothing touches the set between read and write
   assert property (@(posedge clk_i) disable iff (!rst_ni)

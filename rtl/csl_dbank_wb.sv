@@ -66,14 +66,8 @@ module csl_dbank_wb
   typedef logic [LINE_BYTES-1:0] line_mask_t;
   typedef logic [LINE_BYTES-1:0][7:0] line_data_t;
 
-  // Set of a line cached under an alias, from line address bits 5 to 1
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SET_W-1:0] line_set(logic [5:1] line_low,
-                                                logic [ALIAS_W-1:0] alias_bits);
-    return (Cfg.banks == 4) ? {alias_bits, line_low[5:2]} : {alias_bits[0], line_low[5:1]};
-  endfunction
-
   // Lines whose fills this bank writes
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic owns_line(logic [SLICE_W-1:0] line_low);
     return (Cfg.banks == 4) ? (line_low == SLICE_W'(Bank)) : (line_low[0] == Bank[0]);
   endfunction
@@ -217,9 +211,11 @@ module csl_dbank_wb
   end
 
   assign job_valid_o = |candidate;
-  assign job_look_o  = phase_q[job_idx_o] != '0;
-  assign job_set_o   = line_set(line_q[job_idx_o][5:1], alias_q[job_idx_o] ^ phase_q[job_idx_o]);
-  assign job_tag_o   = line_q[job_idx_o][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
+  assign job_look_o = phase_q[job_idx_o] != '0;
+  assign job_set_o = set_of_line(
+      line_q[job_idx_o], alias_q[job_idx_o] ^ phase_q[job_idx_o], Cfg.banks
+  );
+  assign job_tag_o = line_q[job_idx_o][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
 
   // Force updates at the configured occupancy
   always_comb begin

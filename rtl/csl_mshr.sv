@@ -70,11 +70,6 @@ module csl_mshr
     return BankW'(low);
   endfunction
 
-  function automatic logic [SET_W-1:0] line_set(logic [SET_W-1:BankBits] index,
-                                                logic [BankBits-1:0] alias_bits);
-    return {alias_bits, index};
-  endfunction
-
   // MSHR table
   mshr_state_e [Entries-1:0] state_q;
   line_t [Entries-1:0] line_q;
@@ -339,9 +334,7 @@ module csl_mshr
         stage_id_q[b] <= fill_id;
         stage_error_q[b] <= fill_rsp_i.error;
         stage_line_q[b] <= line_q[fill_id];
-        stage_set_q[b] <= line_set(
-            line_q[fill_id][SET_W-1:BankBits], alias_q[fill_id][BankBits-1:0]
-        );
+        stage_set_q[b] <= set_of_line(line_q[fill_id], alias_q[fill_id], Cfg.banks);
         stage_data_q[b] <= fill_rsp_i.data;
       end
     end

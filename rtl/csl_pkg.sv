@@ -545,6 +545,12 @@ package csl_pkg;
     return (banks == 4) ? va[13:8] : va[12:7];
   endfunction
 
+  // Set of a line held under an alias, from physical line address bits
+  function automatic logic [SET_W-1:0] set_of_line(line_t line, logic [ALIAS_W-1:0] alias_bits,
+                                                   int unsigned banks);
+    return (banks == 4) ? {alias_bits, line[5:2]} : {alias_bits[0], line[5:1]};
+  endfunction
+
   function automatic logic [ALIAS_W-1:0] alias_of(logic [XLEN-1:0] va, int unsigned banks);
     return (banks == 4) ? va[13:12] : {1'b0, va[12]};
   endfunction
