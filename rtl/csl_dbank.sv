@@ -481,6 +481,7 @@ module csl_dbank
   assign e3_o.tlb = tlb_rsp_i;
   assign e3_o.hit = e3_load && translated && (tag_hit || covered);
   assign e3_o.way = hit_way;
+  assign e3_o.fwd = '0;
 
   // Update valid bits and pseudo-LRU
   always_comb begin

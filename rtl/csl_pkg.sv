@@ -415,6 +415,12 @@ package csl_pkg;
     pa_t                pa;
   } csl_tlb_rsp_t;
 
+  // Per-byte STB1 source of a load, with the SQ id of the supplying entry
+  typedef struct packed {
+    logic [GRANULE_BYTES-1:0]   stb1;
+    sq_id_t [GRANULE_BYTES-1:0] sq_id;
+  } csl_fwd_t;
+
   // Slice result in E3
   typedef struct packed {
     logic             valid;
@@ -422,6 +428,7 @@ package csl_pkg;
     csl_tlb_rsp_t     tlb;
     logic             hit;
     logic [WAY_W-1:0] way;
+    csl_fwd_t         fwd;
   } csl_e3_t;
 
   // Slice result in E4, aligned load data
