@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Top-level cocotb tests on Poppy
-# usage: tools/sim_tb.sh [TEST ...]   (CSL_VARIANT=a|b, CSL_SEED=N)
+# usage: tools/sim_tb.sh [[MODULE:]TEST ...]   (CSL_VARIANT=a|b, CSL_SEED=N)
+# MODULE is a cocotb test module in dv/tb, top_tests by default
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 variant=${CSL_VARIANT:-a}
@@ -17,7 +18,6 @@ fi
 
 # Point the simulator's VPI at cocotb
 vpi=$(cocotb-config --lib-name-path vpi icarus)
-export COCOTB_TEST_MODULES=dv.tb.top_tests
 export COCOTB_TOPLEVEL=csl_lsu_tb
 export TOPLEVEL_LANG=verilog
 export PYGPI_PYTHON_BIN=$(command -v python3)
@@ -28,11 +28,17 @@ export CSL_COVERAGE_DIR=$root/build/tb/coverage
 # Run each test and read its results, because a failed test still exits 0
 passed=0
 failed=0
-for test in "${tests[@]}"; do
+for item in "${tests[@]}"; do
+  module=top_tests
+  test=$item
+  if [[ $item == *:* ]]; then
+    module=${item%%:*}
+    test=${item#*:}
+  fi
   results=$build/$test.xml
   rm -f "$results"
-  echo "sim_tb: $test (variant $variant, seed $seed)"
-  COCOTB_TEST_FILTER="[.]${test}\$" COCOTB_RESULTS_FILE=$results COCOTB_RANDOM_SEED=$seed \
+  echo "sim_tb: $module:$test (variant $variant, seed $seed)"
+  COCOTB_TEST_MODULES=dv.tb.$module COCOTB_TEST_FILTER="[.]${test}\$" COCOTB_RESULTS_FILE=$results COCOTB_RANDOM_SEED=$seed \
     poppy sim -Irtl -f "rtl/csl_lsu_$variant.f" -f rtl/csl_sim.f dv/tb/csl_lsu_tb.sv --top csl_lsu_tb --seed "$seed" \
     --timescale 1ns/1ps -vpi "$vpi" >"$build/$test.log" 2>&1 || true
   if python3 - "$results" <<'PY'
