@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Build and run one unit testbench under Verilator
-# usage: dv/unit/run_unit.sh UNIT [SEED]
+# usage: dv/unit/run_unit.sh UNIT [SEED]   (VERILATOR_JOBS=N limits the build)
 set -euo pipefail
 unit=$1
 seed=${2:-1}
@@ -13,7 +13,7 @@ cd "$root"
 echo "unit $unit: building $top"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
-  -j "$(nproc)" --Mdir "$build/obj" --top-module "$top" \
+  -j "${VERILATOR_JOBS:-$(nproc)}" --Mdir "$build/obj" --top-module "$top" \
   -Irtl -f "dv/unit/$unit/tb.f" > "$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"
   echo "unit $unit: build failed"
