@@ -5,7 +5,6 @@
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 variant=${CSL_VARIANT:-a}
-seed=${CSL_SEED:-1}
 build=$root/build/tb/poppy_$variant
 mkdir -p "$build"
 cd "$root"
@@ -13,17 +12,17 @@ cd "$root"
 # Select the tests
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
-  mapfile -t tests < <(python3 -c 'from dv.tb.test_top import TESTS; print("\n".join(TESTS))')
+  mapfile -t tests < <(python3 -c 'from dv.tb.suites import cases; print("\n".join(f"{m}:{t}" for m, t, _ in cases()))')
 fi
 
 # Point the simulator's VPI at cocotb
 vpi=$(cocotb-config --lib-name-path vpi icarus)
-export COCOTB_TOPLEVEL=csl_lsu_tb
 export TOPLEVEL_LANG=verilog
 export PYGPI_PYTHON_BIN=$(command -v python3)
 export GPI_USERS=$(python3 -c 'import find_libpython, cocotb_tools.config as c; print(find_libpython.find_libpython() + ";" + c.pygpi_entry_point())')
+export COCOTB_TOPLEVEL=csl_lsu_tb
 export PYTHONPATH=$root
-export CSL_COVERAGE_DIR=$root/build/tb/coverage
+export CSL_COVERAGE_DIR=$root/build/tb/coverage_$variant
 
 # Run each test and read its results, because a failed test still exits 0
 passed=0
@@ -35,12 +34,14 @@ for item in "${tests[@]}"; do
     module=${item%%:*}
     test=${item#*:}
   fi
-  results=$build/$test.xml
+  seed=${CSL_SEED:-$(python3 -c "from dv.tb.suites import seed_of; print(seed_of('$module', '$test'))")}
+  results=$build/$module.$test.xml
   rm -f "$results"
   echo "sim_tb: $module:$test (variant $variant, seed $seed)"
-  COCOTB_TEST_MODULES=dv.tb.$module COCOTB_TEST_FILTER="[.]${test}\$" COCOTB_RESULTS_FILE=$results COCOTB_RANDOM_SEED=$seed \
+  COCOTB_TEST_MODULES=dv.tb.$module COCOTB_TEST_FILTER="[.]${test}\$" COCOTB_RESULTS_FILE=$results \
+    COCOTB_RANDOM_SEED=$seed \
     poppy sim -Irtl -f "rtl/csl_lsu_$variant.f" -f rtl/csl_sim.f dv/tb/csl_lsu_tb.sv --top csl_lsu_tb --seed "$seed" \
-    --timescale 1ns/1ps -vpi "$vpi" >"$build/$test.log" 2>&1 || true
+    --timescale 1ns/1ps -vpi "$vpi" >"$build/$module.$test.log" 2>&1 || true
   if python3 - "$results" <<'PY'
 import sys
 import xml.etree.ElementTree as et
@@ -50,13 +51,15 @@ except (OSError, et.ParseError):
     sys.exit(1)
 cases = list(root.iter("testcase"))
 bad = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
-sys.exit(0 if cases and not bad else 1)
+sys.exit(0 if len(cases) == 1 and not bad else 1)
 PY
   then
     passed=$((passed + 1))
+    echo "sim_tb: $module:$test passed"
   else
     failed=$((failed + 1))
-    echo "sim_tb: $test failed (log in $build/$test.log)"
+    echo "sim_tb: $module:$test failed (log in $build/$module.$test.log)"
+    grep -E "FAIL|Error|error|assert" "$build/$module.$test.log" | head -20 || true
   fi
 done
 echo "sim_tb: $passed passed, $failed failed"
