@@ -23,15 +23,15 @@ RESULTS = BUILD / "results.csv"
 TOTAL = 30
 SEED = "cassiar-lsu mutants"
 EXCLUDED = {"csl_pkg.sv", "csl_lsu.sv"}
-COPIED = ("rtl", "dv", "include", "Makefile")
+COPIED = ("rtl", "dv", "include", "tools", "Makefile")
 UNIT_TIMEOUT = 3600
 TOP_TIMEOUT = 3600
 
 TOP_COMMAND = "python3 -m pytest -x -q -p no:cacheprovider "
 TOP_TESTS = {
-    "csl_ctl": "dv/tb/test_top.py::test_top[register_bus]",
+    "csl_ctl": "dv/tb/test_top.py::test_top[a-top_tests.register_bus]",
 }
-TOP_DEFAULT = "dv/tb/test_spike.py::test_spike[spike_memcpy]"
+TOP_DEFAULT = "dv/tb/test_top.py::test_top[a-spike_tests.spike_memcpy]"
 HEADER = (
     "# Deliberate test bugs for mutation testing, drawn by dv/mutants/mutants.py draw. "
     "Each is applied only to a copy of the tree."

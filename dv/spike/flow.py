@@ -335,8 +335,11 @@ def make_stream(name, out=None, source=None, timeout=SPIKE_TIMEOUT):
     if code != 0:
         raise FlowError(f"{name}: Spike exited with code {code}, which the program returned or its trap handler set")
     stream = convert(name, log_path, elf, code)
-    with open(out / "stream.json", "w") as handle:
+    # Replace the stream in one step, because parallel tests may be reading it
+    partial = out / "stream.json.partial"
+    with open(partial, "w") as handle:
         json.dump(stream.to_json(), handle)
+    partial.replace(out / "stream.json")
     return stream
 
 

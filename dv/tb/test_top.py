@@ -1,5 +1,6 @@
-# Top-level tests of csl_lsu under Verilator
+# Top-level cocotb tests of csl_lsu, one simulator run per test and variant
 
+import fcntl
 import os
 import pathlib
 import shutil
@@ -8,35 +9,18 @@ import xml.etree.ElementTree as ElementTree
 
 import pytest
 
+from .suites import cases, seed_of
+
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 BUILD = ROOT / "build" / "tb"
-VARIANT = os.environ.get("CSL_VARIANT", "a")
+VARIANTS = os.environ.get("CSL_VARIANTS", "a").split()
 RAND_RESET = os.environ.get("CSL_RAND_RESET", "2")
 
-TESTS = [
-    "single_loads_and_stores",
-    "load_after_store",
-    "load_from_two_stores_and_cache",
-    "crossing_accesses",
-    "line_reuse",
-    "random_stream_seed1",
-    "random_stream_seed2",
-    "wrong_path_and_mispredictions",
-    "order_violation_redispatch",
-    "tlb_misses_page_sizes",
-    "tlb_faults",
-    "fill_error",
-    "write_ack_error",
-    "remote_writes_and_probes",
-    "alias_probe",
-    "drain_under_backpressure",
-    "reset_in_mid_traffic",
-    "register_bus",
-    "load_to_use_latency",
-    "sustained_loads",
-    "check_latency",
-]
+# The four-state simulator runs by default; CSL_SIM=verilator selects the
+# two-state build from random initial state, which also counts coverage.
+SIMULATOR = os.environ.get("CSL_SIM", "sim")
+TIMEOUT = int(os.environ.get("CSL_TEST_TIMEOUT", "1800"))
 
 
 def read_filelist(path):
@@ -56,11 +40,11 @@ def read_filelist(path):
     return sources, defines
 
 
-def build_dir():
-    return BUILD / f"verilator_{VARIANT}"
+def build_dir(variant):
+    return BUILD / f"verilator_{variant}"
 
 
-def build_model():
+def build_model(variant):
     """Verilate the top with only its ports visible and compile at -O1.
 
     The runner's own build makes every signal public and compiles at -Os, which
@@ -69,9 +53,9 @@ def build_model():
     """
     import cocotb_tools.config
 
-    sources, defines = read_filelist(ROOT / "rtl" / f"csl_lsu_{VARIANT}.f")
+    sources, defines = read_filelist(ROOT / "rtl" / f"csl_lsu_{variant}.f")
     extra, _ = read_filelist(ROOT / "rtl" / "csl_sim.f")
-    directory = build_dir()
+    directory = build_dir(variant)
     directory.mkdir(parents=True, exist_ok=True)
     executable = directory / "csl_lsu_tb"
     inputs = sources + extra + [HERE / "csl_lsu_tb.sv", HERE / "ports.vlt"]
@@ -123,7 +107,7 @@ def build_model():
         "OPT_SLOW=-O0",
         "OPT_GLOBAL=-O1",
     ]
-    log = BUILD / f"build_{VARIANT}.log"
+    log = BUILD / f"build_{variant}.log"
     with open(log, "w") as output:
         for command in (verilate, compile_):
             print(" ".join(command[:8]), "...", flush=True)
@@ -134,14 +118,12 @@ def build_model():
         raise RuntimeError(f"model build left no executable, see {log}")
 
 
-@pytest.fixture(scope="session")
-def model():
-    """Build the Verilator model once a session."""
-    from cocotb_tools.runner import get_runner
-
-    print(f"building csl_lsu variant {VARIANT} in {build_dir()}", flush=True)
-    build_model()
-    return get_runner("verilator")
+def verilator_model(variant):
+    """Build the Verilator model of a variant once, whichever worker asks first."""
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / f"build_{variant}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        build_model(variant)
 
 
 def results_of(path):
@@ -157,47 +139,65 @@ def results_of(path):
     return tests, failures
 
 
-# Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "alias_probe": "a load through one virtual alias can return data older than a store through the other alias",
-    "check_latency": "load completion reaches 7 cycles after the bank access for a few loads, target at most 4",
-}
+def run_verilator(variant, module, name, seed):
+    from cocotb_tools.runner import get_runner
 
-
-def marked(name):
-    if name in KNOWN_FAILURES:
-        return pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_FAILURES[name], strict=False))
-    return name
-
-
-@pytest.mark.parametrize("name", [marked(name) for name in TESTS])
-def test_top(model, name):
-    seed = 1 + TESTS.index(name)
-    results = BUILD / "results" / f"{VARIANT}_{name}.xml"
+    verilator_model(variant)
+    results = BUILD / "results" / f"{variant}_{module}.{name}.xml"
     results.parent.mkdir(parents=True, exist_ok=True)
     if results.exists():
         results.unlink()
     try:
-        run_test(model, name, seed, results)
-    except RuntimeError as failure:
+        get_runner("verilator").test(
+            test_module=f"dv.tb.{module}",
+            hdl_toplevel="csl_lsu_tb",
+            hdl_toplevel_lang="verilog",
+            testcase=name,
+            seed=seed,
+            build_dir=build_dir(variant),
+            test_dir=BUILD / "run" / f"{variant}_{module}.{name}",
+            results_xml=str(results),
+            plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{seed}"],
+            extra_env={"PYTHONPATH": str(ROOT), "CSL_COVERAGE_DIR": str(BUILD / f"coverage_{variant}")},
+            log_file=BUILD / "run" / f"{variant}_{module}.{name}.log",
+        )
+    except (RuntimeError, SystemExit) as failure:
         print(f"{name}: the simulation exited with an error ({failure})")
-    assert results.exists(), f"no results file from {name}"
-    tests, failures = results_of(results)
-    assert tests == 1, f"{name}: {tests} cocotb tests ran"
-    assert not failures, "\n".join(failures)
+    return results
 
 
-def run_test(model, name, seed, results):
-    model.test(
-        test_module="dv.tb.top_tests",
-        hdl_toplevel="csl_lsu_tb",
-        hdl_toplevel_lang="verilog",
-        testcase=name,
-        seed=seed,
-        build_dir=build_dir(),
-        test_dir=BUILD / "run" / f"{VARIANT}_{name}",
-        results_xml=str(results),
-        plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{seed}"],
-        extra_env={"PYTHONPATH": str(ROOT), "CSL_COVERAGE_DIR": str(BUILD / "coverage")},
-        log_file=BUILD / "run" / f"{VARIANT}_{name}.log",
+def run_simulator(variant, module, name, seed):
+    env = dict(os.environ, CSL_VARIANT=variant, CSL_SEED=str(seed))
+    run = subprocess.run(
+        ["bash", str(ROOT / "tools" / "sim_tb.sh"), f"{module}:{name}"],
+        cwd=ROOT,
+        env=env,
+        capture_output=True,
+        text=True,
+        timeout=TIMEOUT,
     )
+    print(run.stdout[-3000:], run.stderr[-2000:])
+    return BUILD / f"poppy_{variant}" / f"{module}.{name}.xml"
+
+
+def params():
+    found = []
+    for variant in VARIANTS:
+        for module, name, reason in cases():
+            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+            found.append(pytest.param(variant, module, name, id=f"{variant}-{module}.{name}", marks=marks))
+    return found
+
+
+@pytest.mark.parametrize("variant,module,name", params())
+def test_top(variant, module, name):
+    seed = seed_of(module, name)
+    print(f"{module}.{name}: variant {variant}, seed {seed}, simulator {SIMULATOR}", flush=True)
+    if SIMULATOR == "verilator":
+        results = run_verilator(variant, module, name, seed)
+    else:
+        results = run_simulator(variant, module, name, seed)
+    assert results.exists(), f"no results file from {module}.{name}"
+    tests, failures = results_of(results)
+    assert tests == 1, f"{module}.{name}: {tests} cocotb tests ran"
+    assert not failures, "\n".join(failures)

@@ -618,3 +618,36 @@ async def check_latency(dut):
     if worst > 4:
         harness.env.soft_error(f"completion {worst} cycles after the bank access, target at most 4")
     finish(harness, "check_latency")
+
+
+# Tests of this module, in the order that gives each its simulator seed
+TESTS = [
+    "single_loads_and_stores",
+    "load_after_store",
+    "load_from_two_stores_and_cache",
+    "crossing_accesses",
+    "line_reuse",
+    "random_stream_seed1",
+    "random_stream_seed2",
+    "wrong_path_and_mispredictions",
+    "order_violation_redispatch",
+    "tlb_misses_page_sizes",
+    "tlb_faults",
+    "fill_error",
+    "write_ack_error",
+    "remote_writes_and_probes",
+    "alias_probe",
+    "drain_under_backpressure",
+    "reset_in_mid_traffic",
+    "register_bus",
+    "load_to_use_latency",
+    "sustained_loads",
+    "check_latency",
+]
+
+# Tests that fail on the design as it stands, each listed in the README's known issues
+KNOWN_FAILURES = {
+    "alias_probe": "a load through one virtual alias can return data older than a store through the other alias",
+    "check_latency": "load completion reaches 7 cycles after the bank access for a few loads, target at most 4",
+}
+

@@ -1,0 +1,90 @@
+# Spike programs and generated streams on the top level
+
+import pathlib
+import random
+
+import cocotb
+
+from ..model.refmodel import ReferenceModel
+from ..spike import flow, generate
+from . import streams
+from .core import CoreConfig
+from .l2 import L2Config
+from .top_tests import make, run_program
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+PROGRAMS = flow.program_names()
+WRONG_PATH_RATE = 0.02
+
+
+def timing(seed):
+    """Random core and L2 timing with backpressure."""
+    core = CoreConfig(dispatch_rate=0.8, issue_rate=0.7, mispredict=0.05, commit_rate=0.8, redispatch_ready=0.8)
+    l2 = L2Config(latency=20, request_ready=0.8, stall_start=0.002)
+    return core, l2
+
+
+def load_image(harness, ops, image):
+    """Start the L2 memory from the program's image and rerun the reference model on it."""
+    for address, value in image:
+        harness.memory.write_byte(address, value)
+    harness.model = ReferenceModel(harness.memory, harness.tables, harness.xlate)
+    harness.outcomes = harness.model.run(ops)
+    harness.core.outcomes = harness.outcomes
+
+
+async def program_case(dut, name):
+    """Run one Spike program and compare its loads and the final memory with Spike."""
+    stream = flow.load_stream(name)
+    seed = 100 + PROGRAMS.index(name)
+    rng = random.Random(seed)
+    ops = stream.ops
+    lines = sorted({op.va & ~(streams.LINE - 1) for op in ops})
+    core, l2 = timing(seed)
+    harness = make(dut, seed, ops, stream=streams.with_wrong_path(rng, ops, WRONG_PATH_RATE, lines), core=core, l2=l2)
+    load_image(harness, ops, stream.image_bytes())
+    harness.log.info("%s: %d loads and %d stores from Spike, seed %d", name, stream.loads, stream.stores, seed)
+
+    # Check the reference model against Spike before trusting it
+    for index, op in enumerate(ops):
+        if not op.is_store and harness.outcomes[index].value != stream.values[index]:
+            raise AssertionError(
+                f"{name} op {index}: the reference model gives {harness.outcomes[index].value:#x}, "
+                f"Spike {stream.values[index]:#x}"
+            )
+
+    await run_program(dut, harness, f"spike_{name}")
+
+    # Compare the L2 memory with Spike's final memory
+    wrong = [(a, v, harness.memory.read_byte(a)) for a, v in stream.final_bytes() if harness.memory.read_byte(a) != v]
+    if wrong:
+        shown = ", ".join(f"{a:#x}: Spike {v:#04x} seen {s:#04x}" for a, v, s in wrong[:8])
+        raise AssertionError(f"{name}: final memory differs from Spike at {len(wrong)} bytes: {shown}")
+    harness.log.info("%s: every load returned Spike's value and the memory matches Spike", name)
+
+
+async def generated_case(dut, seed):
+    """Run one generated stream, with every expected value from the reference model."""
+    ops = generate.reuse_stream(seed)
+    core, l2 = timing(seed)
+    harness = make(dut, seed, ops, core=core, l2=l2)
+    harness.log.info("generated seed %d: %d operations over %d lines", seed, len(ops), len({op.va // 64 for op in ops}))
+    await run_program(dut, harness, f"generated_{seed}")
+
+
+def named_test(name, body, argument):
+    async def case(dut):
+        await body(dut, argument)
+
+    case.__name__ = case.__qualname__ = name
+    return cocotb.test()(case)
+
+
+# Register one cocotb test per program and per generated seed
+CASES = [f"spike_{name}" for name in PROGRAMS] + [f"generated_{seed}" for seed in generate.SEEDS]
+for _name in PROGRAMS:
+    globals()[f"spike_{_name}"] = named_test(f"spike_{_name}", program_case, _name)
+for _seed in generate.SEEDS:
+    globals()[f"generated_{_seed}"] = named_test(f"generated_{_seed}", generated_case, _seed)
+
+TESTS = CASES
