@@ -6,8 +6,10 @@ SHELL := /bin/bash
 VARIANTS := a b
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/top))))
 BUILD := build
+JOBS ?= $(shell nproc)
+PYTEST := python3 -m pytest -p no:cacheprovider -n $(JOBS) --durations=15
 
-.PHONY: all lint test test-units test-top elab model synth ci clean
+.PHONY: all lint test test-units test-top test-top-verilator streams elab model synth ci clean
 
 all: lint test elab
 
@@ -22,15 +24,23 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Unit and top-level tests
-test:
-	python3 -m pytest dv -q -p no:cacheprovider --junitxml=$(BUILD)/test-results.xml
+# Unit and top-level tests, independent tests in parallel
+test: streams
+	$(PYTEST) dv -q -rfEx --junitxml=$(BUILD)/test-results.xml
 
 test-units:
-	python3 -m pytest dv/test_units.py -q -p no:cacheprovider
+	$(PYTEST) dv/test_units.py -q
 
-test-top:
-	python3 -m pytest dv/tb -q -p no:cacheprovider
+test-top: streams
+	$(PYTEST) dv/tb/test_top.py -q
+
+# Top-level tests in the two-state build from random initial state
+test-top-verilator: streams
+	CSL_SIM=verilator $(PYTEST) dv/tb/test_top.py -q
+
+# Spike commit logs of the test programs, converted once before the tests read them
+streams:
+	python3 -m dv.spike.flow
 
 # Protocol models, run outside CI
 model:
