@@ -53,6 +53,7 @@ class CoreConfig:
     load_commit_limits: tuple = (1, 2, 3, 4, 4, 4)
     store_commit_limits: tuple = (1, 2, 2)
     commit_delay: int = 0
+    check_values: bool = True
 
 
 @dataclass
@@ -595,7 +596,8 @@ class CoreModel(Component):
             expected = self.outcomes[uop.seq]
             if expected.faults:
                 self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")
-            if uop.data is None or uop.data != expected.value:
+            # Litmus loads have no single expected value and are judged by their test
+            if uop.data is None or self.config.check_values and uop.data != expected.value:
                 seen = "no data" if uop.data is None else f"{uop.data:#018x}"
                 trace = " ".join(str(event) for event in uop.history[-8:])
                 writers = sorted(expected.store_sources)

@@ -5,6 +5,8 @@ import pathlib
 
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
+from ..model import litmus
+
 SOURCE_BINS = ["memory", "one_store", "one_store_and_memory", "stores", "two_stores_and_memory"]
 CROSSING_BINS = ["inside", "granule", "line", "page"]
 CAUSE_BINS = [5, 7, 13, 15]
@@ -88,6 +90,56 @@ def sample_l2(name):
 
 @CoverPoint("top.core.event", xf=lambda name: name, bins=CORE_EVENTS)
 def sample_core(name):
+    pass
+
+
+# Litmus outcomes, one point per shape and mode with a bin per allowed outcome
+LITMUS_SHAPES = [
+    litmus.mp(),
+    litmus.sb(),
+    litmus.lb(),
+    litmus.corr(),
+    litmus.two_plus_two_w(),
+    litmus.iriw(),
+    litmus.mp(fenced=True),
+    litmus.sb(fenced=True),
+    litmus.lb(fenced=True),
+    litmus.two_plus_two_w(fenced=True),
+    litmus.iriw(fenced=True),
+]
+SWITCH_EVENTS = ["to_tso", "to_rvwmo", "ssbd_on", "ssbd_off", "switch_with_stores_pending", "invalidation_during_switch_to_tso"]
+
+
+def outcome_text(outcome):
+    return " ".join(f"{name}={value}" for name, value in outcome)
+
+
+def _litmus_point(test, mode):
+    bins = sorted(outcome_text(outcome) for outcome in litmus.allowed(test, mode))
+
+    @CoverPoint(f"top.litmus.{test.name}.{mode}", xf=lambda outcome: outcome_text(outcome), bins=bins)
+    def sample(outcome):
+        pass
+
+    return sample
+
+
+LITMUS_POINTS = {(test.name, mode): _litmus_point(test, mode) for test in LITMUS_SHAPES for mode in litmus.MODELS}
+ROLE_BINS = [f"{test.name}/{role}" for test in LITMUS_SHAPES for role in range(len(test.threads))]
+
+
+@CoverPoint("top.litmus.hart_thread", xf=lambda name, role: f"{name}/{role}", bins=ROLE_BINS)
+def sample_litmus_role(name, role):
+    pass
+
+
+def sample_litmus(test, mode, role, outcome):
+    LITMUS_POINTS[(test.name, mode)](outcome)
+    sample_litmus_role(test.name, role)
+
+
+@CoverPoint("top.switch.event", xf=lambda name: name, bins=SWITCH_EVENTS)
+def sample_switch(name):
     pass
 
 

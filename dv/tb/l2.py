@@ -62,6 +62,39 @@ class Response:
 
 
 @dataclass
+class RemoteStep:
+    kind: str
+    pa: int
+    size: int
+    value: int = 0
+    name: str = ""
+
+
+class RemoteThread:
+    """Another hart's program of reads and writes, performed in order at the L2.
+
+    A write is performed when its probe is acknowledged and a read when the
+    L2 takes it, so each thread sees sequential consistency. Steps start
+    after a random gap from the end of the previous one.
+    """
+
+    def __init__(self, steps, start, gap=(0, 8), on_done=None):
+        self.steps = list(steps)
+        self.start = start
+        self.gap = gap
+        self.on_done = on_done
+        self.position = 0
+        self.ready_cycle = start
+        self.waiting = False
+        self.values = {}
+        self.performed = []
+
+    @property
+    def done(self):
+        return self.position == len(self.steps)
+
+
+@dataclass
 class RemoteWrite:
     line: int
     values: dict
@@ -101,6 +134,7 @@ class L2Model(Component):
         self.fill_error_lines = set()
         self.ack_error_next = 0
         self.write_log = []
+        self.threads = []
         self.stats = {
             "reads": 0,
             "writes": 0,
@@ -112,13 +146,14 @@ class L2Model(Component):
             "alias_probes": 0,
             "fill_then_probes": 0,
             "remote_writes": 0,
+            "remote_reads": 0,
             "link_resets": 0,
             "request_stall_cycles": 0,
         }
 
     # State
     def busy(self):
-        return bool(self.responses or self.presenting or self.probes_out or self.remote_active)
+        return bool(self.responses or self.presenting or self.probes_out or self.remote_active or self.threads)
 
     def idle(self):
         return not self.busy()
@@ -171,6 +206,46 @@ class L2Model(Component):
         if queue:
             self._start_remote(queue.popleft())
 
+    def remote_read(self, pa, size):
+        """Another agent reads L2 memory, which holds every accepted WRITE."""
+        self.stats["remote_reads"] += 1
+        self._emit("remote_read", pa // LINE_BYTES)
+        return self.memory.read(pa, size)
+
+    def add_thread(self, thread):
+        self.threads.append(thread)
+        return thread
+
+    def _step_threads(self):
+        now = self.env.cycle
+        for thread in list(self.threads):
+            if thread.waiting or now < thread.ready_cycle:
+                continue
+            step = thread.steps[thread.position]
+            if step.kind == "R":
+                thread.values[step.name] = self.remote_read(step.pa, step.size)
+                thread.performed.append((now, step))
+                self._advance(thread)
+            else:
+                thread.waiting = True
+                values = {step.pa + index: (step.value >> (8 * index)) & 0xFF for index in range(step.size)}
+
+                def written(write, thread=thread, step=step):
+                    thread.performed.append((self.env.cycle, step))
+                    thread.waiting = False
+                    self._advance(thread)
+
+                self.remote_write(values, on_done=written)
+
+    def _advance(self, thread):
+        self.env.progress()
+        thread.position += 1
+        thread.ready_cycle = self.env.cycle + 1 + self.rng.randint(*thread.gap)
+        if thread.done:
+            self.threads.remove(thread)
+            if thread.on_done:
+                thread.on_done(thread)
+
     def _probe(self, line, alias, on_ack=None):
         self.stats["probes"] += 1
         return self._queue(Response(op=L2_PROBE, line=line, alias=alias, on_ack=on_ack))
@@ -205,6 +280,10 @@ class L2Model(Component):
             self.link_ready = True
             self.link_timer = None
         bus.set("link_ready_i", int(self.link_ready))
+
+        # other harts
+        if self.threads and self.link_ready:
+            self._step_threads()
 
         # request channel
         ready = False
