@@ -11,6 +11,7 @@ from .structs import (
     FLUSH,
     ISSUE,
     LOAD_DATA,
+    MEM_FENCE,
     MEM_LOAD,
     MEM_STORE,
     REDISPATCH,
@@ -84,11 +85,15 @@ class CoreUop:
     history: list = field(default_factory=list)
 
     @property
+    def is_fence(self):
+        return getattr(self.op, "kind", None) == "fence"
+
+    @property
     def is_load(self):
-        return not self.op.is_store
+        return not self.op.is_store and not self.is_fence
 
     def describe(self):
-        kind = "store" if self.op.is_store else "load"
+        kind = "fence" if self.is_fence else "store" if self.op.is_store else "load"
         tag = "wrong-path " if self.wrong_path else ""
         return (
             f"{tag}{kind} #{self.seq} va={self.op.va:#x} size={self.op.size} "
@@ -301,10 +306,13 @@ class CoreModel(Component):
             return
         slots = []
         for uop in self.group:
+            op = MEM_FENCE if uop.is_fence else MEM_STORE if uop.op.is_store else MEM_LOAD
             slots.append(
                 DISPATCH_SLOT.pack(
                     valid=1,
-                    op=MEM_STORE if uop.op.is_store else MEM_LOAD,
+                    op=op,
+                    fence_pred=getattr(uop.op, "pred", 0),
+                    fence_succ=getattr(uop.op, "succ", 0),
                     size=SIZE_CODE[uop.op.size],
                     is_unsigned=int(uop.op.is_unsigned),
                     rob_id=uop.rob_id,
@@ -382,14 +390,25 @@ class CoreModel(Component):
     def _drive_commit(self):
         loads = []
         stores = []
+        fences = []
+        go = None
         blocked = {id(entry[0]) for entry in self.pending_flushes}
         if self.flush_now is not None:
             blocked.add(id(self.flush_now[0]))
         if self.rng.random() < self.config.commit_rate:
             load_limit = self.rng.choice(self.config.load_commit_limits)
             store_limit = self.rng.choice(self.config.store_commit_limits)
-            for uop in self.window[: self.dispatch_ptr]:
+            for index, uop in enumerate(self.window[: self.dispatch_ptr]):
+                # Give the go to a fence at the head, and retire it once it completes
+                if uop.is_fence and index == 0 and uop.state == ISSUED and id(uop) not in blocked:
+                    go = uop
+                    break
                 if uop.wrong_path or uop.state != COMPLETED or id(uop) in blocked:
+                    break
+                if uop.is_fence:
+                    if loads or stores:
+                        break
+                    fences.append(uop)
                     break
                 if uop.is_load and getattr(self, "redispatch_pending", False):
                     break
@@ -406,8 +425,9 @@ class CoreModel(Component):
                     if len(stores) == store_limit:
                         break
                     stores.append(uop)
-        self.commit_now = (loads, stores)
-        self.bus.set("commit_i", COMMIT.pack(loads=len(loads), stores=len(stores)))
+        self.commit_now = (loads, stores + fences)
+        word = COMMIT.pack(loads=len(loads), stores=len(stores), go=int(go is not None), go_rob_id=go.rob_id if go else 0)
+        self.bus.set("commit_i", word)
 
     def _trap(self, uop):
         """Check the fault against the model and flush from the faulting µop."""
@@ -452,6 +472,10 @@ class CoreModel(Component):
                 self._check_ids(uop)
             uop.state = DISPATCHED
             uop.history.append(("dispatch", self.env.cycle))
+            if uop.is_fence:
+                # A fence is never issued and waits for the go at the head
+                uop.state = ISSUED
+                continue
             bank = bank_of(uop.op.va, self.config.banks)
             uop.port = bank
             if self.rng.random() < self.config.mispredict:
@@ -467,7 +491,13 @@ class CoreModel(Component):
         self._schedule_wrong_path()
 
     def _check_ids(self, uop):
-        if uop.op.is_store:
+        if uop.is_fence:
+            self.env.check(
+                uop.sq_id == self.next_sq and uop.lq_id == self.next_lq,
+                f"{uop.describe()}: dispatch ids lq {uop.lq_id:#x} sq {uop.sq_id:#x}, "
+                f"expected boundaries lq {self.next_lq:#x} and sq {self.next_sq:#x}",
+            )
+        elif uop.op.is_store:
             self.env.check(
                 uop.sq_id == self.next_sq and uop.lq_id == self.next_lq,
                 f"{uop.describe()}: dispatch ids lq {uop.lq_id:#x} sq {uop.sq_id:#x}, "
@@ -613,6 +643,8 @@ class CoreModel(Component):
             for listener in self.listeners:
                 listener("commit", uop, 0)
         for uop in stores:
+            if uop.is_fence:
+                continue
             expected = self.outcomes[uop.seq]
             if expected.faults:
                 self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")

@@ -99,6 +99,7 @@ LITMUS_SHAPES = [
     litmus.sb(),
     litmus.lb(),
     litmus.corr(),
+    litmus.corr(writes=2),
     litmus.two_plus_two_w(),
     litmus.iriw(),
     litmus.mp(fenced=True),

@@ -138,6 +138,7 @@ class L2Model(Component):
         self.stats = {
             "reads": 0,
             "writes": 0,
+            "write_acks": 0,
             "amos": 0,
             "fills": 0,
             "fill_errors": 0,
@@ -452,6 +453,8 @@ class L2Model(Component):
                 self.stats["fill_then_probes"] += 1
                 self._probe(response.line, response.alias)
             self._emit("fill", response.line, response.alias, response.error)
+        elif response.op == L2_WRITE_ACK:
+            self.stats["write_acks"] += 1
         elif response.op == L2_PROBE:
             self.probes_out.append(response)
             self._emit("probe", response.line, response.alias)

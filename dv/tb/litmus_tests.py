@@ -72,6 +72,7 @@ TESTS = [
 NO_TSO = "TSO is chosen only by the reset configuration, and this release has no ordering-mode register to select it"
 NO_FENCE = "FENCE is not in this release (only loads and stores may be dispatched)"
 NO_MODE_REGISTER = "the ordering-mode and SSBD register is not in this release"
+NO_SQUASH = "the LQ does not yet squash a performed load when a probe hits it, so same-address loads can read out of order"
 
 KNOWN_FAILURES = {
     "mp_tso": NO_TSO,
@@ -80,6 +81,7 @@ KNOWN_FAILURES = {
     "corr_tso": NO_TSO,
     "two_plus_two_w_tso": NO_TSO,
     "iriw_tso": NO_TSO,
+    "corr_hammer_rvwmo": NO_SQUASH,
     "corr_hammer_tso": NO_TSO,
     "mp_fences_rvwmo": NO_FENCE,
     "sb_fences_rvwmo": NO_FENCE,
@@ -105,7 +107,7 @@ def pattern(value, size):
 
 
 def decode(raw, size):
-    for value in range(16):
+    for value in range(256):
         if raw == pattern(value, size):
             return value
     return None
@@ -136,6 +138,7 @@ class Instance:
     seqs: dict = field(default_factory=dict)
     first_seq: int | None = None
     trigger: int = 0
+    at_commit: bool = False
     delay: int = 0
     gap: tuple = (0, 10)
     started: int | None = None
@@ -184,6 +187,7 @@ class LitmusRun:
                 sizes[loc] = size
             instance = Instance(number, shape, rng.choice(roles), pas, sizes)
             instance.trigger = rng.randint(max(0, number - 2 * wave), number)
+            instance.at_commit = rng.random() < 0.5
             instance.delay = rng.randint(0, rng.choice((40, 150, 300, 600)))
             instance.gap = (0, rng.choice((4, 20, 60)))
             self.instances.append(instance)
@@ -281,11 +285,14 @@ class Observer:
             return
         for instance in list(self.waiting):
             if instance.started is None:
+                # Start the other threads a while after the trigger op is dispatched or retired
                 trigger = self.run.instances[instance.trigger]
+                retired = trigger.first_seq < core.retired
+                if instance.at_commit and not retired:
+                    continue
                 uop = core._find_seq(trigger.first_seq)
-                if uop is None or uop.state == PENDING:
-                    if trigger.first_seq >= core.retired:
-                        continue
+                if not retired and (uop is None or uop.state == PENDING):
+                    continue
                 instance.started = env.cycle
             if env.cycle < instance.started + instance.delay:
                 continue
@@ -381,8 +388,6 @@ async def litmus_test(dut, name, shapes, mode, count=160):
         l2.latency,
         SEED,
     )
-    if run.fences:
-        raise AssertionError(f"{name}: the hart's threads hold {run.fences} fences and {NO_FENCE}")
     observer = Observer(harness, run)
     await start(dut, harness)
     await enter_mode(harness, mode)
@@ -419,3 +424,353 @@ for _shape, _mode in (
     ("iriw_fences", RVWMO),
 ):
     globals()[f"{_shape}_{_mode}"] = plain_test(_shape, _mode)
+
+
+# Remote writer hammering one line
+
+
+async def corr_hammer(dut, name, mode, loads=300, writes=240):
+    rng = random.Random(seed_of(name))
+    line = streams.DATA_BASE + 0x20_0000 + 64 * rng.randrange(64)
+    target = line + 8 * rng.randrange(8)
+    others = streams.line_pool(rng, 8, base=streams.DATA_BASE + 0x30_0000, span_pages=2)
+    program = []
+    for _ in range(loads):
+        if rng.random() < 0.7:
+            program.append(MemOp(LOAD, target, 8, is_unsigned=True))
+        else:
+            program.append(MemOp(LOAD, rng.choice(others) + 8 * rng.randrange(8), 8, is_unsigned=True))
+    l2, core = bench_configs(rng)
+    l2.latency = 20
+    harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2, watchdog=3000)
+    harness.memory.write(target, 8, 0)
+    harness.log.info("%s: %d loads, remote writer on line %#x every 20 to 45 cycles", name, loads, line // 64 * 64)
+
+    # Start one remote write at a time with a random gap, values 1 and up
+    state = {"value": 0, "next": 0, "busy": False}
+
+    def written(write):
+        state["busy"] = False
+
+    def hammer():
+        env = harness.env
+        if env.in_reset or harness.core.done() or state["busy"] or env.cycle < state["next"] or state["value"] == writes:
+            return
+        state["value"] += 1
+        state["busy"] = True
+        state["next"] = env.cycle + rng.randint(20, 45)
+        values = {target + index: state["value"] for index in range(8)}
+        harness.l2.remote_write(values, on_done=written)
+
+    harness.env.cycle_hooks.append(hammer)
+    seen = []
+
+    def on_core(event, uop, detail):
+        if event == "commit" and uop.is_load and uop.op.va == target:
+            seen.append((uop.seq, decode(uop.data, 8), uop.data, uop.complete_cycle - uop.issue_cycle))
+
+    harness.core.listeners.append(on_core)
+    await start(dut, harness)
+    await enter_mode(harness, mode)
+    await until(harness, harness.core.done, 200000, "retirement of the loads")
+    if state["value"] == writes:
+        raise AssertionError(f"the remote writer ran out of its {writes} values before the loads retired")
+
+    # Check every pair of loads in program order against CoRR with two writes
+    corr = litmus.Verdicts(litmus.corr(writes=2))
+    failures = []
+    for (seq_a, a, raw_a, _), (seq_b, b, raw_b, _) in zip(seen, seen[1:]):
+        if a is None or b is None:
+            failures.append(f"load #{seq_a if a is None else seq_b} read {raw_a if a is None else raw_b:#x}, no write of the test")
+            continue
+        ranks = sorted({value for value in (a, b) if value})
+        code = {0: 0, **{value: rank + 1 for rank, value in enumerate(ranks)}}
+        outcome = corr.test.outcome({"r0": code[a], "r1": code[b]})
+        coverage.sample_litmus(corr.test, mode, 1, outcome)
+        verdict = corr.check(outcome, mode)
+        if verdict is not None:
+            failures.append(f"load #{seq_a} read {a} and the younger load #{seq_b} read {b}, {verdict}")
+    latencies = [entry[3] for entry in seen]
+    values = collections.Counter(entry[1] for entry in seen)
+    harness.log.info(
+        "%s: %d loads of the hammered word saw %d values, remote writes %d, issue to completion max %d cycles, mean %.1f",
+        name,
+        len(seen),
+        len(values),
+        state["value"],
+        max(latencies),
+        sum(latencies) / len(latencies),
+    )
+    harness.log.info("%s: %s", name, harness.summary())
+    coverage.export(name)
+    if failures:
+        raise AssertionError(f"{len(failures)} coherence violations: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def corr_hammer_rvwmo(dut):
+    await corr_hammer(dut, "corr_hammer_rvwmo", RVWMO)
+
+
+@cocotb.test()
+async def corr_hammer_tso(dut):
+    await corr_hammer(dut, "corr_hammer_tso", TSO)
+
+
+# Mode and SSBD switches
+
+
+class Switch:
+    """One write of the mode register and what the ports showed of it."""
+
+    def __init__(self, harness, tso, ssbd):
+        self.tso = tso
+        self.ssbd = ssbd
+        self.accepted = None
+        self.older_stores = []
+        self.written_at = None
+        self.writes_needed = None
+        self.acked = None
+        self.shown = None
+
+    @property
+    def time(self):
+        return self.shown - max(self.accepted, self.acked)
+
+
+class Switcher:
+    """Writes the mode register, follows the older stores to their acknowledgement and polls STATUS."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.switches = []
+        self.tso = False
+        self.ssbd = False
+        harness.env.cycle_hooks.append(self.tick)
+
+    def stores_in_flight(self):
+        core = self.harness.core
+        return [uop for uop in core.window if uop.state != PENDING and uop.op.is_store and not uop.is_fence]
+
+    async def switch(self, tso, ssbd):
+        harness = self.harness
+        if MODE_ADDRESS is None:
+            raise AssertionError(NO_MODE_REGISTER)
+        record = Switch(harness, tso, ssbd)
+        access = harness.registers.write(MODE_ADDRESS, (MODE_TSO if tso else 0) | (MODE_SSBD if ssbd else 0))
+        await until(harness, lambda: access.issued is not None, 2000, "mode write")
+        record.accepted = access.issued
+        record.older_stores = self.stores_in_flight()
+        unwritten = set(harness.scoreboard.unwritten())
+        for uop in harness.core.retired_stores.values():
+            if set(harness.core.outcomes[uop.seq].pas) & unwritten:
+                record.older_stores.append(uop)
+        if tso != self.tso:
+            coverage.sample_switch("to_tso" if tso else "to_rvwmo")
+        if ssbd != self.ssbd:
+            coverage.sample_switch("ssbd_on" if ssbd else "ssbd_off")
+        if harness.scoreboard.unwritten() or self.stores_in_flight():
+            coverage.sample_switch("switch_with_stores_pending")
+        self.tso, self.ssbd = tso, ssbd
+        self.switches.append(record)
+        await until(harness, lambda: access.done, 2000, "mode write response")
+        if access.error:
+            raise AssertionError(f"the mode write at cycle {record.accepted} was refused")
+
+        # Poll STATUS as fast as the bus allows
+        want = (STATUS_TSO if tso else 0) | (STATUS_SSBD if ssbd else 0)
+        while True:
+            status = await register(harness, STATUS)
+            if status.rdata & (STATUS_TSO | STATUS_SSBD) == want:
+                record.shown = status.issued
+                break
+            if harness.env.cycle - record.accepted > 20000:
+                raise AssertionError(f"STATUS shows {status.rdata:#x} 20000 cycles after the mode write, {want:#x} expected")
+        await until(harness, lambda: record.acked is not None, 20000, "acknowledgement of the older stores")
+        harness.log.info(
+            "switch to %s, SSBD %s: written at %d, older stores acknowledged at %d, STATUS at %d, switch time %d cycles",
+            "TSO" if tso else "RVWMO",
+            "on" if ssbd else "off",
+            record.accepted,
+            record.acked,
+            record.shown,
+            record.time,
+        )
+        return record
+
+    def tick(self):
+        harness = self.harness
+        unwritten = set(harness.scoreboard.unwritten())
+        for record in self.switches:
+            if record.acked is not None:
+                continue
+            if record.writes_needed is None:
+                committed = all(uop.seq in harness.core.retired_stores for uop in record.older_stores)
+                pas = {pa for uop in record.older_stores for pa in harness.core.outcomes[uop.seq].pas}
+                if committed and not pas & unwritten:
+                    record.writes_needed = harness.l2.stats["writes"]
+            if record.writes_needed is not None and harness.l2.stats["write_acks"] >= record.writes_needed:
+                record.acked = harness.env.cycle
+
+    def mode_at(self, cycle):
+        """The mode selected at a dispatch cycle."""
+        tso = False
+        for record in self.switches:
+            if record.accepted <= cycle:
+                tso = record.tso
+        return tso
+
+
+def report_switch_times(harness, switches):
+    times = [record.time for record in switches]
+    harness.log.info("switch times over %d switches: max %d, mean %.1f cycles, target %d", len(times), max(times), sum(times) / len(times), SWITCH_TARGET)
+    late = [record for record in switches if record.time > SWITCH_TARGET]
+    if late:
+        raise AssertionError(f"{len(late)} switches took longer than {SWITCH_TARGET} cycles, the longest {max(times)}")
+
+
+@cocotb.test()
+async def mode_switch_during_litmus(dut):
+    """Mode switches and SSBD toggles at random points of a mixed litmus run."""
+    name = "mode_switch_during_litmus"
+    rng = random.Random(seed_of(name))
+    run = LitmusRun(rng, ["mp", "sb", "lb", "corr", "two_plus_two_w", "iriw"], 200)
+    l2, core = bench_configs(rng)
+    harness = make(dut, seed_of(name) & 0xFFFF_FFFF, run.program, core=core, l2=l2, watchdog=6000)
+    for instance in run.instances:
+        for loc, pa in instance.pas.items():
+            harness.memory.write(pa, instance.sizes[loc], 0)
+    observer = Observer(harness, run)
+    dispatched = {}
+    harness.core.listeners.append(
+        lambda event, uop, detail: dispatched.__setitem__(uop.seq, max(e[1] for e in uop.history if e[0] == "dispatch"))
+        if event == "commit" and uop.seq is not None
+        else None
+    )
+    switcher = Switcher(harness)
+    await start(dut, harness)
+    await enter_mode(harness, RVWMO)
+    while not observer.done():
+        await cycles(harness, rng.randint(30, 300))
+        tso, ssbd = switcher.tso, switcher.ssbd
+        if rng.random() < 0.6:
+            tso = not tso
+        else:
+            ssbd = not ssbd
+        await switcher.switch(tso, ssbd)
+    await until(harness, observer.done, 400000, "end of the litmus run")
+    await drained(harness)
+
+    # An instance is held to TSO only when every hart access was dispatched under TSO
+    def mode_of(instance):
+        seqs = [seq for seq, owner in run.owner.items() if owner is instance]
+        return TSO if all(switcher.mode_at(dispatched[seq]) for seq in seqs) else RVWMO
+
+    failures = judge(harness, run, mode_of, name)
+    harness.log.info("%s: %s", name, harness.summary())
+    coverage.export(name)
+    if failures:
+        raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))
+    report_switch_times(harness, switcher.switches)
+
+
+@cocotb.test()
+async def switch_time(dut):
+    """Switches after bursts of stores, with only loads dispatched until STATUS shows the new mode."""
+    name = "switch_time"
+    rng = random.Random(seed_of(name))
+    lines = streams.line_pool(rng, 24, span_pages=4)
+    program = streams.random_ops(rng, 400, lines, store_fraction=0.6, misaligned=0.0)
+    l2, core = bench_configs(rng)
+    core.check_values = True
+    harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2)
+    switcher = Switcher(harness)
+    await start(dut, harness)
+    await enter_mode(harness, RVWMO)
+    settings = [(True, False), (False, False), (True, True), (True, False), (False, True), (False, False)]
+    for tso, ssbd in settings * 2:
+        await cycles(harness, rng.randint(20, 200))
+        await switcher.switch(tso, ssbd)
+    await until(harness, harness.core.done, 200000, "retirement of the program")
+    await drained(harness)
+    harness.check_memory()
+    coverage.export(name)
+    report_switch_times(harness, switcher.switches)
+
+
+@cocotb.test()
+async def tso_switch_invalidation(dut):
+    """A probe hits a performed, unretired load while a switch to TSO waits for older stores."""
+    name = "tso_switch_invalidation"
+    rng = random.Random(seed_of(name))
+    rounds = 24
+    test = litmus.mp()
+    verdicts = VERDICTS["mp"]
+    base = streams.DATA_BASE + 0x40_0000
+    program = []
+    plan = []
+    for round_index in range(rounds):
+        x = base + 0x1000 * round_index + 8 * rng.randrange(8)
+        y = x + 64 * rng.randint(1, 8)
+        for _ in range(rng.randint(2, 6)):
+            program.append(MemOp(STORE, base + 0x1000 * round_index + 0x800 + 64 * rng.randrange(8), 8, rng.getrandbits(64)))
+        warm = len(program)
+        program.append(MemOp(LOAD, x, 8, is_unsigned=True))
+        older = len(program)
+        program.append(MemOp(LOAD, y, 8, is_unsigned=True))
+        younger = len(program)
+        program.append(MemOp(LOAD, x, 8, is_unsigned=True))
+        plan.append((x, y, warm, older, younger))
+    l2, core = bench_configs(rng)
+    l2.latency = 30
+    harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2)
+    for x, y, *_ in plan:
+        harness.memory.write(x, 8, 0)
+        harness.memory.write(y, 8, 0)
+    held = {entry[3] for entry in plan}
+    released = set()
+    harness.core.issue_filter = lambda core, uop: uop.seq not in held or uop.seq in released
+    switcher = Switcher(harness)
+    values = {}
+    harness.core.listeners.append(
+        lambda event, uop, detail: values.__setitem__(uop.seq, decode(uop.data, 8)) if event == "commit" and uop.is_load else None
+    )
+
+    def performed(seq):
+        uop = harness.core._find_seq(seq)
+        return uop is not None and uop.data is not None
+
+    await start(dut, harness)
+    await enter_mode(harness, RVWMO)
+    histogram = collections.Counter()
+    failures = []
+    for x, y, warm, older, younger in plan:
+        # Let the younger load perform, then start the switch and the remote writes together
+        await until(harness, lambda: performed(younger), 20000, "younger load data")
+        count = len(switcher.switches)
+        task = cocotb.start_soon(switcher.switch(True, False))
+        await until(harness, lambda: len(switcher.switches) > count or task.done(), 2000, "mode write")
+        if task.done():
+            task.result()
+        record = switcher.switches[-1]
+        steps = [RemoteStep("W", x, 8, pattern(1, 8)), RemoteStep("W", y, 8, pattern(1, 8))]
+        writer = harness.l2.add_thread(RemoteThread(steps, harness.env.cycle))
+        await until(harness, lambda: writer.done, 20000, "remote writes")
+        released.add(older)
+        await task
+        if writer.performed[0][0] <= max(record.shown, record.acked):
+            coverage.sample_switch("invalidation_during_switch_to_tso")
+        await until(harness, lambda: younger in values, 20000, "retirement of both loads")
+        outcome = test.outcome({"r0": values[older], "r1": values[younger]})
+        histogram[outcome] += 1
+        verdict = verdicts.check(outcome, TSO)
+        if verdict is not None:
+            failures.append(f"round with x={x:#x} y={y:#x}: {format_outcome(outcome)} is {verdict}")
+        await switcher.switch(False, False)
+    for outcome, count in sorted(histogram.items()):
+        harness.log.info("    %-20s %5d", format_outcome(outcome), count)
+    await drained(harness)
+    coverage.export(name)
+    if failures:
+        raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))
+    report_switch_times(harness, switcher.switches)
