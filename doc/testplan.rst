@@ -216,6 +216,134 @@ models' events. Each test writes its coverage database to
      - Redispatch, redispatch of a completed load, wrong-path flush, trap,
        mispredicted issue
 
+Litmus tests
+------------
+
+The litmus tests check the memory model across harts. This hart runs one
+thread of a litmus shape through the core model, with random issue order,
+timing and backpressure, and the L2 model plays the other threads. A remote
+thread performs its steps in program order at the L2, each after a random
+gap: a write is preceded by a probe and performed when the probe is
+acknowledged, and a read takes the value in L2 memory, which holds every
+WRITE that the L2 has accepted. The other threads are therefore
+sequentially consistent, which the models allow.
+
+Each test runs 160 instances of its shape, four at a time, on fresh lines.
+The hart's accesses of the instances in one group are interleaved at random
+in its program, and half of the next group's locations are loaded first so
+that their lines are cached when the probes come. Locations are 1, 2, 4 or 8
+bytes, naturally aligned, and share a line in 30% of the instances. Every
+write stores its value in each of its bytes, so a torn read names no write.
+The other threads of an instance start up to 600 cycles after the hart
+dispatches or retires the first access of an instance at most eight places
+earlier. The L2 latency (6 to 30 cycles), fill jitter, request acceptance
+rate and stalls are drawn from the seed (``CSL_SEED``).
+
+Allowed outcomes come from ``dv/model/litmus.py``. It enumerates every
+reads-from map and coherence order of a test and keeps those that are
+coherent per location and whose preserved program order, external
+reads-from, coherence and from-reads relations are acyclic. Preserved
+program order is RVWMO's for plain accesses (same-address rules and fences)
+or TSO's (every pair except a store followed by a load, unless a fence with
+W in its predecessor set and R in its successor set lies between them). The
+model's own tests (``dv/model/test_litmus.py``) check the relaxed outcome of
+MP, SB, LB, CoRR, 2+2W and IRIW, with and without fences, against the
+published verdicts for both models, and check that the TSO enumeration
+equals a store-buffer machine and contains every sequentially consistent
+outcome.
+
+A test prints the histogram of outcomes for each role of the hart and mode
+and fails on any outcome that the model forbids or that no write produced.
+A test whose name ends in ``_tso`` runs with TSO in force. It reads STATUS
+first and selects TSO through the ordering-mode register if the design
+started in RVWMO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Hart runs
+     - Stimulus
+   * - mp_rvwmo, mp_tso
+     - writer or reader
+     - MP: ``x=1; y=1`` against ``r0=y; r1=x``
+   * - sb_rvwmo, sb_tso
+     - one side
+     - SB: ``x=1; r0=y`` against ``y=1; r1=x``
+   * - lb_rvwmo, lb_tso
+     - one side
+     - LB: ``r0=x; y=1`` against ``r1=y; x=1``
+   * - corr_rvwmo, corr_tso
+     - reader or writer
+     - CoRR: ``x=1`` against ``r0=x; r1=x``
+   * - two_plus_two_w_rvwmo, two_plus_two_w_tso
+     - one side
+     - 2+2W: ``x=1; y=2`` against ``y=1; x=2``, final values checked
+   * - iriw_rvwmo, iriw_tso
+     - a writer or a reader
+     - IRIW: two writers and two readers in opposite order
+   * - mp_fences_rvwmo, sb_fences_rvwmo, sb_fences_tso, lb_fences_rvwmo,
+       two_plus_two_w_fences_rvwmo, iriw_fences_rvwmo
+     - as above
+     - The same shapes with the fences that forbid the relaxed outcome,
+       dispatched as ``MEM_FENCE`` and given the go at the head of the ROB
+   * - corr_hammer_rvwmo, corr_hammer_tso
+     - reader
+     - 300 loads, 70% of them to one word, while a remote writer writes
+       that word with rising values every 20 to 45 cycles. Every pair of
+       loads in program order is checked against CoRR with two writes, and
+       the largest issue-to-completion time is printed. The watchdog is
+       3,000 cycles
+   * - mode_switch_during_litmus
+     - all shapes
+     - 200 mixed instances while the mode register is written at random
+       points, toggling TSO or SSBD. An instance is held to TSO when every
+       one of its hart accesses was last dispatched while TSO was selected,
+       and to RVWMO otherwise
+   * - tso_switch_invalidation
+     - reader
+     - MP reader ``r0=y; r1=x`` with x cached and the load of y held back.
+       Once the load of x has data, TSO is selected while older stores are
+       still in the drain, and the remote writer writes x and then y. The
+       load of y is then released. Outcome ``r0=1 r1=0`` is forbidden
+   * - switch_time
+     - random stream
+     - Twelve switches of mode and SSBD during a load and store stream,
+       whose load values and final memory are checked
+
+The switch time is measured at the ports for every switch. It runs from the
+later of the mode write's acceptance and the WRITE_ACK that acknowledges the
+last store dispatched before that acceptance, to the first STATUS read that
+shows the new mode and SSBD setting. STATUS is read every other cycle, so
+the figure is at most one cycle late. The target is 32 cycles, and a longer
+switch fails the test.
+
+.. list-table:: Litmus tests that fail on this release
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - every ``_tso`` test
+     - The design starts in RVWMO and this release has no ordering-mode
+       register to select TSO
+   * - fence tests in RVWMO
+     - FENCE is not in this release, and the first fence never completes
+   * - corr_hammer_rvwmo
+     - A probe does not squash a performed load while an older load of the
+       line has not performed, so two loads of one word can read a newer
+       and then an older value
+   * - mode_switch_during_litmus, tso_switch_invalidation, switch_time
+     - No ordering-mode and SSBD register in this release
+
+The cover points ``top.litmus.<shape>.<mode>`` have one bin for each outcome
+that the model allows for that shape and mode, and ``top.litmus.hart_thread``
+one bin for each thread the hart can run. ``top.switch.event`` records
+switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
+pending, and a probe that invalidates a performed, unretired load during a
+switch to TSO.
+
 Corner cases
 ------------
 
@@ -237,7 +365,9 @@ cover point that records them.
      - Not reachable, because this release has no STB1
    * - An invalidation hitting a performed, unretired load during a switch
        to TSO
-     - Not reachable, because this release has no ordering-mode register
+     - Aimed at by tso_switch_invalidation, bin
+       ``invalidation_during_switch_to_tso`` of top.switch.event. Not
+       reached, because this release has no ordering-mode register
    * - A bank fence with a fill in flight
      - Not reachable, because this release has no bank configuration
        register

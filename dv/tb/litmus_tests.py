@@ -9,7 +9,7 @@ from dataclasses import dataclass, field
 import cocotb
 
 from ..model import litmus
-from ..model.litmus import FENCE, READ, RVWMO, TSO, WRITE
+from ..model.litmus import READ, RVWMO, TSO, WRITE
 from ..model.refmodel import LOAD, STORE, MemOp
 from . import coverage, streams
 from .core import PENDING, CoreConfig
@@ -375,7 +375,7 @@ async def litmus_test(dut, name, shapes, mode, count=160):
     rng = random.Random(seed_of(name))
     run = LitmusRun(rng, shapes, count)
     l2, core = bench_configs(rng)
-    harness = make(dut, seed_of(name) & 0xFFFF_FFFF, run.program, core=core, l2=l2, watchdog=6000)
+    harness = make(dut, seed_of(name) & 0xFFFF_FFFF, run.program, core=core, l2=l2, watchdog=3000)
     for instance in run.instances:
         for loc, pa in instance.pas.items():
             harness.memory.write(pa, instance.sizes[loc], 0)
