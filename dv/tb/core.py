@@ -134,6 +134,7 @@ class CoreModel(Component):
         self.flush_now = None
         self.flush_index = None
         self.commit_now = ([], [])
+        self.commit_go = None
         self.retired = 0
         self.program_length = sum(1 for _, seq, _ in self.stream if seq is not None)
         self.issue_filter = None
@@ -147,6 +148,7 @@ class CoreModel(Component):
             "wrong_path_flushes": 0,
             "traps": 0,
             "mispredicts": 0,
+            "commits_withdrawn": 0,
         }
         self.load_latencies = []
         self.issue_cycles = []
@@ -410,8 +412,6 @@ class CoreModel(Component):
                         break
                     fences.append(uop)
                     break
-                if uop.is_load and getattr(self, "redispatch_pending", False):
-                    break
                 if self.env.cycle - uop.complete_cycle <= self.config.commit_delay:
                     break
                 if uop.exception:
@@ -426,8 +426,29 @@ class CoreModel(Component):
                         break
                     stores.append(uop)
         self.commit_now = (loads, stores + fences)
+        self.commit_go = go
         word = COMMIT.pack(loads=len(loads), stores=len(stores), go=int(go is not None), go_rob_id=go.rob_id if go else 0)
         self.bus.set("commit_i", word)
+
+    def settle(self):
+        """Withdraw the loads of this cycle's commit while a redispatch request is up.
+
+        Called once the outputs of this cycle have settled, because a request
+        that rises in this cycle forbids load commits in this same cycle.
+        """
+        loads, stores = self.commit_now
+        if not loads or self.env.in_reset or not self.enabled or not self.bus.get("redispatch_valid_o"):
+            return
+
+        # Keep only the stores older than the first load, as commit is in program order
+        first = min(self.index_of(uop) for uop in loads)
+        kept = [uop for uop in stores if self.index_of(uop) < first]
+        self.commit_now = ([], kept)
+        go = self.commit_go
+        real = [uop for uop in kept if not uop.is_fence]
+        word = COMMIT.pack(loads=0, stores=len(real), go=int(go is not None), go_rob_id=go.rob_id if go else 0)
+        self.bus.set("commit_i", word)
+        self.stats["commits_withdrawn"] += 1
 
     def _trap(self, uop):
         """Check the fault against the model and flush from the faulting µop."""
@@ -591,8 +612,6 @@ class CoreModel(Component):
 
     def _sample_redispatch(self):
         bus = self.bus
-        # No load may commit while a redispatch request is presented
-        self.redispatch_pending = bool(bus.get("redispatch_valid_o"))
         if bus.get("redispatch_valid_o") and not bus.get("redispatch_ready_i"):
             offered = self.find_rob(REDISPATCH.unpack(bus.get("redispatch_o")).rob_id)
             if offered is not None:

@@ -21,6 +21,7 @@ def run(harness, lsu, max_cycles=200000, reset_cycles=5):
             env.error("cycle limit reached")
         env.drive_all()
         lsu.outputs()
+        harness.core.settle()
         env.sample_all()
         lsu.clock(env.cycle)
     harness.check_memory()

@@ -92,6 +92,10 @@ async def loop(dut, harness):
     while True:
         await RisingEdge(dut.clk_i)
         env.drive_all()
+
+        # Look at this cycle's redispatch request once the outputs have settled
+        await Timer(1, unit="ns")
+        harness.core.settle()
         await ReadOnly()
         env.sample_all()
 
