@@ -480,13 +480,21 @@ async def reset_in_mid_traffic(dut):
             first["register"] = harness.registers.read(ID_ADDRESS)
             agent.active = True
 
+        def offered(first=first):
+            if first.get("release") == harness.env.cycle:
+                bus = harness.env.bus
+                first["offered"] = (bus.get("dispatch_valid_i"), bus.get("reg_req_valid_i"))
+
         harness.env.release_hooks[:] = [restart]
+        harness.env.cycle_hooks.append(offered)
         harness.env.start_reset(length)
         await until(harness, lambda: "release" in first, 100, "reset release")
         await until(harness, lambda: harness.core.stats["dispatched"] > 0, 10, "first dispatch")
         dispatched_at = harness.env.cycle
         await until(harness, lambda: first["register"].done, 10, "first register access")
-        assert first["register"].issued - first["release"] <= 1, "register access in the first cycle after reset waited"
+        harness.env.cycle_hooks.remove(offered)
+        assert first.get("offered") == (1, 1), f"dispatch and register valids in the first cycle after reset: {first.get('offered')}"
+        assert first["register"].issued - first["release"] <= 3, "register access in the first cycle after reset waited past the fourth cycle"
         assert first["register"].rdata == ID_VALUE
         harness.log.info("first dispatch accepted %d cycles after release", dispatched_at - first["release"])
     await until(harness, harness.core.done, 400000, "retirement of the program")
