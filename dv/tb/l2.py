@@ -32,6 +32,7 @@ class L2Config:
     fill_error_rate: float = 0.0
     ack_error_rate: float = 0.0
     link_delay: tuple = (2, 8)
+    link_notice_delay: int = 0
     alias_probe_waits_for_ack: bool = False
 
 
@@ -100,6 +101,7 @@ class RemoteWrite:
     values: dict
     on_done: object = None
     started: int | None = None
+    acks_owed: int = 0
 
 
 class L2Model(Component):
@@ -135,6 +137,9 @@ class L2Model(Component):
         self.ack_error_next = 0
         self.write_log = []
         self.threads = []
+        self.hold_requests = False
+        self.hold_response = None
+        self.link_low_cycles = 0
         self.stats = {
             "reads": 0,
             "writes": 0,
@@ -146,6 +151,7 @@ class L2Model(Component):
             "probes": 0,
             "alias_probes": 0,
             "fill_then_probes": 0,
+            "fills_in_probe_window": 0,
             "remote_writes": 0,
             "remote_reads": 0,
             "link_resets": 0,
@@ -167,8 +173,16 @@ class L2Model(Component):
         response.ready_cycle = self.env.cycle + delay
         response.order = self.order
         self.order += 1
+        if self.hold_response is not None and self.hold_response(response):
+            response.blocked = True
         self.responses.append(response)
         return response
+
+    def release_responses(self, predicate=lambda response: True):
+        """Let held responses go, in their queue order."""
+        for response in self.responses:
+            if response.blocked and predicate(response):
+                response.blocked = False
 
     # Remote agents
     def remote_write(self, pa_values, on_done=None):
@@ -190,7 +204,13 @@ class L2Model(Component):
             self._perform_remote(write)
             return
         alias = self.l1.get(write.line, 0)
-        self._probe(write.line, alias, on_ack=lambda: self._perform_remote(write))
+        write.acks_owed = 1
+        self._probe(write.line, alias, on_ack=lambda: self._remote_acked(write))
+
+    def _remote_acked(self, write):
+        write.acks_owed -= 1
+        if write.acks_owed == 0:
+            self._perform_remote(write)
 
     def _perform_remote(self, write):
         for pa, value in write.values.items():
@@ -288,7 +308,7 @@ class L2Model(Component):
 
         # request channel
         ready = False
-        if self.link_ready:
+        if self.link_ready and not self.hold_requests:
             if self.env.cycle < self.stall_until:
                 self.stats["request_stall_cycles"] += 1
             elif config.stall_start and self.rng.random() < config.stall_start:
@@ -344,16 +364,24 @@ class L2Model(Component):
     def sample(self):
         bus = self.bus
         if not bus.get("link_active_o"):
+            if self.presenting is not None and bus.get("l2_rsp_ready_o"):
+                self.env.error(f"{OP_NAMES[self.presenting.op]} accepted while link_active_o is low")
+            if bus.get("l2_req_valid_o"):
+                self.env.error("l2 request while link_active_o is low")
+            if bus.get("probe_ack_o"):
+                self.env.error("probe ack while link_active_o is low")
+
+            # Model an L2 that notices a reset only some cycles after it
+            self.link_low_cycles += 1
+            if self.link_low_cycles <= self.config.link_notice_delay:
+                return
             if not self.link_seen_inactive:
                 self.link_seen_inactive = True
                 self._link_down()
             self.link_ready = False
             self.link_timer = None
-            if bus.get("l2_req_valid_o"):
-                self.env.error("l2 request while link_active_o is low")
-            if bus.get("probe_ack_o"):
-                self.env.error("probe ack while link_active_o is low")
             return
+        self.link_low_cycles = 0
         if self.link_seen_inactive:
             self.link_seen_inactive = False
             if self.bus.get("link_ready_i"):
@@ -449,7 +477,14 @@ class L2Model(Component):
                 unsent.remove(response)
             if not response.error:
                 self.l1[response.line] = response.alias
-            if response.probe_after:
+            pending = self.remote_active.get(response.line)
+            if pending is not None and pending.acks_owed > 0:
+                # The fill left before the remote write was performed, so its data is stale
+                self.stats["fills_in_probe_window"] += 1
+                self.stats["fill_then_probes"] += 1
+                pending.acks_owed += 1
+                self._probe(response.line, response.alias, on_ack=lambda write=pending: self._remote_acked(write))
+            elif response.probe_after:
                 self.stats["fill_then_probes"] += 1
                 self._probe(response.line, response.alias)
             self._emit("fill", response.line, response.alias, response.error)
