@@ -31,10 +31,14 @@ row whose feature is not in this release says so.
      - Fills and write-buffer updates each take two back-to-back slots
        reserved a cycle ahead, so nothing touches the set between the read
        and the write.
-     - ``test_wb_fill_same_set`` (update and fill to one set in adjacent
-       cycles), and an assertion in ``csl_dbank`` that no slot goes to a set
-       between a reserved read and its write
-     - run: the ``dv/unit/dbank`` directed case (16 update and fill pairs to one set) and the reservation assertion pass. The top-level test is not written
+     - ``wb_fill_same_set`` in ``dv/tb/directed_tests.py`` (700 accesses to
+       seven lines of one set, with fills arriving within three cycles of a
+       store commit to the set), the ``dv/unit/dbank`` directed case, and an
+       assertion in ``csl_dbank`` that no slot goes to a set between a
+       reserved read and its write
+     - run: the unit case (16 update and fill pairs to one set), the
+       reservation assertion and ``wb_fill_same_set`` (18 such fills, loads
+       and final memory match the model) pass
    * - 2
      - Store buffering with fences on two harts. A FENCE rw,rw only places a
        drain barrier and completes while the older store is still unsent,
@@ -69,10 +73,12 @@ row whose feature is not in this release says so.
      - When an MSHR's READ is accepted, the write-buffer entries of the line
        are dropped, because the L2 already holds their stores. Entries
        created in or after that cycle wait for the fill.
-     - ``test_miss_remote_write``: committed store, miss on the line, remote
-       write between the drain's WRITE and the READ, then a later load of
-       the line
-     - run: the READ-sent drop and held entries of ``dv/unit/dbank`` pass. The top-level multi-hart test is not written
+     - ``miss_remote_write`` in ``dv/tb/directed_tests.py``: committed
+       store, miss on the line, remote write between the drain's WRITE and
+       the READ (the L2 model holds requests until it is performed), then
+       loads of the line
+     - run: the READ-sent drop and held entries of ``dv/unit/dbank`` and
+       ``miss_remote_write`` pass. The later loads return the remote value
    * - 5
      - A load misses and its READ is accepted just before an AMO to the same
        line. The fill carries the data from before the AMO and is installed
@@ -94,10 +100,12 @@ row whose feature is not in this release says so.
        LSU's outstanding requests and owed responses, treats its probes as
        acknowledged and its L1 as empty, and raises link-ready. The LSU sends
        no request before link-ready.
-     - ``test_reset_traffic``: reset in mid-traffic with misses and probes
-       outstanding, and an access in the first cycle after reset. The L2
-       protocol model (``make model``) checks the handshake.
-     - run: ``reset_in_mid_traffic`` in ``dv/tb`` passes, and ``make model`` checks the link handshake
+     - ``reset_in_mid_traffic``: reset in mid-traffic with misses and probes
+       outstanding, and a dispatch and a register read offered in the first
+       cycle after reset. ``m1_short_link_reset`` adds a one-cycle reset
+       against a slow L2. The L2 protocol model (``make model``) checks the
+       handshake.
+     - run: both tests pass, and ``make model`` checks the link handshake
    * - 7
      - A load misses, and the L2 accepts its READ just before a remote write
        and sends FILL then PROBE. The probe outranks the woken load and
@@ -127,9 +135,13 @@ row whose feature is not in this release says so.
      - Accepted µops are never preempted, each slice has a 3-deep reroute
        queue, and the bound counts the reroutes ahead and the slots taken by
        higher sources.
-     - Reroute bound assertion, and ``test_reroute_one_bank`` with all four
-       ports issuing to one bank
-     - run: the four-slices-to-one-bank case of ``dv/unit/agu`` and the reroute bound assertion in ``csl_dbank_arb``, on in every test
+     - Reroute bound assertion, and ``reroute_one_bank`` in
+       ``dv/tb/directed_tests.py``: every load issued on a wrong port, three
+       ports into bank 2, first data checked against 8 cycles after issue
+     - run: the four-slices-to-one-bank case of ``dv/unit/agu``, the reroute
+       bound assertion in ``csl_dbank_arb`` (on in every test) and
+       ``reroute_one_bank`` (400 loads, first data 5 to 7 cycles after
+       issue) pass
    * - 10
      - Under SSBD every load waited for its full check, so data came in
        cycle 7 or later and each load took a second bank slot, halving load
@@ -198,9 +210,11 @@ row whose feature is not in this release says so.
      - The SFENCE.VMA marks the covered walks stale. No later miss merges
        into them, their responses are not installed, and the waiting µops
        walk again.
-     - ``test_sfence_walk``: SFENCE.VMA while a walk is outstanding, the
-       walker answering with the old entry, and accesses after it
-     - run: the stale-walk case of ``dv/unit/dtlb`` passes. The top-level test is not written
+     - ``sfence_stale_walk`` in ``dv/tb/directed_tests.py``: SFENCE.VMA
+       while a walk is outstanding, the walker answering with the old entry,
+       and accesses after it
+     - run: the stale-walk case of ``dv/unit/dtlb`` and ``sfence_stale_walk``
+       pass. The load walks again and every access uses the new page
    * - 17
      - A younger load performs before an AMO to the same address and keeps
        the old value after the AMO.

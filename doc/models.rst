@@ -350,18 +350,22 @@ with the compilation.
 Counterexamples as tests
 ------------------------
 
-Each counterexample below is a directed top-level test. The stimulus gives
-the order of events, and the L2 model of the testbench must hold back or
-release its responses to produce it. X is a line and A0 and A1 are two of its
-aliases.
+Each counterexample below is a directed top-level test in
+``dv/tb/directed_tests.py``. The stimulus gives the order of events, and the
+L2 model of the testbench holds back or releases its requests and responses
+to produce it. X is a line and A0 and A1 are two of its aliases. You run one
+with the simulator script in the tools folder, for example
+``directed_tests:m2_fill_in_probe_window``. The last column gives the result
+of the run with the default seed and with ``CSL_SEED`` 2 or 3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 45 50
+   :widths: 5 35 35 25
 
    * - No.
      - Stimulus
      - Expected
+     - Test and result
    * - M1
      - Commit two stores to X and let the L2 accept the first WRITE without
        acknowledging it. Assert reset for one cycle, with the L2 slow to
@@ -370,6 +374,9 @@ aliases.
        from before the reset reaches the LSU, and the first request after
        reset is sent after ``link_ready_i`` rises. The L2 model's
        unexpected-response check stays quiet.
+     - ``m1_short_link_reset`` passes. The held WRITE_ACK is offered for 17
+       cycles while ``link_active_o`` is low and is never accepted (default
+       seed)
    * - M2
      - A load misses on X and its READ waits on the request port. The other
        agent writes X, and the L2 sends the PROBE, then accepts the READ and
@@ -379,6 +386,9 @@ aliases.
        second acknowledgement returns the remote value. An LR that hits the
        filled copy before the second PROBE loses its reservation to it, and
        its SC fails.
+     - ``m2_fill_in_probe_window`` passes, without the LR and SC, which
+       need atomics. The FILL goes out between the first PROBE and its
+       acknowledgement
    * - M3
      - A load misses on X through A0 and fills. A store to X through A0
        commits while the READ is outstanding and waits for the fill. Then a
@@ -387,6 +397,9 @@ aliases.
        through A0 follows at once.
      - The copy under A0 is invalidated when the A1 READ is sent. The last
        load misses or waits and returns the store's data.
+     - ``m3_alias_read`` passes. Bank 2 is kept busy with hit loads (68 to
+       70 of about 75 cycles) so that the update waits, but the ports cannot
+       show whether it was still waiting when the A1 READ left
    * - M4
      - LR to X through A0 hits. A load to X through A1 misses, and its READ
        is queued ahead of an SC to X. The other agent writes X. The L2
@@ -395,12 +408,17 @@ aliases.
        acknowledgements are sent in the cycle the SC WRITE is accepted, and
        the remote write is performed after them. Nothing hangs and the SC
        succeeds before the remote write.
+     - Not coded, atomics not in this release
    * - M5
      - A load of X issues and completes. Then an older store to X issues.
        Commit is ready for both in the cycle after the store's E3.
      - The store's LQ search redispatches the load, the load never retires
        with the old value, and it returns the store's data after
        redispatch.
+     - Not coded as its own test. ``order_violation_redispatch`` issues
+       older stores after younger loads of the same bytes have returned
+       data, and the core model never commits a load while
+       ``redispatch_valid_o`` is high
    * - M6
      - A store to X commits and the drain writes it while the bank keeps its
        write-buffer update back. An AMO to X then invalidates X, and a
@@ -408,6 +426,8 @@ aliases.
      - The load misses, its READ waits for the AMO_RESP, and it returns the
        AMO's value. The same holds with a remote write's PROBE in place of
        the AMO, where the load returns the remote value.
+     - ``m6_probe_over_write_buffer``, with the PROBE, fails (known issue).
+       The load hits after the PROBE and returns the store's own bytes
    * - M7
      - A load misses on X and the L2 holds its READ on the request port.
        Two stores to X commit, and the drain sends their WRITE behind the
@@ -415,3 +435,5 @@ aliases.
        FILL. A load of X follows.
      - The stores' write-buffer entries wait for the FILL and apply after
        it, and the last load returns the younger store's data.
+     - ``m7_writes_behind_read`` passes. The L2 accepts the READ and the
+       WRITE in consecutive cycles

@@ -25,7 +25,8 @@ are both high.
        group until it is accepted. Issues dispatched µops out of order, under
        random timing, on the port of VA[7:6], or on another port to force a
        reroute. Commits completed loads and stores in program order, up to
-       four and two a cycle. Answers a redispatch request by flushing to the
+       four and two a cycle, and withdraws the loads of a commit once it
+       sees ``redispatch_valid_o`` high in the same cycle. Answers a redispatch request by flushing to the
        load's identifiers and dispatching again from it. Dispatches blocks of
        wrong-path µops and flushes them itself. Takes a trap on a µop that
        completes with an exception.
@@ -34,8 +35,11 @@ are both high.
        latency (20 cycles by default), with write acknowledgements in order.
        Probes before every remote write, probes the old alias before a fill
        under a new one, and follows a fill carrying data from before a remote
-       write with a probe. Runs the link handshake and can inject fill errors,
-       write-acknowledgement errors and long request stalls.
+       write with a probe, also when the fill left inside the probe window.
+       Runs the link handshake and can inject fill errors,
+       write-acknowledgement errors and long request stalls. A directed test
+       can hold all requests, hold chosen responses and release them, and
+       make the L2 notice a reset some cycles late.
    * - Walker
      - Walks real Sv48 tables (4 KiB, 2 MiB and 1 GiB pages, one root per
        ASID, global mappings) after a settable delay, and reports page and
@@ -344,6 +348,72 @@ switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
 pending, and a probe that invalidates a performed, unretired load during a
 switch to TSO.
 
+Directed tests
+--------------
+
+The directed tests in ``dv/tb/directed_tests.py`` build the cases of the
+design review and the counterexamples of the protocol models at the ports.
+Each gates the issue of chosen µops on events at the L2 or the walker, and
+takes every expected value from the reference model. Where another agent
+writes bytes that the hart also uses, the test orders that write at the L2
+after the hart's older WRITEs and before its younger loads issue, and the
+reference model applies the write at that point of the program.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - Test
+     - Stimulus and check
+     - Result
+   * - wb_fill_same_set
+     - 700 loads and stores to seven lines of one set of bank 2, with fill
+       jitter. Counts fills that arrive within three cycles after a store
+       to the set commits, and needs 10 of them
+     - Passes (18 such fills)
+   * - miss_remote_write
+     - Design-review case 4. A committed store, a miss on its line, and a
+       remote write to the store's bytes while the L2 holds every request
+       between the drain's WRITE and the READ. Later loads must return the
+       remote value
+     - Passes
+   * - reroute_one_bank
+     - Design-review case 9. 400 loads of warm lines, each issued on a wrong
+       port, three quarters of them into bank 2. The first data must come
+       no later than 8 cycles after issue (4 to E2, two reroutes ahead, 2 to
+       the port), and the reroute counter must count every load
+     - Passes (5 to 7 cycles)
+   * - sfence_stale_walk
+     - Second-review case 5. The walker reads the old page table, an
+       SFENCE.VMA of the page is accepted before its answer, and the table
+       is changed. The load must walk again, and every access must use the
+       new page
+     - Passes
+   * - m1_short_link_reset
+     - A WRITE accepted and not acknowledged, a one-cycle reset, and an L2
+       that notices the reset 30 cycles late and offers the old WRITE_ACK
+       meanwhile. No response may be taken while ``link_active_o`` is low
+     - Passes
+   * - m2_fill_in_probe_window
+     - A READ held on the port until a remote write's PROBE, then a FILL
+       before the acknowledgement. Needs a second PROBE after the FILL, and
+       later loads must return the remote value
+     - Passes
+   * - m3_alias_read
+     - A store committed while the READ through alias A0 is outstanding, a
+       READ through A1 while bank 2 is kept busy, and a load through A0
+     - Passes
+   * - m6_probe_over_write_buffer
+     - A committed store held in the write buffer by a busy bank, its WRITE,
+       a remote write of the same bytes, and a younger load of them, which
+       must return the remote value
+     - Fails (known issue)
+   * - m7_writes_behind_read
+     - A READ held on the port while two stores to its line commit and
+       their WRITE queues behind it. The last load must return the stores'
+       bytes
+     - Passes
+
 Corner cases
 ------------
 
@@ -421,8 +491,8 @@ on the Interface and Design pages.
      - A probe during a mode switch with an older load waiting for a walk
      - Planned, mode switching not in this release
    * - A walk outstanding at SFENCE.VMA installs the old translation
-     - Stale-walk case of ``dv/unit/dtlb``
-     - Passes; the top-level case is planned
+     - Stale-walk case of ``dv/unit/dtlb`` and ``sfence_stale_walk``
+     - Both pass
    * - A younger load performs before an AMO to its address
      - An AMO followed by a load of its address issued first
      - Planned, atomics not in this release
