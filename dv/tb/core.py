@@ -13,6 +13,7 @@ from .structs import (
     LOAD_DATA,
     MEM_LOAD,
     MEM_STORE,
+    PREDICT_SLOT,
     REDISPATCH,
     SIZE_CODE,
     SLICES,
@@ -53,6 +54,7 @@ class CoreConfig:
     load_commit_limits: tuple = (1, 2, 3, 4, 4, 4)
     store_commit_limits: tuple = (1, 2, 2)
     commit_delay: int = 0
+    await_prediction: bool = True
 
 
 @dataclass
@@ -80,6 +82,14 @@ class CoreUop:
     tval: int = 0
     redispatches: int = 0
     issue_word: int = 0
+    dispatch_cycle: int | None = None
+    commit_cycle: int | None = None
+    prediction: object = None
+    nfs: bool = False
+    any_port: bool = False
+    issues: list = field(default_factory=list)
+    cycle4: str | None = None
+    cycle4_data: int | None = None
     history: list = field(default_factory=list)
 
     @property
@@ -141,15 +151,26 @@ class CoreModel(Component):
             "wrong_path_flushes": 0,
             "traps": 0,
             "mispredicts": 0,
+            "redispatch_skip_stb1": 0,
+            "predictions": 0,
+            "bank_predictions": 0,
+            "bank_predictions_right": 0,
+            "nfs_predictions": 0,
+            "store_set_waits": 0,
+            "store_set_held_cycles": 0,
         }
         self.load_latencies = []
         self.issue_cycles = []
         self.trap_causes = []
         self.retired_stores = {}
+        self.retired_loads = {}
         self.rob_history = {}
         self.check_latencies = []
         self.listeners = []
         self.enabled = True
+        self.commit_filter = None
+        self.predict_group = None
+        self.offered = None
 
     # State queries
     def done(self):
@@ -182,13 +203,28 @@ class CoreModel(Component):
         for uop in self.window:
             if uop.seq == seq:
                 return uop
-        return self.retired_stores.get(seq)
+        return self.retired_stores.get(seq) or self.retired_loads.get(seq)
 
     def index_of(self, uop):
         for index, each in enumerate(self.window):
             if each is uop:
                 return index
         return None
+
+    def prediction_summary(self):
+        """Bank prediction accuracy and loads issued per cycle, as one line."""
+        stats = self.stats
+        issues = sorted(self.issue_cycles)
+        span = issues[-1] - issues[0] + 1 if issues else 0
+        rate = len(issues) / span if span else 0.0
+        right = stats["bank_predictions_right"]
+        total = stats["bank_predictions"]
+        accuracy = f"{100.0 * right / total:.1f}% ({right} of {total})" if total else "no valid prediction"
+        return (
+            f"bank prediction accuracy {accuracy}, {stats['nfs_predictions']} NFS stores, "
+            f"{stats['store_set_waits']} store-set waits, {len(issues)} loads issued in {span} cycles "
+            f"({rate:.3f} loads per cycle)"
+        )
 
     # Reset
     def reset(self):
@@ -202,6 +238,8 @@ class CoreModel(Component):
         self.window = survivors
         self.dispatch_ptr = 0
         self.group = None
+        self.predict_group = None
+        self.offered = None
         self.ports = [None] * SLICES
         self.pending_flushes = []
         self.flush_now = None
@@ -217,6 +255,11 @@ class CoreModel(Component):
         uop.first_data_cycle = None
         uop.complete_cycle = None
         uop.exception = False
+        uop.prediction = None
+        uop.nfs = False
+        uop.any_port = False
+        uop.cycle4 = None
+        uop.cycle4_data = None
 
     # Drive
     def drive(self):
@@ -331,7 +374,8 @@ class CoreModel(Component):
             offset=offset & 0xFFF,
             store_data=uop.op.data if uop.op.is_store else 0,
             pred_bank=uop.pred_bank,
-            skip_stb1=int(uop.skip_stb1),
+            skip_stb1=int(uop.skip_stb1 and uop.is_load),
+            nfs=int(uop.nfs),
         )
 
     def _flushed_by_now(self, uop, index=None):
@@ -351,10 +395,12 @@ class CoreModel(Component):
             if uop is None and self.rng.random() < self.config.issue_rate:
                 if candidates is None:
                     candidates = self._issue_candidates()
-                mine = [c for c in candidates if c.port == port]
+                mine = [c for c in candidates if c.port == port or c.any_port]
                 if mine:
                     uop = self.rng.choice(mine)
                     candidates.remove(uop)
+                    if uop.any_port:
+                        uop.port = port
                     self.ports[port] = uop
                     uop.issue_word = self._issue_fields(uop)
             if uop is not None:
@@ -371,12 +417,28 @@ class CoreModel(Component):
         for index, uop in enumerate(self.window[: self.dispatch_ptr]):
             if uop.state != DISPATCHED or id(uop) in on_port or self._flushed_by_now(uop, index):
                 continue
+            if self.config.await_prediction and self.env.cycle - uop.dispatch_cycle < 2:
+                continue
+            if self._store_set_holds(uop):
+                self.stats["store_set_held_cycles"] += 1
+                continue
             if self.issue_filter is not None and not self.issue_filter(self, uop):
                 continue
             eligible.append(uop)
             if len(eligible) >= self.config.issue_window:
                 break
         return eligible
+
+    def _store_set_holds(self, uop):
+        """Hold a load until the store that its prediction names has issued."""
+        prediction = uop.prediction
+        if not uop.is_load or prediction is None or not prediction.wait_valid:
+            return False
+        index = self.index_of(uop)
+        for older in self.window[:index]:
+            if older.op.is_store and older.state != PENDING and older.sq_id == prediction.wait_sq_id:
+                return older.state == DISPATCHED
+        return False
 
     def _drive_commit(self):
         loads = []
@@ -393,6 +455,8 @@ class CoreModel(Component):
                 if uop.is_load and getattr(self, "redispatch_pending", False):
                     break
                 if self.env.cycle - uop.complete_cycle <= self.config.commit_delay:
+                    break
+                if self.commit_filter is not None and not self.commit_filter(self, uop):
                     break
                 if uop.exception:
                     self._trap(uop)
@@ -428,6 +492,7 @@ class CoreModel(Component):
         bus = self.bus
         if self.env.in_reset:
             return
+        self._sample_predict()
         self._sample_dispatch()
         self._sample_issue()
         self._sample_load_data()
@@ -437,6 +502,36 @@ class CoreModel(Component):
         if self.flush_now is not None:
             self._apply_flush(*self.flush_now)
             self.flush_now = None
+
+    def _sample_predict(self):
+        """Apply predict_o to the group accepted in the previous cycle."""
+        group = self.predict_group
+        self.predict_group = None
+        if group is None:
+            return
+        words = unpack_array(self.bus.get("predict_o"), PREDICT_SLOT.width, DISPATCH_WIDTH)
+        for slot, uop in enumerate(group):
+            prediction = PREDICT_SLOT.unpack(words[slot])
+            if not prediction.valid or uop.state == PENDING:
+                continue
+            uop.prediction = prediction
+            self.stats["predictions"] += 1
+            uop.history.append(("predict", self.env.cycle, prediction.bank, prediction.nfs, prediction.wait_valid))
+            if prediction.wait_valid and uop.is_load:
+                self.stats["store_set_waits"] += 1
+            if uop.op.is_store and prediction.nfs:
+                self.stats["nfs_predictions"] += 1
+                uop.nfs = True
+                uop.any_port = uop.state == DISPATCHED
+                uop.pred_bank = prediction.bank
+                continue
+            self.stats["bank_predictions"] += 1
+            if prediction.bank == bank_of(uop.op.va, self.config.banks):
+                self.stats["bank_predictions_right"] += 1
+            uop.port = prediction.bank
+            if self.port_filter is not None:
+                uop.port = self.port_filter(self, uop, uop.port)
+            uop.pred_bank = uop.port
 
     def _sample_dispatch(self):
         bus = self.bus
@@ -450,6 +545,7 @@ class CoreModel(Component):
             if self.config.check_ids:
                 self._check_ids(uop)
             uop.state = DISPATCHED
+            uop.dispatch_cycle = self.env.cycle
             uop.history.append(("dispatch", self.env.cycle))
             bank = bank_of(uop.op.va, self.config.banks)
             uop.port = bank
@@ -461,6 +557,7 @@ class CoreModel(Component):
             uop.pred_bank = uop.port
         self.dispatch_ptr += len(self.group)
         self.stats["dispatched"] += len(self.group)
+        self.predict_group = self.group
         self.group = None
         self.env.progress()
         self._schedule_wrong_path()
@@ -492,6 +589,9 @@ class CoreModel(Component):
             uop.issue_cycle = self.env.cycle
             uop.data = None
             uop.first_data_cycle = None
+            uop.cycle4 = None
+            uop.cycle4_data = None
+            uop.issues.append((self.env.cycle, port, uop.skip_stb1 and uop.is_load))
             uop.history.append(("issue", self.env.cycle, port))
             self.ports[port] = None
             self.stats["issued"] += 1
@@ -510,6 +610,9 @@ class CoreModel(Component):
                 continue
             data = LOAD_DATA.unpack(words[slice_index])
             if data.cancel:
+                uop = self.find_load(data.lq_id)
+                if uop is not None and uop.state == ISSUED and self._cycle4(uop, slice_index) and uop.cycle4 is None:
+                    uop.cycle4 = "cancel"
                 continue
             uop = self.find_load(data.lq_id)
             if uop is None or uop.state not in (ISSUED, COMPLETED):
@@ -519,11 +622,17 @@ class CoreModel(Component):
                 self.env.error(f"load data on slice {slice_index} after completion of {uop.describe()}")
             uop.data = data.data
             uop.data_cycle = self.env.cycle
+            if self._cycle4(uop, slice_index):
+                uop.cycle4 = "data"
+                uop.cycle4_data = data.data
             if uop.first_data_cycle is None:
                 uop.first_data_cycle = self.env.cycle
             uop.history.append(("data", self.env.cycle, slice_index, data.data))
             for listener in self.listeners:
                 listener("data", uop, slice_index)
+
+    def _cycle4(self, uop, slice_index):
+        return self.env.cycle == uop.issue_cycle + 4 and slice_index == uop.port
 
     def _sample_complete(self):
         word = self.bus.get("complete_o")
@@ -562,23 +671,42 @@ class CoreModel(Component):
         bus = self.bus
         # No load may commit while a redispatch request is presented
         self.redispatch_pending = bool(bus.get("redispatch_valid_o"))
-        if bus.get("redispatch_valid_o") and not bus.get("redispatch_ready_i"):
-            offered = self.find_rob(REDISPATCH.unpack(bus.get("redispatch_o")).rob_id)
-            if offered is not None:
-                offered.history.append(("redispatch_offered", self.env.cycle))
-        if not (bus.get("redispatch_valid_o") and bus.get("redispatch_ready_i")):
+        previous = self.offered
+        self.offered = None
+        if not bus.get("redispatch_valid_o"):
             return
         request = REDISPATCH.unpack(bus.get("redispatch_o"))
         uop = self.find_rob(request.rob_id)
+
+        # Check a request left waiting: it may only move to an older load, and falls once its load is flushed
+        if previous is not None and self.index_of(previous) is not None and previous.state != PENDING:
+            if uop is None or self.index_of(uop) > self.index_of(previous):
+                named = "an unknown rob id" if uop is None else uop.describe()
+                self.env.error(f"redispatch request for {previous.describe()} replaced by one for {named}, which is not older")
+        elif previous is not None and uop is None:
+            self.env.error(f"redispatch request for rob id {request.rob_id} still presented after a flush removed {previous.describe()}")
+        if not bus.get("redispatch_ready_i"):
+            if uop is not None:
+                uop.history.append(("redispatch_offered", self.env.cycle))
+                self.offered = uop
+            return
+
         if uop is None:
             self.env.error(f"redispatch for unknown rob id {request.rob_id}")
         self.env.check(
             uop.lq_id == request.lq_id and uop.sq_id == request.sq_id,
             f"redispatch ids lq {request.lq_id:#x} sq {request.sq_id:#x} do not match {uop.describe()}",
         )
+        self.env.check(uop.is_load, f"redispatch names {uop.describe()}, which is not a load")
+
+        # A load issued with skip_stb1 never fails for forwarding again
+        if request.skip_stb1 and uop.issues and uop.issues[-1][2] and uop.state != PENDING:
+            self.env.soft_error(f"redispatch with skip_stb1 for {uop.describe()}, which was issued with skip_stb1 set")
         uop.history.append(("redispatch", self.env.cycle, request.skip_stb1))
         uop.redispatches += 1
         self.stats["redispatches"] += 1
+        if request.skip_stb1:
+            self.stats["redispatch_skip_stb1"] += 1
         low, high = self.config.flush_delay
         due = self.env.cycle + self.rng.randint(low, high)
         self.pending_flushes.append((uop, bool(request.skip_stb1), "redispatch", due))
@@ -592,6 +720,7 @@ class CoreModel(Component):
             return
         committed = {id(uop) for uop in loads + stores}
         for uop in loads:
+            uop.commit_cycle = self.env.cycle
             expected = self.outcomes[uop.seq]
             if expected.faults:
                 self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")
@@ -608,9 +737,11 @@ class CoreModel(Component):
                     f"{uop.describe()} returned {seen}, the model expects {expected.value:#018x} [{trace}]{older}"
                 )
             self.stats["loads_committed"] += 1
+            self.retired_loads[uop.seq] = uop
             for listener in self.listeners:
                 listener("commit", uop, 0)
         for uop in stores:
+            uop.commit_cycle = self.env.cycle
             expected = self.outcomes[uop.seq]
             if expected.faults:
                 self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")
@@ -629,6 +760,8 @@ class CoreModel(Component):
         index = self.index_of(target)
         if index is None:
             return
+        for listener in self.listeners:
+            listener("flush", target, kind)
         if kind == "redispatch":
             target.skip_stb1 = target.skip_stb1 or skip_stb1
         elif kind == "wrong_path":

@@ -82,3 +82,96 @@ def conflict_free_loads(count, lines_per_bank=8, base=DATA_BASE):
         va = base + LINE * (4 * line + bank) + 8 * ((index // 32) % 8)
         ops.append(MemOp(LOAD, va, 8))
     return ops
+
+
+def _granule_store(rng, granule, taken=()):
+    """A store inside one granule that avoids the bytes in taken."""
+    for _ in range(16):
+        size = rng.choice((1, 2, 4, 8))
+        offset = rng.randrange(0, 9 - size)
+        if rng.random() < 0.6:
+            offset -= offset % size
+        span = set(range(offset, offset + size))
+        if not span & set(taken):
+            return MemOp(STORE, granule + offset, size, rng.getrandbits(8 * size)), span
+    return None, set()
+
+
+def forwarding_stream(rng, count, lines, store_fraction=0.3, reuse=0.75, reach=24, quiet=48, bank_cap=12, bank_window=64):
+    """Granule-contained loads and stores in which most loads read a store of the last reach ops.
+
+    A new store goes to a granule that no op touched in the last quiet ops, so
+    a younger store rarely meets a load that is still waiting. At most
+    bank_cap stores go to one bank in any bank_window consecutive ops.
+    """
+    ops = []
+    granules = [line + 8 * index for line in lines for index in range(8)]
+    last_touch = {}
+    recent_stores = []
+    bank_history = []
+    while len(ops) < count:
+        index = len(ops)
+        if rng.random() < store_fraction:
+            recent_banks = [bank for position, bank in bank_history if position > index - bank_window]
+            for _ in range(32):
+                granule = rng.choice(granules)
+                bank = (granule >> 6) & 3
+                if index - last_touch.get(granule, -quiet) < quiet or recent_banks.count(bank) >= bank_cap:
+                    continue
+                first, span = _granule_store(rng, granule)
+                group = [first]
+                if rng.random() < 0.35 and recent_banks.count(bank) + 1 < bank_cap:
+                    second, _ = _granule_store(rng, granule, span)
+                    if second is not None:
+                        group.append(second)
+                for store in group:
+                    last_touch[granule] = len(ops)
+                    recent_stores.append((len(ops), granule))
+                    bank_history.append((len(ops), bank))
+                    ops.append(store)
+                break
+            continue
+        candidates = [(position, granule) for position, granule in recent_stores if position >= index - reach]
+        recent_stores = candidates
+        if candidates and rng.random() < reuse:
+            position, granule = rng.choice(candidates)
+            store = ops[position]
+            shape = rng.random()
+            if shape < 0.4:
+                va, size = store.va, store.size
+            elif shape < 0.7:
+                size = rng.choice([s for s in (1, 2, 4, 8) if s <= store.size])
+                va = store.va + rng.randrange(store.size - size + 1)
+            else:
+                size = rng.choice([s for s in (2, 4, 8) if s >= store.size] or [8])
+                low = max(granule, store.va + store.size - size)
+                high = min(store.va, granule + 8 - size)
+                va = rng.randint(low, high)
+            last_touch[granule] = index
+            ops.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
+            continue
+        granule = rng.choice(granules)
+        size = rng.choice((1, 2, 4, 8))
+        ops.append(MemOp(LOAD, granule + size * rng.randrange(8 // size), size, is_unsigned=rng.random() < 0.5))
+    return ops[:count]
+
+
+def split_pairs(rng, count, base=DATA_BASE):
+    """Split stores each read back by loads across a granule, a line (and bank) or a page."""
+    ops = []
+    for index in range(count):
+        kind = index % 3
+        size = rng.choice((2, 4, 8))
+        if kind == 0:
+            granule = rng.choice([g for g in range(8, 512) if g % 8 != 7])
+            va = base + 8 * granule + 8 - rng.randrange(1, size)
+        elif kind == 1:
+            va = base + LINE * rng.randrange(1, 64) - rng.randrange(1, size)
+        else:
+            va = base + PAGE * rng.randrange(1, 4) - rng.randrange(1, size)
+        ops.append(MemOp(STORE, va, size, rng.getrandbits(8 * size)))
+        ops.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
+        first = rng.randrange(va, va + size)
+        ops.append(MemOp(LOAD, first, 1, is_unsigned=True))
+        ops.append(MemOp(LOAD, (va - 8) & ~7, 8) if kind == 2 else MemOp(LOAD, va & ~7, 8))
+    return ops
