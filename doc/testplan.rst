@@ -26,9 +26,15 @@ are both high.
        random timing, on the port of VA[7:6], or on another port to force a
        reroute. Commits completed loads and stores in program order, up to
        four and two a cycle. Answers a redispatch request by flushing to the
-       load's identifiers and dispatching again from it. Dispatches blocks of
+       load's identifiers and dispatching again from it, with ``skip_stb1``
+       set on the load when the request asked for it. Dispatches blocks of
        wrong-path µops and flushes them itself. Takes a trap on a µop that
-       completes with an exception.
+       completes with an exception. Issues nothing before the cycle after
+       ``predict_o`` has given the predictions of its group. A valid
+       prediction replaces the core's own: a load or store is issued on the
+       predicted bank's port, a store predicted not to forward on any free
+       port with ``nfs`` set, and a load with a store-set wait is held until
+       that store has issued.
    * - L2
      - Performs each request when it accepts it and answers after a settable
        latency (20 cycles by default), with write acknowledgements in order.
@@ -157,6 +163,102 @@ assertions on. Random tests use fixed seeds.
    * - check_latency
      - Random loads of cached lines
 
+Forwarding tests
+----------------
+
+The forwarding tests are in ``dv/tb/forward_tests.py``. They warm their lines
+first, so that every miss they see comes from the store buffers. A load
+*needs forwarding* when one of its bytes comes, by the reference model, from
+a store that the core had not committed when the load first issued. STB1
+*serves* such a load when its first issue returns non-cancelled data on its
+own port in cycle 4, that data is the committed value, and no redispatch
+follows. Every miss is printed with the cause seen at the ports: cancelled or
+absent in cycle 4, data replaced later, a redispatch with or without
+``skip_stb1``, a rerouted issue, a source store issued after the load, 16 or
+more stores into the bank since the source store, or a younger store to the
+same bytes issued first.
+
+Some tests keep the core inside the conditions that forwarding assumes. A
+load then waits until each in-flight store it reads has issued at least 4
+cycles earlier (3 in the coverage stream), which is what a perfect
+store-set prediction gives, and overlapping stores issue in program order. A
+store may also be held in STB2 until the loads that read it have issued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and pass condition
+   * - load_from_two_stores_in_stb1
+     - 96 rounds of two single-byte stores into a cached granule and a load
+       of the whole granule. Both stores are in STB2 and issued 4 or more
+       cycles before the load. Every load must return in cycle 4.
+   * - stb1_overwritten_store
+     - 8 rounds of a store, 17 stores to other lines of the same bank and a
+       load of the first store, issued in program order with commits held.
+       Every load must be redispatched with ``skip_stb1``, issued again with
+       ``skip_stb1`` set and return the store's value.
+   * - reroute_during_stb1_purge
+     - Rounds of a store, a wrong-path block of stores to the same bytes
+       and a load of them, and rounds in which a load issues ahead of an
+       older store to its bytes. Wrong-path stores and half of the others
+       are issued on a wrong port and wrong-path blocks are flushed 0 to 3
+       cycles after dispatch. At least 20 wrong-path flushes and 5 redispatch
+       flushes must meet a store in its first 3 cycles after a wrong-port
+       issue. No load may return in cycle 4 bytes of a store removed before
+       the load issued.
+   * - split_forwarding
+     - 120 stores across a granule, a line (and so a bank) or a page, each
+       read back by a load of the same bytes, a byte load and a granule
+       load, with the stores held in STB2. No load may be redispatched with
+       ``skip_stb1``.
+   * - forward_latency
+     - 48 isolated store and load pairs and 48 hits on cached lines.
+       Prints both latencies, which must be 4 cycles for every load.
+   * - older_store_after_forwarded_load
+     - Counterexample M5 of the store pipeline model with STB1: a store, a
+       load of its bytes issued 4 cycles later, and an older store to the
+       same bytes issued once the load has returned data, with commits ready
+       at once. At least half of the loads must be redispatched, and every
+       load must retire with the older store's value.
+   * - stb1_coverage
+     - The coverage stream below, 3,000 µops. Prints the STB1 coverage
+       figure and every miss, and fails below 98%.
+   * - predicted_stream
+     - The coverage stream, 2,000 µops, issued by the core's use of
+       ``predict_o`` without the store-set discipline. Prints the bank
+       prediction accuracy and loads per cycle, and fails if no prediction
+       is ever valid.
+
+The other counterexamples of the store pipeline model (M6 and M7) concern
+the write buffer, the drain and the MSHR and do not involve STB1.
+
+Every test adds the ``CSL_SEED`` value minus one to its stream seed, so you
+can run another stream with, for example::
+
+   CSL_SEED=5 bash tools/sim_tb.sh forward_tests:stb1_coverage
+
+Coverage stream
+~~~~~~~~~~~~~~~
+
+The coverage stream is built by ``forwarding_stream`` in
+``dv/tb/streams.py`` over 64 cached lines of one page. 30% of its µops are
+stores, 35% of them followed at once by a second store to other bytes of
+the same granule. A store goes to a granule that no µop touched in the
+previous 48, and no bank takes more than 12 stores in any 64 consecutive
+µops. 75% of the loads read a store of the previous 24 µops: the same bytes,
+part of them, or a wider access that adds cache bytes. The others read a
+random granule. Every access lies inside one granule, because a split load
+returns its data through a replay slot and never in cycle 4.
+
+The core dispatches with probability 0.8 a cycle, issues with 0.8 a port,
+commits with 0.6 a cycle and predicts every bank correctly. Only loads
+whose youngest in-flight source store issued at most 24 cycles before them
+are counted. The test also prints how many loads found 16 or more stores
+allocated in their bank since their source store, which breaks the
+stream's rate of at most 16 forwarding stores per STB1 within 24 cycles.
+
 Measurements
 ------------
 
@@ -179,6 +281,19 @@ its target fails its test.
    * - STB2 check after the bank access
      - Completion cycle minus issue cycle minus 2
      - At most 4 for every load
+   * - Load-to-use latency of an STB1 forward
+     - Cycles from issue acceptance to the first non-cancelled return of a
+       load that needs forwarding (``forward_latency``)
+     - 4 for every load
+   * - STB1 coverage
+     - Loads served from STB1 over loads that need forwarding, reuse
+       distance up to 24 cycles (``stb1_coverage``)
+     - At least 98%
+   * - Bank prediction accuracy, loads per cycle
+     - Valid bank predictions that name the bank of the address, and loads
+       issued over the cycles from the first to the last
+       (``predicted_stream``)
+     - Printed only
 
 Cover points
 ------------
@@ -215,6 +330,22 @@ models' events. Each test writes its coverage database to
    * - top.core.event
      - Redispatch, redispatch of a completed load, wrong-path flush, trap,
        mispredicted issue
+   * - top.forward.sources
+     - Bytes of a committed load by the reference model: no in-flight store,
+       one in-flight store, several, one with cache bytes, several with cache
+       bytes
+   * - top.forward.check
+     - First issue of the load at the ports: data in cycle 4, cancelled, no
+       return in cycle 4, cycle-4 data replaced, redispatch with
+       ``skip_stb1``, other redispatch, flushed by an older µop
+   * - top.forward.sources_x_check
+     - Sources crossed with check outcome
+   * - top.forward.case
+     - Two stores and cache bytes in cycle 4, a source store followed by 16
+       or more stores into its bank (and its retry with ``skip_stb1``), a
+       flush meeting a wrong-port store in its first 3 cycles (wrong-path or
+       redispatch flush), and a forwarding load split across a granule, a
+       line or a page
 
 Corner cases
 ------------
@@ -230,11 +361,15 @@ cover point that records them.
      - Status
    * - A load assembled from two stores and cache bytes
      - Reached by load_from_two_stores_and_cache, bin
-       ``two_stores_and_memory`` of top.load.sources
+       ``two_stores_and_memory`` of top.load.sources. With the stores in
+       STB1 and data in cycle 4, load_from_two_stores_in_stb1, bin
+       ``two_stores_and_cache_in_cycle4`` of top.forward.case
    * - STB1 overwriting the very store a load needs
-     - Not reachable, because this release has no STB1
+     - stb1_overwritten_store, bins ``store_left_stb1`` and
+       ``store_left_stb1_retried`` of top.forward.case
    * - A bank reroute during an STB1 purge
-     - Not reachable, because this release has no STB1
+     - reroute_during_stb1_purge, bins ``reroute_at_wrong_path_flush`` and
+       ``reroute_at_redispatch_flush`` of top.forward.case
    * - An invalidation hitting a performed, unretired load during a switch
        to TSO
      - Not reachable, because this release has no ordering-mode register

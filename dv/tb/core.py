@@ -597,6 +597,8 @@ class CoreModel(Component):
             self.stats["issued"] += 1
             if uop.is_load:
                 self.issue_cycles.append(self.env.cycle)
+            for listener in self.listeners:
+                listener("issue", uop, port)
             self.env.progress()
 
     def _sample_load_data(self):

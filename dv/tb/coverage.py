@@ -5,6 +5,8 @@ import pathlib
 
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
+from .forwarding import STB1_ENTRIES, ForwardMonitor
+
 SOURCE_BINS = ["memory", "one_store", "one_store_and_memory", "stores", "two_stores_and_memory"]
 CROSSING_BINS = ["inside", "granule", "line", "page"]
 CAUSE_BINS = [5, 7, 13, 15]
@@ -22,11 +24,21 @@ L2_EVENTS = [
     "reset_with_misses_and_probes",
 ]
 CORE_EVENTS = ["redispatch", "wrong_path_flush", "trap", "mispredicted_issue", "redispatch_of_completed_load"]
+FORWARD_SOURCE_BINS = ["none", "one_store", "stores", "one_store_and_cache", "stores_and_cache"]
+CHECK_BINS = ["cycle4", "cancelled", "no_return", "cycle4_replaced", "redispatch_skip_stb1", "redispatch_other", "flushed"]
+FORWARD_CASES = [
+    "two_stores_and_cache_in_cycle4",
+    "store_left_stb1",
+    "store_left_stb1_retried",
+    "reroute_at_wrong_path_flush",
+    "reroute_at_redispatch_flush",
+    "split_granule",
+    "split_line",
+    "split_page",
+]
 
 # Corner cases of the requirements that this release cannot reach from its ports
 UNREACHABLE = [
-    "STB1 overwriting the very store a load needs (no STB1 in this release)",
-    "bank reroute during an STB1 purge (no STB1 in this release)",
     "invalidation of a performed, unretired load during a switch to TSO (no mode-switch register)",
     "bank fence with a fill in flight (no bank configuration register)",
     "LR/SC across a mode switch (no LR/SC and no mode switch)",
@@ -91,6 +103,34 @@ def sample_core(name):
     pass
 
 
+@CoverPoint("top.forward.sources", xf=lambda record: record.sources, bins=FORWARD_SOURCE_BINS)
+@CoverPoint("top.forward.check", xf=lambda record: record.outcome, bins=CHECK_BINS)
+@CoverCross("top.forward.sources_x_check", items=["top.forward.sources", "top.forward.check"])
+def sample_forward(record):
+    pass
+
+
+@CoverPoint("top.forward.case", xf=lambda name: name, bins=FORWARD_CASES)
+def sample_forward_case(name):
+    pass
+
+
+def forward_cases(record, uop):
+    """Name the test plan's forwarding cases that a committed load reached."""
+    cases = []
+    if not record.needs_forwarding:
+        return cases
+    if record.sources == "stores_and_cache" and record.outcome == "cycle4":
+        cases.append("two_stores_and_cache_in_cycle4")
+    if record.bank_stores >= STB1_ENTRIES:
+        cases.append("store_left_stb1")
+        if uop.issues[-1][2]:
+            cases.append("store_left_stb1_retried")
+    if record.crossing != "inside":
+        cases.append(f"split_{record.crossing}")
+    return cases
+
+
 def attach(harness):
     """Sample the cover points from the models' events."""
     def on_core(event, uop, detail):
@@ -106,6 +146,17 @@ def attach(harness):
                 sample_core("redispatch_of_completed_load")
 
     harness.core.listeners.append(on_core)
+
+    def on_forward(event, record, uop):
+        if event == "load":
+            sample_forward(record)
+            for name in forward_cases(record, uop):
+                sample_forward_case(name)
+        elif event == "reroute_at_flush":
+            sample_forward_case("reroute_at_wrong_path_flush" if record == "wrong_path" else "reroute_at_redispatch_flush")
+
+    harness.forward = ForwardMonitor(harness)
+    harness.forward.listeners.append(on_forward)
 
     def on_l2(event, *args):
         if event == "fill":

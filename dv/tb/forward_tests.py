@@ -8,7 +8,7 @@ import cocotb
 from ..model.refmodel import LOAD, STORE, MemOp
 from . import streams
 from .core import COMPLETED, ISSUED, PENDING, CoreConfig, bank_of
-from .forwarding import DATA_CYCLE, REUSE_CYCLES, Discipline, ForwardMonitor, HoldStores, crossing_of, overlaps
+from .forwarding import DATA_CYCLE, REUSE_CYCLES, Discipline, HoldStores, crossing_of, overlaps
 from .top_tests import drain, finish, make, start, until, warm
 
 # Offset of every stream seed, so that CSL_SEED=N gives another run
@@ -38,6 +38,13 @@ KNOWN_FAILURES = {
     "stb1_coverage": "STB1 is not built, so no load that needs forwarding is served in cycle 4",
     "predicted_stream": "the predictors are not built, so predict_o is never valid",
 }
+
+
+def phase_monitor(harness):
+    """The forwarding monitor, cleared of the loads of earlier phases."""
+    monitor = harness.forward
+    monitor.restart()
+    return monitor
 
 
 def seeded(base):
@@ -95,7 +102,7 @@ async def load_from_two_stores_in_stb1(dut):
     core = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(mispredict=0.0))
     core.issue_filter = Discipline(program, core.outcomes, gap=DATA_CYCLE, hold_younger_stores=True)
     core.commit_filter = HoldStores(program, core.outcomes)
-    monitor = ForwardMonitor(harness)
+    monitor = phase_monitor(harness)
     await settle(harness, core, "the rounds")
 
     # Every load must return in cycle 4 from STB1
@@ -153,7 +160,7 @@ async def stb1_overwritten_store(dut):
         return core.env.cycle - load.issues[0][0] > 120
 
     core.commit_filter = hold
-    monitor = ForwardMonitor(harness)
+    monitor = phase_monitor(harness)
     await settle(harness, core, "the rounds")
 
     # Each load must be redispatched with skip_stb1 and retried with it set
@@ -241,11 +248,10 @@ async def reroute_during_stb1_purge(dut):
         return hold_store(core, uop) and discipline(core, uop)
 
     core.issue_filter = issue
-    monitor = ForwardMonitor(harness)
+    monitor = phase_monitor(harness)
 
     # Watch for cycle-4 data of a store that a flush had already removed
     stale = []
-    reroutes_at_flush = []
 
     def on_data(event, uop, detail):
         if event != "data" or uop.seq is None or core.env.cycle != uop.issue_cycle + DATA_CYCLE:
@@ -267,21 +273,12 @@ async def reroute_during_stb1_purge(dut):
                 stale.append(f"load #{uop.seq} in cycle {core.env.cycle} returned {uop.data:#x} with bytes of a store removed in cycle {removed_cycle}")
                 return
 
-    def on_flush(event, target, kind):
-        if event != "flush":
-            return
-        now = core.env.cycle
-        for uop in core.window:
-            if uop.op.is_store and uop.issue_cycle is not None and 0 <= now - uop.issue_cycle <= 3 and uop.port != bank_of(uop.op.va, 4):
-                reroutes_at_flush.append((now, kind, uop.wrong_path))
-
     core.listeners.append(on_data)
-    core.listeners.append(on_flush)
     await settle(harness, core, "the rounds")
 
     # Report the purges that met a reroute, and any stale forward
     kinds = {}
-    for _, kind, _ in reroutes_at_flush:
+    for _, kind, _ in monitor.reroutes_at_flush:
         kinds[kind] = kinds.get(kind, 0) + 1
     harness.log.info("flushes with a mispredicted store in its first 3 cycles after issue: %s", kinds or "none")
     harness.log.info("%d loads returned bytes of a removed store in cycle 4", len(stale))
@@ -308,7 +305,7 @@ async def split_forwarding(dut):
     core = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(mispredict=0.0))
     core.issue_filter = Discipline(program, core.outcomes, gap=DATA_CYCLE, hold_younger_stores=True)
     core.commit_filter = HoldStores(program, core.outcomes)
-    monitor = ForwardMonitor(harness)
+    monitor = phase_monitor(harness)
     await settle(harness, core, "the split pairs")
 
     # Every load of an in-flight split store passes without a skip_stb1 redispatch
@@ -350,11 +347,11 @@ async def forward_latency(dut):
     core = harness.new_phase(program, streams.plain_stream(program), core=config)
     core.issue_filter = Discipline(program, core.outcomes, gap=DATA_CYCLE)
     core.commit_filter = HoldStores(program, core.outcomes)
-    monitor = ForwardMonitor(harness)
+    monitor = phase_monitor(harness)
     latency = {}
 
-    def on_commit(record, uop):
-        if record.outcome.startswith("redispatch") or len(uop.issues) != 1:
+    def on_commit(event, record, uop):
+        if event != "load" or record.outcome.startswith("redispatch") or len(uop.issues) != 1:
             return
         kind = "forward" if record.needs_forwarding else "hit"
         latency.setdefault(kind, []).append(uop.first_data_cycle - uop.issues[0][0])
@@ -429,7 +426,7 @@ async def coverage_run(dut, seed, name, config, use_discipline=True, count=3000)
     core = harness.new_phase(program, streams.plain_stream(program), core=config)
     if use_discipline:
         core.issue_filter = Discipline(program, core.outcomes, gap=3)
-    monitor = ForwardMonitor(harness)
+    monitor = phase_monitor(harness)
     await settle(harness, core, "the stream")
     return harness, core, monitor
 

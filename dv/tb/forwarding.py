@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from .core import COMPLETED, DISPATCHED, ISSUED, PENDING, bank_of
+from .core import COMPLETED, DISPATCHED, PENDING, bank_of
 
 # Cycles from a load's issue to its data slot
 DATA_CYCLE = 4
@@ -65,36 +65,45 @@ class ForwardMonitor:
         self.records = []
         self.store_issues = []
         self.removed_stores = []
+        self.reroutes_at_flush = []
         self.listeners = []
         harness.core.listeners.append(self.on_core)
-        harness.env.cycle_hooks.append(self.tick)
-        self.last_window = {}
 
     @property
     def core(self):
         return self.harness.core
 
-    def tick(self):
-        """Record store issues, and the wrong-path stores that a flush removes."""
-        core = self.core
-        current = {}
-        for uop in core.window:
-            if uop.state != PENDING:
-                current[id(uop)] = uop
-        for key, uop in self.last_window.items():
-            if uop.op.is_store and uop.wrong_path and key not in current and uop.issues:
-                self.removed_stores.append((self.harness.env.cycle, uop))
-        self.last_window = current
-        for uop in current.values():
-            if uop.op.is_store and uop.issue_cycle == self.harness.env.cycle and uop.state in (ISSUED, COMPLETED):
-                self.store_issues.append((uop.issue_cycle, bank_of(uop.op.va, 4), uop.nfs, uop))
+    def restart(self):
+        """Forget the loads of an earlier phase."""
+        self.records = []
+        self.store_issues = []
+        self.removed_stores = []
+        self.reroutes_at_flush = []
 
     def on_core(self, event, uop, detail):
-        if event == "commit" and uop.is_load and uop.seq is not None:
+        if event == "issue" and uop.op.is_store:
+            self.store_issues.append((uop.issue_cycle, bank_of(uop.op.va, 4), uop.nfs, uop))
+        elif event == "flush":
+            self.on_flush(uop, detail)
+        elif event == "commit" and uop.is_load and uop.seq is not None:
             record = self.classify(uop)
             self.records.append(record)
             for listener in self.listeners:
-                listener(record, uop)
+                listener("load", record, uop)
+
+    def on_flush(self, target, kind):
+        """Note the wrong-path stores a flush removes and the mispredicted stores it meets."""
+        core = self.core
+        now = self.harness.env.cycle
+        index = core.index_of(target)
+        for uop in core.window[index:]:
+            if uop.op.is_store and uop.wrong_path and uop.state != PENDING and uop.issues:
+                self.removed_stores.append((now, uop))
+        for uop in core.window:
+            if uop.op.is_store and uop.issue_cycle is not None and now - uop.issue_cycle <= 3 and uop.port != bank_of(uop.op.va, 4):
+                self.reroutes_at_flush.append((now, kind, uop.wrong_path))
+                for listener in self.listeners:
+                    listener("reroute_at_flush", kind, uop)
 
     def classify(self, uop):
         core = self.core
