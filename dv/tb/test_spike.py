@@ -20,6 +20,9 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 PROGRAMS = flow.program_names()
 WRONG_PATH_RATE = 0.02
 
+# Loads of in-flight stores that a program with store-to-load reuse must produce
+FORWARDING_MINIMUM = {"forward": 100}
+
 
 def timing(seed):
     """Random core and L2 timing with backpressure."""
@@ -35,6 +38,18 @@ def load_image(harness, ops, image):
     harness.model = ReferenceModel(harness.memory, harness.tables, harness.xlate)
     harness.outcomes = harness.model.run(ops)
     harness.core.outcomes = harness.outcomes
+
+
+def report_forwarding(harness, name, minimum):
+    """Print how many loads read an in-flight store, and fail below the program's minimum."""
+    records = harness.forward.records
+    needed = [record for record in records if record.needs_forwarding]
+    served = [record for record in needed if record.served]
+    harness.log.info(
+        "%s: %d of %d loads read an in-flight store, %d of them in cycle 4", name, len(needed), len(records), len(served)
+    )
+    if len(needed) < minimum:
+        raise AssertionError(f"{name}: only {len(needed)} loads read an in-flight store, at least {minimum} expected")
 
 
 async def program_case(dut, name):
@@ -58,6 +73,7 @@ async def program_case(dut, name):
             )
 
     await run_program(dut, harness, f"spike_{name}")
+    report_forwarding(harness, name, FORWARDING_MINIMUM.get(name, 0))
 
     # Compare the L2 memory with Spike's final memory
     wrong = [(a, v, harness.memory.read_byte(a)) for a, v in stream.final_bytes() if harness.memory.read_byte(a) != v]
@@ -74,6 +90,7 @@ async def generated_case(dut, seed):
     harness = make(dut, seed, ops, core=core, l2=l2)
     harness.log.info("generated seed %d: %d operations over %d lines", seed, len(ops), len({op.va // 64 for op in ops}))
     await run_program(dut, harness, f"generated_{seed}")
+    report_forwarding(harness, f"generated seed {seed}", 50)
 
 
 def named_test(name, body, argument):
