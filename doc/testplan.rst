@@ -243,9 +243,10 @@ Coverage stream
 ~~~~~~~~~~~~~~~
 
 The coverage stream is built by ``forwarding_stream`` in
-``dv/tb/streams.py`` over 64 cached lines of one page. 30% of its µops are
-stores, 35% of them followed at once by a second store to other bytes of
-the same granule. A store goes to a granule that no µop touched in the
+``dv/tb/streams.py`` over 64 cached lines of one page. Each µop starts a
+store group with probability 0.3, and 35% of the groups add a second store
+to other bytes of the same granule, so about a third of the µops are
+stores. A store goes to a granule that no µop touched in the
 previous 48, and no bank takes more than 12 stores in any 64 consecutive
 µops. 75% of the loads read a store of the previous 24 µops: the same bytes,
 part of them, or a wider access that adds cache bytes. The others read a
