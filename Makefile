@@ -25,7 +25,8 @@ lint:
 	@echo "lint: clean"
 
 # Unit and top-level tests, independent tests in parallel
-test: streams
+test:
+	-python3 -m dv.spike.flow
 	$(PYTEST) dv -q -rfEx --junitxml=$(BUILD)/test-results.xml
 
 test-units:

@@ -1,6 +1,7 @@
 # Build, run in Spike and convert to a dispatch stream
 
 import argparse
+import fcntl
 import json
 import pathlib
 import re
@@ -344,14 +345,21 @@ def make_stream(name, out=None, source=None, timeout=SPIKE_TIMEOUT):
 
 
 def load_stream(name, out=None):
-    """Read a converted stream, making it first when it is missing or older than its inputs."""
+    """Read a converted stream, making it first when it is missing or older than its inputs.
+
+    Parallel tests ask for the same programs, so one caller at a time makes a
+    stream and the others then read it.
+    """
     out = out or BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
     path = out / "stream.json"
     inputs = [source_of(name), HERE / "link.ld", HERE / "crt0.S", pathlib.Path(__file__)]
-    if not path.exists() or any(p.stat().st_mtime > path.stat().st_mtime for p in inputs):
-        return make_stream(name, out)
-    with open(path) as handle:
-        return SpikeStream.from_json(json.load(handle))
+    with open(out / "stream.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not path.exists() or any(p.stat().st_mtime > path.stat().st_mtime for p in inputs):
+            return make_stream(name, out)
+        with open(path) as handle:
+            return SpikeStream.from_json(json.load(handle))
 
 
 def main(argv=None):
