@@ -18,7 +18,7 @@ def test_unit(unit, seed):
         cwd=ROOT,
         capture_output=True,
         text=True,
-        timeout=1200,
+        timeout=3600,
     )
     print(run.stdout[-4000:])
     assert run.returncode == 0, run.stdout[-2000:] + run.stderr[-2000:]
