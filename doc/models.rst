@@ -397,9 +397,10 @@ of the run with the default seed and with ``CSL_SEED`` 2 or 3.
        through A0 follows at once.
      - The copy under A0 is invalidated when the A1 READ is sent. The last
        load misses or waits and returns the store's data.
-     - ``m3_alias_read`` passes. Bank 2 is kept busy with hit loads (68 to
-       70 of about 75 cycles) so that the update waits, but the ports cannot
-       show whether it was still waiting when the A1 READ left
+     - ``m3_alias_read`` fails (known issue). The drain writes the store
+       before the first FILL is released, and hit loads keep bank 2 busy so
+       that the update waits. The last load hits the A0 copy and returns the
+       value from before the store
    * - M4
      - LR to X through A0 hits. A load to X through A1 misses, and its READ
        is queued ahead of an SC to X. The other agent writes X. The L2

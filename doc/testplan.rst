@@ -533,9 +533,11 @@ reference model applies the write at that point of the program.
        later loads must return the remote value
      - Passes
    * - m3_alias_read
-     - A store committed while the READ through alias A0 is outstanding, a
-       READ through A1 while bank 2 is kept busy, and a load through A0
-     - Passes
+     - A store committed while the READ through alias A0 is outstanding and
+       written by the drain before that FILL, a READ through A1 while bank 2
+       is kept busy, and a load of the store's bytes through A0, which must
+       return them
+     - Fails (known issue)
    * - m6_probe_over_write_buffer
      - A committed store held in the write buffer by a busy bank, its WRITE,
        a remote write of the same bytes, and a younger load of them, which

@@ -461,7 +461,7 @@ async def m2_fill_in_probe_window(dut):
 
 @cocotb.test()
 async def m3_alias_read(dut):
-    """A READ through a second alias while the first alias holds the line."""
+    """A READ through a second alias while the first alias holds the line and the update waits."""
     rng = random.Random(seed_for(23))
     physical = streams.DATA_BASE + 0xA0_0000
     first_alias = 0x0001_0000
@@ -481,7 +481,7 @@ async def m3_alias_read(dut):
     program = [
         MemOp(STORE, first_alias + offset + 8, 8, rng.getrandbits(64)),
         MemOp(LOAD, first_alias + offset, 8),
-        MemOp(LOAD, second_alias + offset + 8, 8),
+        MemOp(LOAD, second_alias + offset, 8),
         MemOp(LOAD, first_alias + offset + 8, 8),
     ]
     program += [MemOp(LOAD, rng.choice(fillers) + 8 * rng.randrange(8), 8) for _ in range(120)]
@@ -494,36 +494,59 @@ async def m3_alias_read(dut):
     state = {"stage": 0}
     busy = busy_counter(harness, 2)
 
+    # Hold the first FILL until the drain has written the store, so that the second READ can leave at once
     def steps():
         now = harness.env.cycle
         if state["stage"] == 0 and 0 in core.retired_stores:
-            state.update(stage=1, fillers=now)
+            state["stage"] = 1
+            harness.log.info("cycle %d: store committed while the first READ is outstanding", now)
+        elif state["stage"] == 1 and trace.first_cycle("write", target) is not None:
+            state.update(stage=2, fillers=now)
             busy["on"] = True
-            harness.log.info("cycle %d: store committed while the first READ is outstanding, fillers start", now)
-        elif state["stage"] == 1 and now >= state["fillers"] + 4:
-            state["stage"] = 2
+            harness.log.info("cycle %d: the drain has written the store, fillers start", now)
+        elif state["stage"] == 2 and now >= state["fillers"] + 4:
+            state["stage"] = 3
             l2.release_responses(lambda response: response.alias == 0)
             harness.log.info("cycle %d: first FILL released", now)
-        elif state["stage"] == 2 and trace.first_cycle("read", target, alias=1) is not None:
-            state.update(stage=3, second_read=now)
+        elif state["stage"] == 3 and trace.first_cycle("read", target, alias=1) is not None:
+            state.update(stage=4, second_read=now)
             harness.log.info("cycle %d: READ through the second alias accepted", now)
-        elif state["stage"] == 3 and now >= state["second_read"] + 40:
-            state["stage"] = 4
+        elif state["stage"] == 4 and now >= state["second_read"] + 40:
+            state["stage"] = 5
             busy["on"] = False
             l2.hold_response = None
             l2.release_responses()
 
+    # Record how the last load got its data
+    last = {}
+
+    def on_last(event, uop, detail):
+        if uop.seq == 3 and event == "data" and "data" not in last:
+            last.update(data=harness.env.cycle, issue=uop.issue_cycle)
+
+    core.listeners.append(on_last)
     harness.env.cycle_hooks.append(steps)
-    # Issue the store once the first READ is out, so that it commits while the READ is outstanding
+
+    # Issue the store once the first READ is out, so that it commits while the READ is outstanding.
+    # Issue the load through the second alias only after the first fill, and away from the store's bytes, so
+    # that it misses in its own set whatever the write buffer holds.
     read_sent = lambda: trace.first_cycle("read", target, alias=0) is not None
-    fill_sent = lambda: trace.first_cycle("fill", target, alias=0) is not None and completed(core, 1)
+    fill_sent = lambda: trace.first_cycle("fill", target, alias=0) is not None
     core.issue_filter = gated(
-        {0: read_sent, 1: lambda: True, 2: fill_sent, 3: lambda: state["stage"] >= 3},
-        background=lambda core: state["stage"] >= 1,
+        {0: read_sent, 1: lambda: True, 2: fill_sent, 3: lambda: state["stage"] >= 4},
+        background=lambda core: state["stage"] >= 2,
     )
     await until(harness, core.done, 20000, "retirement of the alias program")
     await drain(harness)
     harness.log.info("port 2 accepted a µop in %d of %d cycles between the store's commit and the release", busy["busy"], busy["cycles"])
+    second_fill = trace.first_cycle("fill", target, alias=1)
+    harness.log.info(
+        "last load issued at %s, first data at %s, FILL through the second alias at %s (%s)",
+        last.get("issue"),
+        last.get("data"),
+        second_fill,
+        "it hit, so the update was applied before the READ" if last.get("data", 0) - last.get("issue", 0) <= 4 else "it missed on the copy under A0",
+    )
     assert trace.first_cycle("read", target, alias=1) is not None, "no READ through the second alias"
     finish(harness, "m3_alias_read")
 
@@ -636,5 +659,6 @@ TESTS = [
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_FAILURES = {
+    "m3_alias_read": "a READ that drops the write-buffer entries of its line leaves the copy under another alias, so a load through that alias returns data older than the store",
     "m6_probe_over_write_buffer": "a load issued after a PROBE has invalidated its line hits and returns the write-buffer bytes of an older store instead of the remote value",
 }

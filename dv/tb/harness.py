@@ -132,7 +132,7 @@ class Harness:
         l2 = self.l2.stats
         return (
             f"{self.env.cycle} cycles, {core['loads_committed']} loads and {core['stores_committed']} stores "
-            f"committed, {core['redispatches']} redispatches, {core['wrong_path_flushes']} wrong-path flushes, "
+            f"committed, {core['redispatches']} redispatches, {core['commits_withdrawn']} load commits withdrawn, {core['wrong_path_flushes']} wrong-path flushes, "
             f"{core['traps']} traps, {core['mispredicts']} mispredicted issues, {l2['reads']} reads, "
             f"{l2['writes']} writes, {l2['probes']} probes"
         )
