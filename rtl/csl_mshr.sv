@@ -344,6 +344,7 @@ module csl_mshr
     assign fill_o[b].line = stage_line_q[b];
     assign fill_o[b].set = stage_set_q[b];
     assign fill_o[b].data = stage_data_q[b];
+    assign fill_o[b].error = stage_error_q[b];
 
     assign wake_free[b] = stage_state_q[b] == STAGE_WAKE;
     assign wake_valid_o[b] = wake_free[b];

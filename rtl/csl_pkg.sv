@@ -480,6 +480,7 @@ package csl_pkg;
     line_t                      line;
     logic [SET_W-1:0]           set;
     logic [LINE_BYTES-1:0][7:0] data;
+    logic                       error;
   } csl_fill_t;
 
   // Fill finished, waiting loads may replay
