@@ -398,11 +398,11 @@ module csl_dbank
         data_req = '1;
       end
       OP_FILL_WRITE: begin
-        tag_req = 1'b1;
-        tag_we = 1'b1;
+        tag_req = !fill_i.error;
+        tag_we = !fill_i.error;
         tag_wdata[victim] = e2_tag_q;
-        data_req[victim] = '1;
-        data_we[victim] = '1;
+        data_req[victim] = {Halves{!fill_i.error}};
+        data_we[victim] = {Halves{!fill_i.error}};
       end
       OP_WB_WRITE: begin
         for (int h = 0; h < Halves; h++) begin
@@ -487,7 +487,7 @@ module csl_dbank
   always_comb begin
     valid_d = valid_q;
     plru_d  = plru_q;
-    if (e2_op_q == OP_FILL_WRITE) begin
+    if ((e2_op_q == OP_FILL_WRITE) && !fill_i.error) begin
       valid_d[e2_set_q][victim] = 1'b1;
       plru_d[e2_set_q] = plru_touch(plru_q[e2_set_q], victim);
     end
