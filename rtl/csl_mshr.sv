@@ -298,7 +298,8 @@ module csl_mshr
   assign fill_rsp_ready_o = active_q && stage_free[fill_bank];
   assign fill_fire = fill_rsp_valid_i && fill_rsp_ready_o;
 
-  // Stage fills, hand them to the bank and wake the loads
+  // Stage fills, hand them to the bank and wake the loads. A fill with the error flag also goes
+  // to the bank, which writes nothing but releases the write-buffer entries held for it.
   for (genvar b = 0; b < Banks; b++) begin : g_stage
     logic take;
     assign take = fill_fire && (fill_bank == BankW'(b));
@@ -320,7 +321,7 @@ module csl_mshr
           end
           default: begin
             if (take) begin
-              stage_state_q[b] <= fill_rsp_i.error ? STAGE_WAKE : STAGE_SEND;
+              stage_state_q[b] <= STAGE_SEND;
             end else begin
               stage_state_q[b] <= STAGE_IDLE;
             end

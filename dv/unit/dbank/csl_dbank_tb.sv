@@ -246,6 +246,7 @@ module csl_dbank_tb;
     longint due;
     bit remote_write;
     bit store_at_send;
+    bit error;
     csl_store_commit_t store;
     logic [LINE_BYTES-1:0][7:0] data;
   } mshr_t;
@@ -288,6 +289,7 @@ module csl_dbank_tb;
   int unsigned cover_adjacent, cover_alias_look, cover_forced, cover_return, cover_tlb_miss;
   int unsigned reroute_wait_max;
   int unsigned cover_store_at_send;
+  int unsigned cover_fill_error;
   longint reroute_since;
   logic [2:0] op_last;
   logic [SET_W-1:0] set_last;
@@ -321,6 +323,7 @@ module csl_dbank_tb;
     mshr[m].alias_bits = alias_bits;
     mshr[m].remote_write = remote_write;
     mshr[m].store_at_send = 1'b0;
+    mshr[m].error = 1'b0;
     mshr[m].due = cycle + longint'($urandom_range(1, 4));
     if (model.l1_alias.exists(line) && model.l1_alias[line] != alias_bits) begin
       probe_t probe;
@@ -440,6 +443,7 @@ module csl_dbank_tb;
       fill_i.line = line_t'(mshr[m].line);
       fill_i.set = csl_dbank_ref::line_set(mshr[m].line, mshr[m].alias_bits);
       fill_i.data = mshr[m].data;
+      fill_i.error = mshr[m].error;
       mshr[m].state = M_PRESENT;
     end
 
@@ -627,8 +631,12 @@ module csl_dbank_tb;
       if (!fill_valid_i) $fatal(1, "cycle %0d: fill ready without a fill", cycle);
       m = fill_order.pop_front();
       mshr[m].state = M_HANDED;
-      model.l1_alias[mshr[m].line] = mshr[m].alias_bits;
-      absent_from.delete(mshr[m].line);
+      if (mshr[m].error) begin
+        cover_fill_error++;
+      end else begin
+        model.l1_alias[mshr[m].line] = mshr[m].alias_bits;
+        absent_from.delete(mshr[m].line);
+      end
       cover_fill++;
     end
     if (fill_done_o) begin
@@ -1161,6 +1169,45 @@ module csl_dbank_tb;
       $fatal(1, "test alias: no copy found under another alias");
   endtask
 
+  // Directed: a fill with the error flag installs nothing and releases the stores held for it
+  task automatic test_fill_error();
+    bit hit;
+    logic [XLEN-1:0] data;
+    $display("test fill error: stores held for a fill with the error flag");
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned va, line;
+      int m;
+      va   = line_va(5, round, 5) | 64'h18;
+      line = translate(va) >> LINE_OFFSET_W;
+      remote_write(line);
+      while (remote_pending.exists(line)) step();
+      commit_store(store_at(va, 8'h0F, {$urandom(), $urandom()}));
+      m = free_mshr();
+      mshr[m].line = line;
+      mshr[m].alias_bits = round;
+      mshr[m].remote_write = 1'b0;
+      mshr[m].due = cycle;
+      mshr[m].store_at_send = 1'b1;
+      mshr[m].store = store_at(va, 8'hC0, {$urandom(), $urandom()});
+      mshr[m].error = 1'b1;
+      mshr[m].state = M_SEND;
+      while (mshr[m].state == M_SEND || mshr[m].state == M_ARMED) step();
+      for (int b = 0; b < LINE_BYTES; b++) mshr[m].data[b] = 8'($urandom());
+      commit_store(store_at(va, 8'h30, {$urandom(), $urandom()}));
+      while (mshr[m].state != M_FREE) step();
+      step(60);
+      if (dut.u_wb.valid_q != '0) begin
+        $fatal(1, "test fill error: write buffer entries %b still held after the fill",
+               dut.u_wb.valid_q);
+      end
+      do_load(va, SIZE_D, 1'b0, hit, data);
+      if (hit) $fatal(1, "test fill error: the fill with the error flag was installed");
+      wait_drained(500, "test fill error");
+    end
+    $display("test fill error: %0d fills with the error flag", cover_fill_error);
+    if (cover_fill_error == 0) $fatal(1, "test fill error: no fill with the error flag");
+  endtask
+
   // Random traffic from every source
   task automatic test_random(int unsigned cycles, bit with_reset);
     $display("test random: %0d cycles", cycles);
@@ -1283,6 +1330,7 @@ module csl_dbank_tb;
     test_adjacent();
     test_read_sent();
     test_alias();
+    test_fill_error();
     test_random(RandomCycles, 1'b1);
 
     $display("coverage: hits %0d misses %0d fills %0d probes %0d stores %0d flushes %0d",

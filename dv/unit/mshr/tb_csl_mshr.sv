@@ -161,6 +161,7 @@ module tb_csl_mshr;
   int count_held_reads;
   int count_fill_stalls;
   int count_errors;
+  int count_error_fills_handed;
   int count_wakes;
 
   function automatic void fail(string what);
@@ -438,7 +439,7 @@ module tb_csl_mshr;
         automatic int id = fill_current.id;
         phase[id] = PHASE_CLOSED;
         stage_busy[bank_of_line(entry_line[id])] = 1'b1;
-        done_cycle[id] = entry_error[id] ? cycle : -1;
+        done_cycle[id] = -1;
         fill_current_valid = 1'b0;
         count_errors += int'(entry_error[id]);
       end
@@ -450,9 +451,16 @@ module tb_csl_mshr;
           if (phase[id] != PHASE_CLOSED || done_cycle[id] != -1) begin
             fail($sformatf("bank %0d fill for MSHR %0d not expected", b, id));
           end
-          if (entry_error[id]) begin
-            fail($sformatf("bank %0d takes the fill of MSHR %0d with an error", b, id));
+          if (fill[b].error != entry_error[id]) begin
+            fail($sformatf(
+                 "bank %0d fill for MSHR %0d has error flag %0d, expected %0d",
+                 b,
+                 id,
+                 fill[b].error,
+                 entry_error[id]
+                 ));
           end
+          count_error_fills_handed += int'(entry_error[id]);
           if (bank_of_line(
                   entry_line[id]
               ) != b || fill[b].line != entry_line[id] || fill[b].set !=
@@ -464,7 +472,7 @@ module tb_csl_mshr;
         end
         if (fill_done[b]) begin
           for (int i = 0; i < Entries; i++) begin
-            if (phase[i] == PHASE_CLOSED && !entry_error[i] && done_cycle[i] == -1 && bank_of_line(
+            if (phase[i] == PHASE_CLOSED && done_cycle[i] == -1 && bank_of_line(
                     entry_line[i]
                 ) == b) begin
               done_cycle[i] = cycle;
@@ -482,7 +490,7 @@ module tb_csl_mshr;
         if (wake_valid[b]) begin
           automatic int id = int'(wake[b].mshr_id);
           bit ready_to_wake;
-          ready_to_wake = entry_error[id] ? (phase[id] == PHASE_CLOSED) : (phase[id] == PHASE_DONE);
+          ready_to_wake = phase[id] == PHASE_DONE;
           if (!ready_to_wake || wake[b].error != entry_error[id]) begin
             fail($sformatf("bank %0d wakes MSHR %0d before its fill is done", b, id));
           end
@@ -508,9 +516,6 @@ module tb_csl_mshr;
       for (int i = 0; i < Entries; i++) begin
         if (phase[i] == PHASE_DONE && cycle - done_cycle[i] > WakeBound) begin
           fail($sformatf("MSHR %0d not woken after its fill", i));
-        end
-        if (phase[i] == PHASE_CLOSED && entry_error[i] && cycle - done_cycle[i] > WakeBound) begin
-          fail($sformatf("MSHR %0d not woken after its error fill", i));
         end
         if (phase[i] == PHASE_QUERY && cycle - alloc_cycle[i] > ReadBound) begin
           fail($sformatf("MSHR %0d never sent its READ", i));
@@ -756,6 +761,10 @@ module tb_csl_mshr;
     settle(300);
     if (count_errors == 0) begin
       fail("no error fill seen");
+    end
+    $display("  %0d error fills handed to their bank", count_error_fills_handed);
+    if (count_error_fills_handed != count_errors) begin
+      fail("an error fill did not reach its bank, so stores held for it would never be released");
     end
   endtask
 
