@@ -276,11 +276,16 @@ the other alias sets of its bank and invalidates a copy of the line found
 there. This keeps a line written through one virtual alias from staying
 stale under another.
 
-When the L2 accepts the READ of an MSHR, the bank drops the write-buffer
-entries of that line, because the READ waited for the drain and the L2
-already holds their stores. It also invalidates a copy of the line under
-another alias, which the dropped entries can no longer update. Entries for
-the line created in or after that cycle wait for the fill and apply over it.
+When the L2 accepts the READ of an MSHR, the bank drops the bytes of the
+write-buffer entry of that line, because the READ waited for the drain and
+the L2 already holds its stores. The entry stays, without bytes, until it has
+searched the alias sets other than the READ's and invalidated a copy of the
+line found there, which the dropped bytes can no longer update. These
+lookups take priority as forced updates. Until they are done, a load that
+finds the line under an alias other than the READ's misses and waits for the
+fill. Stores to the line accepted in or after that cycle wait for the fill
+and apply over it. A fill with the error flag writes nothing, but it releases
+the waiting stores all the same.
 
 Misses and fills
 ----------------

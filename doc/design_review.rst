@@ -161,7 +161,7 @@ row whose feature is not in this release says so.
        entry exists.
      - ``test_alias_store``: a line cached under one alias, a store through
        another, loads through both
-     - still open at the top: the alias case of ``dv/unit/dbank`` passes, but ``alias_probe`` in ``dv/tb`` fails (known issue)
+     - run: the alias cases of ``dv/unit/dbank`` (store through another alias, and a READ that drops a store while another alias holds the line) and ``alias_probe`` in ``dv/tb`` on seeds 1 to 3 pass
    * - 13
      - In variant B the two banks of a pair choose different victims, so a
        line can be evicted from one bank and kept in the other, and the

@@ -120,11 +120,13 @@ with ``MISS_FULL``.
 A fill is handed to the bank of its line with a valid and ready handshake.
 The bank takes two reserved slots and pulses ``fill_done_o`` after writing
 the line, and the MSHR unit then wakes the loads of that MSHR. A fill with
-the error flag is not written. Its loads are woken with ``error`` set and
-complete with a load access fault.
+the error flag takes the same slots and writes nothing. Its loads are woken
+with ``error`` set after ``fill_done_o`` and complete with a load access
+fault.
 
-``read_sent_valid`` pulses with the line when an MSHR's READ is accepted by
-the L2. The bank of that line drops its write-buffer entries for the line.
+``read_sent_valid`` pulses with the line and alias when an MSHR's READ is
+accepted by the L2. The bank of that line drops the bytes of its
+write-buffer entry for the line and invalidates a copy under another alias.
 Entries for the line created in or after that cycle wait until the fill of
 the line is written and then apply over it. Before sending a READ, the MSHR
 unit presents the line on ``read_query`` and waits while the drain holds

@@ -21,11 +21,12 @@ module csl_dbank_wb
     input  csl_store_commit_t store_i,
     output logic              store_ready_o,
 
-    // READ sent for a line, and fill written
-    input logic  read_sent_valid_i,
-    input line_t read_sent_line_i,
-    input logic  fill_write_i,
-    input line_t fill_line_i,
+    // READ sent for a line, and fill written or dropped for its error
+    input logic                read_sent_valid_i,
+    input line_t               read_sent_line_i,
+    input logic  [ALIAS_W-1:0] read_sent_alias_i,
+    input logic                fill_write_i,
+    input line_t               fill_line_i,
 
     // Update jobs
     input  logic [Entries-1:0] busy_i,
@@ -53,9 +54,11 @@ module csl_dbank_wb
 
     // Load lookup by physical line
     input  line_t                          lookup_line_i,
+    input  logic  [      ALIAS_W-1:0]      lookup_alias_i,
     input  logic  [  GranuleIdxW-1:0]      lookup_granule_i,
     output logic  [GRANULE_BYTES-1:0]      lookup_mask_o,
-    output logic  [GRANULE_BYTES-1:0][7:0] lookup_data_o
+    output logic  [GRANULE_BYTES-1:0][7:0] lookup_data_o,
+    output logic                           lookup_stale_o
 );
 
   localparam int unsigned ReadSlots = Cfg.mshr_entries;
@@ -80,6 +83,14 @@ module csl_dbank_wb
   logic [Entries-1:0] wait_d;
   logic [Entries-1:0][ALIAS_W-1:0] phase_q;
   logic [Entries-1:0][ALIAS_W-1:0] phase_d;
+  logic [Entries-1:0] purge_q;
+  logic [Entries-1:0] purge_d;
+  logic [Entries-1:0][ALIAS_W-1:0] purge_alias_q;
+  logic [Entries-1:0][ALIAS_W-1:0] purge_alias_d;
+  logic [Entries-1:0][ALIAS_W-1:0] purge_phase_q;
+  logic [Entries-1:0][ALIAS_W-1:0] purge_phase_d;
+  logic [Entries-1:0] stale_q;
+  logic [Entries-1:0] stale_d;
   line_t [Entries-1:0] line_q;
   line_t [Entries-1:0] line_d;
   logic [Entries-1:0][ALIAS_W-1:0] alias_q;
@@ -112,8 +123,12 @@ module csl_dbank_wb
   logic read_known;
   logic [Entries-1:0] retire_rmw;
   logic [Entries-1:0] retire_look;
+  logic [Entries-1:0] retire_purge;
   logic [CountW-1:0] occupancy;
   logic [Entries-1:0] candidate;
+  logic [Entries-1:0] purge_candidate;
+  logic [Entries-1:0] job_pick;
+  logic job_purge;
 
   // Decode the store into line mask and data
   assign store_line = store_i.pa[PA_W-1:LINE_OFFSET_W];
@@ -189,8 +204,10 @@ module csl_dbank_wb
     end
   end
 
-  // Select the next update job round robin
-  assign candidate = valid_q & ~wait_q & ~busy_i;
+  // Select the next update job round robin, alias purges first
+  assign candidate = valid_q & (~wait_q | purge_q) & ~busy_i & ~stale_q;
+  assign purge_candidate = candidate & purge_q;
+  assign job_pick = (|purge_candidate) ? purge_candidate : candidate;
   always_comb begin
     logic upper_found;
     logic [IdxW-1:0] lowest;
@@ -199,7 +216,7 @@ module csl_dbank_wb
     lowest = '0;
     upper = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (candidate[i]) begin
+      if (job_pick[i]) begin
         lowest = IdxW'(i);
         if (IdxW'(i) >= next_q) begin
           upper = IdxW'(i);
@@ -211,8 +228,11 @@ module csl_dbank_wb
   end
 
   assign job_valid_o = |candidate;
-  assign job_look_o = phase_q[job_idx_o] != '0;
-  assign job_set_o = set_of_line(
+  assign job_purge = purge_q[job_idx_o];
+  assign job_look_o = job_purge || (phase_q[job_idx_o] != '0);
+  assign job_set_o = job_purge ? set_of_line(
+      line_q[job_idx_o], purge_alias_q[job_idx_o] ^ purge_phase_q[job_idx_o], Cfg.banks
+  ) : set_of_line(
       line_q[job_idx_o], alias_q[job_idx_o] ^ phase_q[job_idx_o], Cfg.banks
   );
   assign job_tag_o = line_q[job_idx_o][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
@@ -224,19 +244,26 @@ module csl_dbank_wb
       occupancy = occupancy + CountW'(valid_q[i]);
     end
   end
-  assign forced_o   = occupancy >= CountW'(Cfg.wb_force_level);
+  assign forced_o = (occupancy >= CountW'(Cfg.wb_force_level)) || (|(valid_q & purge_q));
 
   // Expose the entry being written or looked up
-  assign rmw_ok_o   = valid_q[rmw_idx_i] && !wait_q[rmw_idx_i];
+  assign rmw_ok_o   = valid_q[rmw_idx_i] && !wait_q[rmw_idx_i] && !purge_q[rmw_idx_i] &&
+      !stale_q[rmw_idx_i];
   assign rmw_mask_o = mask_q[rmw_idx_i];
   assign rmw_data_o = data_q[rmw_idx_i];
-  assign look_ok_o  = valid_q[look_idx_i] && !wait_q[look_idx_i];
+  assign look_ok_o  = valid_q[look_idx_i] && (!wait_q[look_idx_i] || purge_q[look_idx_i]) &&
+      !stale_q[look_idx_i];
 
-  // Merge the bytes of the matching entry for a load
+  // Merge the bytes of the matching entry for a load, and flag a copy that a purge will remove
   always_comb begin
-    lookup_mask_o = '0;
-    lookup_data_o = '0;
+    lookup_mask_o  = '0;
+    lookup_data_o  = '0;
+    lookup_stale_o = 1'b0;
     for (int unsigned i = 0; i < Entries; i++) begin
+      if (valid_q[i] && purge_q[i] && (line_q[i] == lookup_line_i) &&
+          (purge_alias_q[i] != lookup_alias_i)) begin
+        lookup_stale_o = 1'b1;
+      end
       if (valid_q[i] && (line_q[i] == lookup_line_i)) begin
         for (int unsigned b = 0; b < GRANULE_BYTES; b++) begin
           lookup_mask_o[b] = lookup_mask_o[b] | mask_q[i][{lookup_granule_i, 3'(b)}];
@@ -251,12 +278,16 @@ module csl_dbank_wb
     valid_d = valid_q;
     wait_d = wait_q;
     phase_d = phase_q;
+    purge_d = purge_q;
+    purge_alias_d = purge_alias_q;
+    purge_phase_d = purge_phase_q;
     line_d = line_q;
     alias_d = alias_q;
     mask_d = mask_q;
     data_d = data_q;
     retire_rmw = '0;
     retire_look = '0;
+    retire_purge = '0;
 
     // Retire after the line write, or move on to the other aliases. No load reads the array in
     // the read or write slot, so every load that read the old line still finds the entry in E3.
@@ -269,8 +300,21 @@ module csl_dbank_wb
       end
     end
 
+    // End a purge at the copy or after the last alias, and retire an entry left without bytes
+    if (look_valid_i && look_ok_o && purge_q[look_idx_i]) begin
+      if (look_hit_i || (purge_phase_q[look_idx_i] == LastPhase)) begin
+        purge_d[look_idx_i] = 1'b0;
+        if (mask_q[look_idx_i] == '0) begin
+          valid_d[look_idx_i] = 1'b0;
+          retire_purge[look_idx_i] = 1'b1;
+        end
+      end else begin
+        purge_phase_d[look_idx_i] = purge_phase_q[look_idx_i] + ALIAS_W'(1);
+      end
+    end
+
     // Retire when a copy was invalidated or every alias was searched
-    if (look_valid_i && look_ok_o) begin
+    if (look_valid_i && look_ok_o && !purge_q[look_idx_i]) begin
       if (look_hit_i || (phase_q[look_idx_i] == LastPhase)) begin
         valid_d[look_idx_i] = 1'b0;
         retire_look[look_idx_i] = 1'b1;
@@ -280,9 +324,20 @@ module csl_dbank_wb
     end
 
     for (int unsigned i = 0; i < Entries; i++) begin
-      // Drop entries whose stores the READ already carries to the L2
+      stale_d[i] = stale_q[i] && busy_i[i];
+
+      // Drop the bytes that the READ already carries to the L2. The entry stays, without bytes,
+      // to invalidate a copy under another alias, which the dropped bytes can no longer update.
+      // A job of the entry already under way is ignored.
       if (sent_own && valid_q[i] && (line_q[i] == read_sent_line_i)) begin
-        valid_d[i] = 1'b0;
+        valid_d[i] = 1'b1;
+        wait_d[i] = 1'b1;
+        phase_d[i] = '0;
+        mask_d[i] = '0;
+        purge_d[i] = 1'b1;
+        purge_alias_d[i] = read_sent_alias_i;
+        purge_phase_d[i] = ALIAS_W'(1);
+        stale_d[i] = busy_i[i] || (job_grant_i && (job_idx_o == IdxW'(i)));
       end
 
       // Release entries held for the fill just written
@@ -306,8 +361,17 @@ module csl_dbank_wb
           valid_d[match_idx] = 1'b1;
           mask_d[match_idx]  = store_mask;
           data_d[match_idx]  = store_data;
+        end else if (retire_purge[match_idx]) begin
+          // Keep the entry for the new bytes, because a fill can cache the line again
+          valid_d[match_idx] = 1'b1;
+          alias_d[match_idx] = store_i.alias_bits;
+          mask_d[match_idx]  = store_mask;
+          data_d[match_idx]  = store_data;
         end else if (!retire_look[match_idx]) begin
           // Coalesce, unless the last lookup just found no copy left to update
+          if (mask_q[match_idx] == '0) begin
+            alias_d[match_idx] = store_i.alias_bits;
+          end
           mask_d[match_idx] = mask_q[match_idx] | store_mask;
           for (int unsigned b = 0; b < LINE_BYTES; b++) begin
             if (store_mask[b]) begin
@@ -319,6 +383,7 @@ module csl_dbank_wb
         valid_d[free_idx] = 1'b1;
         wait_d[free_idx]  = store_waits;
         phase_d[free_idx] = '0;
+        purge_d[free_idx] = 1'b0;
         line_d[free_idx]  = store_line;
         alias_d[free_idx] = store_i.alias_bits;
         mask_d[free_idx]  = store_mask;
@@ -332,12 +397,18 @@ module csl_dbank_wb
       valid_q <= '0;
       wait_q <= '0;
       phase_q <= '0;
+      purge_q <= '0;
+      purge_phase_q <= '0;
+      stale_q <= '0;
       next_q <= '0;
       read_valid_q <= '0;
     end else begin
       valid_q <= valid_d;
       wait_q <= wait_d;
       phase_q <= phase_d;
+      purge_q <= purge_d;
+      purge_phase_q <= purge_phase_d;
+      stale_q <= stale_d;
       read_valid_q <= read_valid_d;
       if (job_grant_i) begin
         next_q <= (job_idx_o == IdxW'(Entries - 1)) ? '0 : job_idx_o + IdxW'(1);
@@ -348,6 +419,7 @@ module csl_dbank_wb
   always_ff @(posedge clk_i) begin
     line_q <= line_d;
     alias_q <= alias_d;
+    purge_alias_q <= purge_alias_d;
     mask_q <= mask_d;
     data_q <= data_d;
     read_line_q <= read_line_d;
@@ -376,6 +448,13 @@ module csl_dbank_wb
     end
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[i] && wait_q[i] |-> tracked)
     else $error("write buffer entry %0d waits for an untracked fill", i);
+  end
+
+  // An entry without bytes exists only to purge other aliases
+  for (genvar i = 0; i < Entries; i++) begin : g_purge
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[i] && (mask_q[i] == '0) |-> purge_q[i])
+    else $error("write buffer entry %0d holds no bytes and no purge", i);
   end
 
   // Occupancy and acceptance

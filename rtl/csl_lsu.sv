@@ -134,6 +134,7 @@ module csl_lsu
   logic mshr_freed;
   logic read_sent_valid;
   line_t read_sent_line;
+  logic [ALIAS_W-1:0] read_sent_alias;
   logic [Banks-1:0] probe_valid;
   csl_probe_t [Banks-1:0] probe;
   logic [Banks-1:0] probe_ready;
@@ -265,6 +266,7 @@ module csl_lsu
         .probe_done_o     (probe_done[bank]),
         .read_sent_valid_i(read_sent_valid),
         .read_sent_line_i (read_sent_line),
+        .read_sent_alias_i(read_sent_alias),
         .wb_valid_i       (wb_valid[bank]),
         .wb_i             (wb_store[bank]),
         .wb_ready_o       (wb_ready[bank]),
@@ -390,6 +392,7 @@ module csl_lsu
       .read_o            (read_req),
       .read_sent_valid_o (read_sent_valid),
       .read_sent_line_o  (read_sent_line),
+      .read_sent_alias_o (read_sent_alias),
       .fill_rsp_valid_i  (fill_rsp_valid),
       .fill_rsp_ready_o  (fill_rsp_ready),
       .fill_rsp_i        (fill_rsp),

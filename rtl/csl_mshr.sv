@@ -20,11 +20,12 @@ module csl_mshr
     input  logic  drain_holds_line_i,
 
     // READ requests
-    output logic        read_valid_o,
-    input  logic        read_ready_i,
-    output csl_l2_req_t read_o,
-    output logic        read_sent_valid_o,
-    output line_t       read_sent_line_o,
+    output logic                      read_valid_o,
+    input  logic                      read_ready_i,
+    output csl_l2_req_t               read_o,
+    output logic                      read_sent_valid_o,
+    output line_t                     read_sent_line_o,
+    output logic        [ALIAS_W-1:0] read_sent_alias_o,
 
     // Fill responses
     input  logic        fill_rsp_valid_i,
@@ -286,6 +287,7 @@ module csl_mshr
 
   assign read_sent_valid_o = read_fire;
   assign read_sent_line_o = select_line_q;
+  assign read_sent_alias_o = select_alias_q;
 
   // Accept a fill when the staging of its bank is free
   assign fill_id = index_t'(fill_rsp_i.mshr_id);

@@ -159,7 +159,6 @@ def results_of(path):
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_FAILURES = {
-    "alias_probe": "a load through one virtual alias can return data older than a store through the other alias",
     "check_latency": "load completion reaches 7 cycles after the bank access for a few loads, target at most 4",
 }
 

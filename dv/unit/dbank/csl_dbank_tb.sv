@@ -41,6 +41,7 @@ module csl_dbank_tb;
   logic probe_done_o;
   logic read_sent_valid_i;
   line_t read_sent_line_i;
+  logic [ALIAS_W-1:0] read_sent_alias_i;
   logic wb_valid_i;
   csl_store_commit_t wb_i;
   logic wb_ready_o;
@@ -81,6 +82,7 @@ module csl_dbank_tb;
       .probe_done_o     (probe_done_o),
       .read_sent_valid_i(read_sent_valid_i),
       .read_sent_line_i (read_sent_line_i),
+      .read_sent_alias_i(read_sent_alias_i),
       .wb_valid_i       (wb_valid_i),
       .wb_i             (wb_i),
       .wb_ready_o       (wb_ready_o),
@@ -290,6 +292,7 @@ module csl_dbank_tb;
   int unsigned reroute_wait_max;
   int unsigned cover_store_at_send;
   int unsigned cover_fill_error;
+  int unsigned cover_purge;
   longint reroute_since;
   logic [2:0] op_last;
   logic [SET_W-1:0] set_last;
@@ -381,6 +384,7 @@ module csl_dbank_tb;
     probe_valid_i = 1'b0;
     read_sent_valid_i = 1'b0;
     read_sent_line_i = '0;
+    read_sent_alias_i = '0;
     wb_valid_i = 1'b0;
     flush_valid_i = flush_now;
     flush_i = flush_cur;
@@ -416,11 +420,13 @@ module csl_dbank_tb;
         mshr[m].state = M_SENT;
         read_sent_valid_i = 1'b1;
         read_sent_line_i = line_t'(mshr[m].line);
+        read_sent_alias_i = ALIAS_W'(mshr[m].alias_bits);
       end
     end
     if (m_sent < 0 && $urandom_range(99) < 2 && inject) begin
       read_sent_valid_i = 1'b1;
       read_sent_line_i  = line_t'({$urandom(), $urandom()}) & ~line_t'(3) | line_t'((Bank + 1) & 3);
+      read_sent_alias_i = ALIAS_W'($urandom_range(3));
     end
 
     // Arm the next READ one cycle ahead so a remote write can precede it
@@ -733,6 +739,7 @@ module csl_dbank_tb;
     if (op_last == 3'd5 && prev_op == 3'd3 && set_last == prev_set) cover_adjacent++;
     if (dut.e3_op_q == 3'd7 && dut.tag_hit && dut.look_ok) cover_alias_look++;
     if (dut.e2_op_q == 3'd5 && dut.wb_forced) cover_forced++;
+    if (dut.e3_op_q == 3'd7 && dut.u_wb.purge_q[dut.e3_idx_q]) cover_purge++;
     prev_op = op_last;
     prev_set = set_last;
 
@@ -1169,6 +1176,75 @@ module csl_dbank_tb;
       $fatal(1, "test alias: no copy found under another alias");
   endtask
 
+  // Directed: a READ through one alias while another alias holds the line and a store to it
+  // waits in the write buffer, with the L2 probing the old alias only before the fill
+  task automatic test_alias_read();
+    bit hit;
+    logic [XLEN-1:0] data;
+    longint unsigned busy_va;
+    int unsigned purges_before;
+    $display("test alias read: READ drops a store while another alias holds the line");
+    purges_before = cover_purge;
+    busy_va = line_va(0, 0, 0);
+    do_load(busy_va, SIZE_D, 1'b0, hit, data);
+    for (int round = 0; round < 8; round++) begin
+      int unsigned cached, other, probes_before, waited;
+      longint unsigned offset, cached_va, other_va, line;
+      csl_uop_t uop;
+      int key, m;
+      cached = round % 4;
+      other = (cached + 1 + round / 4) % 4;
+      offset = 64'((round % 8) << 3);
+      cached_va = line_va(3, cached, 2) | offset;
+      other_va = line_va(3, other, 2) | offset;
+      line = translate(cached_va) >> LINE_OFFSET_W;
+      do_load(cached_va, SIZE_D, 1'b0, hit, data);
+      do_load(cached_va, SIZE_D, 1'b0, hit, data);
+      if (!hit) $fatal(1, "test alias read: line not cached under alias %0d", cached);
+
+      // Keep the slots busy so that the store stays in the write buffer
+      issue_stream = 1'b1;
+      for (int i = 0; i < 40; i++) issue_q.push_back(make_load(busy_va, SIZE_D, 1'b0));
+      step(3);
+      commit_store(store_at(other_va, 8'hFF, {$urandom(), $urandom()}));
+
+      // Send the READ through the other alias and hold its fill
+      m = free_mshr();
+      mshr[m].line = line;
+      mshr[m].alias_bits = other;
+      mshr[m].remote_write = 1'b0;
+      mshr[m].store_at_send = 1'b0;
+      mshr[m].error = 1'b0;
+      mshr[m].due = cycle;
+      mshr[m].state = M_SEND;
+      while (mshr[m].state == M_SEND || mshr[m].state == M_ARMED) step();
+      mshr[m].due = Never;
+      issue_q.delete();
+      issue_stream = 1'b0;
+
+      // Load through the cached alias before the probe of that alias
+      uop = make_load(cached_va, SIZE_D, 1'b0);
+      key = int'(uop.lq_id);
+      results[key] = '{default: 0};
+      issue_q.push_back(uop);
+      step(8);
+      probes_before = probes_done;
+      probe_q.push_back('{kind: 0, m: -1, line: line, alias_bits: cached});
+      while (probes_done == probes_before) step();
+      mshr[m].due = cycle;
+      waited = 0;
+      while (!results[key].done) begin
+        step();
+        waited++;
+        if (waited > 2000) $fatal(1, "test alias read: load never completed");
+      end
+      results.delete(key);
+      wait_drained(2000, "test alias read");
+    end
+    $display("test alias read: %0d purge lookups", cover_purge - purges_before);
+    if (cover_purge == purges_before) $fatal(1, "test alias read: no purge lookup made");
+  endtask
+
   // Directed: a fill with the error flag installs nothing and releases the stores held for it
   task automatic test_fill_error();
     bit hit;
@@ -1330,6 +1406,7 @@ module csl_dbank_tb;
     test_adjacent();
     test_read_sent();
     test_alias();
+    test_alias_read();
     test_fill_error();
     test_random(RandomCycles, 1'b1);
 

@@ -51,6 +51,7 @@ module tb_csl_mshr;
   csl_l2_req_t read;
   logic read_sent_valid;
   line_t read_sent_line;
+  logic [ALIAS_W-1:0] read_sent_alias;
   logic fill_rsp_valid;
   logic fill_rsp_ready;
   csl_l2_rsp_t fill_rsp;
@@ -79,6 +80,7 @@ module tb_csl_mshr;
       .read_o            (read),
       .read_sent_valid_o (read_sent_valid),
       .read_sent_line_o  (read_sent_line),
+      .read_sent_alias_o (read_sent_alias),
       .fill_rsp_valid_i  (fill_rsp_valid),
       .fill_rsp_ready_o  (fill_rsp_ready),
       .fill_rsp_i        (fill_rsp),
@@ -387,7 +389,8 @@ module tb_csl_mshr;
 
       // READ accepted by the L2
       read_fire = read_valid && read_ready;
-      if (read_sent_valid !== read_fire || (read_fire && read_sent_line != read.line)) begin
+      if (read_sent_valid !== read_fire || (read_fire && (read_sent_line != read.line ||
+                                                          read_sent_alias != read.alias_bits))) begin
         fail("read_sent does not match the accepted READ");
       end
       if (read_valid && line_held(read.line)) begin

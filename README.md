@@ -108,11 +108,6 @@ on a loaded machine.
 Each line names a test that fails, a target that is missed or a feature that
 is not built, with its reason.
 
-- `alias_probe` fails: a load through one virtual alias can return data older
-  than a store made through the other alias (second-review case 1 is handled
-  in the bank unit test, but not yet at the top level). The bank also does
-  not yet invalidate a copy under another alias when a READ drops the
-  write-buffer entries of a line.
 - `check_latency` fails: completion at the port comes up to 7 cycles after
   the bank access for a few loads; the target is 4.
 - Synthesis misses 400 MHz by 278 ps (estimate). The path from the address
