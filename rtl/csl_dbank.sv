@@ -28,16 +28,17 @@ module csl_dbank
     output logic     sq_replay_ready_o,
 
     // Fills and probes
-    input  logic       fill_valid_i,
-    input  csl_fill_t  fill_i,
-    output logic       fill_ready_o,
-    output logic       fill_done_o,
-    input  logic       probe_valid_i,
-    input  csl_probe_t probe_i,
-    output logic       probe_ready_o,
-    output logic       probe_done_o,
-    input  logic       read_sent_valid_i,
-    input  line_t      read_sent_line_i,
+    input  logic                     fill_valid_i,
+    input  csl_fill_t                fill_i,
+    output logic                     fill_ready_o,
+    output logic                     fill_done_o,
+    input  logic                     probe_valid_i,
+    input  csl_probe_t               probe_i,
+    output logic                     probe_ready_o,
+    output logic                     probe_done_o,
+    input  logic                     read_sent_valid_i,
+    input  line_t                    read_sent_line_i,
+    input  logic       [ALIAS_W-1:0] read_sent_alias_i,
 
     // Committed stores
     input  logic              wb_valid_i,
@@ -156,6 +157,7 @@ module csl_dbank
   logic look_ok;
   logic [GRANULE_BYTES-1:0] wb_mask;
   logic [GRANULE_BYTES-1:0][7:0] wb_data;
+  logic wb_stale;
 
   // Stages
   slot_op_e e2_op_q;
@@ -348,6 +350,7 @@ module csl_dbank
       .store_ready_o    (wb_ready_o),
       .read_sent_valid_i(read_sent_valid_i),
       .read_sent_line_i (read_sent_line_i),
+      .read_sent_alias_i(read_sent_alias_i),
       .fill_write_i     (e2_op_q == OP_FILL_WRITE),
       .fill_line_i      (fill_i.line),
       .busy_i           (wb_busy),
@@ -369,9 +372,11 @@ module csl_dbank
       .look_hit_i       (tag_hit),
       .look_ok_o        (look_ok),
       .lookup_line_i    (tlb_rsp_i.pa[PA_W-1:LINE_OFFSET_W]),
+      .lookup_alias_i   (alias_of(e3_uop_q.va, Cfg.banks)),
       .lookup_granule_i (e3_uop_q.va[LINE_OFFSET_W-1:3]),
       .lookup_mask_o    (wb_mask),
-      .lookup_data_o    (wb_data)
+      .lookup_data_o    (wb_data),
+      .lookup_stale_o   (wb_stale)
   );
 
   // Drive the macros from E2
@@ -479,7 +484,8 @@ module csl_dbank
   assign e3_o.valid = e3_uop_valid;
   assign e3_o.uop = e3_uop_q;
   assign e3_o.tlb = tlb_rsp_i;
-  assign e3_o.hit = e3_load && translated && (tag_hit || covered);
+  // A copy that a write-buffer purge will remove misses, because it lacks dropped bytes
+  assign e3_o.hit = e3_load && translated && ((tag_hit && !wb_stale) || covered);
   assign e3_o.way = hit_way;
   assign e3_o.fwd = '0;
 
