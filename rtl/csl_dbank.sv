@@ -67,6 +67,8 @@ module csl_dbank
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned HalfBit = LINE_OFFSET_W - 1;
   localparam int unsigned TagLsb = PAGE_OFFSET_W - LINE_OFFSET_W;
+  localparam int unsigned WakeDelay = 3;
+  localparam int unsigned GuardW = $clog2(WakeDelay + 1);
 
   typedef enum logic [2:0] {
     OP_IDLE       = 3'd0,
@@ -129,6 +131,10 @@ module csl_dbank
   logic running;
   logic write_slot;
   logic fill_request;
+  logic probe_request;
+  logic probe_held;
+  logic [GuardW-1:0] guard_q;
+  line_t guard_line_q;
   logic wake_request;
   logic lq_request;
   logic grant_e1;
@@ -211,10 +217,17 @@ module csl_dbank
   logic [GRANULE_BYTES-1:0][7:0] merged;
 
   // Arbitrate the slot
-  assign write_slot   = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
+  assign write_slot = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
   assign fill_request = fill_valid_i && (e2_op_q != OP_FILL_READ) && (e2_op_q != OP_FILL_WRITE);
+
+  // Hold probes to a line from its fill write until the woken loads reach the arbiter, which
+  // takes WakeDelay cycles (fill done, MSHR wake, LQ woken flag). From then on the woken loads
+  // outrank the probe, so they read the line before it is invalidated.
+  assign probe_held = ((e2_op_q == OP_FILL_WRITE) && (probe_i.line == fill_i.line)) ||
+      ((guard_q != '0) && (probe_i.line == guard_line_q));
+  assign probe_request = probe_valid_i && !probe_held;
   assign wake_request = lq_replay_valid_i && lq_replay_wake_i;
-  assign lq_request   = lq_replay_valid_i && !lq_replay_wake_i;
+  assign lq_request = lq_replay_valid_i && !lq_replay_wake_i;
 
   csl_dbank_arb u_arb (
       .clk_i          (clk_i),
@@ -223,7 +236,7 @@ module csl_dbank
       .e1_valid_i     (e1_valid_i),
       .fill_valid_i   (fill_request),
       .wake_valid_i   (wake_request),
-      .probe_valid_i  (probe_valid_i),
+      .probe_valid_i  (probe_request),
       .wb_valid_i     (job_valid),
       .wb_two_slot_i  (!job_look),
       .wb_forced_i    (wb_forced),
@@ -513,6 +526,7 @@ module csl_dbank
       e4_valid_q <= 1'b0;
       fill_done_q <= 1'b0;
       probe_done_q <= 1'b0;
+      guard_q <= '0;
       valid_q <= '0;
       plru_q <= '0;
     end else begin
@@ -529,13 +543,21 @@ module csl_dbank
       ));
       fill_done_q <= e2_op_q == OP_FILL_WRITE;
       probe_done_q <= e3_op_q == OP_PROBE;
+      if (e2_op_q == OP_FILL_WRITE) begin
+        guard_q <= GuardW'(WakeDelay);
+      end else if (guard_q != '0) begin
+        guard_q <= guard_q - GuardW'(1);
+      end
       valid_q <= valid_d;
-      plru_q <= plru_d;
+      plru_q  <= plru_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     e2_set_q <= e2_set_d;
+    if (e2_op_q == OP_FILL_WRITE) begin
+      guard_line_q <= fill_i.line;
+    end
     e2_tag_q <= e2_tag_d;
     e2_idx_q <= e2_idx_d;
     e2_uop_q <= e2_uop_d;
