@@ -303,8 +303,10 @@ line.
 A fill takes two slots of its bank and writes the victim way chosen by
 pseudo-LRU. The loads of the MSHR then replay in the next slots of that bank,
 ahead of any probe to the same line, so a stream of remote writes cannot
-starve them. A FILL with ``error`` set is not written, and its loads complete
-with a load access fault.
+starve them. The woken loads reach the slot arbiter three cycles after the
+fill write, so the bank holds a probe to the filled line out of arbitration
+from the write slot for those three cycles. A FILL with ``error`` set is not
+written, and its loads complete with a load access fault.
 
 Replay
 ------

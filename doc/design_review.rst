@@ -108,7 +108,8 @@ row whose feature is not in this release says so.
        probe to the same line.
      - ``test_fill_probe_race`` with a remote writer on the line of a waiting
        load, and the replay bound assertion in ``csl_lq``
-     - planned
+     - run: the fill-probe case of ``dv/unit/dbank`` (a probe presented in the
+       write slot of the fill) passes. The top-level test is not written
    * - 8
      - Every RAM was put behind one single-port wrapper. Four predictions
        and six predictor updates a cycle, and STB2's four data writes and

@@ -226,6 +226,7 @@ module csl_dbank_tb;
     bit done;
     bit first_seen;
     bit first_hit;
+    int accesses;
     logic [XLEN-1:0] data;
   } result_t;
   result_t results[int];
@@ -293,6 +294,8 @@ module csl_dbank_tb;
   int unsigned cover_store_at_send;
   int unsigned cover_fill_error;
   int unsigned cover_purge;
+  bit probe_at_fill;
+  probe_t fill_probe;
   longint reroute_since;
   logic [2:0] op_last;
   logic [SET_W-1:0] set_last;
@@ -510,6 +513,9 @@ module csl_dbank_tb;
     longint unsigned line;
     int key;
     key = int'(st.uop.lq_id);
+    if (results.exists(key) && st.tlb_ok) begin
+      results[key].accesses++;
+    end
     if (results.exists(key) && !results[key].first_seen && st.tlb_ok) begin
       results[key].first_seen = 1'b1;
       results[key].first_hit  = e3_o.hit;
@@ -732,6 +738,12 @@ module csl_dbank_tb;
         foreach (fill_order[i]) if (fill_order[i] == m) queued = 1'b1;
         if (!queued) fill_order.push_back(m);
       end
+    end
+
+    // Present a probe in the write slot of a fill
+    if (probe_at_fill && op_last == 3'd2) begin
+      probe_q.push_back(fill_probe);
+      probe_at_fill = 1'b0;
     end
 
     // Coverage of the array schedule
@@ -1284,6 +1296,48 @@ module csl_dbank_tb;
     if (cover_fill_error == 0) $fatal(1, "test fill error: no fill with the error flag");
   endtask
 
+  // Directed: a probe to a line arrives in the write slot of its fill, with a load waiting
+  task automatic test_fill_probe();
+    $display("test fill probe: probe to the line in the write slot of its fill");
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned va, line;
+      csl_uop_t uop;
+      int key, m, probes_before;
+      int unsigned waited;
+      va   = line_va(4, round % 4, 1) | 64'((round % 8) << 3);
+      line = translate(va) >> LINE_OFFSET_W;
+      remote_write(line);
+      while (remote_pending.exists(line)) step();
+      uop = make_load(va, SIZE_D, 1'b0);
+      key = int'(uop.lq_id);
+      results[key] = '{default: 0};
+      issue_q.push_back(uop);
+      waited = 0;
+      do begin
+        step();
+        waited++;
+        if (waited > 500) $fatal(1, "test fill probe: load never missed");
+        m = find_mshr(line);
+      end while (m < 0 || mshr[m].state != M_FILL);
+      fill_probe = '{kind: 0, m: -1, line: line, alias_bits: round % 4};
+      probe_at_fill = 1'b1;
+      probes_before = probes_done;
+      waited = 0;
+      while (!results[key].done || probes_done == probes_before) begin
+        step();
+        waited++;
+        if (waited > 500) $fatal(1, "test fill probe: load or probe never completed");
+      end
+      if (results[key].accesses != 2) begin
+        $fatal(1, "test fill probe: the woken load took %0d accesses, the probe went first",
+               results[key].accesses);
+      end
+      results.delete(key);
+      wait_drained(500, "test fill probe");
+    end
+    $display("test fill probe: 8 woken loads read their line ahead of the probe");
+  endtask
+
   // Random traffic from every source
   task automatic test_random(int unsigned cycles, bit with_reset);
     $display("test random: %0d cycles", cycles);
@@ -1350,6 +1404,7 @@ module csl_dbank_tb;
     fill_order.delete();
     probe_q.delete();
     probe_flight.delete();
+    probe_at_fill = 1'b0;
     wb_q.delete();
     wb_have = 1'b0;
     remote_pending.delete();
@@ -1408,6 +1463,7 @@ module csl_dbank_tb;
     test_alias();
     test_alias_read();
     test_fill_error();
+    test_fill_probe();
     test_random(RandomCycles, 1'b1);
 
     $display("coverage: hits %0d misses %0d fills %0d probes %0d stores %0d flushes %0d",

@@ -112,8 +112,6 @@ is not built, with its reason.
   the bank access for a few loads; the target is 4.
 - Synthesis misses 400 MHz by 278 ps (estimate). The path from the address
   unit's split state to `issue_ready_o` must be pipelined.
-- Review finding 7 is open: the wake-up of loads comes one cycle after the
-  fill, and a probe to the same line can take the bank slot in between.
 - LQ replays rank below reroutes, so a steady stream of reroutes into one bank
   can delay them without bound.
 - The counterexamples of the Murphi models are written up as directed tests
