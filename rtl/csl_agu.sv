@@ -108,7 +108,7 @@ module csl_agu
   endfunction
 
   // Slice state
-  logic [SLICES-1:0] active_q;
+  logic [SLICES-1:0] ready_q;
   logic [SLICES-1:0] e1_valid_q;
   logic [SLICES-1:0] second_q;
   logic [SLICES-1:0] slot_q;
@@ -137,11 +137,24 @@ module csl_agu
 
   // Budget
   count_t [SLICES-1:0] count_q;
+  count_t [SLICES-1:0] count_next;
   wide_count_t [SLICES-1:0] push_count;
   wide_count_t [SLICES-1:0] room;
   logic [SLICES-1:0] grant;
-  logic [SLICES-1:0] accept_ok;
   slice_t rotate_q;
+
+  // Next cycle's readiness
+  logic [SLICES-1:0] issued;
+  logic [SLICES-1:0] issue_direct;
+  logic [SLICES-1:0] issue_split;
+  slice_t [SLICES-1:0] issue_target;
+  slice_t [SLICES-1:0] issue_next_target;
+  logic [SLICES-1:0] stay;
+  logic [SLICES-1:0] second_direct;
+  slice_t [SLICES-1:0] second_target;
+  logic [SLICES-1:0] busy_ahead;
+  wide_count_t [SLICES-1:0] load_ahead;
+  logic [SLICES-1:0] ready_d;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     localparam slice_t Slice = slice_t'(s);
@@ -151,6 +164,11 @@ module csl_agu
     logic [GranuleOffsetW:0] end_offset;
     logic [XLEN-1:0] part_va;
     logic [1:0] next_bank_bits;
+    logic [LowW-1:0] issue_low;
+    logic [GranuleOffsetW:0] issue_end;
+    logic [1:0] issue_next_bits;
+    logic issue_nfs;
+    logic second_done;
 
     // Add base and offset, or offset plus a granule for the second part
     assign operand[s] = second_q[s] ? {{(XLEN - NextOffsetW) {next_offset_q[s][NextOffsetW-1]}},
@@ -216,6 +234,28 @@ module csl_agu
     // Hold the slice while a second part remains
     assign busy_next[s] = e1_valid_q[s] && (needs_split[s] || !part_done[s]);
 
+    // Decode the µop issued this cycle for its bank, reroute and split
+    assign issued[s] = issue_valid_i[s] && issue_ready_o[s];
+    assign issue_low = issue_i[s].base[LowW-1:0] + issue_i[s].offset[LowW-1:0];
+    assign issue_nfs = issue_i[s].is_store && issue_i[s].nfs;
+    assign issue_end = {1'b0, issue_low[GranuleOffsetW-1:0]} +
+        ((GranuleOffsetW + 1)'(1) << issue_i[s].size);
+    assign issue_split[s] = issue_end > (GranuleOffsetW + 1)'(GRANULE_BYTES);
+    assign issue_next_bits = issue_low[BankLsb+1:BankLsb] +
+        2'(issue_low[BankLsb-1:GranuleOffsetW] == '1);
+    assign issue_direct[s] = issue_nfs || bank_matches(
+        issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice
+    );
+    assign issue_target[s] = issue_nfs ? Slice : target_of(issue_low[BankLsb+1:BankLsb], Slice[0]);
+    assign issue_next_target[s] = issue_nfs ? Slice : target_of(issue_next_bits, Slice[0]);
+
+    // Predict a second part held in E1 next cycle, and whether it leaves then
+    assign stay[s] = busy_next[s] && !kill[s];
+    assign second_direct[s] = needs_split[s] ? (next_target[s] == Slice) : direct[s];
+    assign second_target[s] = needs_split[s] ? next_target[s] : part_target[s];
+    assign second_done = second_direct[s] ? slot_allow_i[s] : grant[s];
+    assign busy_ahead[s] = stay[s] ? !second_done : (issued[s] && issue_split[s]);
+
     // Ask for queue room for a second part bound to another bank
     always_comb begin
       need_grant[s]   = 1'b0;
@@ -231,15 +271,13 @@ module csl_agu
     // Advance the slice
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        active_q[s] <= 1'b0;
         e1_valid_q[s] <= 1'b0;
         second_q[s] <= 1'b0;
         slot_q[s] <= 1'b0;
         grant_q[s] <= 1'b0;
       end else begin
-        active_q[s] <= 1'b1;
-        slot_q[s]   <= slot_allow_i[s];
-        grant_q[s]  <= grant[s];
+        slot_q[s]  <= slot_allow_i[s];
+        grant_q[s] <= grant[s];
         if (e1_valid_q[s] && !kill[s] && needs_split[s]) begin
           second_q[s] <= 1'b1;
         end else if (e1_valid_q[s] && !kill[s] && !part_done[s]) begin
@@ -275,11 +313,9 @@ module csl_agu
     end
   end
 
-  // Grant queue room to waiting second parts, then to new issue
+  // Grant queue room to waiting second parts. New issue had its room set aside a cycle earlier.
   always_comb begin
     wide_count_t used;
-    slice_t slice;
-    logic fits;
     for (int b = 0; b < SLICES; b++) begin
       used = wide_count_t'(count_q[b]) + push_count[b];
       room[b] = (used >= wide_count_t'(Depth)) ? '0 : wide_count_t'(Depth) - used;
@@ -290,33 +326,64 @@ module csl_agu
         room[grant_target[s]] = room[grant_target[s]] - 1'b1;
       end
     end
-    accept_ok = '0;
+  end
+
+  // Count next cycle's queue entries, pushes and second-part grants at most
+  always_comb begin
+    for (int b = 0; b < SLICES; b++) begin
+      load_ahead[b] = wide_count_t'(count_next[b]);
+    end
+    for (int s = 0; s < SLICES; s++) begin
+      if (stay[s] && !second_direct[s]) begin
+        load_ahead[second_target[s]] = load_ahead[second_target[s]] + 1'b1;
+      end
+      if (issued[s] && !issue_direct[s]) begin
+        load_ahead[issue_target[s]] = load_ahead[issue_target[s]] + 1'b1;
+      end
+      if (issued[s] && issue_split[s] && (issue_next_target[s] != slice_t'(s))) begin
+        load_ahead[issue_next_target[s]] = load_ahead[issue_next_target[s]] + 1'b1;
+      end
+    end
+  end
+
+  // Set aside one entry in every other queue for each slice made ready, in rotating order
+  always_comb begin
+    wide_count_t [SLICES-1:0] left;
+    slice_t slice;
+    logic fits;
+    for (int b = 0; b < SLICES; b++) begin
+      left[b] = (load_ahead[b] >= wide_count_t'(Depth)) ? '0 : wide_count_t'(Depth) - load_ahead[b];
+    end
+    ready_d = '0;
     for (int k = 0; k < SLICES; k++) begin
-      slice = rotate_q + slice_t'(k);
-      fits  = active_q[slice] && !busy_next[slice];
+      slice = rotate_q + slice_t'(k + 1);
+      fits  = !busy_ahead[slice];
       for (int b = 0; b < SLICES; b++) begin
-        if (b != int'(slice) && room[b] == '0) begin
+        if (b != int'(slice) && left[b] == '0) begin
           fits = 1'b0;
         end
       end
-      accept_ok[slice] = fits;
+      ready_d[slice] = fits;
       if (fits) begin
         for (int b = 0; b < SLICES; b++) begin
           if (b != int'(slice)) begin
-            room[b] = room[b] - 1'b1;
+            left[b] = left[b] - 1'b1;
           end
         end
       end
     end
   end
 
-  assign issue_ready_o = accept_ok & slot_allow_i;
+  // Readiness is registered, so it depends on no input of this cycle
+  assign issue_ready_o = ready_q & slot_allow_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rotate_q <= '0;
+      ready_q  <= '0;
     end else begin
       rotate_q <= rotate_q + 1'b1;
+      ready_q  <= ready_d;
     end
   end
 
@@ -359,6 +426,8 @@ module csl_agu
       end
       count_d = (total > wide_count_t'(Depth)) ? count_t'(Depth) : count_t'(total);
     end
+
+    assign count_next[b] = count_d;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -413,6 +482,10 @@ module csl_agu
         issue_i[s]
     ))
     else $error("slice %0d issue changed before acceptance", s);
+
+    // Readiness set a cycle ahead never meets a slice still holding a part
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready_o[s] |-> !busy_next[s])
+    else $error("slice %0d ready while busy", s);
 
     // Accept only into a promised slot
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready_o[s] |-> slot_allow_i[s])
