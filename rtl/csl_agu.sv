@@ -462,6 +462,17 @@ module csl_agu
   end
 
 `ifndef SYNTHESIS
+  // Check the issue ports from the second cycle after reset, because the core may drive noise
+  // on them until then
+  logic live_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   for (genvar s = 0; s < SLICES; s++) begin : g_slice_check
     localparam slice_t Slice = slice_t'(s);
     logic [1:0] sum_bank_bits;
@@ -477,7 +488,7 @@ module csl_agu
 
     // Issue is held stable until accepted, unless flushed
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        issue_valid_i[s] && !issue_ready_o[s] && !flush_valid_i
+        live_q && issue_valid_i[s] && !issue_ready_o[s] && !flush_valid_i
         |=> issue_valid_i[s] && $stable(
         issue_i[s]
     ))

@@ -560,9 +560,17 @@ module csl_dtlb
   ))
   else $error("walk request changed before acceptance");
 
-  // Fence request is stable until accepted
+  // Fence request is stable until accepted, checked from the second cycle after reset
+  logic live_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sfence_valid_i && !sfence_ready_o |=> sfence_valid_i && $stable(
+      live_q && sfence_valid_i && !sfence_ready_o |=> sfence_valid_i && $stable(
       sfence_i
   ))
   else $error("fence request changed before acceptance");

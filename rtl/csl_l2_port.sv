@@ -238,9 +238,10 @@ module csl_l2_port
   assert property (@(posedge clk_i) disable iff (reset_active)
     response_live |-> l2_rsp_i.op != L2_AMO_RESP);
 
+  // Responses count only once the link is up
   a_response_stable :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    l2_rsp_valid_i && !l2_rsp_ready_o |=> l2_rsp_valid_i && $stable(
+    response_live && !l2_rsp_ready_o |=> l2_rsp_valid_i && $stable(
       l2_rsp_i
   ));
 
