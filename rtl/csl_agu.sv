@@ -137,7 +137,6 @@ module csl_agu
 
   // Budget
   count_t [SLICES-1:0] count_q;
-  count_t [SLICES-1:0] count_next;
   wide_count_t [SLICES-1:0] push_count;
   wide_count_t [SLICES-1:0] room;
   logic [SLICES-1:0] grant;
@@ -328,10 +327,11 @@ module csl_agu
     end
   end
 
-  // Count next cycle's queue entries, pushes and second-part grants at most
+  // Count next cycle's queue entries, pushes and second-part grants at most. Pops and flushes
+  // of this cycle are left out, because they come late from the bank arbiters.
   always_comb begin
     for (int b = 0; b < SLICES; b++) begin
-      load_ahead[b] = wide_count_t'(count_next[b]);
+      load_ahead[b] = wide_count_t'(count_q[b]) + push_count[b];
     end
     for (int s = 0; s < SLICES; s++) begin
       if (stay[s] && !second_direct[s]) begin
@@ -426,8 +426,6 @@ module csl_agu
       end
       count_d = (total > wide_count_t'(Depth)) ? count_t'(Depth) : count_t'(total);
     end
-
-    assign count_next[b] = count_d;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
