@@ -26,11 +26,9 @@ elab:
 synth:
 	@mkdir -p $(BUILD)/synth
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	gatesyn --top csl_lsu $(foreach l,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
-	  --blackbox fakeram7_64x256 --threads $(SYNTH_THREADS) \
-	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-	  --sdc syn/csl_lsu.sdc --same-polarity -o $(BUILD)/synth/csl_lsu_$(SYNTH_VARIANT).v \
-	  -Irtl -f rtl/csl_lsu_$(SYNTH_VARIANT).f rtl/sim/fakeram7_64x256.sv \
+	gatesyn tools/synth.tcl csl_lsu rtl/csl_lsu_$(SYNTH_VARIANT).f $(BUILD)/synth/$(SYNTH_VARIANT) \
+	  $(SYNTH_THREADS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	  2>&1 | tee $(BUILD)/synth/synth_$(SYNTH_VARIANT).log
-	@grep -q . $(BUILD)/synth/csl_lsu_$(SYNTH_VARIANT).v || { echo "synth: no netlist"; exit 1; }
+	@grep -q . $(BUILD)/synth/$(SYNTH_VARIANT)/csl_lsu.v || { echo "synth: no netlist"; exit 1; }
+	@grep -q "^synth: worst endpoints" $(BUILD)/synth/synth_$(SYNTH_VARIANT).log || { echo "synth: no timing report"; exit 1; }
 include tools/cocotb_sim.mk
