@@ -212,7 +212,6 @@ module csl_dbank
   logic e3_load;
   logic translated;
   logic load_tag_hit;
-  logic covered;
   logic [GRANULE_BYTES-1:0][7:0] array_granule;
   logic [GRANULE_BYTES-1:0][7:0] merged;
 
@@ -492,15 +491,16 @@ module csl_dbank
       merged[b] = wb_mask[b] ? wb_data[b] : array_granule[b];
     end
   end
-  assign covered = (e3_uop_q.mask & ~wb_mask) == '0;
 
   assign e3_o.valid = e3_uop_valid;
-  assign e3_o.uop = e3_uop_q;
-  assign e3_o.tlb = tlb_rsp_i;
-  // A copy that a write-buffer purge will remove misses, because it lacks dropped bytes
-  assign e3_o.hit = e3_load && translated && ((tag_hit && !wb_stale) || covered);
-  assign e3_o.way = hit_way;
-  assign e3_o.fwd = '0;
+  assign e3_o.uop   = e3_uop_q;
+  assign e3_o.tlb   = tlb_rsp_i;
+  // A load misses without its line even when the write buffer holds all its bytes, because a
+  // remote write may have invalidated the line after them. A copy that a write-buffer purge
+  // will remove misses too, because it lacks the dropped bytes.
+  assign e3_o.hit   = e3_load && translated && tag_hit && !wb_stale;
+  assign e3_o.way   = hit_way;
+  assign e3_o.fwd   = '0;
 
   // Update valid bits and pseudo-LRU
   always_comb begin
