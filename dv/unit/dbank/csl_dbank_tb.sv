@@ -1257,6 +1257,53 @@ module csl_dbank_tb;
     if (cover_purge == purges_before) $fatal(1, "test alias read: no purge lookup made");
   endtask
 
+  // Directed: a remote write invalidates a line while a store to it waits in the write buffer
+  task automatic test_probe_over_store();
+    bit hit;
+    logic [XLEN-1:0] data;
+    longint unsigned busy_va;
+    $display("test probe over store: remote write while the store waits for a slot");
+    busy_va = line_va(0, 0, 0);
+    do_load(busy_va, SIZE_D, 1'b0, hit, data);
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned va, line;
+      csl_uop_t uop;
+      int key;
+      int unsigned waited;
+      va   = line_va(1, 0, 5) | 64'(round << 3);
+      line = translate(va) >> LINE_OFFSET_W;
+      do_load(va, SIZE_D, 1'b0, hit, data);
+      do_load(va, SIZE_D, 1'b0, hit, data);
+      if (!hit) $fatal(1, "test probe over store: line not cached");
+
+      // Keep the slots busy so that the store stays in the write buffer
+      issue_stream = 1'b1;
+      for (int i = 0; i < 60; i++) issue_q.push_back(make_load(busy_va, SIZE_D, 1'b0));
+      step(3);
+      commit_store(store_at(va, 8'hFF, {$urandom(), $urandom()}));
+      remote_write(line);
+      while (remote_pending.exists(line)) step();
+
+      // The load must miss and read the remote bytes, not the store's
+      uop = make_load(va, SIZE_D, 1'b0);
+      key = int'(uop.lq_id);
+      results[key] = '{default: 0};
+      issue_q.push_front(uop);
+      waited = 0;
+      while (!results[key].done) begin
+        step();
+        waited++;
+        if (waited > 2000) $fatal(1, "test probe over store: load never completed");
+      end
+      if (results[key].first_hit) $fatal(1, "test probe over store: load hit after the probe");
+      results.delete(key);
+      issue_q.delete();
+      issue_stream = 1'b0;
+      wait_drained(2000, "test probe over store");
+    end
+    $display("test probe over store: 4 loads missed after the probe");
+  endtask
+
   // Directed: a fill with the error flag installs nothing and releases the stores held for it
   task automatic test_fill_error();
     bit hit;
@@ -1464,6 +1511,7 @@ module csl_dbank_tb;
     test_alias_read();
     test_fill_error();
     test_fill_probe();
+    test_probe_over_store();
     test_random(RandomCycles, 1'b1);
 
     $display("coverage: hits %0d misses %0d fills %0d probes %0d stores %0d flushes %0d",
