@@ -116,7 +116,8 @@ row whose feature is not in this release says so.
        probe to the same line.
      - ``test_fill_probe_race`` with a remote writer on the line of a waiting
        load, and the replay bound assertion in ``csl_lq``
-     - planned
+     - run: the fill-probe case of ``dv/unit/dbank`` (a probe presented in the
+       write slot of the fill) passes. The top-level test is not written
    * - 8
      - Every RAM was put behind one single-port wrapper. Four predictions
        and six predictor updates a cycle, and STB2's four data writes and
@@ -173,7 +174,7 @@ row whose feature is not in this release says so.
        entry exists.
      - ``test_alias_store``: a line cached under one alias, a store through
        another, loads through both
-     - still open at the top: the alias case of ``dv/unit/dbank`` passes, but ``alias_probe`` in ``dv/tb`` fails (known issue)
+     - run: the alias cases of ``dv/unit/dbank`` (store through another alias, and a READ that drops a store while another alias holds the line) and ``alias_probe`` in ``dv/tb`` on seeds 1 to 3 pass
    * - 13
      - In variant B the two banks of a pair choose different victims, so a
        line can be evicted from one bank and kept in the other, and the

@@ -28,16 +28,17 @@ module csl_dbank
     output logic     sq_replay_ready_o,
 
     // Fills and probes
-    input  logic       fill_valid_i,
-    input  csl_fill_t  fill_i,
-    output logic       fill_ready_o,
-    output logic       fill_done_o,
-    input  logic       probe_valid_i,
-    input  csl_probe_t probe_i,
-    output logic       probe_ready_o,
-    output logic       probe_done_o,
-    input  logic       read_sent_valid_i,
-    input  line_t      read_sent_line_i,
+    input  logic                     fill_valid_i,
+    input  csl_fill_t                fill_i,
+    output logic                     fill_ready_o,
+    output logic                     fill_done_o,
+    input  logic                     probe_valid_i,
+    input  csl_probe_t               probe_i,
+    output logic                     probe_ready_o,
+    output logic                     probe_done_o,
+    input  logic                     read_sent_valid_i,
+    input  line_t                    read_sent_line_i,
+    input  logic       [ALIAS_W-1:0] read_sent_alias_i,
 
     // Committed stores
     input  logic              wb_valid_i,
@@ -66,6 +67,8 @@ module csl_dbank
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned HalfBit = LINE_OFFSET_W - 1;
   localparam int unsigned TagLsb = PAGE_OFFSET_W - LINE_OFFSET_W;
+  localparam int unsigned WakeDelay = 3;
+  localparam int unsigned GuardW = $clog2(WakeDelay + 1);
 
   typedef enum logic [2:0] {
     OP_IDLE       = 3'd0,
@@ -128,6 +131,10 @@ module csl_dbank
   logic running;
   logic write_slot;
   logic fill_request;
+  logic probe_request;
+  logic probe_held;
+  logic [GuardW-1:0] guard_q;
+  line_t guard_line_q;
   logic wake_request;
   logic lq_request;
   logic grant_e1;
@@ -156,6 +163,7 @@ module csl_dbank
   logic look_ok;
   logic [GRANULE_BYTES-1:0] wb_mask;
   logic [GRANULE_BYTES-1:0][7:0] wb_data;
+  logic wb_stale;
 
   // Stages
   slot_op_e e2_op_q;
@@ -204,15 +212,21 @@ module csl_dbank
   logic e3_load;
   logic translated;
   logic load_tag_hit;
-  logic covered;
   logic [GRANULE_BYTES-1:0][7:0] array_granule;
   logic [GRANULE_BYTES-1:0][7:0] merged;
 
   // Arbitrate the slot
-  assign write_slot   = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
+  assign write_slot = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
   assign fill_request = fill_valid_i && (e2_op_q != OP_FILL_READ) && (e2_op_q != OP_FILL_WRITE);
+
+  // Hold probes to a line from its fill write until the woken loads reach the arbiter, which
+  // takes WakeDelay cycles (fill done, MSHR wake, LQ woken flag). From then on the woken loads
+  // outrank the probe, so they read the line before it is invalidated.
+  assign probe_held = ((e2_op_q == OP_FILL_WRITE) && (probe_i.line == fill_i.line)) ||
+      ((guard_q != '0) && (probe_i.line == guard_line_q));
+  assign probe_request = probe_valid_i && !probe_held;
   assign wake_request = lq_replay_valid_i && lq_replay_wake_i;
-  assign lq_request   = lq_replay_valid_i && !lq_replay_wake_i;
+  assign lq_request = lq_replay_valid_i && !lq_replay_wake_i;
 
   csl_dbank_arb u_arb (
       .clk_i          (clk_i),
@@ -221,7 +235,7 @@ module csl_dbank
       .e1_valid_i     (e1_valid_i),
       .fill_valid_i   (fill_request),
       .wake_valid_i   (wake_request),
-      .probe_valid_i  (probe_valid_i),
+      .probe_valid_i  (probe_request),
       .wb_valid_i     (job_valid),
       .wb_two_slot_i  (!job_look),
       .wb_forced_i    (wb_forced),
@@ -348,6 +362,7 @@ module csl_dbank
       .store_ready_o    (wb_ready_o),
       .read_sent_valid_i(read_sent_valid_i),
       .read_sent_line_i (read_sent_line_i),
+      .read_sent_alias_i(read_sent_alias_i),
       .fill_write_i     (e2_op_q == OP_FILL_WRITE),
       .fill_line_i      (fill_i.line),
       .busy_i           (wb_busy),
@@ -369,9 +384,11 @@ module csl_dbank
       .look_hit_i       (tag_hit),
       .look_ok_o        (look_ok),
       .lookup_line_i    (tlb_rsp_i.pa[PA_W-1:LINE_OFFSET_W]),
+      .lookup_alias_i   (alias_of(e3_uop_q.va, Cfg.banks)),
       .lookup_granule_i (e3_uop_q.va[LINE_OFFSET_W-1:3]),
       .lookup_mask_o    (wb_mask),
-      .lookup_data_o    (wb_data)
+      .lookup_data_o    (wb_data),
+      .lookup_stale_o   (wb_stale)
   );
 
   // Drive the macros from E2
@@ -398,11 +415,11 @@ module csl_dbank
         data_req = '1;
       end
       OP_FILL_WRITE: begin
-        tag_req = 1'b1;
-        tag_we = 1'b1;
+        tag_req = !fill_i.error;
+        tag_we = !fill_i.error;
         tag_wdata[victim] = e2_tag_q;
-        data_req[victim] = '1;
-        data_we[victim] = '1;
+        data_req[victim] = {Halves{!fill_i.error}};
+        data_we[victim] = {Halves{!fill_i.error}};
       end
       OP_WB_WRITE: begin
         for (int h = 0; h < Halves; h++) begin
@@ -474,20 +491,22 @@ module csl_dbank
       merged[b] = wb_mask[b] ? wb_data[b] : array_granule[b];
     end
   end
-  assign covered = (e3_uop_q.mask & ~wb_mask) == '0;
 
   assign e3_o.valid = e3_uop_valid;
-  assign e3_o.uop = e3_uop_q;
-  assign e3_o.tlb = tlb_rsp_i;
-  assign e3_o.hit = e3_load && translated && (tag_hit || covered);
-  assign e3_o.way = hit_way;
-  assign e3_o.fwd = '0;
+  assign e3_o.uop   = e3_uop_q;
+  assign e3_o.tlb   = tlb_rsp_i;
+  // A load misses without its line even when the write buffer holds all its bytes, because a
+  // remote write may have invalidated the line after them. A copy that a write-buffer purge
+  // will remove misses too, because it lacks the dropped bytes.
+  assign e3_o.hit   = e3_load && translated && tag_hit && !wb_stale;
+  assign e3_o.way   = hit_way;
+  assign e3_o.fwd   = '0;
 
   // Update valid bits and pseudo-LRU
   always_comb begin
     valid_d = valid_q;
     plru_d  = plru_q;
-    if (e2_op_q == OP_FILL_WRITE) begin
+    if ((e2_op_q == OP_FILL_WRITE) && !fill_i.error) begin
       valid_d[e2_set_q][victim] = 1'b1;
       plru_d[e2_set_q] = plru_touch(plru_q[e2_set_q], victim);
     end
@@ -507,6 +526,7 @@ module csl_dbank
       e4_valid_q <= 1'b0;
       fill_done_q <= 1'b0;
       probe_done_q <= 1'b0;
+      guard_q <= '0;
       valid_q <= '0;
       plru_q <= '0;
     end else begin
@@ -523,13 +543,21 @@ module csl_dbank
       ));
       fill_done_q <= e2_op_q == OP_FILL_WRITE;
       probe_done_q <= e3_op_q == OP_PROBE;
+      if (e2_op_q == OP_FILL_WRITE) begin
+        guard_q <= GuardW'(WakeDelay);
+      end else if (guard_q != '0) begin
+        guard_q <= guard_q - GuardW'(1);
+      end
       valid_q <= valid_d;
-      plru_q <= plru_d;
+      plru_q  <= plru_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     e2_set_q <= e2_set_d;
+    if (e2_op_q == OP_FILL_WRITE) begin
+      guard_line_q <= fill_i.line;
+    end
     e2_tag_q <= e2_tag_d;
     e2_idx_q <= e2_idx_d;
     e2_uop_q <= e2_uop_d;

@@ -20,11 +20,12 @@ module csl_mshr
     input  logic  drain_holds_line_i,
 
     // READ requests
-    output logic        read_valid_o,
-    input  logic        read_ready_i,
-    output csl_l2_req_t read_o,
-    output logic        read_sent_valid_o,
-    output line_t       read_sent_line_o,
+    output logic                      read_valid_o,
+    input  logic                      read_ready_i,
+    output csl_l2_req_t               read_o,
+    output logic                      read_sent_valid_o,
+    output line_t                     read_sent_line_o,
+    output logic        [ALIAS_W-1:0] read_sent_alias_o,
 
     // Fill responses
     input  logic        fill_rsp_valid_i,
@@ -286,6 +287,7 @@ module csl_mshr
 
   assign read_sent_valid_o = read_fire;
   assign read_sent_line_o = select_line_q;
+  assign read_sent_alias_o = select_alias_q;
 
   // Accept a fill when the staging of its bank is free
   assign fill_id = index_t'(fill_rsp_i.mshr_id);
@@ -298,7 +300,8 @@ module csl_mshr
   assign fill_rsp_ready_o = active_q && stage_free[fill_bank];
   assign fill_fire = fill_rsp_valid_i && fill_rsp_ready_o;
 
-  // Stage fills, hand them to the bank and wake the loads
+  // Stage fills, hand them to the bank and wake the loads. A fill with the error flag also goes
+  // to the bank, which writes nothing but releases the write-buffer entries held for it.
   for (genvar b = 0; b < Banks; b++) begin : g_stage
     logic take;
     assign take = fill_fire && (fill_bank == BankW'(b));
@@ -320,7 +323,7 @@ module csl_mshr
           end
           default: begin
             if (take) begin
-              stage_state_q[b] <= fill_rsp_i.error ? STAGE_WAKE : STAGE_SEND;
+              stage_state_q[b] <= STAGE_SEND;
             end else begin
               stage_state_q[b] <= STAGE_IDLE;
             end
@@ -344,6 +347,7 @@ module csl_mshr
     assign fill_o[b].line = stage_line_q[b];
     assign fill_o[b].set = stage_set_q[b];
     assign fill_o[b].data = stage_data_q[b];
+    assign fill_o[b].error = stage_error_q[b];
 
     assign wake_free[b] = stage_state_q[b] == STAGE_WAKE;
     assign wake_valid_o[b] = wake_free[b];

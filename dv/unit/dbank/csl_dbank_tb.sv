@@ -41,6 +41,7 @@ module csl_dbank_tb;
   logic probe_done_o;
   logic read_sent_valid_i;
   line_t read_sent_line_i;
+  logic [ALIAS_W-1:0] read_sent_alias_i;
   logic wb_valid_i;
   csl_store_commit_t wb_i;
   logic wb_ready_o;
@@ -81,6 +82,7 @@ module csl_dbank_tb;
       .probe_done_o     (probe_done_o),
       .read_sent_valid_i(read_sent_valid_i),
       .read_sent_line_i (read_sent_line_i),
+      .read_sent_alias_i(read_sent_alias_i),
       .wb_valid_i       (wb_valid_i),
       .wb_i             (wb_i),
       .wb_ready_o       (wb_ready_o),
@@ -224,6 +226,7 @@ module csl_dbank_tb;
     bit done;
     bit first_seen;
     bit first_hit;
+    int accesses;
     logic [XLEN-1:0] data;
   } result_t;
   result_t results[int];
@@ -246,6 +249,7 @@ module csl_dbank_tb;
     longint due;
     bit remote_write;
     bit store_at_send;
+    bit error;
     csl_store_commit_t store;
     logic [LINE_BYTES-1:0][7:0] data;
   } mshr_t;
@@ -288,6 +292,10 @@ module csl_dbank_tb;
   int unsigned cover_adjacent, cover_alias_look, cover_forced, cover_return, cover_tlb_miss;
   int unsigned reroute_wait_max;
   int unsigned cover_store_at_send;
+  int unsigned cover_fill_error;
+  int unsigned cover_purge;
+  bit probe_at_fill;
+  probe_t fill_probe;
   longint reroute_since;
   logic [2:0] op_last;
   logic [SET_W-1:0] set_last;
@@ -321,6 +329,7 @@ module csl_dbank_tb;
     mshr[m].alias_bits = alias_bits;
     mshr[m].remote_write = remote_write;
     mshr[m].store_at_send = 1'b0;
+    mshr[m].error = 1'b0;
     mshr[m].due = cycle + longint'($urandom_range(1, 4));
     if (model.l1_alias.exists(line) && model.l1_alias[line] != alias_bits) begin
       probe_t probe;
@@ -378,6 +387,7 @@ module csl_dbank_tb;
     probe_valid_i = 1'b0;
     read_sent_valid_i = 1'b0;
     read_sent_line_i = '0;
+    read_sent_alias_i = '0;
     wb_valid_i = 1'b0;
     flush_valid_i = flush_now;
     flush_i = flush_cur;
@@ -413,11 +423,13 @@ module csl_dbank_tb;
         mshr[m].state = M_SENT;
         read_sent_valid_i = 1'b1;
         read_sent_line_i = line_t'(mshr[m].line);
+        read_sent_alias_i = ALIAS_W'(mshr[m].alias_bits);
       end
     end
     if (m_sent < 0 && $urandom_range(99) < 2 && inject) begin
       read_sent_valid_i = 1'b1;
       read_sent_line_i  = line_t'({$urandom(), $urandom()}) & ~line_t'(3) | line_t'((Bank + 1) & 3);
+      read_sent_alias_i = ALIAS_W'($urandom_range(3));
     end
 
     // Arm the next READ one cycle ahead so a remote write can precede it
@@ -440,6 +452,7 @@ module csl_dbank_tb;
       fill_i.line = line_t'(mshr[m].line);
       fill_i.set = csl_dbank_ref::line_set(mshr[m].line, mshr[m].alias_bits);
       fill_i.data = mshr[m].data;
+      fill_i.error = mshr[m].error;
       mshr[m].state = M_PRESENT;
     end
 
@@ -500,6 +513,9 @@ module csl_dbank_tb;
     longint unsigned line;
     int key;
     key = int'(st.uop.lq_id);
+    if (results.exists(key) && st.tlb_ok) begin
+      results[key].accesses++;
+    end
     if (results.exists(key) && !results[key].first_seen && st.tlb_ok) begin
       results[key].first_seen = 1'b1;
       results[key].first_hit  = e3_o.hit;
@@ -627,8 +643,12 @@ module csl_dbank_tb;
       if (!fill_valid_i) $fatal(1, "cycle %0d: fill ready without a fill", cycle);
       m = fill_order.pop_front();
       mshr[m].state = M_HANDED;
-      model.l1_alias[mshr[m].line] = mshr[m].alias_bits;
-      absent_from.delete(mshr[m].line);
+      if (mshr[m].error) begin
+        cover_fill_error++;
+      end else begin
+        model.l1_alias[mshr[m].line] = mshr[m].alias_bits;
+        absent_from.delete(mshr[m].line);
+      end
       cover_fill++;
     end
     if (fill_done_o) begin
@@ -720,11 +740,18 @@ module csl_dbank_tb;
       end
     end
 
+    // Present a probe in the write slot of a fill
+    if (probe_at_fill && op_last == 3'd2) begin
+      probe_q.push_back(fill_probe);
+      probe_at_fill = 1'b0;
+    end
+
     // Coverage of the array schedule
     if (op_last == 3'd2 && prev_op == 3'd6 && set_last == prev_set) cover_adjacent++;
     if (op_last == 3'd5 && prev_op == 3'd3 && set_last == prev_set) cover_adjacent++;
     if (dut.e3_op_q == 3'd7 && dut.tag_hit && dut.look_ok) cover_alias_look++;
     if (dut.e2_op_q == 3'd5 && dut.wb_forced) cover_forced++;
+    if (dut.e3_op_q == 3'd7 && dut.u_wb.purge_q[dut.e3_idx_q]) cover_purge++;
     prev_op = op_last;
     prev_set = set_last;
 
@@ -1161,6 +1188,203 @@ module csl_dbank_tb;
       $fatal(1, "test alias: no copy found under another alias");
   endtask
 
+  // Directed: a READ through one alias while another alias holds the line and a store to it
+  // waits in the write buffer, with the L2 probing the old alias only before the fill
+  task automatic test_alias_read();
+    bit hit;
+    logic [XLEN-1:0] data;
+    longint unsigned busy_va;
+    int unsigned purges_before;
+    $display("test alias read: READ drops a store while another alias holds the line");
+    purges_before = cover_purge;
+    busy_va = line_va(0, 0, 0);
+    do_load(busy_va, SIZE_D, 1'b0, hit, data);
+    for (int round = 0; round < 8; round++) begin
+      int unsigned cached, other, probes_before, waited;
+      longint unsigned offset, cached_va, other_va, line;
+      csl_uop_t uop;
+      int key, m;
+      cached = round % 4;
+      other = (cached + 1 + round / 4) % 4;
+      offset = 64'((round % 8) << 3);
+      cached_va = line_va(3, cached, 2) | offset;
+      other_va = line_va(3, other, 2) | offset;
+      line = translate(cached_va) >> LINE_OFFSET_W;
+      do_load(cached_va, SIZE_D, 1'b0, hit, data);
+      do_load(cached_va, SIZE_D, 1'b0, hit, data);
+      if (!hit) $fatal(1, "test alias read: line not cached under alias %0d", cached);
+
+      // Keep the slots busy so that the store stays in the write buffer
+      issue_stream = 1'b1;
+      for (int i = 0; i < 40; i++) issue_q.push_back(make_load(busy_va, SIZE_D, 1'b0));
+      step(3);
+      commit_store(store_at(other_va, 8'hFF, {$urandom(), $urandom()}));
+
+      // Send the READ through the other alias and hold its fill
+      m = free_mshr();
+      mshr[m].line = line;
+      mshr[m].alias_bits = other;
+      mshr[m].remote_write = 1'b0;
+      mshr[m].store_at_send = 1'b0;
+      mshr[m].error = 1'b0;
+      mshr[m].due = cycle;
+      mshr[m].state = M_SEND;
+      while (mshr[m].state == M_SEND || mshr[m].state == M_ARMED) step();
+      mshr[m].due = Never;
+      issue_q.delete();
+      issue_stream = 1'b0;
+
+      // Load through the cached alias before the probe of that alias
+      uop = make_load(cached_va, SIZE_D, 1'b0);
+      key = int'(uop.lq_id);
+      results[key] = '{default: 0};
+      issue_q.push_back(uop);
+      step(8);
+      probes_before = probes_done;
+      probe_q.push_back('{kind: 0, m: -1, line: line, alias_bits: cached});
+      while (probes_done == probes_before) step();
+      mshr[m].due = cycle;
+      waited = 0;
+      while (!results[key].done) begin
+        step();
+        waited++;
+        if (waited > 2000) $fatal(1, "test alias read: load never completed");
+      end
+      results.delete(key);
+      wait_drained(2000, "test alias read");
+    end
+    $display("test alias read: %0d purge lookups", cover_purge - purges_before);
+    if (cover_purge == purges_before) $fatal(1, "test alias read: no purge lookup made");
+  endtask
+
+  // Directed: a remote write invalidates a line while a store to it waits in the write buffer
+  task automatic test_probe_over_store();
+    bit hit;
+    logic [XLEN-1:0] data;
+    longint unsigned busy_va;
+    $display("test probe over store: remote write while the store waits for a slot");
+    busy_va = line_va(0, 0, 0);
+    do_load(busy_va, SIZE_D, 1'b0, hit, data);
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned va, line;
+      csl_uop_t uop;
+      int key;
+      int unsigned waited;
+      va   = line_va(1, 0, 5) | 64'(round << 3);
+      line = translate(va) >> LINE_OFFSET_W;
+      do_load(va, SIZE_D, 1'b0, hit, data);
+      do_load(va, SIZE_D, 1'b0, hit, data);
+      if (!hit) $fatal(1, "test probe over store: line not cached");
+
+      // Keep the slots busy so that the store stays in the write buffer
+      issue_stream = 1'b1;
+      for (int i = 0; i < 60; i++) issue_q.push_back(make_load(busy_va, SIZE_D, 1'b0));
+      step(3);
+      commit_store(store_at(va, 8'hFF, {$urandom(), $urandom()}));
+      remote_write(line);
+      while (remote_pending.exists(line)) step();
+
+      // The load must miss and read the remote bytes, not the store's
+      uop = make_load(va, SIZE_D, 1'b0);
+      key = int'(uop.lq_id);
+      results[key] = '{default: 0};
+      issue_q.push_front(uop);
+      waited = 0;
+      while (!results[key].done) begin
+        step();
+        waited++;
+        if (waited > 2000) $fatal(1, "test probe over store: load never completed");
+      end
+      if (results[key].first_hit) $fatal(1, "test probe over store: load hit after the probe");
+      results.delete(key);
+      issue_q.delete();
+      issue_stream = 1'b0;
+      wait_drained(2000, "test probe over store");
+    end
+    $display("test probe over store: 4 loads missed after the probe");
+  endtask
+
+  // Directed: a fill with the error flag installs nothing and releases the stores held for it
+  task automatic test_fill_error();
+    bit hit;
+    logic [XLEN-1:0] data;
+    $display("test fill error: stores held for a fill with the error flag");
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned va, line;
+      int m;
+      va   = line_va(5, round, 5) | 64'h18;
+      line = translate(va) >> LINE_OFFSET_W;
+      remote_write(line);
+      while (remote_pending.exists(line)) step();
+      commit_store(store_at(va, 8'h0F, {$urandom(), $urandom()}));
+      m = free_mshr();
+      mshr[m].line = line;
+      mshr[m].alias_bits = round;
+      mshr[m].remote_write = 1'b0;
+      mshr[m].due = cycle;
+      mshr[m].store_at_send = 1'b1;
+      mshr[m].store = store_at(va, 8'hC0, {$urandom(), $urandom()});
+      mshr[m].error = 1'b1;
+      mshr[m].state = M_SEND;
+      while (mshr[m].state == M_SEND || mshr[m].state == M_ARMED) step();
+      for (int b = 0; b < LINE_BYTES; b++) mshr[m].data[b] = 8'($urandom());
+      commit_store(store_at(va, 8'h30, {$urandom(), $urandom()}));
+      while (mshr[m].state != M_FREE) step();
+      step(60);
+      if (dut.u_wb.valid_q != '0) begin
+        $fatal(1, "test fill error: write buffer entries %b still held after the fill",
+               dut.u_wb.valid_q);
+      end
+      do_load(va, SIZE_D, 1'b0, hit, data);
+      if (hit) $fatal(1, "test fill error: the fill with the error flag was installed");
+      wait_drained(500, "test fill error");
+    end
+    $display("test fill error: %0d fills with the error flag", cover_fill_error);
+    if (cover_fill_error == 0) $fatal(1, "test fill error: no fill with the error flag");
+  endtask
+
+  // Directed: a probe to a line arrives in the write slot of its fill, with a load waiting
+  task automatic test_fill_probe();
+    $display("test fill probe: probe to the line in the write slot of its fill");
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned va, line;
+      csl_uop_t uop;
+      int key, m, probes_before;
+      int unsigned waited;
+      va   = line_va(4, round % 4, 1) | 64'((round % 8) << 3);
+      line = translate(va) >> LINE_OFFSET_W;
+      remote_write(line);
+      while (remote_pending.exists(line)) step();
+      uop = make_load(va, SIZE_D, 1'b0);
+      key = int'(uop.lq_id);
+      results[key] = '{default: 0};
+      issue_q.push_back(uop);
+      waited = 0;
+      do begin
+        step();
+        waited++;
+        if (waited > 500) $fatal(1, "test fill probe: load never missed");
+        m = find_mshr(line);
+      end while (m < 0 || mshr[m].state != M_FILL);
+      fill_probe = '{kind: 0, m: -1, line: line, alias_bits: round % 4};
+      probe_at_fill = 1'b1;
+      probes_before = probes_done;
+      waited = 0;
+      while (!results[key].done || probes_done == probes_before) begin
+        step();
+        waited++;
+        if (waited > 500) $fatal(1, "test fill probe: load or probe never completed");
+      end
+      if (results[key].accesses != 2) begin
+        $fatal(1, "test fill probe: the woken load took %0d accesses, the probe went first",
+               results[key].accesses);
+      end
+      results.delete(key);
+      wait_drained(500, "test fill probe");
+    end
+    $display("test fill probe: 8 woken loads read their line ahead of the probe");
+  endtask
+
   // Random traffic from every source
   task automatic test_random(int unsigned cycles, bit with_reset);
     $display("test random: %0d cycles", cycles);
@@ -1227,6 +1451,7 @@ module csl_dbank_tb;
     fill_order.delete();
     probe_q.delete();
     probe_flight.delete();
+    probe_at_fill = 1'b0;
     wb_q.delete();
     wb_have = 1'b0;
     remote_pending.delete();
@@ -1283,6 +1508,10 @@ module csl_dbank_tb;
     test_adjacent();
     test_read_sent();
     test_alias();
+    test_alias_read();
+    test_fill_error();
+    test_fill_probe();
+    test_probe_over_store();
     test_random(RandomCycles, 1'b1);
 
     $display("coverage: hits %0d misses %0d fills %0d probes %0d stores %0d flushes %0d",
