@@ -3,8 +3,7 @@ Design
 
 Cassiar-LSU is built as four memory slices around a central store buffer and
 load queue. Each slice has an address-generation stage, a single-ported
-16 KiB cache bank and, in later releases, a 16-entry first-level store buffer
-(STB1). A slice accepts one µop a cycle, so up to four loads are served per
+16 KiB cache bank and a 16-entry first-level store buffer (STB1). A slice accepts one µop a cycle, so up to four loads are served per
 cycle. The second-level store buffer (STB2) holds 112 stores in program order
 and checks every load against the older stores. The load queue (LQ) holds 160
 loads until they retire and keeps the memory model. Committed stores are
@@ -70,7 +69,7 @@ Units
    * - ``csl_stb1``
      - 4
      - Speculative forwarding from the 16 most recent stores of a bank
-     - no
+     - yes
    * - ``csl_pred``
      - 1
      - Bank, store-set and non-forwarding store predictors
@@ -133,11 +132,12 @@ Slice pipeline
    * - E2
      - 2
      - Bank slot. DTLB lookup, tag row and the addressed half line of all
-       four ways read, write-buffer lookup.
+       four ways read, write-buffer lookup, STB1 search by VA. A store is
+       written into STB1 at the end of the stage.
    * - E3
      - 3
-     - Tag and write-buffer compare by PA, way select, byte merge of the
-       write buffer over the array, alignment and extension. STB2 writes
+     - Tag and write-buffer compare by PA, way select, byte merge of STB1
+       over the write buffer over the array, alignment and extension. STB2 writes
        stores and runs the first check stage on loads. A miss goes to the
        MSHRs. The LQ records the PA.
    * - E4
@@ -237,6 +237,129 @@ in the written-store window (``window_entries``, 8) until every load that
 was in E2 in cycle *c* or earlier has passed its check, and to those loads
 it counts as a store the cache cannot show. The window is kept beside the
 112 entries, so it never reduces the stores that dispatch can hold.
+
+First-level store buffer
+------------------------
+
+Every bank has its own STB1 of ``stb1_entries`` (16) entries, which forwards
+the bytes of recently executed stores to loads of the same bank in cycle 4,
+at the latency of a hit. STB1 is speculative. It compares no program ages,
+and the STB2 check decides whether a forwarded byte may stand (see Load
+check).
+
+.. list-table:: STB1 entry
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Field
+     - Bits
+     - Content
+   * - valid
+     - 1
+     - The entry holds a store part
+   * - VA granule
+     - 61
+     - VA[63:3] of the part, the search key
+   * - PA granule
+     - 53
+     - PA[55:3] of the part, written in E3
+   * - translated
+     - 1
+     - The PA granule is known
+   * - mask
+     - 8
+     - Bytes of the granule written by the part
+   * - data
+     - 64
+     - Store bytes, byte *i* of the granule in byte lane *i*
+   * - SQ id
+     - 8
+     - STB2 entry of the store
+
+The entries and the recency matrix are flop arrays with one write port
+(allocation), one search port and a PA write port.
+
+Allocation
+~~~~~~~~~~
+
+A store part allocates an entry when it is in E2 of its bank, replays from
+STB2 included. A store with ``nfs`` set never allocates, and neither does a
+part that a flush of the same cycle removes. The part takes the
+lowest-numbered free entry if there is one. When all entries are valid it
+replaces the least recently allocated entry, whatever its state in STB2.
+A 16 × 16 recency matrix keeps the allocation order of all entries. An
+allocation marks its entry newer than every other entry.
+
+The entry is written at the end of E2. In E3 the part's translation writes
+the PA granule and sets translated. A part that does not translate in E3
+(DTLB miss, fault or non-canonical address) invalidates its entry instead,
+and allocates again when it replays from STB2. The two parts of a split
+store each allocate in the STB1 of their own bank.
+
+Search and merge
+~~~~~~~~~~~~~~~~
+
+A load part in E2 compares its VA granule with every valid entry. For each
+byte of the granule, the most recently allocated valid entry whose mask
+covers the byte supplies it, with that entry's SQ id. The result is
+registered into E3. A load with ``skip_stb1`` set, and a ``UOP_RETURN``
+slot, take no byte from STB1.
+
+In E3 a byte is kept only if its entry is translated and its PA granule
+equals the PA granule of the load. Otherwise the byte is taken from the
+write buffer or the array, as if STB1 had not matched it. This keeps a VA
+that now maps to another page (after an SFENCE.VMA or an ASID change) from
+forwarding across translations. Entries that were hidden by the rejected
+entry are not searched again.
+
+The merge takes each byte of the load from STB1 first, then from the write
+buffer, then from the array, and aligns and extends the result as for a hit.
+A load that translated is a hit when its line hits in its set or when every
+byte of its mask comes from STB1. Write-buffer bytes count only with the
+line present (see Write buffer). A load that takes some bytes from STB1 and
+misses its line is a miss. It waits for the fill like any other miss and
+replays, and the replay searches STB1 again, so the STB1 bytes and the
+fill serve it together.
+
+``e3_o.fwd`` gives, for each byte of the granule, whether it came from STB1
+and the SQ id of its entry. STB2 and the LQ read it with the rest of the E3
+record. The flags are valid only for a load that translated.
+
+Invalidation
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Entries invalidated at the end of the cycle
+   * - A committed store enters the bank write buffer (``wb_valid_i`` and
+       ``wb_ready_o``)
+     - Every entry with the store's SQ id. The parts of a split store that
+       lie in one bank both go with the first part
+   * - A flush
+     - Every entry whose SQ id is not older than ``flush_i.sq_id``
+       (``sq_older``, wrap bit included)
+   * - Purge of the whole STB1 (bank fence)
+     - Every entry, including one allocated in the same cycle. The input is
+       held low in this release
+   * - The allocating part fails to translate in E3
+     - Its own entry
+
+A valid entry therefore always holds a part of a store that is still in
+STB2, which keeps its SQ id unique among the valid entries of all banks
+except for the two parts of a split store.
+
+Issue distance
+~~~~~~~~~~~~~~
+
+A load sees every store part that took an E2 slot of its bank in an earlier
+cycle. For a store and a load of one bank issued on that bank's port, the
+load is served from STB1 when it is issued one cycle or more after the store
+(issue distance 1, back-to-back issue). The store's PA is written at the
+end of its E3, which is the load's E2, in time for the PA compare in the
+load's E3. A rerouted µop counts from its E2 slot, not from its issue.
 
 Load check
 ----------

@@ -103,7 +103,7 @@ Parameters
    * - ``stb1_entries``
      - 16
      - 16
-     - Entries per STB1 (no STB1 in this release)
+     - Entries per STB1
    * - ``stb2_entries``
      - 112
      - 112
@@ -447,13 +447,15 @@ involved.
      - Predicted bank. It must equal *s* except for a store with ``nfs`` set
    * - ``skip_stb1``
      - 1
-     - Set on a load re-dispatched after a request with ``skip_stb1`` set
+     - The load takes no byte from STB1. Set on a load re-dispatched after a
+       request with ``skip_stb1`` set
    * - ``pair_issue``
      - 1
      - Variant B pair issue of a store. Must be 0 in this release
    * - ``nfs``
      - 1
-     - Store predicted not to forward
+     - Store predicted not to forward. It is never written into STB1, so
+       no load takes its bytes before it reaches the write buffer
 
 ``issue_ready_o[s]`` depends on registered state only. The core may issue a
 µop from the cycle after its group was accepted, and issues each µop once per
@@ -482,8 +484,8 @@ these:
    * - Return in cycle 4
      - Meaning
    * - ``lq_id`` of the load, ``cancel`` = 0
-     - The load hit in its predicted bank. This is its value unless a later
-       non-cancelled return replaces it.
+     - The load hit in its predicted bank, or took every byte from STB1.
+       This is its value unless a later non-cancelled return replaces it.
    * - ``lq_id`` of the load, ``cancel`` = 1
      - The data will come later.
    * - No return for this ``lq_id``
@@ -496,6 +498,28 @@ data. In one cycle at most one non-cancelled return names a given
 ``lq_id``. The value of a load is its last non-cancelled return before its completion on
 ``complete_o.load``. A load removed by a flush in cycle *t* has no return
 after cycle *t*.
+
+Forwarding from STB1
+~~~~~~~~~~~~~~~~~~~~
+
+Each bank keeps its 16 most recently executed stores that are still in
+STB2 in its STB1, and a load of the bank takes each byte from the most
+recently executed of them that covers it. The data comes in cycle 4 as for
+a hit, also when the line is not in the L1. A load sees a store of its bank
+when it is issued on the bank's port one cycle or more after the store
+(issue distance 1). A µop that was rerouted counts from the cycle in which
+it reached its bank, which is no earlier than it would have been without the
+reroute.
+
+A load whose bytes come partly from STB1 and whose line misses returns
+``cancel`` = 1 in cycle 4 and takes its data after the fill, when the STB1
+bytes are read again. A load issued with ``skip_stb1`` set and a store
+issued with ``nfs`` set never meet in STB1.
+
+STB1 compares no program ages, so a load can read a byte of a younger store
+or of an older store that is not the youngest one before it. Such a load
+never completes with that byte. Its STB2 check fails and the LSU asks for a
+redispatch with ``skip_stb1`` set.
 
 Completion
 ----------
@@ -1188,6 +1212,23 @@ outcome may be observed, and a test must accept both.
    * - Load assembled from several stores and memory
      - Each byte follows the load rule on its own. The load completes after
        the last byte is known.
+   * - Load of a store of its bank that executed one or more cycles
+       earlier and is still in STB2
+     - The load takes the byte from STB1 in cycle 4, unless a store of the
+       bank that executed later also covers the byte, sixteen or more
+       stores of the bank executed in between, or the load has
+       ``skip_stb1`` set.
+   * - Load and younger store to the same byte, the store executed first
+     - The load may read the store's byte from STB1. It never completes
+       with it (see Forwarding from STB1).
+   * - Store leaving STB2 while a load of its bank is in E2
+     - A load in E2 in the cycle in which the store enters the write buffer
+       takes the byte from STB1. A load in E2 later takes it from the write
+       buffer if its line is cached, and misses otherwise.
+   * - Flush and STB1
+     - Entries of removed stores are gone from the next cycle on. A load in
+       E2 in the flush cycle may still read them, and its check fails it
+       unless the flush removes the load too.
    * - Two stores to the same byte
      - The younger one wins in the cache and at the L2. Stores of one line
        reach the L2 in program order.
@@ -1333,7 +1374,7 @@ Atomics and fences
    that line until the WRITE is accepted. Misaligned LR, SC and AMO raise
    an address-misaligned exception (causes 4 and 6).
 
-STB1, predictors and variant B replication
-   STB1 forwarding with its ``skip_stb1`` recovery, the bank, store-set and
-   non-forwarding store predictors on ``predict_o``, and the replicated
-   pairs of variant B with ``pair_issue``.
+Predictors and variant B replication
+   The bank, store-set and non-forwarding store predictors on
+   ``predict_o``, and the replicated pairs of variant B with
+   ``pair_issue``.
