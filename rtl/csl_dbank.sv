@@ -51,9 +51,10 @@ module csl_dbank
     output csl_e3_t      e3_o,
     output csl_e4_t      e4_o,
 
-    // Flush
+    // Flush and STB1 purge
     input logic       flush_valid_i,
-    input csl_flush_t flush_i
+    input csl_flush_t flush_i,
+    input logic       stb1_purge_i
 );
 
   localparam int unsigned Sets = 1 << SET_W;
@@ -204,9 +205,16 @@ module csl_dbank
   logic e3_load;
   logic translated;
   logic load_tag_hit;
-  logic covered;
   logic [GRANULE_BYTES-1:0][7:0] array_granule;
   logic [GRANULE_BYTES-1:0][7:0] merged;
+
+  // STB1
+  logic stb1_alloc;
+  logic stb1_search;
+  csl_fwd_t stb1_fwd;
+  logic [GRANULE_BYTES-1:0][7:0] stb1_data;
+  logic [GRANULE_BYTES-1:0] stb1_take;
+  logic all_stb1;
 
   // Arbitrate the slot
   assign write_slot   = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
@@ -462,26 +470,68 @@ module csl_dbank
     end
   end
 
-  // Select the way and merge write-buffer bytes in E3
   assign e3_uop_valid = e3_op_q == OP_UOP;
   assign e3_load = e3_uop_valid && (e3_uop_q.kind == UOP_LOAD);
   assign translated = tlb_rsp_i.hit && !tlb_rsp_i.fault && !e3_uop_q.agu_fault;
   assign load_tag_hit = e3_load && translated && tag_hit;
+
+  // Write stores into STB1 at the end of E2 and search it for loads
+  assign stb1_alloc = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_STORE) && !e2_uop_q.nfs &&
+      !(flush_valid_i && flushed(
+      e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
+  ));
+  assign stb1_search = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_LOAD) && !e2_uop_q.skip_stb1;
+
+  csl_stb1 #(
+      .Cfg(Cfg)
+  ) u_stb1 (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (stb1_alloc),
+      .alloc_va_i    (e2_uop_q.va[XLEN-1:3]),
+      .alloc_mask_i  (e2_uop_q.mask),
+      .alloc_data_i  (e2_uop_q.data),
+      .alloc_sq_id_i (e2_uop_q.sq_id),
+      .translate_ok_i(translated),
+      .translate_pa_i(tlb_rsp_i.pa[PA_W-1:3]),
+      .search_valid_i(stb1_search),
+      .search_va_i   (e2_uop_q.va[XLEN-1:3]),
+      .load_pa_i     (tlb_rsp_i.pa[PA_W-1:3]),
+      .fwd_o         (stb1_fwd),
+      .fwd_data_o    (stb1_data),
+      .leave_valid_i (wb_valid_i && wb_ready_o),
+      .leave_sq_id_i (wb_i.sq_id),
+      .flush_valid_i (flush_valid_i),
+      .flush_sq_id_i (flush_i.sq_id),
+      .purge_all_i   (stb1_purge_i)
+  );
+
+  // Merge STB1, write-buffer and array bytes in E3
   assign array_granule = data_rdata[hit_way][e3_uop_q.va[HalfBit]][e3_uop_q.va[HalfBit-1:3]*GRANULE_BYTES+:GRANULE_BYTES];
+  assign stb1_take = stb1_fwd.stb1 & e3_uop_q.mask & {GRANULE_BYTES{e3_load && translated}};
 
   always_comb begin
     for (int b = 0; b < GRANULE_BYTES; b++) begin
-      merged[b] = wb_mask[b] ? wb_data[b] : array_granule[b];
+      if (stb1_take[b]) begin
+        merged[b] = stb1_data[b];
+      end else if (wb_mask[b]) begin
+        merged[b] = wb_data[b];
+      end else begin
+        merged[b] = array_granule[b];
+      end
     end
   end
-  assign covered = (e3_uop_q.mask & ~wb_mask) == '0;
+
+  // Write-buffer bytes need the line present, STB1 bytes do not
+  assign all_stb1 = (e3_uop_q.mask & ~stb1_take) == '0;
 
   assign e3_o.valid = e3_uop_valid;
   assign e3_o.uop = e3_uop_q;
   assign e3_o.tlb = tlb_rsp_i;
-  assign e3_o.hit = e3_load && translated && (tag_hit || covered);
+  assign e3_o.hit = e3_load && translated && (tag_hit || all_stb1);
   assign e3_o.way = hit_way;
-  assign e3_o.fwd = '0;
+  assign e3_o.fwd.stb1 = stb1_take;
+  assign e3_o.fwd.sq_id = stb1_fwd.sq_id;
 
   // Update valid bits and pseudo-LRU
   always_comb begin

@@ -274,7 +274,8 @@ module csl_lsu
         .e3_o             (e3[bank]),
         .e4_o             (e4[bank]),
         .flush_valid_i    (flush_valid_i),
-        .flush_i          (flush_i)
+        .flush_i          (flush_i),
+        .stb1_purge_i     (1'b0)
     );
 
     // Form the miss request from E3
