@@ -3,6 +3,7 @@
 module csl_dbank_tb;
   import csl_pkg::*;
   import csl_dbank_ref_pkg::*;
+  import csl_stb1_ref_pkg::*;
 
   localparam csl_cfg_t Cfg = CslCfgA;
   localparam int unsigned Bank = 2;
@@ -51,6 +52,7 @@ module csl_dbank_tb;
   csl_e4_t e4_o;
   logic flush_valid_i;
   csl_flush_t flush_i;
+  logic stb1_purge_i;
 
   csl_dbank #(
       .Cfg (Cfg),
@@ -90,10 +92,15 @@ module csl_dbank_tb;
       .e3_o             (e3_o),
       .e4_o             (e4_o),
       .flush_valid_i    (flush_valid_i),
-      .flush_i          (flush_i)
+      .flush_i          (flush_i),
+      .stb1_purge_i     (stb1_purge_i)
   );
 
   csl_dbank_ref model;
+  csl_stb1_ref stb1_model;
+  bit stb1_purge_now;
+  int unsigned cover_stb1_bytes, cover_stb1_only, cover_stb1_mixed, cover_stb1_partial_miss;
+  int unsigned cover_skip, cover_nfs, cover_stb1_leave;
   int unsigned seed;
   longint cycle;
 
@@ -134,8 +141,10 @@ module csl_dbank_tb;
   // Identifiers in program order
   lq_id_t next_lq;
   sq_id_t next_sq;
+  sq_id_t recent_sq[$];
 
-  function automatic csl_uop_t make_load(longint unsigned va, mem_size_e size, logic is_unsigned);
+  function automatic csl_uop_t make_load(longint unsigned va, mem_size_e size, logic is_unsigned,
+                                         logic skip_stb1 = 1'b0);
     csl_uop_t uop;
     int unsigned bytes;
     uop = '0;
@@ -145,6 +154,7 @@ module csl_dbank_tb;
     uop.is_unsigned = is_unsigned;
     uop.va = va;
     uop.mask = GRANULE_BYTES'(((1 << bytes) - 1) << (va & 7));
+    uop.skip_stb1 = skip_stb1;
     uop.lq_id = next_lq;
     uop.sq_id = next_sq;
     next_lq = lq_inc(next_lq, Cfg.lq_entries);
@@ -155,25 +165,51 @@ module csl_dbank_tb;
     mem_size_e size;
     int unsigned bytes;
     longint unsigned va;
-    size = mem_size_e'($urandom_range(3));
+    size  = mem_size_e'($urandom_range(3));
     bytes = 1 << int'(size);
-    va = line_va(first_page + $urandom_range(pages - 1), random_alias(), random_index()) |
-        (64'($urandom_range(7)) << 3) | 64'($urandom_range(8 - bytes));
-    return make_load(va, size, 1'($urandom_range(1)));
+    if ($urandom_range(99) < 30) begin
+      va = store_granule() | 64'($urandom_range(8 - bytes));
+    end else begin
+      va = line_va(first_page + $urandom_range(pages - 1), random_alias(), random_index()) |
+          (64'($urandom_range(7)) << 3) | 64'($urandom_range(8 - bytes));
+    end
+    return make_load(va, size, 1'($urandom_range(1)), $urandom_range(99) < 10);
   endfunction
 
-  function automatic csl_uop_t make_store(longint unsigned va);
+  function automatic csl_uop_t make_store(longint unsigned va, logic [7:0] mask = 8'hFF,
+                                          logic nfs = 1'b0);
     csl_uop_t uop;
     uop = '0;
     uop.kind = UOP_STORE;
     uop.size = SIZE_D;
     uop.va = va;
-    uop.mask = '1;
+    uop.mask = mask;
+    uop.nfs = nfs;
     uop.data = {$urandom(), $urandom()};
     uop.lq_id = next_lq;
     uop.sq_id = next_sq;
+    recent_sq.push_back(next_sq);
+    if (recent_sq.size() > 8) void'(recent_sq.pop_front());
     next_sq = sq_inc(next_sq, Cfg.stb2_entries);
     return uop;
+  endfunction
+
+  // Granules shared by the random stores and loads
+  function automatic longint unsigned store_granule();
+    return line_va($urandom_range(3), 0, $urandom_range(1)) | (64'($urandom_range(1)) << 3);
+  endfunction
+
+  function automatic csl_uop_t random_store_uop();
+    return make_store(
+        store_granule(),
+        ($urandom_range(
+            2
+        ) == 0) ? 8'hFF : 8'($urandom_range(
+            1, 255
+        )),
+        $urandom_range(
+            99) < 15
+    );
   endfunction
 
   function automatic csl_uop_t make_return();
@@ -207,12 +243,16 @@ module csl_dbank_tb;
 
   // Pipeline expectation
   typedef struct {
-    logic     valid;
-    csl_uop_t uop;
-    longint   e2_cycle;
-    logic     tlb_ok;
-    longint   pa;
-    logic     hit;
+    logic                          valid;
+    csl_uop_t                      uop;
+    longint                        e2_cycle;
+    logic                          tlb_ok;
+    longint                        pa;
+    logic                          hit;
+    bit                            searched;
+    search_t                       search;
+    logic [GRANULE_BYTES-1:0]      stb1_mask;
+    logic [GRANULE_BYTES-1:0][7:0] stb1_data;
   } stage_t;
   stage_t st_e2, st_e3, st_e4;
   csl_tlb_rsp_t tlb_next;
@@ -225,6 +265,8 @@ module csl_dbank_tb;
     bit first_seen;
     bit first_hit;
     logic [XLEN-1:0] data;
+    longint e1_cycle;
+    longint data_cycle;
   } result_t;
   result_t results[int];
 
@@ -359,6 +401,9 @@ module csl_dbank_tb;
     store.alias_bits = ALIAS_W'(alias_of_va(va));
     store.mask = GRANULE_BYTES'($urandom_range(1, 255));
     store.data = {$urandom(), $urandom()};
+    if (recent_sq.size() > 0 && $urandom_range(1) == 0) begin
+      store.sq_id = recent_sq[$urandom_range(recent_sq.size()-1)];
+    end
     return store;
   endfunction
 
@@ -381,6 +426,7 @@ module csl_dbank_tb;
     wb_valid_i = 1'b0;
     flush_valid_i = flush_now;
     flush_i = flush_cur;
+    stb1_purge_i = stb1_purge_now;
     tlb_rsp_i = tlb_next;
     if (!rst_ni) return;
 
@@ -469,7 +515,12 @@ module csl_dbank_tb;
   // Check one byte-accurate load against the model
   task automatic check_load(stage_t st, logic [XLEN-1:0] data, logic [GRANULE_BYTES-1:0][7:0] raw);
     for (int b = 0; b < GRANULE_BYTES; b++) begin
-      if (st.uop.mask[b]) begin
+      if (st.uop.mask[b] && st.stb1_mask[b]) begin
+        if (raw[b] !== st.stb1_data[b]) begin
+          $fatal(1, "cycle %0d: load lq %0d va %h byte %0d read %h, STB1 model %h", cycle,
+                 st.uop.lq_id, st.uop.va, b, raw[b], st.stb1_data[b]);
+        end
+      end else if (st.uop.mask[b]) begin
         longint unsigned pa;
         pa = (64'(st.pa) & ~64'h7) + 64'(b);
         if (!model.load_byte_ok(pa, raw[b], st.e2_cycle)) begin
@@ -512,6 +563,16 @@ module csl_dbank_tb;
     end
     st.hit = e3_o.hit;
     line   = 64'(st.pa) >> LINE_OFFSET_W;
+    if ((st.uop.mask & ~st.stb1_mask) == 0) begin
+      if (!e3_o.hit)
+        $fatal(1, "cycle %0d: load lq %0d all from STB1 but missed", cycle, st.uop.lq_id);
+      cover_stb1_only++;
+      return;
+    end
+    if (st.stb1_mask != 0) begin
+      cover_stb1_mixed++;
+      if (!e3_o.hit) cover_stb1_partial_miss++;
+    end
     if (e3_o.hit) begin
       cover_hit++;
       if (absent_from.exists(line) && st.e2_cycle >= absent_from[line]) begin
@@ -559,6 +620,35 @@ module csl_dbank_tb;
       return;
     end
 
+    // STB1 bytes of the load in E3, from the model state at the start of the cycle
+    st_e3.stb1_mask = '0;
+    st_e3.stb1_data = '0;
+    if (st_e3.valid && st_e3.searched) begin
+      byte unsigned mask;
+      byte unsigned data[GRANULE_BYTES];
+      int unsigned sq[GRANULE_BYTES];
+      stb1_model.resolve(st_e3.search, 64'(st_e3.pa) >> 3, mask, data, sq);
+      st_e3.stb1_mask = mask & st_e3.uop.mask;
+      for (int b = 0; b < GRANULE_BYTES; b++) st_e3.stb1_data[b] = data[b];
+      if (st_e3.tlb_ok) begin
+        if (e3_o.fwd.stb1 !== st_e3.stb1_mask) begin
+          $fatal(1, "cycle %0d: load lq %0d STB1 bytes %b, model %b", cycle, st_e3.uop.lq_id,
+                 e3_o.fwd.stb1, st_e3.stb1_mask);
+        end
+        for (int b = 0; b < GRANULE_BYTES; b++) begin
+          if (st_e3.stb1_mask[b] && e3_o.fwd.sq_id[b] !== sq_id_t'(sq[b])) begin
+            $fatal(1, "cycle %0d: load lq %0d byte %0d from sq %h, model %h", cycle,
+                   st_e3.uop.lq_id, b, e3_o.fwd.sq_id[b], sq[b]);
+          end
+        end
+        if (st_e3.stb1_mask != 0) cover_stb1_bytes++;
+      end else begin
+        st_e3.stb1_mask = '0;
+      end
+    end else if (st_e3.valid && st_e3.uop.kind == UOP_LOAD && st_e3.tlb_ok && e3_o.fwd.stb1 != 0) begin
+      $fatal(1, "cycle %0d: load lq %0d took STB1 bytes without a search", cycle, st_e3.uop.lq_id);
+    end
+
     // Pipeline stages against the expectation
     if (st_e2.valid && st_e2.uop.kind != UOP_RETURN) begin
       if (!e2_valid_o || e2_uop_o !== st_e2.uop) begin
@@ -587,6 +677,7 @@ module csl_dbank_tb;
         if (results.exists(key)) begin
           results[key].done = 1'b1;
           results[key].data = e4_o.data;
+          results[key].data_cycle = cycle;
         end
       end
     end
@@ -597,6 +688,9 @@ module csl_dbank_tb;
     if (e1_valid_i) begin
       grants++;
       granted = issue_q.pop_front();
+      if (granted.kind == UOP_LOAD && results.exists(int'(granted.lq_id))) begin
+        results[int'(granted.lq_id)].e1_cycle = cycle;
+      end
     end
     if (reroute_pop_o) begin
       if (!reroute_valid_i) $fatal(1, "cycle %0d: reroute popped while empty", cycle);
@@ -741,6 +835,37 @@ module csl_dbank_tb;
         tlb_next_ok  = 1'b1;
       end
       tlb_next_pa = longint'(tlb_next.pa);
+    end
+
+    // STB1 model: search for the load in E2, then this cycle's updates
+    begin
+      inputs_t in;
+      in = '{default: 0};
+      if (st_e2.valid && st_e2.uop.kind == UOP_LOAD && !st_e2.uop.skip_stb1) begin
+        st_e2.searched = 1'b1;
+        st_e2.search   = stb1_model.search(st_e2.uop.va >> 3);
+      end
+      if (st_e2.valid && st_e2.uop.kind == UOP_LOAD && st_e2.uop.skip_stb1) cover_skip++;
+      if (st_e2.valid && st_e2.uop.kind == UOP_STORE && st_e2.uop.nfs) cover_nfs++;
+      if (st_e2.valid && st_e2.uop.kind == UOP_STORE && !st_e2.uop.nfs && !killed(st_e2.uop)) begin
+        in.alloc = 1'b1;
+        in.alloc_va = st_e2.uop.va >> 3;
+        in.alloc_mask = st_e2.uop.mask;
+        in.alloc_sq = st_e2.uop.sq_id;
+        for (int b = 0; b < GRANULE_BYTES; b++) in.alloc_data[b] = st_e2.uop.data[b];
+      end
+      if (stb1_model.last_valid) begin
+        in.translate_ok = st_e3.tlb_ok;
+        in.translate_pa = 64'(st_e3.pa) >> 3;
+      end
+      in.leave = wb_valid_i && wb_ready_o;
+      in.leave_sq = wb_i.sq_id;
+      in.flush = flush_now;
+      in.flush_sq = flush_cur.sq_id;
+      in.purge = stb1_purge_now;
+      if (in.leave) cover_stb1_leave++;
+      stb1_model.step(in);
+      stb1_purge_now = 1'b0;
     end
 
     // Advance the expected pipeline
@@ -1161,14 +1286,125 @@ module csl_dbank_tb;
       $fatal(1, "test alias: no copy found under another alias");
   endtask
 
+  // Issue stores and then a load back-to-back, and return the load's result
+  task automatic store_then_load(csl_uop_t stores[$], csl_uop_t load, output result_t result);
+    int key;
+    int unsigned waited;
+    wait_drained(500, "test stb1");
+    key = int'(load.lq_id);
+    results[key] = '{default: 0};
+    issue_stream = 1'b1;
+    foreach (stores[i]) issue_q.push_back(stores[i]);
+    issue_q.push_back(load);
+    waited = 0;
+    while (!results[key].done) begin
+      step();
+      if (++waited > 2000) $fatal(1, "test stb1: load of %h never completed", load.va);
+    end
+    issue_stream = 1'b0;
+    result = results[key];
+    results.delete(key);
+  endtask
+
+  // Directed: forwarding from STB1, its hit rule, skip_stb1, nfs and purge
+  task automatic test_stb1();
+    longint unsigned va;
+    bit hit;
+    logic [XLEN-1:0] data;
+    result_t result;
+    csl_uop_t first, second, load;
+    logic [GRANULE_BYTES-1:0][7:0] expected;
+    $display(
+        "test stb1: two stores and cache bytes in cycle 4, absent lines, skip_stb1, nfs, purge");
+
+    // Two stores and cache bytes, the second store issued right before the load
+    va = line_va(3, 0, 1) | 64'h18;
+    do_load(va, SIZE_D, 1'b0, hit, data);
+    first  = make_store(va, 8'h03);
+    second = make_store(va, 8'h0C);
+    load   = make_load(va, SIZE_D, 1'b1);
+    store_then_load('{first, second}, load, result);
+    for (int b = 0; b < GRANULE_BYTES; b++) begin
+      expected[b] = (b < 2) ?
+          first.data[b] : (b < 4) ? second.data[b] : model.current(translate(va) + 64'(b));
+    end
+    if (!result.first_hit || result.data !== expected) begin
+      $fatal(1, "test stb1: two stores and cache read %h hit %0d, expected %h", result.data,
+             result.first_hit, expected);
+    end
+    if (result.data_cycle - result.e1_cycle != 3) begin
+      $fatal(1, "test stb1: load data %0d cycles after issue, expected 4",
+             result.data_cycle - result.e1_cycle + 1);
+    end
+    $display("test stb1: load from two stores and cache returned in cycle %0d after issue",
+             result.data_cycle - result.e1_cycle + 1);
+
+    // Every byte from STB1 hits on a line that is not cached
+    va = line_va(7, 0, 2) | 64'h08;
+    first = make_store(va, 8'hFF);
+    load = make_load(va | 64'h4, SIZE_W, 1'b0);
+    store_then_load('{first}, load, result);
+    if (!result.first_hit || result.data !== csl_dbank_ref::load_value(first.data, SIZE_W, 1'b0, 4))
+      $fatal(
+          1,
+          "test stb1: load of an absent line fully in STB1 read %h hit %0d",
+          result.data,
+          result.first_hit
+      );
+
+    // Some bytes from STB1 on a line that is not cached: miss, then fill and STB1
+    va = line_va(7, 0, 3) | 64'h10;
+    first = make_store(va, 8'h0F);
+    load = make_load(va, SIZE_D, 1'b1);
+    store_then_load('{first}, load, result);
+    for (int b = 0; b < GRANULE_BYTES; b++) begin
+      expected[b] = (b < 4) ? first.data[b] : model.current(translate(va) + 64'(b));
+    end
+    if (result.first_hit || result.data !== expected)
+      $fatal(
+          1,
+          "test stb1: partial STB1 load on an absent line read %h hit %0d, expected %h miss",
+          result.data,
+          result.first_hit,
+          expected
+      );
+
+    // Write-buffer bytes alone do not make a hit on an absent line
+    va = line_va(8, 0, 4) | 64'h20;
+    commit_store(store_at(va, 8'hFF, {$urandom(), $urandom()}));
+    do_load(va, SIZE_D, 1'b0, hit, data);
+    if (hit) $fatal(1, "test stb1: write-buffer bytes made a hit on an absent line");
+
+    // A load with skip_stb1 and a store with nfs never meet in STB1
+    va = line_va(3, 0, 0) | 64'h30;
+    do_load(va, SIZE_D, 1'b0, hit, data);
+    first = make_store(va, 8'hFF);
+    load  = make_load(va, SIZE_D, 1'b0, 1'b1);
+    store_then_load('{first}, load, result);
+    if (result.data !== data) $fatal(1, "test stb1: skip_stb1 load read STB1 data");
+    first = make_store(va | 64'h8, 8'hFF, 1'b1);
+    do_load(va | 64'h8, SIZE_D, 1'b0, hit, data);
+    load = make_load(va | 64'h8, SIZE_D, 1'b0);
+    store_then_load('{first}, load, result);
+    if (result.data !== data) $fatal(1, "test stb1: load read an nfs store from STB1");
+
+    // Purge of the whole STB1
+    first = make_store(va | 64'h8, 8'hFF);
+    issue_q.push_back(first);
+    wait_drained(500, "test stb1");
+    stb1_purge_now = 1'b1;
+    step();
+    do_load(va | 64'h8, SIZE_D, 1'b0, hit, data);
+    if (data === first.data) $fatal(1, "test stb1: load read a purged entry");
+  endtask
+
   // Random traffic from every source
   task automatic test_random(int unsigned cycles, bit with_reset);
     $display("test random: %0d cycles", cycles);
     inject = 1'b1;
     for (int unsigned t = 0; t < cycles; t++) begin
       if (issue_q.size() < 4 && $urandom_range(99) < 60) begin
-        issue_q.push_back(($urandom_range(99) < 85) ? random_load(0, Pages) : make_store(
-                          line_va($urandom_range(3), 0, 0)));
+        issue_q.push_back(($urandom_range(99) < 80) ? random_load(0, Pages) : random_store_uop());
       end
       if (reroute_q.size() < 3 && $urandom_range(99) < 8)
         reroute_q.push_back(random_load(0, Pages));
@@ -1194,10 +1430,15 @@ module csl_dbank_tb;
                           LINE_OFFSET_W
                           });
       end
+      if ($urandom_range(999) < 1) stb1_purge_now = 1'b1;
       if ($urandom_range(999) < 3 && !flush_now) begin
         // Roll back to a recent load boundary
         flush_cur.lq_id = next_lq;
         flush_cur.sq_id = next_sq;
+        for (int k = 0; k < int'($urandom_range(2)); k++) begin
+          flush_cur.sq_id = (flush_cur.sq_id[SQ_IDX_W-1:0] == 0) ?
+              {~flush_cur.sq_id[SQ_ID_W-1], SQ_IDX_W'(Cfg.stb2_entries - 1)} : flush_cur.sq_id - 1;
+        end
         for (int k = 0; k < int'($urandom_range(3)); k++) begin
           flush_cur.lq_id = (flush_cur.lq_id[LQ_IDX_W-1:0] == 0) ?
               {~flush_cur.lq_id[LQ_ID_W-1], LQ_IDX_W'(Cfg.lq_entries - 1)} : flush_cur.lq_id - 1;
@@ -1239,6 +1480,9 @@ module csl_dbank_tb;
     tlb_next = '0;
     flush_now = 1'b0;
     for (int m = 0; m < Mshrs; m++) mshr[m].state = M_FREE;
+    if (stb1_model != null) stb1_model.reset();
+    stb1_purge_now = 1'b0;
+    recent_sq.delete();
   endtask
 
   // Reset in mid-traffic, then traffic in the first cycle after it
@@ -1261,6 +1505,7 @@ module csl_dbank_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     model = new(seed);
+    stb1_model = new(Cfg.stb1_entries, Cfg.stb2_entries);
     $display("csl_dbank unit test, seed %0d", seed);
     cycle = 0;
     next_lq = '0;
@@ -1283,12 +1528,21 @@ module csl_dbank_tb;
     test_adjacent();
     test_read_sent();
     test_alias();
+    test_stb1();
     test_random(RandomCycles, 1'b1);
 
     $display("coverage: hits %0d misses %0d fills %0d probes %0d stores %0d flushes %0d",
              cover_hit, cover_miss, cover_fill, cover_probe, cover_wb, cover_flush);
     $display("coverage: returns %0d translation misses %0d adjacent pairs %0d alias copies %0d",
              cover_return, cover_tlb_miss, cover_adjacent, cover_alias_look);
+    $display("coverage: STB1 loads %0d (all bytes %0d, with other bytes %0d, missed %0d)",
+             cover_stb1_bytes, cover_stb1_only, cover_stb1_mixed, cover_stb1_partial_miss);
+    $display("coverage: skip_stb1 loads %0d, nfs stores %0d, STB1 leaves %0d, evictions %0d",
+             cover_skip, cover_nfs, cover_stb1_leave, stb1_model.evictions);
+    if (cover_stb1_only == 0 || cover_stb1_mixed == 0 || cover_stb1_partial_miss == 0 ||
+        cover_skip == 0 || cover_nfs == 0 || cover_stb1_leave == 0) begin
+      $fatal(1, "an STB1 cover point was not reached");
+    end
     $display("TEST PASSED");
     $finish;
   end
