@@ -578,7 +578,7 @@ Targets
      - ``make test``
    * - Load-to-use latency of an STB1 forward
      - 4 cycles
-     - not measured in this release
+     - ``make test`` (``dv/unit/dbank``, at the bank only)
    * - Loads needing forwarding that STB1 serves, reuse distance up to 24
        cycles
      - 98%

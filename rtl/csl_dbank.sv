@@ -657,6 +657,13 @@ module csl_dbank
   )) |=> e3_o.valid)
   else $error("µop lost between E2 and E3");
 
+  // STB1 bytes go only to loads that translated, and make a hit without the line only whole
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (e3_o.fwd.stb1 != '0) |-> e3_load && translated)
+  else $error("STB1 bytes for a µop that is not a translated load");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e3_o.hit && !tag_hit |-> all_stb1)
+  else $error("hit without the line and without every byte from STB1");
+
   // Write-buffer writes only into the way that hit
   assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> $onehot(tag_match))
   else $error("write-buffer update hit more than one way");
