@@ -12,11 +12,11 @@ PROGRAMS = flow.program_names()
 
 @pytest.fixture(scope="module")
 def converted():
-    """Build, run and convert every program once."""
+    """Build, run and convert every program once, shared by parallel workers."""
     streams = {}
     for name in PROGRAMS:
         print(f"converting {name}")
-        streams[name] = flow.make_stream(name)
+        streams[name] = flow.load_stream(name)
     return streams
 
 
