@@ -505,7 +505,9 @@ Forwarding from STB1
 Each bank keeps its 16 most recently executed stores that are still in
 STB2 in its STB1, and a load of the bank takes each byte from the most
 recently executed of them that covers it. The data comes in cycle 4 as for
-a hit, also when the line is not in the L1. A load sees a store of its bank
+a hit, also when the line is not in the L1. A load that takes every byte
+from STB1 sends no READ, so a FILL with ``error`` set for its line does not
+fault it. A load sees a store of its bank
 when it is issued on the bank's port one cycle or more after the store
 (issue distance 1). A µop that was rerouted counts from the cycle in which
 it reached its bank, which is no earlier than it would have been without the
