@@ -143,8 +143,8 @@ Slice pipeline
    * - E4
      - 4
      - Load data leaves on the slice's port, with ``cancel`` unless the load
-       hit, passed the first check stage and is not split. The check result
-       reaches the LQ.
+       hit, is not split and was released by the first check stage (see
+       Data release). The check runs on until cycle 6 (see Load check).
 
 A load accepted in cycle 0 that hits its predicted bank returns its data in
 cycle 4. Stores use the same stages for translation and complete one cycle
@@ -176,20 +176,29 @@ sources, highest first:
      - Write-buffer update, when ``wb_force_level`` (6) or more entries wait
      - Two back-to-back, reserved a cycle ahead
    * - 5
-     - Rerouted µop
+     - Aged LQ replay, then aged STB2 replay
      - One
    * - 6
-     - LQ replay
+     - Rerouted µop
      - One
    * - 7
-     - STB2 replay
+     - LQ replay
      - One
    * - 8
+     - STB2 replay
+     - One
+   * - 9
      - Issued µop
      - One
    * - idle
      - Write-buffer update
      - Two back-to-back, reserved a cycle ahead
+
+A replay is aged once its source (the LQ or STB2 replay port of the bank) has
+been offering for two cycles in a row without a grant. Aging keeps a steady
+stream of reroutes from holding a replay back without bound. A granted replay
+starts its count again, so an aged LQ replay and an aged STB2 replay take
+turns.
 
 A fill reads the tag row in its first slot and writes the tag row and the
 whole victim line in its second. A write-buffer update reads in its first
@@ -215,8 +224,8 @@ it was issued, because it needs only the DTLB in E2.
 The reroute bound is stated from issue. A µop rerouted after issue in cycle
 0 reaches E2 of its bank no later than cycle 4 + *q* + *h*, where *q* is the
 number of reroutes ahead of it in the queue and *h* the number of slots of
-that bank taken in between by fills, woken loads, probes and forced
-write-buffer updates.
+that bank taken in between by fills, woken loads, probes, forced
+write-buffer updates and aged replays.
 
 Stores
 ------
@@ -233,27 +242,90 @@ into the drain. A store leaves only when both can take it.
 
 A store that left STB2 in cycle *c* is visible to loads whose E2 access is
 in cycle *c* + 1 or later, because the write buffer is read in E2. It stays
-in the written-store window (``window_entries``, 8) until every load that
-was in E2 in cycle *c* or earlier has passed its check, and to those loads
-it counts as a store the cache cannot show. The window is kept beside the
-112 entries, so it never reduces the stores that dispatch can hold.
+in the written-store window until every load that was in E2 in cycle *c* or
+earlier has made its address compare, and to those loads it counts as a
+store the cache cannot show. The compare is made in the first check stage,
+the cycle after E2, so the window holds the two stores that left in the
+previous cycle. The window is kept beside the 112 entries, so it never
+reduces the stores that dispatch can hold.
 
 Load check
 ----------
 
 STB2 checks every load access that translated without a fault, replays
-included. This release has no STB1, so every byte of a load comes from the
-array or the write buffer, and a byte passes when its youngest older store
-with a known address is absent from STB2 and the window, or is visible to
-the load in the bank. A load passes when all its bytes pass.
+included. For each byte of the load it finds the youngest older store that
+covers the byte, among the stores with a known address in STB2 and in the
+written-store window. Every store found there is one that the cache cannot
+show to the load. A byte passes when:
 
-The first check stage, in E3, compares the load's granule with every older
-store in STB2 and in the window. A load that passes there can leave its data
-with ``cancel`` = 0 in cycle 4. A load that fails waits in the LQ on the
-youngest overlapping store that it could not see (``wait_sq_id``) and
-replays once that store is visible. An older store whose address is not yet
-known does not hold the load. The store's own search catches the load later
-(see Ordering).
+* the bank took it from STB1 (``fwd.stb1``) and the STB1 entry carried
+  exactly the SQ id of that youngest older store (``fwd.sq_id``), or
+* the bank took it from the cache or the write buffer and no such store
+  exists.
+
+Any other byte fails, and so does a byte that STB1 supplied when no older
+store covers it. A load passes when all its bytes pass. A load that fails
+and was not issued with ``skip_stb1`` is not completed. The LQ asks the core
+to redispatch from it with ``skip_stb1`` set.
+
+A load issued with ``skip_stb1`` takes no byte from STB1 and never fails.
+When its check finds older stores that cover its bytes, it waits in the LQ on
+the youngest of them (``wait_sq_id``) and replays once ``visible_sq_id``
+has passed that store. By then that store and every older one are in the
+write buffer, so a later check can only wait on a younger store. The load
+therefore completes after at most one check more than it has older stores,
+and each of its replays follows the replay bound. An older store whose address
+is not yet known does not hold a load. The store's own search catches the
+load later (see Ordering).
+
+The check is a pipeline of four stages behind the bank access, one load per
+slice and cycle in each stage:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Stage
+     - Cycle
+     - Work
+   * - C1
+     - 3 (E3)
+     - 4 × 112 compares of the load granule and byte mask with every older
+       store part that has a known address, and with the window. The
+       release decision for the data slot is made here.
+   * - C2
+     - 4
+     - Per-byte youngest-older selection within groups of entries.
+   * - C3
+     - 5
+     - Per-byte selection across the groups, and the youngest older store
+       that the load must wait on.
+   * - C4
+     - 6
+     - Pass decision. A load that passes completes in this cycle.
+
+The compares in C1 see STB2 as it stood when the load was in E2, so stores
+that leave, commit or are flushed while the load is in C2 to C4 do not
+change its result. A flush kills the check of every load it removes, in every
+stage.
+
+Data release
+~~~~~~~~~~~~
+
+C1 decides whether the load data leaves with ``cancel`` = 0 in cycle 4. A
+load that hit, is not split and either has no older store covering any of
+its bytes, or took at least one byte from STB1, is released. A load that
+took no byte from STB1 and has a covering older store cannot pass, so its
+data is cancelled. A released load that then fails never completes, so no
+forwarded value retires unchecked.
+
+While speculative store bypass is disabled (SSBD, an input from
+``csl_ctl``), a load is released only when every older store in STB2 has its
+address and no older store that the cache cannot show covers any of its
+bytes. This is decided in C1, so the common case keeps the cycle-4 data slot.
+Any other load that passes the byte rule waits instead, on the youngest
+older store that has an unknown address or covers a byte, and replays once
+that store is visible. STB1 bytes are never released under SSBD.
 
 Write buffer
 ------------
@@ -326,23 +398,35 @@ event and then replays. The events are:
 
 The replay picker of the LQ sends at most one load a bank a cycle, oldest
 first. Loads woken by a fill use rank 2 of the slot table and other replays
-rank 6. A split load returns its assembled data through one more replay slot
-(``UOP_RETURN``), on the port of the bank that gives the slot.
+rank 7, or rank 5 once aged. A split load returns its assembled data through
+one more replay slot (``UOP_RETURN``), on the port of the bank that gives the
+slot. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
+once aged.
 
 The replay bound is stated from the event that the load waits for. A load
 whose event occurs in cycle *e* reaches E2 of its bank no later than cycle
-*e* + 3 + *n*, where *n* is the number of slots of that bank in cycles
-*e* + 1 onward given to sources ranked above it or to older replays of the
-same rank. From E2 on it behaves as an issued load. Its data leaves two
-cycles later, and it completes no later than five cycles later when it
+*e* + 7 + *n*, where *n* is the number of slots of that bank in cycles
+*e* + 1 onward given to fills, woken loads, probes and forced write-buffer
+updates, or to older loads replaying through the same bank. Issued µops and
+reroutes never count toward *n*. From E2 on it behaves as an issued load. Its
+data leaves two cycles later, and it completes four cycles after E2 when it
 passes. A split load's return slot follows the same bound from the cycle in
-which its last part passed.
+which its last part passed. A store replay reaches E2 within the same bound
+from the cycle in which its walk ended.
+
+The bound has two parts. At the LQ or STB2 port, an offered replay loses at
+most four slots of its bank to sources other than those counted in *n*: one
+to an issued µop promised the slot before the replay arrived, two before it
+ages, and one to the aged replay of the other source. The rest is the
+pipeline from the event to the offer and from the grant to E2.
 
 Completion
 ----------
 
 The LQ completes a load when its check has passed and no part is
-outstanding, so no forwarded or unchecked value retires. STB2 completes a
+outstanding, so no forwarded or unchecked value retires. A load that is not
+split completes in C4, on the completion slot of its slice. Split loads and
+faults complete from their LQ entry on a slot that C4 leaves free. STB2 completes a
 store one cycle after its last part was translated. Faults complete the µop
 at once with the cause of its kind.
 

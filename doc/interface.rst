@@ -489,6 +489,13 @@ these:
    * - No return for this ``lq_id``
      - The load was rerouted. The data will come later.
 
+A load that took no byte from STB1 shows ``cancel`` = 0 in cycle 4 only when
+no older store that the cache could not show to it covers any of its bytes.
+A load that took a byte from STB1 may show ``cancel`` = 0 and later be named
+in a redispatch request, and then it never completes. While SSBD is in force,
+``cancel`` = 0 in cycle 4 also requires that every older store has executed
+and that the load took no byte from STB1.
+
 The data then comes in a later return with ``cancel`` = 0, on any port,
 unless the load completes with an exception. Cancelled returns may also
 appear for the parts of a split load and for replays, and they carry no
@@ -532,9 +539,10 @@ removes it first.
      - Carries no meaning for loads and stores
 
 A load completes on ``complete_o.load`` once its STB2 check has passed and
-no part of it is outstanding. A load that hits its predicted bank and
-passes its check on the first access completes no later than cycle 7 after
-its issue. A store completes on ``complete_o.other`` three cycles after the
+no part of it is outstanding. A load that is not split, hits its predicted
+bank and passes its check on the first access completes in cycle 6 after its
+issue, four cycles after its bank access. Every load access that is checked,
+replays included, has its check decided four cycles after its bank access. A store completes on ``complete_o.other`` three cycles after the
 last of its parts was translated in E3, which is cycle 6 for a store that
 needs no reroute and hits the DTLB. The delay lets the ordering search of the
 store finish first: a redispatch request that a store causes is presented on
@@ -620,8 +628,18 @@ break the memory model. ``redispatch_o`` names the load:
      - Store boundary of the load
    * - ``skip_stb1``
      - 1
-     - Issue the re-dispatched load with ``skip_stb1`` set. Always 0 in this
-       release, because no load takes data from STB1
+     - Issue the re-dispatched load with ``skip_stb1`` set. Set when the
+       load failed its STB2 check
+
+A load fails its STB2 check when, for some byte, the youngest older store
+that covers the byte and that the cache could not show to the load is not
+the store that STB1 supplied the byte from, or when STB1 supplied a byte that
+no such store covers. The request for a failed check is presented from cycle
+7 after the issue of the failing access, with ``skip_stb1`` = 1. A load issued
+with ``skip_stb1`` set never fails its check. It waits instead until its
+covering older stores have left STB2 and replays, so it completes after at
+most one more check than it has older stores, each replay within the replay
+bound on the Design page.
 
 While ``redispatch_valid_o`` waits for ``redispatch_ready_i``, the LSU may
 replace the request with one for an older load, never with one for a younger
@@ -1173,8 +1191,10 @@ outcome may be observed, and a test must accept both.
      - Outcome
    * - Load and older store to the same byte, store address known at the
        load's check
-     - If the youngest such store is not yet visible in the bank, the load
-       waits until it is, then replays and returns its byte.
+     - If the youngest such store is not yet visible in the bank and STB1
+       did not supply the byte from it, a load without ``skip_stb1`` is
+       redispatched with ``skip_stb1`` set. A load with ``skip_stb1`` waits
+       until the store is visible, then replays and returns its byte.
    * - Load and older store to the same byte, store address unknown at the
        load's check
      - When the store executes, it finds the performed load and the LSU asks
@@ -1306,9 +1326,8 @@ Ordering-mode and SSBD registers
    The new mode is in force, and shown in STATUS, within 32 cycles after
    that acknowledgement. Reservations and µops in flight survive a switch.
    Each LQ entry records the mode at its dispatch, and the stricter of that
-   and the current mode applies to it until it retires. Under SSBD a load's
-   data is released only when every older store has its address and none
-   that the cache cannot yet show overlaps it.
+   and the current mode applies to it until it retires. The SSBD rule for
+   load data is given under Load data.
 
 Bank configuration register
    A write fences the cache from four banks to two (banks 0 and 1, bank
