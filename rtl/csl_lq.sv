@@ -6,11 +6,12 @@ module csl_lq
 #(
     parameter csl_cfg_t Cfg = CslCfgDefault,
     // A woken part has at most 2 * lq_entries - 1 older parts of its bank
-    // ahead of it in the picker, and the bound assumes that the bank grants an
-    // offered LQ replay at least once every 8 cycles. The rest covers the
-    // pipeline from grant to result (4 cycles) and the completion slot, which
-    // serves lq_entries / 4 entries.
-    parameter int unsigned ReplayBound = 2 * Cfg.lq_entries * 8 + 4 + Cfg.lq_entries / 4 + 4
+    // ahead of it in the picker. The bank grants an offered LQ replay within
+    // four lost slots plus those taken by fills, woken loads, probes and
+    // forced write-buffer updates, and the bound allows 8 cycles a grant. The
+    // rest covers the pipeline from grant to check result (6 cycles) and the
+    // completion slot, which serves lq_entries / 4 entries.
+    parameter int unsigned ReplayBound = 2 * Cfg.lq_entries * 8 + 6 + Cfg.lq_entries / 4 + 4
 ) (
     input logic clk_i,
     // The assertions also sample the reset
@@ -24,12 +25,15 @@ module csl_lq
     output logic                               dispatch_ready_o,
     output lq_id_t        [DISPATCH_WIDTH-1:0] dispatch_lq_id_o,
 
-    // Slice results
+    // Slice results and STB2 checks
     input  csl_e3_t        [SLICES-1:0] e3_i,
+    input  csl_e4_t        [SLICES-1:0] e4_i,
+    input  logic                        ssbd_i,
+    input  logic           [SLICES-1:0] release_valid_i,
+    input  logic           [SLICES-1:0] release_i,
+    output logic           [SLICES-1:0] load_ok_o,
     input  logic           [SLICES-1:0] check_rsp_valid_i,
     input  csl_check_rsp_t [SLICES-1:0] check_rsp_i,
-    input  csl_e4_t        [SLICES-1:0] e4_i,
-    output logic           [SLICES-1:0] load_ok_o,
 
     // Misses, walks and stores
     input logic          [SLICES-1:0] miss_rsp_valid_i,
@@ -119,6 +123,7 @@ module csl_lq
   logic [Entries-1:0][Parts-1:0] part_ready;
   logic [Entries-1:0][Parts-1:0] part_woken;
   logic [Entries-1:0][Parts-1:0] part_done;
+  logic [Entries-1:0][Parts-1:0] part_checking;
   logic [Entries-1:0][Parts-1:0][SLICE_W-1:0] part_bank;
   logic [Entries-1:0][Parts-1:0] performed;
   logic [Entries-1:0][Parts-1:0][PA_W-1:3] part_granule;
@@ -160,6 +165,13 @@ module csl_lq
   csl_store_search_t [SLICES-1:0] store_search;
   logic [SLICES-1:0] perform_valid;
   csl_check_req_t [SLICES-1:0] perform;
+
+  // Check results in cycle 6
+  logic [SLICES-1:0] expect_check;
+  lq_check_t [SLICES-1:0] check;
+  logic [SLICES-1:0] fast_valid;
+  csl_complete_slot_t [SLICES-1:0] fast_info;
+  logic [Entries-1:0] fast_sent;
 
   // Replay grants
   logic [SLICES-1:0] grant_fire;
@@ -267,8 +279,6 @@ module csl_lq
     logic          walk_woken;
     logic          walk_fault;
     logic          walk_access;
-    logic          pass;
-    logic          wait_store;
     logic    [3:0] first_bytes;
     logic    [2:0] offset;
     logic          load_hit;
@@ -289,9 +299,7 @@ module csl_lq
     assign walk_fault = walk_seen_q[b] ? walk_fault_q[b] : walk_done_fault_i;
     assign walk_access = walk_seen_q[b] ? walk_access_q[b] : walk_done_access_i;
 
-    assign pass = check_rsp_valid_i[b] && check_rsp_i[b].pass;
-    assign wait_store = check_rsp_valid_i[b] && !check_rsp_i[b].pass && check_rsp_i[b].wait_store;
-    assign load_hit = e3.tlb.hit && !fault && e3.hit && pass;
+    assign load_hit = e3.tlb.hit && !fault && e3.hit;
 
     // Place the part bytes in load order
     assign first_bytes = size_bytes(e3.uop.size) - count_ones(e3.uop.mask);
@@ -326,8 +334,6 @@ module csl_lq
         end else begin
           result[b].state = PART_READY;
         end
-      end else if (!pass && !wait_store) begin
-        result[b].fail = 1'b1;
       end else if (!e3.hit) begin
         result[b].state = PART_READY;
         if (miss_rsp_valid_i[b]) begin
@@ -344,24 +350,21 @@ module csl_lq
             default: ;
           endcase
         end
-      end else if (wait_store) begin
-        if (!sq_older(check_rsp_i[b].wait_sq_id, visible_sq_id_i)) begin
-          result[b].state = PART_WAIT_STORE;
-          result[b].tag   = check_rsp_i[b].wait_sq_id;
-        end else begin
-          result[b].state = PART_READY;
-        end
-      end else if (e3.uop.split) begin
-        result[b].data_enable = e3.uop.part ? (8'hff << first_bytes) : (8'hff >> offset);
-        result[b].data = e3.uop.part ? (e4_i[b].raw << (8 * first_bytes)) :
-            (e4_i[b].raw >> (8 * offset));
       end else begin
-        result[b].complete = 1'b1;
+        // Wait for the STB2 check in cycle 6
+        result[b].state = PART_CHECK;
+        if (e3.uop.split) begin
+          result[b].data_enable = e3.uop.part ? (8'hff << first_bytes) : (8'hff >> offset);
+          result[b].data = e3.uop.part ? (e4_i[b].raw << (8 * first_bytes)) :
+              (e4_i[b].raw >> (8 * offset));
+        end
       end
     end
 
-    // Release load data
-    assign load_ok_o[b] = present && ((is_load && !e3.uop.split && load_hit) || is_return);
+    // Release load data when the first check stage allows it
+    assign load_ok_o[b] = present && ((is_load && !e3.uop.split && load_hit &&
+        release_valid_i[b] && release_i[b]) || is_return);
+    assign expect_check[b] = live && is_load && load_hit;
 
     // Offer parts that perform now to the ordering search
     assign perform_valid[b] = live && is_load && load_hit;
@@ -412,6 +415,8 @@ module csl_lq
         .grant_part_i        (grant_part),
         .grant_return_i      (grant_return),
         .result_i            (result),
+        .check_i             (check),
+        .fast_sent_i         (fast_sent[i]),
         .violation_i         (violation[i]),
         .take_i              (redispatch_grant[i]),
         .completion_sent_i   (completion_sent[i]),
@@ -425,6 +430,7 @@ module csl_lq
         .ready_o             (part_ready[i]),
         .woken_o             (part_woken[i]),
         .done_o              (part_done[i]),
+        .checking_o          (part_checking[i]),
         .bank_o              (part_bank[i]),
         .performed_o         (performed[i]),
         .granule_o           (part_granule[i]),
@@ -444,6 +450,81 @@ module csl_lq
     );
 
     assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];
+  end
+
+  // Follow each checked part to its result in cycle 6
+  for (genvar b = 0; b < SLICES; b++) begin : g_check
+    logic [1:0] follow_valid_q;
+    lq_id_t [1:0] follow_id_q;
+    logic [1:0] follow_part_q;
+    logic [1:0] follow_split_q;
+    lq_idx_t index;
+    logic live;
+    logic visible;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        follow_valid_q <= '0;
+      end else begin
+        follow_valid_q[0] <= expect_check[b] && !flushes(
+            e3_q[b].uop.lq_id, flush_valid_i, flush_i.lq_id
+        );
+        follow_valid_q[1] <= follow_valid_q[0] && !flushes(
+            follow_id_q[0], flush_valid_i, flush_i.lq_id
+        );
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      follow_id_q[0] <= e3_q[b].uop.lq_id;
+      follow_part_q[0] <= e3_q[b].uop.part;
+      follow_split_q[0] <= e3_q[b].uop.split;
+      follow_id_q[1] <= follow_id_q[0];
+      follow_part_q[1] <= follow_part_q[0];
+      follow_split_q[1] <= follow_split_q[0];
+    end
+
+    assign index = follow_id_q[1][LQ_IDX_W-1:0];
+    assign live = follow_valid_q[1] && check_rsp_valid_i[b] && entry_valid[index] &&
+        (entry_wrap[index] == follow_id_q[1][LQ_ID_W-1]) && !entry_halted[index] &&
+        part_checking[index][follow_part_q[1]] && !flushes(
+        follow_id_q[1], flush_valid_i, flush_i.lq_id
+    );
+    assign visible = sq_older(check_rsp_i[b].wait_sq_id, visible_sq_id_i);
+
+    // Turn the check result into the next state of the part
+    always_comb begin
+      check[b] = '0;
+      check[b].valid = live;
+      check[b].index = index;
+      check[b].part = follow_part_q[1];
+      check[b].tag = check_rsp_i[b].wait_sq_id;
+      check[b].state = PART_DONE;
+      if (check_rsp_i[b].pass) begin
+        check[b].complete = !follow_split_q[1];
+      end else if (check_rsp_i[b].wait_store) begin
+        check[b].wait_store = 1'b1;
+        check[b].state = visible ? PART_READY : PART_WAIT_STORE;
+      end else begin
+        check[b].fail = 1'b1;
+      end
+    end
+
+    // Complete a passing load on the slot of its slice
+    assign fast_valid[b] = check[b].valid && check[b].complete;
+
+    always_comb begin
+      fast_info[b] = '0;
+      fast_info[b].valid = 1'b1;
+      fast_info[b].rob_id = completion_info[index].rob_id;
+    end
+  end
+
+  always_comb begin
+    fast_sent = '0;
+    for (int b = 0; b < SLICES; b++) begin
+      if (fast_valid[b]) fast_sent[check[b].index] = 1'b1;
+    end
   end
 
   // Replay pickers
@@ -563,6 +644,8 @@ module csl_lq
   csl_lq_complete #(
       .Entries(Entries)
   ) u_complete (
+      .fast_valid_i (fast_valid),
+      .fast_i       (fast_info),
       .pending_i    (completion_pending),
       .info_i       (completion_info),
       .lq_id_i      (entry_id),
@@ -707,11 +790,27 @@ module csl_lq
     ))'(ReplayBound));
   end
 
-  // Slice results agree with their answers
+  // Check results agree with the parts that wait for them
   for (genvar b = 0; b < SLICES; b++) begin : g_answer_check
     a_check_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        check_rsp_valid_i[b] && e3_valid_q[b] |-> check_rsp_i[b].lq_id == e3_q[b].uop.lq_id);
+        g_check[b].follow_valid_q[1] |->
+        check_rsp_valid_i[b] && (check_rsp_i[b].lq_id == g_check[b].follow_id_q[1]));
+
+    a_release_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) expect_check[b] |-> release_valid_i[b]);
+
+    // Only a load without skip_stb1 fails its check
+    a_skip_never_fails :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check[b].valid && check[b].fail |-> !entry_skip_stb1[check[b].index]);
+
+    // Under SSBD no STB1 byte leaves in cycle 4
+    a_ssbd_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ssbd_i && $past(
+        ssbd_i
+    ) && load_ok_o[b] &&
+        (e3_q[b].uop.kind == UOP_LOAD) |-> (e3_q[b].fwd.stb1 & e3_q[b].uop.mask) == '0);
   end
 `endif
 

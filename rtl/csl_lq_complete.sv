@@ -5,6 +5,8 @@ module csl_lq_complete
 #(
     parameter int unsigned Entries = 160
 ) (
+    input  logic               [ SLICES-1:0] fast_valid_i,
+    input  csl_complete_slot_t [ SLICES-1:0] fast_i,
     input  logic               [Entries-1:0] pending_i,
     input  csl_complete_slot_t [Entries-1:0] info_i,
     input  lq_id_t             [Entries-1:0] lq_id_i,
@@ -15,40 +17,74 @@ module csl_lq_complete
 );
 
   localparam int unsigned GroupSize = Entries / SLICES;
+  localparam int unsigned SlotW = $clog2(SLICES);
 
-  // Entry i completes on slot i mod SLICES
-  for (genvar k = 0; k < SLICES; k++) begin : g_slot
+  logic [SLICES-1:0] group_request;
+  csl_complete_slot_t [SLICES-1:0] group_info;
+  logic [SLICES-1:0][GroupSize-1:0] group_first;
+  logic [SLICES-1:0] placed;
+  logic [SLICES-1:0][SlotW-1:0] placed_slot;
+
+  // Pick the lowest pending entry of each group, entry i in group i mod SLICES
+  for (genvar k = 0; k < SLICES; k++) begin : g_group
     logic [GroupSize-1:0] pending;
-    logic [GroupSize-1:0] first;
-    csl_complete_slot_t info;
     lq_id_t id;
-    logic flushed;
 
     for (genvar j = 0; j < GroupSize; j++) begin : g_member
       assign pending[j] = pending_i[j*SLICES+k];
     end
 
-    assign first = pending & (~pending + GroupSize'(1));
+    assign group_first[k] = pending & (~pending + GroupSize'(1));
 
     always_comb begin
-      info = '0;
-      id   = '0;
+      group_info[k] = '0;
+      id = '0;
       for (int j = 0; j < GroupSize; j++) begin
-        info = info | (info_i[j*SLICES+k] & {$bits(csl_complete_slot_t) {first[j]}});
-        id   = id | (lq_id_i[j*SLICES+k] & {LQ_ID_W{first[j]}});
+        group_info[k] = group_info[k] |
+            (info_i[j*SLICES+k] & {$bits(csl_complete_slot_t) {group_first[k][j]}});
+        id = id | (lq_id_i[j*SLICES+k] & {LQ_ID_W{group_first[k][j]}});
       end
     end
 
     // Drop a completion that the flush of this cycle removes
-    assign flushed = flush_valid_i && !lq_older(id, flush_lq_id_i);
+    assign group_request[k] = |pending && !(flush_valid_i && !lq_older(id, flush_lq_id_i));
+  end
 
-    always_comb begin
-      complete_o[k] = info;
-      complete_o[k].valid = |pending && !flushed;
+  // Place the group picks on the slots that the check leaves free
+  always_comb begin
+    logic [SLICES-1:0] used;
+    used = fast_valid_i;
+    placed = '0;
+    placed_slot = '0;
+    for (int k = 0; k < SLICES; k++) begin
+      for (int slot = 0; slot < SLICES; slot++) begin
+        if (group_request[k] && !placed[k] && !used[slot]) begin
+          placed[k] = 1'b1;
+          placed_slot[k] = SlotW'(slot);
+          used[slot] = 1'b1;
+        end
+      end
     end
+  end
 
-    for (genvar j = 0; j < GroupSize; j++) begin : g_sent
-      assign sent_o[j*SLICES+k] = first[j] && !flushed;
+  always_comb begin
+    for (int slot = 0; slot < SLICES; slot++) begin
+      complete_o[slot] = '0;
+      if (fast_valid_i[slot]) begin
+        complete_o[slot] = fast_i[slot];
+      end
+      for (int k = 0; k < SLICES; k++) begin
+        if (placed[k] && (placed_slot[k] == SlotW'(slot))) begin
+          complete_o[slot] = group_info[k];
+          complete_o[slot].valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < SLICES; k++) begin : g_sent
+    for (genvar j = 0; j < GroupSize; j++) begin : g_member
+      assign sent_o[j*SLICES+k] = group_first[k][j] && placed[k];
     end
   end
 
@@ -66,7 +102,7 @@ module csl_lq_complete
     for (int k = 0; k < SLICES; k++) begin
       slots += int'(complete_o[k].valid);
     end
-    a_sent_per_slot : assert ($countones(sent_o) == slots);
+    a_sent_per_slot : assert ($countones(sent_o) + $countones(fast_valid_i) == slots);
     a_sent_pending : assert ((sent_o & ~pending_i) == '0);
   end
 `endif

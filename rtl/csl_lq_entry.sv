@@ -35,6 +35,8 @@ module csl_lq_entry
     input logic       [SLICES-1:0] grant_part_i,
     input logic       [SLICES-1:0] grant_return_i,
     input lq_result_t [SLICES-1:0] result_i,
+    input lq_check_t  [SLICES-1:0] check_i,
+    input logic                    fast_sent_i,
 
     // Ordering, redispatch and completion
     input logic   violation_i,
@@ -52,6 +54,7 @@ module csl_lq_entry
     output logic               [LQ_PARTS-1:0]              ready_o,
     output logic               [LQ_PARTS-1:0]              woken_o,
     output logic               [LQ_PARTS-1:0]              done_o,
+    output logic               [LQ_PARTS-1:0]              checking_o,
     output logic               [LQ_PARTS-1:0][SLICE_W-1:0] bank_o,
     output logic               [LQ_PARTS-1:0]              performed_o,
     output granule_t           [LQ_PARTS-1:0]              granule_o,
@@ -116,6 +119,7 @@ module csl_lq_entry
   logic [SlotW-1:0] alloc_slot;
   logic remove;
   logic [SLICES-1:0] result_hit;
+  logic [SLICES-1:0] check_hit;
   logic fail_now;
   sq_id_t sq_id_now;
   logic new_exception;
@@ -147,7 +151,7 @@ module csl_lq_entry
     end
   end
 
-  // Slice results for this entry, with check failures and the store boundary
+  // Slice results and check results for this entry, and the store boundary
   always_comb begin
     fail_now  = 1'b0;
     sq_id_now = sq_id_q;
@@ -157,6 +161,9 @@ module csl_lq_entry
         fail_now  = fail_now || result_i[b].fail;
         sq_id_now = result_i[b].sq_id;
       end
+      check_hit[b] = check_i[b].valid && (check_i[b].index == EntryIndex) && valid_q &&
+          !halted_q && (state_q[check_i[b].part] == PART_CHECK);
+      fail_now = fail_now || (check_hit[b] && check_i[b].fail);
     end
   end
 
@@ -257,6 +264,18 @@ module csl_lq_entry
       end
     end
 
+    // Apply check results
+    for (int b = 0; b < SLICES; b++) begin
+      if (check_hit[b]) begin
+        state_d[check_i[b].part] = check_i[b].state;
+        if (check_i[b].fail) begin
+          cause_d = 1'b1;
+          skip_cause_d = 1'b1;
+          halted_d = 1'b1;
+        end
+      end
+    end
+
     // Complete with the first fault
     if (new_exception && !halted_q) begin
       exception_d = 1'b1;
@@ -277,6 +296,11 @@ module csl_lq_entry
 
     if (completion_sent_i) begin
       pending_d   = 1'b0;
+      completed_d = 1'b1;
+    end
+
+    // Completed from the check in C4
+    if (fast_sent_i) begin
       completed_d = 1'b1;
     end
 
@@ -358,6 +382,9 @@ module csl_lq_entry
           end
         end
       end
+      if (check_hit[b]) begin
+        tag_q[check_i[b].part] <= check_i[b].tag;
+      end
     end
     if (new_exception && !halted_q) begin
       exc_cause_q <= new_cause;
@@ -374,14 +401,18 @@ module csl_lq_entry
     assign ready_o[p] = valid_q && !halted_q && (state_q[p] == PART_READY);
     assign woken_o[p] = woken_q[p];
     assign done_o[p] = state_q[p] == PART_DONE;
+    assign checking_o[p] = state_q[p] == PART_CHECK;
     assign granule_o[p] = granule_q[p];
     assign mask_o[p] = mask_q[p];
     assign waiting[p] = state_q[p] inside {PART_IDLE, PART_WAIT_FILL, PART_WAIT_MSHR,
         PART_WAIT_WALK, PART_WAIT_STORE};
   end
 
-  assign performed_o[0] = valid_q && load_op_q && !halted_q && (state_q[0] == PART_DONE);
-  assign performed_o[1] = valid_q && load_op_q && !halted_q && split_q && (state_q[1] == PART_DONE);
+  // A part that read the bank has performed, also while its check runs
+  assign performed_o[0] = valid_q && load_op_q && !halted_q &&
+      (state_q[0] inside {PART_DONE, PART_CHECK});
+  assign performed_o[1] = valid_q && load_op_q && !halted_q && split_q &&
+      (state_q[1] inside {PART_DONE, PART_CHECK});
   assign bank_o[0] = bank_of(addr_q, Cfg.banks);
   assign bank_o[1] = bank_of({addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000}, Cfg.banks);
   assign return_ready_o = valid_q && !halted_q && split_q && !return_sent_q &&
@@ -439,6 +470,40 @@ module csl_lq_entry
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid_q);
+
+  // A fast completion follows a passing check of a whole load
+  a_fast_from_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fast_sent_i |-> (|check_hit) && !split_q && !completed_q && !pending_q);
+
+  // Each wait of a part names a younger store than the one before, so a
+  // load completes after at most one check more than it has older stores.
+  logic [LQ_PARTS-1:0] waited_q;
+  wait_tag_t [LQ_PARTS-1:0] last_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= '0;
+      last_wait_q <= '0;
+    end else begin
+      for (int b = 0; b < SLICES; b++) begin
+        if (check_hit[b] && check_i[b].wait_store) begin
+          waited_q[check_i[b].part] <= 1'b1;
+          last_wait_q[check_i[b].part] <= check_i[b].tag;
+        end
+      end
+      if (alloc) waited_q <= '0;
+    end
+  end
+
+  for (genvar b = 0; b < SLICES; b++) begin : g_wait_check
+    a_wait_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check_hit[b] && check_i[b].wait_store && waited_q[check_i[b].part] |->
+        sq_older(
+        last_wait_q[check_i[b].part], check_i[b].tag
+    ));
+  end
 `endif
 
 endmodule

@@ -12,15 +12,16 @@ package csl_lq_pkg;
   typedef logic [PA_W-1:3] granule_t;
   typedef logic [LQ_TAG_W-1:0] wait_tag_t;
 
-  typedef enum logic [2:0] {
-    PART_IDLE       = 3'd0,
-    PART_PIPE       = 3'd1,
-    PART_WAIT_FILL  = 3'd2,
-    PART_WAIT_MSHR  = 3'd3,
-    PART_WAIT_WALK  = 3'd4,
-    PART_WAIT_STORE = 3'd5,
-    PART_READY      = 3'd6,
-    PART_DONE       = 3'd7
+  typedef enum logic [3:0] {
+    PART_IDLE       = 4'd0,
+    PART_PIPE       = 4'd1,
+    PART_WAIT_FILL  = 4'd2,
+    PART_WAIT_MSHR  = 4'd3,
+    PART_WAIT_WALK  = 4'd4,
+    PART_WAIT_STORE = 4'd5,
+    PART_READY      = 4'd6,
+    PART_DONE       = 4'd7,
+    PART_CHECK      = 4'd8
   } part_state_e;
 
   // Result of one slice in cycle 4
@@ -44,5 +45,17 @@ package csl_lq_pkg;
     byte_mask_t          data_enable;
     granule_data_t       data;
   } lq_result_t;
+
+  // STB2 check result of one slice in cycle 6
+  typedef struct packed {
+    logic                valid;
+    logic [LQ_IDX_W-1:0] index;
+    logic                part;
+    part_state_e         state;
+    wait_tag_t           tag;
+    logic                wait_store;
+    logic                fail;
+    logic                complete;
+  } lq_check_t;
 
 endpackage

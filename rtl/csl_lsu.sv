@@ -118,7 +118,10 @@ module csl_lsu
   csl_e4_t [Banks-1:0] e4;
   logic [Banks-1:0] check_rsp_valid;
   csl_check_rsp_t [Banks-1:0] check_rsp;
+  logic [Banks-1:0] release_valid;
+  logic [Banks-1:0] release_data;
   logic [Banks-1:0] load_ok;
+  logic ssbd;
 
   // Misses, fills and probes
   logic [Banks-1:0] miss_valid;
@@ -298,6 +301,9 @@ module csl_lsu
     assign ev_check_wait[bank] = check_rsp_valid[bank] && check_rsp[bank].wait_store;
   end
 
+  // Speculative store bypass stays enabled until the control unit drives it
+  assign ssbd = 1'b0;
+
   // Second-level store buffer
   csl_stb2 #(
       .Cfg(Cfg)
@@ -309,6 +315,9 @@ module csl_lsu
       .dispatch_ready_o  (stb2_dispatch_ready),
       .dispatch_sq_id_o  (dispatch_sq_id),
       .e3_i              (e3),
+      .ssbd_i            (ssbd),
+      .release_valid_o   (release_valid),
+      .release_o         (release_data),
       .check_rsp_valid_o (check_rsp_valid),
       .check_rsp_o       (check_rsp),
       .complete_o        (complete_o.other),
@@ -343,10 +352,13 @@ module csl_lsu
       .dispatch_ready_o    (lq_dispatch_ready),
       .dispatch_lq_id_o    (dispatch_lq_id),
       .e3_i                (e3),
+      .e4_i                (e4),
+      .ssbd_i              (ssbd),
+      .release_valid_i     (release_valid),
+      .release_i           (release_data),
+      .load_ok_o           (load_ok),
       .check_rsp_valid_i   (check_rsp_valid),
       .check_rsp_i         (check_rsp),
-      .e4_i                (e4),
-      .load_ok_o           (load_ok),
       .miss_rsp_valid_i    (miss_rsp_valid),
       .miss_rsp_i          (miss_rsp),
       .wake_valid_i        (wake_valid),

@@ -14,8 +14,11 @@ module csl_stb2
     output logic                               dispatch_ready_o,
     output sq_id_t        [DISPATCH_WIDTH-1:0] dispatch_sq_id_o,
 
-    // Slices in E3
+    // Slices in E3 and the load checks
     input  csl_e3_t            [SLICES-1:0] e3_i,
+    input  logic                            ssbd_i,
+    output logic               [SLICES-1:0] release_valid_o,
+    output logic               [SLICES-1:0] release_o,
     output logic               [SLICES-1:0] check_rsp_valid_o,
     output csl_check_rsp_t     [SLICES-1:0] check_rsp_o,
     output csl_complete_slot_t [SLICES-1:0] complete_o,
@@ -720,6 +723,16 @@ module csl_stb2
   // Load checks
 
   logic [PA_W-1:GranuleLsb] granule[Depth][Parts];
+  logic [Depth-1:0] addressed;
+
+  // A store has its address once every part is known or has left
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      logic first_left;
+      first_left = head_part_q && (head_q[SQ_IDX_W-1:0] == SQ_IDX_W'(entry));
+      addressed[entry] = (known_q[entry][0] || first_left) && (!split_q[entry] || known_q[entry][1]);
+    end
+  end
 
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
@@ -736,8 +749,10 @@ module csl_stb2
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .e3_i             (e3_i),
+      .ssbd_i           (ssbd_i),
       .entry_valid_i    (valid_q),
       .entry_wrap_i     (wrap_q),
+      .entry_addressed_i(addressed),
       .known_i          (known_q),
       .granule_i        (granule),
       .mask_i           (part_mask),
@@ -747,6 +762,8 @@ module csl_stb2
       .window_sq_id_i   (window_sq_id_q),
       .flush_valid_i    (flush_valid_i),
       .flush_lq_id_i    (flush_i.lq_id),
+      .release_valid_o  (release_valid_o),
+      .release_o        (release_o),
       .check_rsp_valid_o(check_rsp_valid_o),
       .check_rsp_o      (check_rsp_o)
   );
