@@ -1,6 +1,9 @@
 // Bank slot arbiter
 
-module csl_dbank_arb (
+module csl_dbank_arb #(
+    // Cycles a replay offers without a grant before it ranks above reroutes
+    parameter int unsigned Patience = 2
+) (
     input logic clk_i,
     // The assertions also sample the reset
     /* verilator lint_off SYNCASYNCNET */
@@ -41,6 +44,8 @@ module csl_dbank_arb (
   logic wb_want_d;
   logic yield_q;
   logic yield_d;
+  logic [1:0] lq_age_q;
+  logic [1:0] sq_age_q;
 
   logic promised;
   logic two_slot_ok;
@@ -49,6 +54,9 @@ module csl_dbank_arb (
   logic wb_mid;
   logic idle;
   logic waiting;
+  logic lq_idle;
+  logic lq_aged;
+  logic sq_aged;
 
   // Issue readiness comes from registered state only
   assign running_o = running_q;
@@ -60,6 +68,12 @@ module csl_dbank_arb (
   // A two-slot read needs the following slot unpromised
   assign two_slot_ok = withhold_q;
   assign wb_ok = wb_valid_i && (!wb_two_slot_i || two_slot_ok);
+
+  // Replays that waited long enough go ahead of reroutes
+  // A load woken by a fill stands in for the LQ offer, which waits behind it
+  assign lq_idle = !lq_valid_i && !wake_valid_i;
+  assign lq_aged = lq_valid_i && (32'(lq_age_q) >= Patience);
+  assign sq_aged = sq_valid_i && (32'(sq_age_q) >= Patience);
 
   // Forced updates yield once to a waiting reroute
   assign wb_high = wb_ok && wb_forced_i && !(yield_q && reroute_valid_i);
@@ -87,6 +101,10 @@ module csl_dbank_arb (
       grant_probe_o = 1'b1;
     end else if (wb_high) begin
       grant_wb_o = 1'b1;
+    end else if (lq_aged) begin
+      grant_lq_o = 1'b1;
+    end else if (sq_aged) begin
+      grant_sq_o = 1'b1;
     end else if (reroute_valid_i) begin
       grant_reroute_o = 1'b1;
     end else if (wb_mid) begin
@@ -129,12 +147,16 @@ module csl_dbank_arb (
       allow_q <= 1'b0;
       wb_want_q <= 1'b0;
       yield_q <= 1'b0;
+      lq_age_q <= '0;
+      sq_age_q <= '0;
     end else begin
       running_q <= 1'b1;
       withhold_q <= withhold_d;
       allow_q <= slot_allow_o;
       wb_want_q <= wb_want_d;
       yield_q <= yield_d;
+      lq_age_q <= (lq_idle || grant_lq_o) ? '0 : (lq_age_q == '1) ? lq_age_q : lq_age_q + 2'd1;
+      sq_age_q <= (!sq_valid_i || grant_sq_o) ? '0 : (sq_age_q == '1) ? sq_age_q : sq_age_q + 2'd1;
     end
   end
 
@@ -174,7 +196,8 @@ module csl_dbank_arb (
   logic higher_pair_q;
   logic [3:0] reroute_lost_q;
   assign higher_taken = grant_fill_o || grant_wake_o || grant_probe_o ||
-      (grant_wb_o && wb_forced_i) || (write_slot_i && higher_pair_q);
+      (grant_wb_o && wb_forced_i) || (write_slot_i && higher_pair_q) ||
+      (grant_lq_o && lq_aged) || (grant_sq_o && sq_aged);
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       higher_pair_q <= 1'b0;
@@ -193,6 +216,39 @@ module csl_dbank_arb (
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_lost_q <= 4'(RerouteLostMax))
   else $error("reroute waited past its bound");
+
+  // Replay bound: an offered LQ or STB2 replay loses at most ReplayLostMax
+  // slots to sources other than fills, woken loads, probes and forced
+  // updates: Patience before it ages, which also covers issues promised
+  // before it arrived, one to the aged replay of the other source and one to
+  // the write half of an idle write-buffer update.
+  localparam int unsigned ReplayLostMax = Patience + 2;
+  logic replay_higher;
+  logic [3:0] lq_lost_q;
+  logic [3:0] sq_lost_q;
+  assign replay_higher = grant_fill_o || grant_wake_o || grant_probe_o ||
+      (grant_wb_o && wb_forced_i) || (write_slot_i && higher_pair_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_lost_q <= '0;
+      sq_lost_q <= '0;
+    end else begin
+      if (lq_idle || grant_lq_o) begin
+        lq_lost_q <= '0;
+      end else if (lq_valid_i && !replay_higher && (lq_lost_q != '1)) begin
+        lq_lost_q <= lq_lost_q + 4'd1;
+      end
+      if (!sq_valid_i || grant_sq_o) begin
+        sq_lost_q <= '0;
+      end else if (!replay_higher && (sq_lost_q != '1)) begin
+        sq_lost_q <= sq_lost_q + 4'd1;
+      end
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lq_lost_q <= 4'(ReplayLostMax))
+  else $error("LQ replay waited past its bound");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_lost_q <= 4'(ReplayLostMax))
+  else $error("STB2 replay waited past its bound");
 
   // A two-slot read is granted only when its write slot is unpromised
   assert property (@(posedge clk_i) disable iff (!rst_ni)
