@@ -415,10 +415,12 @@ which its last part passed. A store replay reaches E2 within the same bound
 from the cycle in which its walk ended.
 
 The bound has two parts. At the LQ or STB2 port, an offered replay loses at
-most four slots of its bank to sources other than those counted in *n*: one
-to an issued µop promised the slot before the replay arrived, two before it
-ages, and one to the aged replay of the other source. The rest is the
-pipeline from the event to the offer and from the grant to E2.
+most four slots of its bank to sources other than those counted in *n*: two
+before it ages, which also cover the slots promised to issued µops before
+the replay arrived, one to the aged replay of the other source and one to the
+write half of an idle write-buffer update. The bank arbiter asserts this
+limit. The rest is the pipeline from the event to the offer and from the
+grant to E2.
 
 Completion
 ----------

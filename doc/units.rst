@@ -150,13 +150,16 @@ the current cycle on.
 Load checks
 -----------
 
-STB2 checks every load that translated without a fault. The check passes
-when no older store with a known address that overlaps a byte of the load
-was still invisible to the load when the load was in E2. Stores in the
-written-store window count as invisible to the loads that read the bank
-before they reached the write buffer. Otherwise ``wait_store`` is set with
-the youngest such store in ``wait_sq_id``, and the LQ holds the load until
-``sq_older(wait_sq_id, visible_sq_id)`` and then replays it.
+STB2 checks every load that translated without a fault, in four stages from
+E3 (see Load check on the Design page). ``release_o`` (registered, cycle 4)
+allows the load data to leave with ``cancel`` = 0, and the LQ drives
+``load_ok_o`` from it. ``check_rsp_o`` comes in cycle 6, combinational from
+the C4 stage. It passes, asks to wait with the youngest store to wait on in
+``wait_sq_id``, or fails with ``pass`` and ``wait_store`` both 0. A flush in
+cycles 3 to 5 removes the check of every load that it removes. A load
+waiting on a store is held until ``sq_older(wait_sq_id, visible_sq_id)`` and
+then replays. A failed load asks for a redispatch with ``skip_stb1`` set.
+``ssbd_i`` is sampled with the load in E3.
 
 Loads and recovery
 ------------------
@@ -164,8 +167,8 @@ Loads and recovery
 The LQ completes a load on ``complete_o.load`` once its check has passed
 and no part is outstanding. ``commit_i.loads`` retires the oldest entries,
 which must have completed, and is zero in every cycle in which
-``redispatch_valid_o`` is high. Completion slot k carries entries whose
-index is k modulo four. A store that finds a younger performed load that
+``redispatch_valid_o`` is high. A load that passes in C4 completes on the
+slot of its slice in cycle 6. Other completions take the slots left free. A store that finds a younger performed load that
 overlaps it asks for a redispatch from the oldest such load. The core
 answers every redispatch with a flush to the load's identifiers.
 
