@@ -550,6 +550,8 @@ module csl_lq
         .Cfg (Cfg),
         .Bank(b)
     ) u_replay (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
         .head_i  (head_q[LQ_IDX_W-1:0]),
         .ready_i (part_ready),
         .woken_i (part_woken),
@@ -628,6 +630,8 @@ module csl_lq
   csl_lq_order #(
       .Entries(Entries)
   ) u_order (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .store_valid_i(store_valid),
       .store_i      (store_search),
       .wrap_i       (entry_wrap),
@@ -644,6 +648,8 @@ module csl_lq
   csl_lq_complete #(
       .Entries(Entries)
   ) u_complete (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .fast_valid_i (fast_valid),
       .fast_i       (fast_info),
       .pending_i    (completion_pending),

@@ -5,6 +5,11 @@ module csl_lq_complete
 #(
     parameter int unsigned Entries = 160
 ) (
+    // The assertions sample the clock and reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [ SLICES-1:0] fast_valid_i,
     input  csl_complete_slot_t [ SLICES-1:0] fast_i,
     input  logic               [Entries-1:0] pending_i,
@@ -96,15 +101,22 @@ module csl_lq_complete
   // Assertions
 
 `ifndef SYNTHESIS
-  always_comb begin
-    int unsigned slots;
-    slots = 0;
-    for (int k = 0; k < SLICES; k++) begin
-      slots += int'(complete_o[k].valid);
-    end
-    a_sent_per_slot : assert ($countones(sent_o) + $countones(fast_valid_i) == slots);
-    a_sent_pending : assert ((sent_o & ~pending_i) == '0);
+  logic [SLICES-1:0] slot_valid;
+
+  for (genvar k = 0; k < SLICES; k++) begin : g_slot_valid
+    assign slot_valid[k] = complete_o[k].valid;
   end
+
+  a_sent_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      sent_o
+  ) + $countones(
+      fast_valid_i
+  ) == $countones(
+      slot_valid
+  ));
+  a_sent_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_o & ~pending_i) == '0);
 `endif
 
 endmodule

@@ -158,7 +158,6 @@ module csl_lq_entry
     for (int b = 0; b < SLICES; b++) begin
       result_hit[b] = result_i[b].valid && (result_i[b].index == EntryIndex);
       if (result_hit[b] && !result_i[b].is_return) begin
-        fail_now  = fail_now || result_i[b].fail;
         sq_id_now = result_i[b].sq_id;
       end
       check_hit[b] = check_i[b].valid && (check_i[b].index == EntryIndex) && valid_q &&
@@ -254,11 +253,6 @@ module csl_lq_entry
           if (result_i[b].exception && !new_exception) begin
             new_exception = 1'b1;
             new_cause = result_i[b].cause;
-          end
-          if (result_i[b].fail) begin
-            cause_d = 1'b1;
-            skip_cause_d = 1'b1;
-            halted_d = 1'b1;
           end
         end
       end

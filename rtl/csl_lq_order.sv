@@ -5,6 +5,11 @@ module csl_lq_order
 #(
     parameter int unsigned Entries = 160
 ) (
+    // The assertions sample the clock and reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [ SLICES-1:0]                         store_valid_i,
     input  csl_store_search_t [ SLICES-1:0]                         store_i,
     input  logic              [Entries-1:0]                         wrap_i,
@@ -60,9 +65,9 @@ module csl_lq_order
   // Assertions
 
 `ifndef SYNTHESIS
-  always_comb begin
-    a_needs_store : assert ((store_valid_i != '0) || (violation_o == '0));
-  end
+  a_needs_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (store_valid_i != '0) || (violation_o == '0));
 `endif
 
 endmodule

@@ -5,6 +5,11 @@ module csl_lq_pick
 #(
     parameter int unsigned Entries = 160
 ) (
+    // The assertions sample the clock and reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [ Entries-1:0] request_i,
     input  logic [LQ_IDX_W-1:0] head_i,
     output logic                valid_o,
@@ -32,11 +37,12 @@ module csl_lq_pick
   // Assertions
 
 `ifndef SYNTHESIS
-  always_comb begin
-    a_one_grant : assert ($onehot0(grant_o));
-    a_grant_requested : assert ((grant_o & ~request_i) == '0);
-    a_grant_when_valid : assert (valid_o == |grant_o);
-  end
+  a_one_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  a_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~request_i) == '0);
+  a_grant_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o == |grant_o);
 `endif
 
 endmodule

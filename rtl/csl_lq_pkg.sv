@@ -34,7 +34,6 @@ package csl_lq_pkg;
     wait_tag_t           tag;
     logic                exception;
     logic [CAUSE_W-1:0]  cause;
-    logic                fail;
     logic                complete;
     logic                split;
     va_t                 addr;

@@ -31,6 +31,8 @@ module csl_lq_redispatch
   csl_lq_pick #(
       .Entries(Entries)
   ) u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .request_i(cause_i),
       .head_i   (head_i),
       .valid_o  (any_cause),

@@ -6,6 +6,11 @@ module csl_lq_replay
     parameter csl_cfg_t    Cfg  = CslCfgDefault,
     parameter int unsigned Bank = 0
 ) (
+    // The assertions sample the clock and reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [      LQ_IDX_W-1:0]                   head_i,
     input  logic [Cfg.lq_entries-1:0][1:0]              ready_i,
     input  logic [Cfg.lq_entries-1:0][1:0]              woken_i,
@@ -51,6 +56,8 @@ module csl_lq_replay
   csl_lq_pick #(
       .Entries(Entries)
   ) u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .request_i(request),
       .head_i   (head_i),
       .valid_o  (valid_o),
@@ -64,10 +71,10 @@ module csl_lq_replay
   // Assertions
 
 `ifndef SYNTHESIS
-  always_comb begin
-    a_return_whole : assert (!(valid_o && return_o && part_o));
-    a_wake_has_grant : assert (!wake_o || valid_o);
-  end
+  a_return_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_o && return_o && part_o));
+  a_wake_has_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wake_o || valid_o);
 `endif
 
 endmodule
