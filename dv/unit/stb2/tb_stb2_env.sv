@@ -26,6 +26,9 @@ module tb_stb2_env
   logic dispatch_ready;
   sq_id_t [DISPATCH_WIDTH-1:0] dispatch_sq_id;
   csl_e3_t [SLICES-1:0] e3;
+  logic ssbd;
+  logic [SLICES-1:0] release_valid;
+  logic [SLICES-1:0] release_data;
   logic [SLICES-1:0] check_rsp_valid;
   csl_check_rsp_t [SLICES-1:0] check_rsp;
   csl_complete_slot_t [SLICES-1:0] complete;
@@ -58,6 +61,9 @@ module tb_stb2_env
       .dispatch_ready_o  (dispatch_ready),
       .dispatch_sq_id_o  (dispatch_sq_id),
       .e3_i              (e3),
+      .ssbd_i            (ssbd),
+      .release_valid_o   (release_valid),
+      .release_o         (release_data),
       .check_rsp_valid_o (check_rsp_valid),
       .check_rsp_o       (check_rsp),
       .complete_o        (complete),
@@ -92,11 +98,19 @@ module tb_stb2_env
   int reset_cycle;
   bit walk_active[4];
 
-  // Checks expected in the next cycle
-  bit expect_check_valid[SLICES];
-  bit expect_check_wait[SLICES];
-  int expect_check_seq[SLICES];
-  lq_id_t expect_check_lq[SLICES];
+  // Releases expected in the next cycle
+  bit expect_release_valid[SLICES];
+  bit expect_release[SLICES];
+
+  // Check results expected three cycles after E3
+  typedef struct {
+    int     due;
+    lq_id_t lq_id;
+    bit     pass;
+    bit     wait_store;
+    int     wait_seq;
+  } tb_check_t;
+  tb_check_t expect_checks[SLICES][$];
 
   // Knobs of the current phase
   int p_dispatch;
@@ -113,12 +127,21 @@ module tb_stb2_env
   int p_replay_ready;
   int p_flush;
   int p_near;
+  int p_ssbd_toggle;
 
   // Activity counters
   int n_dispatched;
   int n_committed;
   int n_left;
   int n_checks;
+  int n_fails;
+  int n_stb1_pass;
+  int n_skip_waits;
+  int n_ssbd_holds;
+  int n_released;
+  int n_modelled;
+  int n_checks_ssbd;
+  int n_released_ssbd;
   int n_waits;
   int n_window_waits;
   int n_replays;
@@ -216,7 +239,10 @@ module tb_stb2_env
     commit_seq = 0;
     tail_seq   = 0;
     for (int walk = 0; walk < 4; walk++) walk_active[walk] = 1'b0;
-    for (int slot = 0; slot < SLICES; slot++) expect_check_valid[slot] = 1'b0;
+    for (int slot = 0; slot < SLICES; slot++) begin
+      expect_release_valid[slot] = 1'b0;
+      expect_checks[slot].delete();
+    end
   endfunction
 
   // Input drivers
@@ -235,6 +261,11 @@ module tb_stb2_env
     wb_ready = '0;
     flush_valid = 1'b0;
     flush = '0;
+  endfunction
+
+  // Switch speculative store bypass now and then
+  function automatic void random_ssbd();
+    if (chance(p_ssbd_toggle)) ssbd = !ssbd;
   endfunction
 
   // Put one part of a store into E3 with the given translation outcome
@@ -295,6 +326,25 @@ module tb_stb2_env
       e3[slot].tlb.cause = CauseLoadPage;
     end
     e3[slot].hit = chance(50);
+
+    // Take some bytes from STB1, mostly from the right store
+    e3[slot].uop.skip_stb1 = chance(25);
+    e3[slot].fwd = '0;
+    if (!e3[slot].uop.skip_stb1 && chance(50)) begin
+      for (int byte_index = 0; byte_index < GRANULE_BYTES; byte_index++) begin
+        int youngest;
+        if (!mask[byte_index] || !chance(70)) continue;
+        youngest = youngest_covering(pa_of(va) >> 3, 8'(1 << byte_index), boundary);
+        e3[slot].fwd.stb1[byte_index] = 1'b1;
+        if (youngest >= 0 && chance(85)) begin
+          e3[slot].fwd.sq_id[byte_index] = id_of(youngest);
+        end else if (youngest > head_seq && chance(50)) begin
+          e3[slot].fwd.sq_id[byte_index] = id_of($urandom_range(youngest - 1, head_seq));
+        end else begin
+          e3[slot].fwd.sq_id[byte_index] = sq_id_t'($urandom());
+        end
+      end
+    end
   endfunction
 
   // Random stimulus
@@ -513,30 +563,20 @@ module tb_stb2_env
     return store.left_cycle[part] < 0;
   endfunction
 
-  // Youngest older store with a known address that the load cannot see
-  function automatic void model_check(int slot);
-    logic [PA_W-1:3] granule;
-    logic [GRANULE_BYTES-1:0] mask;
-    int boundary;
+  // Youngest older store covering any of the bytes that the load cannot
+  // see, in STB2 or among the stores that left in the previous cycle
+  function automatic int youngest_covering(logic [PA_W-1:3] granule, logic [GRANULE_BYTES-1:0] mask,
+                                           int boundary);
     int youngest;
-    bit from_window;
-    granule = e3[slot].tlb.pa[PA_W-1:3];
-    mask = e3[slot].uop.mask;
-    boundary = -1;
-    for (int seq = head_seq; seq <= tail_seq; seq++) begin
-      if (id_of(seq) == e3[slot].uop.sq_id) boundary = seq;
-    end
-    if (boundary < 0) fail("load boundary outside the queue");
     youngest = -1;
-    from_window = 1'b0;
     foreach (stores[seq]) begin
       if (seq >= boundary) continue;
       for (int part = 0; part < stores[seq].parts; part++) begin
         if (invisible(
                 seq, part, now
-            ) && pa_of(
+            ) && (pa_of(
                 stores[seq].va[part]
-            ) >> 3 == granule && (stores[seq].mask[part] & mask) != 0 && seq > youngest) begin
+            ) >> 3) == granule && (stores[seq].mask[part] & mask) != 0 && seq > youngest) begin
           youngest = seq;
         end
       end
@@ -546,14 +586,103 @@ module tb_stb2_env
           left_parts[index].granule == granule && (left_parts[index].mask & mask) != 0 &&
           left_parts[index].seq > youngest) begin
         youngest = left_parts[index].seq;
-        from_window = 1'b1;
       end
     end
-    expect_check_valid[slot] = !(flush_valid && !lq_is_older(e3[slot].uop.lq_id, flush.lq_id));
-    expect_check_wait[slot] = youngest >= 0;
-    expect_check_seq[slot] = youngest;
-    expect_check_lq[slot] = e3[slot].uop.lq_id;
-    if (youngest >= 0 && from_window) n_window_waits++;
+    return youngest;
+  endfunction
+
+  // A store has its address once each part is translated or has left
+  function automatic bit addressed(int seq);
+    tb_store store;
+    store = stores[seq];
+    for (int part = 0; part < store.parts; part++) begin
+      if (store.left_cycle[part] >= 0 && store.left_cycle[part] < now) continue;
+      if (store.state[part] != PART_DONE || store.fault[part] || store.known_cycle[part] >= now) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit in_window(int seq);
+    foreach (left_parts[index]) begin
+      if (left_parts[index].seq == seq && left_parts[index].left_cycle >= now - 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Expected release and check result of a load in E3
+  function automatic void model_check(int slot);
+    logic [PA_W-1:3] granule;
+    logic [GRANULE_BYTES-1:0] mask;
+    int boundary;
+    int hold;
+    bit bytes_pass;
+    bit any_stb1;
+    bit any_unknown;
+    tb_check_t result;
+    granule = e3[slot].tlb.pa[PA_W-1:3];
+    mask = e3[slot].uop.mask;
+    boundary = -1;
+    for (int seq = head_seq; seq <= tail_seq; seq++) begin
+      if (id_of(seq) == e3[slot].uop.sq_id) boundary = seq;
+    end
+    if (boundary < 0) fail("load boundary outside the queue");
+
+    // Apply the byte rule
+    bytes_pass = 1'b1;
+    any_stb1   = 1'b0;
+    for (int byte_index = 0; byte_index < GRANULE_BYTES; byte_index++) begin
+      int youngest;
+      if (!mask[byte_index]) continue;
+      youngest = youngest_covering(granule, 8'(1 << byte_index), boundary);
+      if (e3[slot].fwd.stb1[byte_index]) begin
+        any_stb1 = 1'b1;
+        if (youngest < 0 || e3[slot].fwd.sq_id[byte_index] != id_of(youngest)) bytes_pass = 1'b0;
+      end else if (youngest >= 0) begin
+        bytes_pass = 1'b0;
+      end
+    end
+
+    // Find the store to wait on, under SSBD also one without an address
+    hold = youngest_covering(granule, mask, boundary);
+    any_unknown = 1'b0;
+    foreach (stores[seq]) begin
+      if (seq >= boundary) continue;
+      if (!addressed(seq)) begin
+        any_unknown = 1'b1;
+        if (ssbd && seq > hold) hold = seq;
+      end
+    end
+
+    expect_release_valid[slot] = 1'b1;
+    expect_release[slot] = ssbd ? (youngest_covering(granule, mask, boundary) < 0 && !any_unknown) :
+        (youngest_covering(granule, mask, boundary) < 0 || any_stb1);
+
+    result.due = now + 3;
+    result.lq_id = e3[slot].uop.lq_id;
+    result.wait_seq = hold;
+    if (e3[slot].uop.skip_stb1) begin
+      result.wait_store = hold >= 0;
+    end else if (!bytes_pass) begin
+      result.wait_store = 1'b0;
+    end else begin
+      result.wait_store = (hold >= 0) && ssbd;
+    end
+    result.pass = (e3[slot].uop.skip_stb1 || bytes_pass) && !result.wait_store;
+    if (!(flush_valid && !lq_is_older(result.lq_id, flush.lq_id))) begin
+      expect_checks[slot].push_back(result);
+    end
+
+    if (!result.pass && !result.wait_store) n_fails++;
+    if (result.pass && any_stb1) n_stb1_pass++;
+    if (result.wait_store && e3[slot].uop.skip_stb1) n_skip_waits++;
+    if (result.wait_store && ssbd && !e3[slot].uop.skip_stb1) n_ssbd_holds++;
+    n_modelled++;
+    if (ssbd) n_checks_ssbd++;
+    if (expect_release[slot] && ssbd) n_released_ssbd++;
+    if (expect_release[slot] && !ssbd) n_released++;
+    if (result.wait_store && hold >= 0 && in_window(hold)) n_window_waits++;
   endfunction
 
   function automatic csl_store_commit_t record_of(tb_store store, int part);
@@ -594,39 +723,67 @@ module tb_stb2_env
       end
     end
 
-    // Check results due this cycle
+    // Releases due this cycle
     for (int slot = 0; slot < SLICES; slot++) begin
-      if (check_rsp_valid[slot] != expect_check_valid[slot]) begin
+      if (release_valid[slot] != expect_release_valid[slot] ||
+          (expect_release_valid[slot] && release_data[slot] != expect_release[slot])) begin
         fail($sformatf(
-             "check_rsp_valid[%0d] %0d, expected %0d",
+             "release[%0d] valid %0d value %0d, expected valid %0d value %0d",
              slot,
-             check_rsp_valid[slot],
-             expect_check_valid[slot]
+             release_valid[slot],
+             release_data[slot],
+             expect_release_valid[slot],
+             expect_release[slot]
              ));
       end
-      if (expect_check_valid[slot]) begin
+    end
+
+    // Drop the checks that a flush removes before they are due
+    if (flush_valid) begin
+      for (int slot = 0; slot < SLICES; slot++) begin
+        tb_check_t kept[$];
+        foreach (expect_checks[slot][index]) begin
+          if (expect_checks[slot][index].due <= now || lq_is_older(
+                  expect_checks[slot][index].lq_id, flush.lq_id
+              )) begin
+            kept.push_back(expect_checks[slot][index]);
+          end
+        end
+        expect_checks[slot] = kept;
+      end
+    end
+
+    // Check results due this cycle
+    for (int slot = 0; slot < SLICES; slot++) begin
+      bit due;
+      tb_check_t expected;
+      due = expect_checks[slot].size() > 0 && expect_checks[slot][0].due == now;
+      if (check_rsp_valid[slot] != due) begin
+        fail($sformatf("check_rsp_valid[%0d] %0d, expected %0d", slot, check_rsp_valid[slot], due));
+      end
+      if (due) begin
+        expected = expect_checks[slot].pop_front();
         n_checks++;
-        if (check_rsp[slot].lq_id != expect_check_lq[slot] ||
-            check_rsp[slot].pass == expect_check_wait[slot] ||
-            check_rsp[slot].wait_store != expect_check_wait[slot] ||
-            (expect_check_wait[slot] &&
-             check_rsp[slot].wait_sq_id != id_of(
-                expect_check_seq[slot]
+        if (check_rsp[slot].lq_id != expected.lq_id || check_rsp[slot].pass != expected.pass ||
+            check_rsp[slot].wait_store != expected.wait_store ||
+            (expected.wait_store && check_rsp[slot].wait_sq_id != id_of(
+                expected.wait_seq
             ))) begin
           fail($sformatf(
-               "check slot %0d: lq %0h pass %0d wait %0d id %0h, expected wait %0d id %0h",
+               "check slot %0d: lq %0h pass %0d wait %0d id %0h, expected pass %0d wait %0d id %0h",
                slot,
                check_rsp[slot].lq_id,
                check_rsp[slot].pass,
                check_rsp[slot].wait_store,
                check_rsp[slot].wait_sq_id,
-               expect_check_wait[slot],
+               expected.pass,
+               expected.wait_store,
                id_of(
-                   expect_check_seq[slot]
+                   expected.wait_seq
                )
                ));
         end
-        if (expect_check_wait[slot]) n_waits++;
+        if (expected.wait_store) n_waits++;
       end
     end
 
@@ -954,7 +1111,7 @@ module tb_stb2_env
 
   function automatic void monitor_cycle();
     check_outputs();
-    for (int slot = 0; slot < SLICES; slot++) expect_check_valid[slot] = 1'b0;
+    for (int slot = 0; slot < SLICES; slot++) expect_release_valid[slot] = 1'b0;
     for (int slot = 0; slot < SLICES; slot++) begin
       if (e3[slot].valid && e3[slot].uop.kind == UOP_LOAD && e3[slot].tlb.hit &&
           !e3[slot].tlb.fault && !e3[slot].uop.agu_fault) begin
@@ -987,6 +1144,7 @@ module tb_stb2_env
       if (until_empty && stores.size() == 0) break;
       begin_cycle();
       random_inputs();
+      random_ssbd();
       end_cycle();
     end
   endtask
@@ -1004,7 +1162,8 @@ module tb_stb2_env
       drain_ready = 1'b1;
       wb_ready = '1;
       #1;
-      if (dispatch_ready || |replay_valid || |check_rsp_valid || |drain_valid || |wb_valid) begin
+      if (dispatch_ready || |replay_valid || |check_rsp_valid || |release_valid || |drain_valid ||
+          |wb_valid) begin
         fail("an output offers a transfer during reset");
       end
       for (int slot = 0; slot < SLICES; slot++) begin
@@ -1035,6 +1194,7 @@ module tb_stb2_env
     p_replay_ready = 60;
     p_flush = flush_rate;
     p_near = 50;
+    p_ssbd_toggle = 2;
   endfunction
 
   function automatic void report(string phase);
@@ -1042,9 +1202,41 @@ module tb_stb2_env
              n_dispatched, n_committed, n_left, tail_seq - head_seq);
     $display("%s: %s checks %0d waits %0d (window %0d) replays %0d flushes %0d faults %0d", Name,
              phase, n_checks, n_waits, n_window_waits, n_replays, n_flushes, n_faults);
+    $display("%s: %s fails %0d STB1 passes %0d skip waits %0d SSBD holds %0d", Name, phase,
+             n_fails, n_stb1_pass, n_skip_waits, n_ssbd_holds);
+    $display("%s: %s data released in cycle 4: %0d of %0d loads without SSBD, %0d of %0d with SSBD",
+             Name, phase, n_released, n_modelled - n_checks_ssbd, n_released_ssbd, n_checks_ssbd);
   endfunction
 
   // Directed sequence with literal expectations
+
+  task automatic directed_load(va_t va, logic [GRANULE_BYTES-1:0] mask, int boundary, lq_id_t lq_id,
+                               bit skip_stb1, csl_fwd_t fwd);
+    begin_cycle();
+    put_load(bank_of_va(va), va, mask, boundary, lq_id, 1'b1);
+    e3[bank_of_va(va)].uop.skip_stb1 = skip_stb1;
+    e3[bank_of_va(va)].fwd = fwd;
+    end_cycle();
+  endtask
+
+  // Look at the result that leaves C4 the given number of cycles later
+  task automatic directed_result(string what, int cycles, bit pass, bit wait_store,
+                                 sq_id_t wait_sq_id);
+    int slot;
+    slot = bank_of_va(64'h0000_0010_0000_0100);
+    for (int cycle = 1; cycle < cycles; cycle++) begin
+      begin_cycle();
+      end_cycle();
+    end
+    begin_cycle();
+    #1;
+    if (!check_rsp_valid[slot] || check_rsp[slot].pass != pass ||
+        check_rsp[slot].wait_store != wait_store ||
+        (wait_store && check_rsp[slot].wait_sq_id != wait_sq_id)) begin
+      fail($sformatf("directed check of %s", what));
+    end
+    end_cycle();
+  endtask
 
   task automatic directed();
     va_t base;
@@ -1097,30 +1289,27 @@ module tb_stb2_env
     end_cycle();
 
     // Check loads against the known stores
-    begin_cycle();
-    put_load(bank_of_va(base), base, 8'hFF, 3, 9'h010, 1'b1);
-    end_cycle();
-    begin_cycle();
-    if (!check_rsp_valid[bank_of_va(
-            base
-        )] || check_rsp[bank_of_va(
-            base
-        )].pass || check_rsp[bank_of_va(
-            base
-        )].wait_sq_id != 8'h02) begin
-      fail("directed check of the whole granule");
+    directed_load(base, 8'hFF, 3, 9'h010, 1'b1, '0);
+    directed_result("whole granule", 3, 1'b0, 1'b1, 8'h02);
+    directed_load(base, 8'h0F, 1, 9'h011, 1'b1, '0);
+    directed_result("behind the first store", 3, 1'b0, 1'b1, 8'h00);
+    directed_load(base, 8'hF0, 2, 9'h012, 1'b1, '0);
+    directed_result("disjoint bytes", 3, 1'b1, 1'b0, 8'h00);
+
+    // Without skip_stb1 a cache byte behind a store fails, STB1 bytes pass
+    directed_load(base, 8'h0F, 3, 9'h015, 1'b0, '0);
+    directed_result("cache bytes behind a store", 3, 1'b0, 1'b0, 8'h00);
+    begin
+      csl_fwd_t fwd;
+      fwd = '0;
+      fwd.stb1 = 8'hF0;
+      for (int byte_index = 4; byte_index < 8; byte_index++) fwd.sq_id[byte_index] = 8'h02;
+      directed_load(base, 8'hF0, 3, 9'h016, 1'b0, fwd);
+      directed_result("STB1 bytes of the youngest store", 3, 1'b1, 1'b0, 8'h00);
+      for (int byte_index = 4; byte_index < 8; byte_index++) fwd.sq_id[byte_index] = 8'h00;
+      directed_load(base, 8'hF0, 3, 9'h017, 1'b0, fwd);
+      directed_result("STB1 bytes of an older store", 3, 1'b0, 1'b0, 8'h00);
     end
-    put_load(bank_of_va(base), base, 8'h0F, 1, 9'h011, 1'b1);
-    end_cycle();
-    begin_cycle();
-    if (check_rsp[bank_of_va(base)].pass || check_rsp[bank_of_va(base)].wait_sq_id != 8'h00) begin
-      fail("directed check behind the first store");
-    end
-    put_load(bank_of_va(base), base, 8'hF0, 2, 9'h012, 1'b1);
-    end_cycle();
-    begin_cycle();
-    if (!check_rsp[bank_of_va(base)].pass) fail("directed check of disjoint bytes");
-    end_cycle();
 
     // Commit the first two, let them leave, and check the window
     begin_cycle();
@@ -1137,16 +1326,12 @@ module tb_stb2_env
     begin_cycle();
     if (visible_sq_id != 8'h02) fail("directed visible identifier");
     put_load(bank_of_va(base), base, 8'h0F, 2, 9'h013, 1'b1);
+    e3[bank_of_va(base)].uop.skip_stb1 = 1'b1;
+    e3[bank_of_va(base)].fwd = '0;
     end_cycle();
-    begin_cycle();
-    if (check_rsp[bank_of_va(base)].pass || check_rsp[bank_of_va(base)].wait_sq_id != 8'h00) begin
-      fail("directed check against the window");
-    end
-    put_load(bank_of_va(base), base, 8'h0F, 2, 9'h014, 1'b1);
-    end_cycle();
-    begin_cycle();
-    if (!check_rsp[bank_of_va(base)].pass) fail("directed check after the window");
-    end_cycle();
+    directed_load(base, 8'h0F, 2, 9'h014, 1'b1, '0);
+    directed_result("against the window", 2, 1'b0, 1'b1, 8'h00);
+    directed_result("after the window", 1, 1'b1, 1'b0, 8'h00);
     $display("%s: directed sequence passed", Name);
   endtask
 
@@ -1160,6 +1345,7 @@ module tb_stb2_env
     now = 0;
     reset_cycle = 0;
     idle_inputs();
+    ssbd = 1'b0;
     model_reset();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed * 7919 + SeedOffset));
@@ -1193,8 +1379,12 @@ module tb_stb2_env
     p_walk_done  = 60;
     p_walk_fault = 0;
     random_cycles(5000, 1'b1);
-    begin_cycle();
-    end_cycle();
+
+    // Let the checks in flight leave C4, then stop the monitor
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      begin_cycle();
+      end_cycle();
+    end
     report("drain");
     if (stores.size() != 0 || !empty) fail("stores left after the drain phase");
 
@@ -1202,10 +1392,12 @@ module tb_stb2_env
     $display("%s: splits %0d same-cycle walks %0d wraps %0d full %0d walk completions %0d", Name,
              n_splits, n_same_cycle_walks, n_wraps, n_full, n_pending_completes);
     if (n_waits == 0 || n_window_waits == 0 || n_replays == 0 || n_flushes == 0 ||
+        n_fails == 0 || n_stb1_pass == 0 || n_skip_waits == 0 || n_ssbd_holds == 0 ||
         n_faults == 0 || n_splits == 0 || n_same_cycle_walks == 0 || n_wraps < 2 ||
         n_full == 0 || n_pending_completes == 0 || n_resets < 2) begin
       fail("a feature was not reached by the stimulus");
     end
+    monitor_on = 1'b0;
     done_o = 1'b1;
   end
 
