@@ -46,6 +46,7 @@ module csl_dbank_arb #(
   logic yield_d;
   logic [1:0] lq_age_q;
   logic [1:0] sq_age_q;
+  logic sq_turn_q;
 
   logic promised;
   logic two_slot_ok;
@@ -69,7 +70,8 @@ module csl_dbank_arb #(
   assign two_slot_ok = withhold_q;
   assign wb_ok = wb_valid_i && (!wb_two_slot_i || two_slot_ok);
 
-  // Replays that waited long enough go ahead of reroutes
+  // Replays that waited long enough go ahead of reroutes. Aged LQ and STB2
+  // replays take turns, so that neither can keep the other waiting.
   // A load woken by a fill stands in for the LQ offer, which waits behind it
   assign lq_idle = !lq_valid_i && !wake_valid_i;
   assign lq_aged = lq_valid_i && (32'(lq_age_q) >= Patience);
@@ -101,7 +103,7 @@ module csl_dbank_arb #(
       grant_probe_o = 1'b1;
     end else if (wb_high) begin
       grant_wb_o = 1'b1;
-    end else if (lq_aged) begin
+    end else if (lq_aged && !(sq_aged && sq_turn_q)) begin
       grant_lq_o = 1'b1;
     end else if (sq_aged) begin
       grant_sq_o = 1'b1;
@@ -149,6 +151,7 @@ module csl_dbank_arb #(
       yield_q <= 1'b0;
       lq_age_q <= '0;
       sq_age_q <= '0;
+      sq_turn_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
       withhold_q <= withhold_d;
@@ -157,6 +160,11 @@ module csl_dbank_arb #(
       yield_q <= yield_d;
       lq_age_q <= (lq_idle || grant_lq_o) ? '0 : (lq_age_q == '1) ? lq_age_q : lq_age_q + 2'd1;
       sq_age_q <= (!sq_valid_i || grant_sq_o) ? '0 : (sq_age_q == '1) ? sq_age_q : sq_age_q + 2'd1;
+      if (grant_lq_o && lq_aged) begin
+        sq_turn_q <= 1'b1;
+      end else if (grant_sq_o) begin
+        sq_turn_q <= 1'b0;
+      end
     end
   end
 
