@@ -176,7 +176,7 @@ sources, highest first:
      - Write-buffer update, when ``wb_force_level`` (6) or more entries wait
      - Two back-to-back, reserved a cycle ahead
    * - 5
-     - Aged LQ replay, then aged STB2 replay
+     - Aged LQ or STB2 replay, in turns
      - One
    * - 6
      - Rerouted µop
@@ -197,8 +197,8 @@ sources, highest first:
 A replay is aged once its source (the LQ or STB2 replay port of the bank) has
 been offering for two cycles in a row without a grant. Aging keeps a steady
 stream of reroutes from holding a replay back without bound. A granted replay
-starts its count again, so an aged LQ replay and an aged STB2 replay take
-turns.
+starts its count again. When both sources are aged, the one that did not take
+the last aged grant goes first.
 
 A fill reads the tag row in its first slot and writes the tag row and the
 whole victim line in its second. A write-buffer update reads in its first
