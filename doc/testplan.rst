@@ -25,17 +25,28 @@ are both high.
        group until it is accepted. Issues dispatched µops out of order, under
        random timing, on the port of VA[7:6], or on another port to force a
        reroute. Commits completed loads and stores in program order, up to
-       four and two a cycle. Answers a redispatch request by flushing to the
-       load's identifiers and dispatching again from it. Dispatches blocks of
+       four and two a cycle, and withdraws the loads of a commit once it
+       sees ``redispatch_valid_o`` high in the same cycle. Answers a
+       redispatch request by flushing to the load's identifiers and
+       dispatching again from it, with ``skip_stb1`` set on the load when the
+       request asked for it. Dispatches blocks of
        wrong-path µops and flushes them itself. Takes a trap on a µop that
-       completes with an exception.
+       completes with an exception. Issues nothing before the cycle after
+       ``predict_o`` has given the predictions of its group. A valid
+       prediction replaces the core's own: a load or store is issued on the
+       predicted bank's port, a store predicted not to forward on any free
+       port with ``nfs`` set, and a load with a store-set wait is held until
+       that store has issued.
    * - L2
      - Performs each request when it accepts it and answers after a settable
        latency (20 cycles by default), with write acknowledgements in order.
        Probes before every remote write, probes the old alias before a fill
        under a new one, and follows a fill carrying data from before a remote
-       write with a probe. Runs the link handshake and can inject fill errors,
-       write-acknowledgement errors and long request stalls.
+       write with a probe, also when the fill left inside the probe window.
+       Runs the link handshake and can inject fill errors,
+       write-acknowledgement errors and long request stalls. A directed test
+       can hold all requests, hold chosen responses and release them, and
+       make the L2 notice a reset some cycles late.
    * - Walker
      - Walks real Sv48 tables (4 KiB, 2 MiB and 1 GiB pages, one root per
        ASID, global mappings) after a settable delay, and reports page and
@@ -157,6 +168,103 @@ assertions on. Random tests use fixed seeds.
    * - check_latency
      - Random loads of cached lines
 
+Forwarding tests
+----------------
+
+The forwarding tests are in ``dv/tb/forward_tests.py``. They warm their lines
+first, so that every miss they see comes from the store buffers. A load
+*needs forwarding* when one of its bytes comes, by the reference model, from
+a store that the core had not committed when the load first issued. STB1
+*serves* such a load when its first issue returns non-cancelled data on its
+own port in cycle 4, that data is the committed value, and no redispatch
+follows. Every miss is printed with the cause seen at the ports: cancelled or
+absent in cycle 4, data replaced later, a redispatch with or without
+``skip_stb1``, a rerouted issue, a source store issued after the load, 16 or
+more stores into the bank since the source store, or a younger store to the
+same bytes issued first.
+
+Some tests keep the core inside the conditions that forwarding assumes. A
+load then waits until each in-flight store it reads has issued at least 4
+cycles earlier (3 in the coverage stream), which is what a perfect
+store-set prediction gives, and overlapping stores issue in program order. A
+store may also be held in STB2 until the loads that read it have issued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and pass condition
+   * - load_from_two_stores_in_stb1
+     - 96 rounds of two single-byte stores into a cached granule and a load
+       of the whole granule. Both stores are in STB2 and issued 4 or more
+       cycles before the load. Every load must return in cycle 4.
+   * - stb1_overwritten_store
+     - 8 rounds of a store, 17 stores to other lines of the same bank and a
+       load of the first store, issued in program order with commits held.
+       Every load must be redispatched with ``skip_stb1``, issued again with
+       ``skip_stb1`` set and return the store's value.
+   * - reroute_during_stb1_purge
+     - Rounds of a store, a wrong-path block of stores to the same bytes
+       and a load of them, and rounds in which a load issues ahead of an
+       older store to its bytes. Wrong-path stores and half of the others
+       are issued on a wrong port and wrong-path blocks are flushed 0 to 3
+       cycles after dispatch. At least 20 wrong-path flushes and 5 redispatch
+       flushes must meet a store in its first 3 cycles after a wrong-port
+       issue. No load may return in cycle 4 bytes of a store removed before
+       the load issued.
+   * - split_forwarding
+     - 120 stores across a granule, a line (and so a bank) or a page, each
+       read back by a load of the same bytes, a byte load and a granule
+       load, with the stores held in STB2. No load may be redispatched with
+       ``skip_stb1``.
+   * - forward_latency
+     - 48 isolated store and load pairs and 48 hits on cached lines.
+       Prints both latencies, which must be 4 cycles for every load.
+   * - older_store_after_forwarded_load
+     - Counterexample M5 of the store pipeline model with STB1: a store, a
+       load of its bytes issued 4 cycles later, and an older store to the
+       same bytes issued once the load has returned data, with commits ready
+       at once. At least half of the loads must be redispatched, and every
+       load must retire with the older store's value.
+   * - stb1_coverage
+     - The coverage stream below, 3,000 µops. Prints the STB1 coverage
+       figure and every miss, and fails below 98%.
+   * - predicted_stream
+     - The coverage stream, 2,000 µops, issued by the core's use of
+       ``predict_o`` without the store-set discipline. Prints the bank
+       prediction accuracy and loads per cycle, and fails if no prediction
+       is ever valid.
+
+The other counterexamples of the store pipeline model (M6 and M7) concern
+the write buffer, the drain and the MSHR and do not involve STB1.
+
+Every test adds the ``CSL_SEED`` value minus one to its stream seed, so you
+can run another stream with, for example::
+
+   CSL_SEED=5 bash tools/sim_tb.sh forward_tests:stb1_coverage
+
+Coverage stream
+~~~~~~~~~~~~~~~
+
+The coverage stream is built by ``forwarding_stream`` in
+``dv/tb/streams.py`` over 64 cached lines of one page. Each µop starts a
+store group with probability 0.3, and 35% of the groups add a second store
+to other bytes of the same granule, so about a third of the µops are
+stores. A store goes to a granule that no µop touched in the
+previous 48, and no bank takes more than 12 stores in any 64 consecutive
+µops. 75% of the loads read a store of the previous 24 µops: the same bytes,
+part of them, or a wider access that adds cache bytes. The others read a
+random granule. Every access lies inside one granule, because a split load
+returns its data through a replay slot and never in cycle 4.
+
+The core dispatches with probability 0.8 a cycle, issues with 0.8 a port,
+commits with 0.6 a cycle and predicts every bank correctly. Only loads
+whose youngest in-flight source store issued at most 24 cycles before them
+are counted. The test also prints how many loads found 16 or more stores
+allocated in their bank since their source store, which breaks the
+stream's rate of at most 16 forwarding stores per STB1 within 24 cycles.
+
 Measurements
 ------------
 
@@ -179,6 +287,19 @@ its target fails its test.
    * - STB2 check after the bank access
      - Completion cycle minus issue cycle minus 2
      - At most 4 for every load
+   * - Load-to-use latency of an STB1 forward
+     - Cycles from issue acceptance to the first non-cancelled return of a
+       load that needs forwarding (``forward_latency``)
+     - 4 for every load
+   * - STB1 coverage
+     - Loads served from STB1 over loads that need forwarding, reuse
+       distance up to 24 cycles (``stb1_coverage``)
+     - At least 98%
+   * - Bank prediction accuracy, loads per cycle
+     - Valid bank predictions that name the bank of the address, and loads
+       issued over the cycles from the first to the last
+       (``predicted_stream``)
+     - Printed only
 
 Cover points
 ------------
@@ -215,6 +336,218 @@ models' events. Each test writes its coverage database to
    * - top.core.event
      - Redispatch, redispatch of a completed load, wrong-path flush, trap,
        mispredicted issue
+   * - top.forward.sources
+     - Bytes of a committed load by the reference model: no in-flight store,
+       one in-flight store, several, one with cache bytes, several with cache
+       bytes
+   * - top.forward.check
+     - First issue of the load at the ports: data in cycle 4, cancelled, no
+       return in cycle 4, cycle-4 data replaced, redispatch with
+       ``skip_stb1``, other redispatch, flushed by an older µop
+   * - top.forward.sources_x_check
+     - Sources crossed with check outcome
+   * - top.forward.case
+     - Two stores and cache bytes in cycle 4, a source store followed by 16
+       or more stores into its bank (and its retry with ``skip_stb1``), a
+       flush meeting a wrong-port store in its first 3 cycles (wrong-path or
+       redispatch flush), and a forwarding load split across a granule, a
+       line or a page
+
+Litmus tests
+------------
+
+The litmus tests check the memory model across harts. This hart runs one
+thread of a litmus shape through the core model, with random issue order,
+timing and backpressure, and the L2 model plays the other threads. A remote
+thread performs its steps in program order at the L2, each after a random
+gap: a write is preceded by a probe and performed when the probe is
+acknowledged, and a read takes the value in L2 memory, which holds every
+WRITE that the L2 has accepted. The other threads are therefore
+sequentially consistent, which the models allow.
+
+Each test runs 160 instances of its shape, four at a time, on fresh lines.
+The hart's accesses of the instances in one group are interleaved at random
+in its program, and half of the next group's locations are loaded first so
+that their lines are cached when the probes come. Locations are 1, 2, 4 or 8
+bytes, naturally aligned, and share a line in 30% of the instances. Every
+write stores its value in each of its bytes, so a torn read names no write.
+The other threads of an instance start up to 600 cycles after the hart
+dispatches or retires the first access of an instance at most eight places
+earlier. The L2 latency (6 to 30 cycles), fill jitter, request acceptance
+rate and stalls are drawn from the seed (``CSL_SEED``).
+
+Allowed outcomes come from ``dv/model/litmus.py``. It enumerates every
+reads-from map and coherence order of a test and keeps those that are
+coherent per location and whose preserved program order, external
+reads-from, coherence and from-reads relations are acyclic. Preserved
+program order is RVWMO's for plain accesses (same-address rules and fences)
+or TSO's (every pair except a store followed by a load, unless a fence with
+W in its predecessor set and R in its successor set lies between them). The
+model's own tests (``dv/model/test_litmus.py``) check the relaxed outcome of
+MP, SB, LB, CoRR, 2+2W and IRIW, with and without fences, against the
+published verdicts for both models, and check that the TSO enumeration
+equals a store-buffer machine and contains every sequentially consistent
+outcome.
+
+A test prints the histogram of outcomes for each role of the hart and mode
+and fails on any outcome that the model forbids or that no write produced.
+A test whose name ends in ``_tso`` runs with TSO in force. It reads STATUS
+first and selects TSO through the ordering-mode register if the design
+started in RVWMO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Hart runs
+     - Stimulus
+   * - mp_rvwmo, mp_tso
+     - writer or reader
+     - MP: ``x=1; y=1`` against ``r0=y; r1=x``
+   * - sb_rvwmo, sb_tso
+     - one side
+     - SB: ``x=1; r0=y`` against ``y=1; r1=x``
+   * - lb_rvwmo, lb_tso
+     - one side
+     - LB: ``r0=x; y=1`` against ``r1=y; x=1``
+   * - corr_rvwmo, corr_tso
+     - reader or writer
+     - CoRR: ``x=1`` against ``r0=x; r1=x``
+   * - two_plus_two_w_rvwmo, two_plus_two_w_tso
+     - one side
+     - 2+2W: ``x=1; y=2`` against ``y=1; x=2``, final values checked
+   * - iriw_rvwmo, iriw_tso
+     - a writer or a reader
+     - IRIW: two writers and two readers in opposite order
+   * - mp_fences_rvwmo, sb_fences_rvwmo, sb_fences_tso, lb_fences_rvwmo,
+       two_plus_two_w_fences_rvwmo, iriw_fences_rvwmo
+     - as above
+     - The same shapes with the fences that forbid the relaxed outcome,
+       dispatched as ``MEM_FENCE`` and given the go at the head of the ROB
+   * - corr_hammer_rvwmo, corr_hammer_tso
+     - reader
+     - 300 loads, 70% of them to one word, while a remote writer writes
+       that word with rising values every 20 to 45 cycles. Every pair of
+       loads in program order is checked against CoRR with two writes, and
+       the largest issue-to-completion time is printed. The watchdog is
+       3,000 cycles
+   * - mode_switch_during_litmus
+     - all shapes
+     - 200 mixed instances while the mode register is written at random
+       points, toggling TSO or SSBD. An instance is held to TSO when every
+       one of its hart accesses was last dispatched while TSO was selected,
+       and to RVWMO otherwise
+   * - tso_switch_invalidation
+     - reader
+     - MP reader ``r0=y; r1=x`` with x cached and the load of y held back.
+       Once the load of x has data, TSO is selected while older stores are
+       still in the drain, and the remote writer writes x and then y. The
+       load of y is then released. Outcome ``r0=1 r1=0`` is forbidden
+   * - switch_time
+     - random stream
+     - Twelve switches of mode and SSBD during a load and store stream,
+       whose load values and final memory are checked
+
+The switch time is measured at the ports for every switch. It runs from the
+later of the mode write's acceptance and the WRITE_ACK that acknowledges the
+last store dispatched before that acceptance, to the first STATUS read that
+shows the new mode and SSBD setting. STATUS is read every other cycle, so
+the figure is at most one cycle late. The target is 32 cycles, and a longer
+switch fails the test.
+
+.. list-table:: Litmus tests that fail on this release
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - every ``_tso`` test
+     - The design starts in RVWMO and this release has no ordering-mode
+       register to select TSO
+   * - fence tests in RVWMO
+     - FENCE is not in this release, and the first fence never completes
+   * - corr_hammer_rvwmo
+     - A probe does not squash a performed load while an older load of the
+       line has not performed, so two loads of one word can read a newer
+       and then an older value
+   * - mode_switch_during_litmus, tso_switch_invalidation, switch_time
+     - No ordering-mode and SSBD register in this release
+
+The cover points ``top.litmus.<shape>.<mode>`` have one bin for each outcome
+that the model allows for that shape and mode, and ``top.litmus.hart_thread``
+one bin for each thread the hart can run. ``top.switch.event`` records
+switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
+pending, and a probe that invalidates a performed, unretired load during a
+switch to TSO.
+
+Directed tests
+--------------
+
+The directed tests in ``dv/tb/directed_tests.py`` build the cases of the
+design review and the counterexamples of the protocol models at the ports.
+Each gates the issue of chosen µops on events at the L2 or the walker, and
+takes every expected value from the reference model. Where another agent
+writes bytes that the hart also uses, the test orders that write at the L2
+after the hart's older WRITEs and before its younger loads issue, and the
+reference model applies the write at that point of the program.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - Test
+     - Stimulus and check
+     - Result
+   * - wb_fill_same_set
+     - 700 loads and stores to seven lines of one set of bank 2, with fill
+       jitter. Counts fills that arrive within three cycles after a store
+       to the set commits, and needs 10 of them
+     - Passes (18 such fills)
+   * - miss_remote_write
+     - Design-review case 4. A committed store, a miss on its line, and a
+       remote write to the store's bytes while the L2 holds every request
+       between the drain's WRITE and the READ. Later loads must return the
+       remote value
+     - Passes
+   * - reroute_one_bank
+     - Design-review case 9. 400 loads of warm lines, each issued on a wrong
+       port, three quarters of them into bank 2. The first data must come
+       no later than 8 cycles after issue (4 to E2, two reroutes ahead, 2 to
+       the port), and the reroute counter must count every load
+     - Passes (5 to 7 cycles)
+   * - sfence_stale_walk
+     - Second-review case 5. The walker reads the old page table, an
+       SFENCE.VMA of the page is accepted before its answer, and the table
+       is changed. The load must walk again, and every access must use the
+       new page
+     - Passes
+   * - m1_short_link_reset
+     - A WRITE accepted and not acknowledged, a one-cycle reset, and an L2
+       that notices the reset 30 cycles late and offers the old WRITE_ACK
+       meanwhile. No response may be taken while ``link_active_o`` is low
+     - Passes
+   * - m2_fill_in_probe_window
+     - A READ held on the port until a remote write's PROBE, then a FILL
+       before the acknowledgement. Needs a second PROBE after the FILL, and
+       later loads must return the remote value
+     - Passes
+   * - m3_alias_read
+     - A store committed while the READ through alias A0 is outstanding and
+       written by the drain before that FILL, a READ through A1 while bank 2
+       is kept busy, and a load of the store's bytes through A0, which must
+       return them
+     - Fails (known issue)
+   * - m6_probe_over_write_buffer
+     - A committed store held in the write buffer by a busy bank, its WRITE,
+       a remote write of the same bytes, and a younger load of them, which
+       must return the remote value
+     - Fails (known issue)
+   * - m7_writes_behind_read
+     - A READ held on the port while two stores to its line commit and
+       their WRITE queues behind it. The last load must return the stores'
+       bytes
+     - Passes
 
 Corner cases
 ------------
@@ -230,14 +563,20 @@ cover point that records them.
      - Status
    * - A load assembled from two stores and cache bytes
      - Reached by load_from_two_stores_and_cache, bin
-       ``two_stores_and_memory`` of top.load.sources
+       ``two_stores_and_memory`` of top.load.sources. With the stores in
+       STB1 and data in cycle 4, load_from_two_stores_in_stb1, bin
+       ``two_stores_and_cache_in_cycle4`` of top.forward.case
    * - STB1 overwriting the very store a load needs
-     - Not reachable, because this release has no STB1
+     - stb1_overwritten_store, bins ``store_left_stb1`` and
+       ``store_left_stb1_retried`` of top.forward.case
    * - A bank reroute during an STB1 purge
-     - Not reachable, because this release has no STB1
+     - reroute_during_stb1_purge, bins ``reroute_at_wrong_path_flush`` and
+       ``reroute_at_redispatch_flush`` of top.forward.case
    * - An invalidation hitting a performed, unretired load during a switch
        to TSO
-     - Not reachable, because this release has no ordering-mode register
+     - Aimed at by tso_switch_invalidation, bin
+       ``invalidation_during_switch_to_tso`` of top.switch.event. Not
+       reached, because this release has no ordering-mode register
    * - A bank fence with a fill in flight
      - Not reachable, because this release has no bank configuration
        register
@@ -291,8 +630,8 @@ on the Interface and Design pages.
      - A probe during a mode switch with an older load waiting for a walk
      - Planned, mode switching not in this release
    * - A walk outstanding at SFENCE.VMA installs the old translation
-     - Stale-walk case of ``dv/unit/dtlb``
-     - Passes; the top-level case is planned
+     - Stale-walk case of ``dv/unit/dtlb`` and ``sfence_stale_walk``
+     - Both pass
    * - A younger load performs before an AMO to its address
      - An AMO followed by a load of its address issued first
      - Planned, atomics not in this release

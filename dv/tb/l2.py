@@ -32,6 +32,7 @@ class L2Config:
     fill_error_rate: float = 0.0
     ack_error_rate: float = 0.0
     link_delay: tuple = (2, 8)
+    link_notice_delay: int = 0
     alias_probe_waits_for_ack: bool = False
 
 
@@ -62,11 +63,45 @@ class Response:
 
 
 @dataclass
+class RemoteStep:
+    kind: str
+    pa: int
+    size: int
+    value: int = 0
+    name: str = ""
+
+
+class RemoteThread:
+    """Another hart's program of reads and writes, performed in order at the L2.
+
+    A write is performed when its probe is acknowledged and a read when the
+    L2 takes it, so each thread sees sequential consistency. Steps start
+    after a random gap from the end of the previous one.
+    """
+
+    def __init__(self, steps, start, gap=(0, 8), on_done=None):
+        self.steps = list(steps)
+        self.start = start
+        self.gap = gap
+        self.on_done = on_done
+        self.position = 0
+        self.ready_cycle = start
+        self.waiting = False
+        self.values = {}
+        self.performed = []
+
+    @property
+    def done(self):
+        return self.position == len(self.steps)
+
+
+@dataclass
 class RemoteWrite:
     line: int
     values: dict
     on_done: object = None
     started: int | None = None
+    acks_owed: int = 0
 
 
 class L2Model(Component):
@@ -101,9 +136,14 @@ class L2Model(Component):
         self.fill_error_lines = set()
         self.ack_error_next = 0
         self.write_log = []
+        self.threads = []
+        self.hold_requests = False
+        self.hold_response = None
+        self.link_low_cycles = 0
         self.stats = {
             "reads": 0,
             "writes": 0,
+            "write_acks": 0,
             "amos": 0,
             "fills": 0,
             "fill_errors": 0,
@@ -111,14 +151,16 @@ class L2Model(Component):
             "probes": 0,
             "alias_probes": 0,
             "fill_then_probes": 0,
+            "fills_in_probe_window": 0,
             "remote_writes": 0,
+            "remote_reads": 0,
             "link_resets": 0,
             "request_stall_cycles": 0,
         }
 
     # State
     def busy(self):
-        return bool(self.responses or self.presenting or self.probes_out or self.remote_active)
+        return bool(self.responses or self.presenting or self.probes_out or self.remote_active or self.threads)
 
     def idle(self):
         return not self.busy()
@@ -131,8 +173,16 @@ class L2Model(Component):
         response.ready_cycle = self.env.cycle + delay
         response.order = self.order
         self.order += 1
+        if self.hold_response is not None and self.hold_response(response):
+            response.blocked = True
         self.responses.append(response)
         return response
+
+    def release_responses(self, predicate=lambda response: True):
+        """Let held responses go, in their queue order."""
+        for response in self.responses:
+            if response.blocked and predicate(response):
+                response.blocked = False
 
     # Remote agents
     def remote_write(self, pa_values, on_done=None):
@@ -154,7 +204,13 @@ class L2Model(Component):
             self._perform_remote(write)
             return
         alias = self.l1.get(write.line, 0)
-        self._probe(write.line, alias, on_ack=lambda: self._perform_remote(write))
+        write.acks_owed = 1
+        self._probe(write.line, alias, on_ack=lambda: self._remote_acked(write))
+
+    def _remote_acked(self, write):
+        write.acks_owed -= 1
+        if write.acks_owed == 0:
+            self._perform_remote(write)
 
     def _perform_remote(self, write):
         for pa, value in write.values.items():
@@ -170,6 +226,46 @@ class L2Model(Component):
         queue = self.remote_queue.get(write.line)
         if queue:
             self._start_remote(queue.popleft())
+
+    def remote_read(self, pa, size):
+        """Another agent reads L2 memory, which holds every accepted WRITE."""
+        self.stats["remote_reads"] += 1
+        self._emit("remote_read", pa // LINE_BYTES)
+        return self.memory.read(pa, size)
+
+    def add_thread(self, thread):
+        self.threads.append(thread)
+        return thread
+
+    def _step_threads(self):
+        now = self.env.cycle
+        for thread in list(self.threads):
+            if thread.waiting or now < thread.ready_cycle:
+                continue
+            step = thread.steps[thread.position]
+            if step.kind == "R":
+                thread.values[step.name] = self.remote_read(step.pa, step.size)
+                thread.performed.append((now, step))
+                self._advance(thread)
+            else:
+                thread.waiting = True
+                values = {step.pa + index: (step.value >> (8 * index)) & 0xFF for index in range(step.size)}
+
+                def written(write, thread=thread, step=step):
+                    thread.performed.append((self.env.cycle, step))
+                    thread.waiting = False
+                    self._advance(thread)
+
+                self.remote_write(values, on_done=written)
+
+    def _advance(self, thread):
+        self.env.progress()
+        thread.position += 1
+        thread.ready_cycle = self.env.cycle + 1 + self.rng.randint(*thread.gap)
+        if thread.done:
+            self.threads.remove(thread)
+            if thread.on_done:
+                thread.on_done(thread)
 
     def _probe(self, line, alias, on_ack=None):
         self.stats["probes"] += 1
@@ -206,9 +302,13 @@ class L2Model(Component):
             self.link_timer = None
         bus.set("link_ready_i", int(self.link_ready))
 
+        # other harts
+        if self.threads and self.link_ready:
+            self._step_threads()
+
         # request channel
         ready = False
-        if self.link_ready:
+        if self.link_ready and not self.hold_requests:
             if self.env.cycle < self.stall_until:
                 self.stats["request_stall_cycles"] += 1
             elif config.stall_start and self.rng.random() < config.stall_start:
@@ -264,16 +364,24 @@ class L2Model(Component):
     def sample(self):
         bus = self.bus
         if not bus.get("link_active_o"):
+            if self.presenting is not None and bus.get("l2_rsp_ready_o"):
+                self.env.error(f"{OP_NAMES[self.presenting.op]} accepted while link_active_o is low")
+            if bus.get("l2_req_valid_o"):
+                self.env.error("l2 request while link_active_o is low")
+            if bus.get("probe_ack_o"):
+                self.env.error("probe ack while link_active_o is low")
+
+            # Model an L2 that notices a reset only some cycles after it
+            self.link_low_cycles += 1
+            if self.link_low_cycles <= self.config.link_notice_delay:
+                return
             if not self.link_seen_inactive:
                 self.link_seen_inactive = True
                 self._link_down()
             self.link_ready = False
             self.link_timer = None
-            if bus.get("l2_req_valid_o"):
-                self.env.error("l2 request while link_active_o is low")
-            if bus.get("probe_ack_o"):
-                self.env.error("probe ack while link_active_o is low")
             return
+        self.link_low_cycles = 0
         if self.link_seen_inactive:
             self.link_seen_inactive = False
             if self.bus.get("link_ready_i"):
@@ -369,10 +477,19 @@ class L2Model(Component):
                 unsent.remove(response)
             if not response.error:
                 self.l1[response.line] = response.alias
-            if response.probe_after:
+            pending = self.remote_active.get(response.line)
+            if pending is not None and pending.acks_owed > 0:
+                # The fill left before the remote write was performed, so its data is stale
+                self.stats["fills_in_probe_window"] += 1
+                self.stats["fill_then_probes"] += 1
+                pending.acks_owed += 1
+                self._probe(response.line, response.alias, on_ack=lambda write=pending: self._remote_acked(write))
+            elif response.probe_after:
                 self.stats["fill_then_probes"] += 1
                 self._probe(response.line, response.alias)
             self._emit("fill", response.line, response.alias, response.error)
+        elif response.op == L2_WRITE_ACK:
+            self.stats["write_acks"] += 1
         elif response.op == L2_PROBE:
             self.probes_out.append(response)
             self._emit("probe", response.line, response.alias)

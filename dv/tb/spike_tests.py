@@ -4,7 +4,6 @@ import pathlib
 import random
 
 import cocotb
-import pytest
 
 from ..model.refmodel import ReferenceModel
 from ..spike import flow, generate
@@ -13,12 +12,12 @@ from .core import CoreConfig
 from .l2 import L2Config
 from .top_tests import make, run_program
 
-# Reuse the model build of the top-level tests
-from .test_top import BUILD, VARIANT, build_dir, model, results_of  # noqa: F401
-
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 PROGRAMS = flow.program_names()
 WRONG_PATH_RATE = 0.02
+
+# Loads of in-flight stores that a program with store-to-load reuse must produce
+FORWARDING_MINIMUM = {"forward": 100}
 
 
 def timing(seed):
@@ -35,6 +34,18 @@ def load_image(harness, ops, image):
     harness.model = ReferenceModel(harness.memory, harness.tables, harness.xlate)
     harness.outcomes = harness.model.run(ops)
     harness.core.outcomes = harness.outcomes
+
+
+def report_forwarding(harness, name, minimum):
+    """Print how many loads read an in-flight store, and fail below the program's minimum."""
+    records = harness.forward.records
+    needed = [record for record in records if record.needs_forwarding]
+    served = [record for record in needed if record.served]
+    harness.log.info(
+        "%s: %d of %d loads read an in-flight store, %d of them in cycle 4", name, len(needed), len(records), len(served)
+    )
+    if len(needed) < minimum:
+        raise AssertionError(f"{name}: only {len(needed)} loads read an in-flight store, at least {minimum} expected")
 
 
 async def program_case(dut, name):
@@ -58,6 +69,7 @@ async def program_case(dut, name):
             )
 
     await run_program(dut, harness, f"spike_{name}")
+    report_forwarding(harness, name, FORWARDING_MINIMUM.get(name, 0))
 
     # Compare the L2 memory with Spike's final memory
     wrong = [(a, v, harness.memory.read_byte(a)) for a, v in stream.final_bytes() if harness.memory.read_byte(a) != v]
@@ -74,6 +86,7 @@ async def generated_case(dut, seed):
     harness = make(dut, seed, ops, core=core, l2=l2)
     harness.log.info("generated seed %d: %d operations over %d lines", seed, len(ops), len({op.va // 64 for op in ops}))
     await run_program(dut, harness, f"generated_{seed}")
+    report_forwarding(harness, f"generated seed {seed}", 50)
 
 
 def named_test(name, body, argument):
@@ -91,33 +104,4 @@ for _name in PROGRAMS:
 for _seed in generate.SEEDS:
     globals()[f"generated_{_seed}"] = named_test(f"generated_{_seed}", generated_case, _seed)
 
-
-@pytest.mark.parametrize("case", CASES)
-def test_spike(model, case):
-    if case.startswith("spike_"):
-        stream = flow.load_stream(case.removeprefix("spike_"))
-        print(f"{case}: {stream.loads} loads and {stream.stores} stores from Spike", flush=True)
-    results = BUILD / "results" / f"{VARIANT}_{case}.xml"
-    results.parent.mkdir(parents=True, exist_ok=True)
-    if results.exists():
-        results.unlink()
-    try:
-        model.test(
-            test_module="dv.tb.test_spike",
-            hdl_toplevel="csl_lsu_tb",
-            hdl_toplevel_lang="verilog",
-            testcase=case,
-            seed=1,
-            build_dir=build_dir(),
-            test_dir=BUILD / "run" / f"{VARIANT}_{case}",
-            results_xml=str(results),
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
-            extra_env={"PYTHONPATH": str(ROOT), "CSL_COVERAGE_DIR": str(BUILD / "coverage")},
-            log_file=BUILD / "run" / f"{VARIANT}_{case}.log",
-        )
-    except (RuntimeError, SystemExit) as failure:
-        print(f"{case}: the simulation exited with an error ({failure})")
-    assert results.exists(), f"no results file from {case}"
-    tests, failures = results_of(results)
-    assert tests == 1, f"{case}: {tests} cocotb tests ran"
-    assert not failures, "\n".join(failures)
+TESTS = CASES
