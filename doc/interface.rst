@@ -1266,6 +1266,13 @@ outcome may be observed, and a test must accept both.
    * - Bank slot claimed by several sources
      - Slot priorities on the Design page decide. An accepted µop is never
        preempted.
+   * - Replay and a steady stream of reroutes or issues to one bank
+     - The replay takes a slot after at most four slots lost to them, as the
+       replay bound on the Design page states.
+   * - Load issued with ``skip_stb1`` and an older store to the same byte
+       that is not yet visible
+     - The load never fails its check. It waits until the store is visible,
+       then replays and returns the store's byte.
    * - Flush and issue in one cycle
      - A µop of a removed entry is discarded. Others proceed.
    * - Flush and completion, load data or redispatch in one cycle
