@@ -371,8 +371,13 @@ an entry that is being written takes no more stores.
        holds the same line. Entries are written strictly in allocation
        order, so no store becomes visible before an older one.
 
-A barrier is placed by a FENCE, a release, an AMO or a mode switch. None of
-these is in this release, so no barrier is placed yet.
+A barrier is placed by a FENCE, a release, an AMO or a mode switch. A
+barrier closes every entry held so far and is kept on the youngest of them,
+so that entry and every older one are written before any store that follows.
+In this release only a mode switch places one.
+
+The drain also counts, for the mode switch, the entries and WRITEs held when
+the barrier was placed, and reports when the last of them is acknowledged.
 
 Ordering
 --------
@@ -394,13 +399,54 @@ line has left the L1.
 Several redispatch causes may arise in one cycle. The LQ sends the oldest to
 the core and drops causes for loads that a flush removes.
 
-The following rules were settled for features not in this release. Each LQ
-entry will record the ordering mode at dispatch, and the stricter of it and
-the current mode applies until the load retires, so that a switch from TSO
-to RVWMO cannot remove protection from older loads in flight. An AMO's own
-L1 invalidation, and a successful SC, will search the LQ as a probe does and
-squash younger performed loads of the line, so that a load performed before
-the AMO cannot keep the old value.
+The probe search runs in two steps in ``csl_lq_snoop``. The probe's slot is
+cycle *p*, and the bank signals the probe done in cycle *p* + 2. A load in
+E2 in cycle *p* - 1 or earlier has its result written into its LQ entry by
+the end of cycle *p* + 1, so the entry state read in cycle *p* + 2 holds
+every load that read the bank before the probe and no load that read it
+after. In that cycle each entry is compared with the probe's line, and
+three vectors are registered: the entries with a performed part on the
+line, the entries with a part not yet performed, and the entries with a
+part not yet performed whose line is the probe's or is not known. A part's
+line is known once a translated result has been written for it. In cycle
+*p* + 3 a prefix OR from the LQ head over the second or third vector gives,
+for each entry, whether an older load is still open, and the squash joins
+the store ordering causes at the entries. The probe is acknowledged in the
+same cycle.
+
+The squash must be on the redispatch port by cycle *p* + 4 because an older
+load that performs in cycle *p* can complete in cycle *p* + 3 and be
+committed in cycle *p* + 4, together with the squashed load. The core may
+not commit while a request is presented, so the load cannot retire.
+
+Each LQ entry records in ``csl_lq_snoop`` whether TSO applied when it was
+dispatched, and the search uses TSO for an entry when that bit or the
+current mode says so. A switch from TSO to RVWMO therefore cannot remove
+protection from loads dispatched before it.
+
+A hook for atomics takes the load boundary of the oldest FENCE, AMO or
+acquire that has not completed, and squashes performed loads of the probed
+line that are younger than it. It is tied off in this release. An AMO's own
+L1 invalidation, and a successful SC, will search the LQ as a probe does.
+
+Mode switches
+-------------
+
+``csl_ctl`` holds the mode in force, the value last written to MODE and the
+OR of every value written since the last completed switch. A MODE write
+sets the switch pending. In the next cycle ``csl_ctl`` records the STB2
+tail as the switch point and waits until the STB2 head is no longer older
+than it, which means that every older store has left STB2 for the drain or
+has been removed by a flush. A flush that reaches below the point lowers
+the point to the flush's SQ id. ``csl_ctl`` then asks the drain to place a
+barrier, and the drain counts its entries and WRITEs outstanding at that
+time down as WRITE_ACKs arrive. When the count reaches zero, the written
+value is put in force and the switch ends. Between the write and the end of
+the switch, the TSO and SSBD outputs give the OR of the mode in force and
+every value written since, which is the stronger of the old and new rules.
+
+The TSO output drives the drain, the LQ search and the mode recorded at
+dispatch. The SSBD output is given to STB2 and the LQ as ``ssbd``.
 
 Translation
 -----------
@@ -462,7 +508,7 @@ Targets
      - not measured in this release
    * - Ordering-mode or bypass switch after older stores drain
      - within 32 cycles
-     - not measured in this release
+     - ``make test`` (``dv/unit/ctl`` and ``mode_switch_latency``)
    * - Bank fence with all MSHRs busy and a 20-cycle L2
      - within 3,000 cycles
      - not measured in this release

@@ -1026,6 +1026,10 @@ register returns 0 without error. Reserved bits read 0 and ignore writes.
      - COUNTER_CTRL
      - WO
      - Counter control
+   * - 0x018
+     - MODE
+     - RW
+     - Requested ordering mode and SSBD
    * - 0x100 + 8 *n*
      - COUNTER\ *n*\ _LO
      - RO
@@ -1062,13 +1066,16 @@ register returns 0 without error. Reserved bits read 0 and ignore writes.
    * - 0
      - TSO in force
    * - 1
-     - SSBD in force (0 in this release)
+     - SSBD in force
    * - 2
      - L2 link up (``link_active_o`` and ``link_ready_i`` both high)
    * - 3
      - STB2 empty
    * - 4
      - Drain acknowledged. Every store that has left STB2 has its WRITE_ACK
+   * - 5
+     - Switching. A MODE write is waiting for older stores (see Mode
+       switches)
    * - 11:8
      - Active banks, one bit a bank (0xF in this release)
 
@@ -1086,6 +1093,12 @@ register returns 0 without error. Reserved bits read 0 and ignore writes.
    * - COUNTER_CTRL
      - 0
      - Writing 1 clears every counter. Writing 0 has no effect.
+   * - MODE
+     - 0
+     - TSO. 1 selects TSO, 0 selects RVWMO. Reset value ``reset_tso``
+   * - MODE
+     - 1
+     - SSBD. 1 disables speculative store bypass. Reset value 0
 
 The counters are 64 bits wide and wrap to zero. Events at the four slices
 are counted separately, so a counter can advance by up to four in a cycle.
@@ -1126,8 +1139,9 @@ are counted separately, so a counter can advance by up to four in a cycle.
 Memory model
 ------------
 
-The LSU keeps RVWMO, or TSO when STATUS.TSO is set. The mode is chosen at
-reset by ``reset_tso`` in this release.
+The LSU keeps RVWMO, or TSO when STATUS.TSO is set. After reset the mode
+is ``reset_tso`` and SSBD is off. You change either with a write to MODE
+while traffic runs, as described under Mode switches.
 
 Loads
 ~~~~~
@@ -1148,15 +1162,77 @@ be merged into one WRITE, as the drain rules on the Design page allow.
 STATUS bits 3 and 4 together tell you that every committed store is globally
 visible.
 
+Mode switches
+~~~~~~~~~~~~~
+
+A write to MODE accepted in cycle *t* takes effect in program order at the
+dispatch point of that cycle. Every µop dispatched in cycle *t* or earlier
+is older than the switch, and every µop dispatched from cycle *t* + 1 on is
+younger. Reading MODE returns the value last written. STATUS bits 0 and 1
+show the values in force, and STATUS.SWITCHING is set from cycle *t* + 1
+until the switch completes.
+
+While a switch is pending, the rules of both the old and the new values
+apply, and the stronger wins: TSO applies if either value selects it, and
+SSBD applies if either value sets it. A second MODE write accepted while a
+switch is pending moves the switch point to its own cycle, and every value
+written since the last completed switch keeps applying until the new point
+completes.
+
+The switch completes once every store older than its point has its
+WRITE_ACK. Stores removed by a flush do not count, and a flush that removes
+stores older than the point moves the point back to the flush. Let *d* be
+the later of cycle *t* and the cycle of the last such WRITE_ACK. STATUS
+shows the new values, and STATUS.SWITCHING is clear, no later than cycle
+*d* + 32. From then on only the new values apply to µops dispatched after
+the point. Reservations and µops in flight survive a switch.
+
+TSO applies to a load if it applied in the cycle of the load's dispatch or
+applies in the current cycle. A load dispatched under TSO therefore keeps
+TSO protection until it retires, even after a switch to RVWMO. In the drain
+a switch places a barrier after the last store older than its point, and
+TSO write order applies to every store that reaches the drain while TSO
+applies.
+
+Under SSBD a load's data is released only when every older store has its
+address and no older store that the cache cannot yet show overlaps it.
+
 Probes and squashes
 ~~~~~~~~~~~~~~~~~~~
 
-A probe invalidates the line and searches the LQ. A performed load that has
-not retired and is hit by the search is squashed (a redispatch from it) when:
+A probe takes a slot of its bank, invalidates the line in the set of its
+alias and searches the LQ for loads of the line. It does so for every probe,
+whether or not the L1 holds the line. The probe's slot comes after the
+cycle in which the PROBE is taken from the response channel, and the probe
+is acknowledged on ``probe_ack_o`` exactly three cycles after its slot.
+
+A load part performs when it reads the bank, and a load has performed on
+line X when a part on X has performed. A load whose part on X performed in
+a slot before the probe's slot and that has not retired is squashed when one of these holds in the cycle of the
+probe's slot:
 
 * in either mode, an older FENCE, AMO or acquire has not completed;
-* in RVWMO, an older load to the same line has not performed;
-* in TSO, any older load has not performed.
+* when RVWMO applies to the load, an older load has a part that has not
+  performed and whose line is X or not yet translated;
+* when TSO applies to the load, an older load has a part that has not
+  performed.
+
+If the probe is acknowledged in cycle *a*, its slot is cycle *a* - 3, and
+the loads examined are those whose bank access was in cycle *a* - 4 or
+earlier. A load that hits returns its data two cycles after its bank
+access, so these are the loads whose non-cancelled return for X came in
+cycle *a* - 2 or earlier. Loads are ``MEM_LOAD`` and ``MEM_LR`` entries. A part that failed its
+check, waits for a replay or faulted has not performed. Squashing a load
+sets a redispatch cause for it in cycle *a*. The oldest cause wins the
+redispatch port, as for every other cause, so ``redispatch_valid_o`` is
+high from cycle *a* + 1 until the core has accepted a request for the
+squashed load or an older one, or a flush has removed the load. No load
+can therefore retire with data that a probe made stale. A squash does not
+set ``skip_stb1`` and is not counted in COUNTER3.
+
+The LSU may also squash a load that the rules above do not require, when an
+older part was performed in the same cycle as the probe's slot in another
+bank. A test must accept such a request.
 
 Where requests meet
 -------------------
@@ -1261,6 +1337,23 @@ outcome may be observed, and a test must accept both.
      - The lookup may use the removed entry. The order is free.
    * - Store merging into a drain entry that is being written
      - The store does not merge and opens a new entry, written after it.
+   * - MODE write and dispatch in one cycle
+     - The µops dispatched in that cycle are older than the switch.
+   * - MODE write while a switch is pending
+     - The switch restarts at the new point. Every value written since the
+       last completed switch applies until it completes.
+   * - MODE write and flush in one cycle
+     - The flush applies first. The point lies after the surviving µops.
+   * - Probe while a switch to TSO is pending
+     - TSO applies to every load in the LQ, so the TSO rule decides the
+       squash.
+   * - Probe and a performed load of its line in the same bank slot
+     - They never share a slot. A load in the slot before the probe is
+       examined, a load in the slot after it misses.
+   * - Probe and completion of an older load in one cycle
+     - The older load counts as not performed unless its part read the bank
+       before the probe's slot. The squash may then be requested although
+       the older load completes.
    * - Counter event and counter read in one cycle
      - The read returns the value with or without the event. The order is
        free.
@@ -1295,20 +1388,8 @@ Not in this release
 -------------------
 
 The following are part of the architecture but not of this release. Their
-intended behaviour is given so that you can plan for it. No register address
-is assigned to them yet.
-
-Ordering-mode and SSBD registers
-   A write selects RVWMO or TSO, or sets speculative-store-bypass disable,
-   for the running context. It takes effect in program order at the point of
-   dispatch where it is accepted. Until every store older than that point
-   has its WRITE_ACK, the rules of both modes apply and the stronger wins.
-   The new mode is in force, and shown in STATUS, within 32 cycles after
-   that acknowledgement. Reservations and µops in flight survive a switch.
-   Each LQ entry records the mode at its dispatch, and the stricter of that
-   and the current mode applies to it until it retires. Under SSBD a load's
-   data is released only when every older store has its address and none
-   that the cache cannot yet show overlaps it.
+intended behaviour is given so that you can plan for it. The bank
+configuration register has no address yet.
 
 Bank configuration register
    A write fences the cache from four banks to two (banks 0 and 1, bank

@@ -10,6 +10,7 @@
 #define CSL_STATUS_OFFSET       0x00Cu
 #define CSL_ERROR_OFFSET        0x010u
 #define CSL_COUNTER_CTRL_OFFSET 0x014u
+#define CSL_MODE_OFFSET         0x018u
 #define CSL_COUNTER_LO_OFFSET(n) (0x100u + 8u * (n))
 #define CSL_COUNTER_HI_OFFSET(n) (0x104u + 8u * (n))
 
@@ -43,6 +44,8 @@
 #define CSL_STATUS_STB2_EMPTY_MASK    0x00000008u
 #define CSL_STATUS_DRAIN_ACKED_SHIFT  4u
 #define CSL_STATUS_DRAIN_ACKED_MASK   0x00000010u
+#define CSL_STATUS_SWITCHING_SHIFT    5u
+#define CSL_STATUS_SWITCHING_MASK     0x00000020u
 #define CSL_STATUS_ACTIVE_BANKS_SHIFT 8u
 #define CSL_STATUS_ACTIVE_BANKS_MASK  0x00000F00u
 
@@ -53,6 +56,15 @@
 /* COUNTER_CTRL fields */
 #define CSL_COUNTER_CTRL_CLEAR_SHIFT 0u
 #define CSL_COUNTER_CTRL_CLEAR_MASK  0x00000001u
+
+/* MODE fields, in force once STATUS.SWITCHING is clear */
+#define CSL_MODE_TSO_SHIFT  0u
+#define CSL_MODE_TSO_MASK   0x00000001u
+#define CSL_MODE_SSBD_SHIFT 1u
+#define CSL_MODE_SSBD_MASK  0x00000002u
+
+/* Cycles from the last older WRITE_ACK to the new mode in STATUS */
+#define CSL_MODE_SWITCH_CYCLES 32u
 
 /* Event counters */
 #define CSL_COUNTER_LOADS            0u
