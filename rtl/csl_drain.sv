@@ -13,8 +13,10 @@ module csl_drain
     input  csl_store_commit_t [COMMIT_STORES-1:0] store_i,
     output logic                                  store_ready_o,
 
-    // Ordering mode
-    input logic tso_i,
+    // Ordering mode and the switch barrier
+    input  logic tso_i,
+    input  logic switch_barrier_i,
+    output logic switch_acked_o,
 
     // Line query from the miss path
     input  logic  query_valid_i,
@@ -70,6 +72,7 @@ module csl_drain
   logic lock_q;
   logic [IdleW-1:0] idle_q;
   logic [OutstandingW-1:0] outstanding_q;
+  logic [OutstandingW:0] switch_left_q;
 
   // Store decode
   line_t [Slots-1:0] store_line;
@@ -121,14 +124,18 @@ module csl_drain
   always_comb begin
     merge_vector = '0;
 
-    if (tso_i) begin
+    if (switch_barrier_i) begin
+      merge_vector[0] = '0;
+    end else if (tso_i) begin
       merge_vector[0] = open_match[0] & youngest_onehot;
     end else begin
       merge_vector[0] = open_match[0];
     end
 
     // A store in slot 1 sees the effect of slot 0 first
-    if (store_valid_i[0] && store_i[0].barrier) begin
+    if (switch_barrier_i) begin
+      merge_vector[1] = '0;
+    end else if (store_valid_i[0] && store_i[0].barrier) begin
       merge_vector[1] = '0;
     end else if (store_valid_i[0] && tso_i) begin
       merge_vector[1] = '0;
@@ -189,6 +196,7 @@ module csl_drain
   end
 
   assign acked_o = (count_q == '0) && (outstanding_q == '0);
+  assign switch_acked_o = (switch_left_q == '0) && !switch_barrier_i;
 
   // Next entry flags. A closed entry takes no more stores. A new entry closes the older
   // entries of its line and a barrier closes every entry, which leaves at most one open entry
@@ -202,6 +210,12 @@ module csl_drain
     if (write_fire) begin
       valid_d[head_q]   = 1'b0;
       barrier_d[head_q] = 1'b0;
+    end
+
+    // Place the switch barrier after the entries held before this cycle
+    if (switch_barrier_i && (count_q != '0)) begin
+      closed_d = '1;
+      barrier_d[youngest] = !(write_fire && (youngest == head_q));
     end
 
     // Apply slot 0, then slot 1
@@ -294,6 +308,7 @@ module csl_drain
       lock_q <= 1'b0;
       idle_q <= '0;
       outstanding_q <= '0;
+      switch_left_q <= '0;
     end else begin
       active_q <= 1'b1;
       lock_q   <= write_valid_o && !write_ready_i;
@@ -302,6 +317,14 @@ module csl_drain
         idle_q <= '0;
       end else if (!timeout) begin
         idle_q <= idle_q + IdleW'(1);
+      end
+
+      // Count down the entries and WRITEs held at the switch barrier
+      if (switch_barrier_i) begin
+        switch_left_q <= (OutstandingW + 1)'(count_q) + (OutstandingW + 1)'(outstanding_q) -
+            (OutstandingW + 1)'(write_ack_i);
+      end else if (write_ack_i && (switch_left_q != '0)) begin
+        switch_left_q <= switch_left_q - (OutstandingW + 1)'(1);
       end
 
       case ({
@@ -392,6 +415,15 @@ module csl_drain
   a_merge_not_sending :
   assert property (@(posedge clk_i) disable iff (reset_active)
     (write_slot[0] && !allocate[0] && write_valid_o) |-> target[0] != head_q);
+
+  a_switch_left :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    int'(switch_left_q) <= int'(count_q) + int'(outstanding_q));
+
+  a_switch_no_merge :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    switch_barrier_i |-> !(write_slot[0] && !allocate[0]) &&
+      !(write_slot[1] && !allocate[1] && !allocate[0]));
 
   a_query_hit_in_order :
   assert property (@(posedge clk_i) disable iff (reset_active)

@@ -26,6 +26,8 @@ module tb_csl_drain;
   csl_store_commit_t [Slots-1:0] store;
   logic store_ready;
   logic tso;
+  logic switch_barrier;
+  logic switch_acked;
   logic query_valid;
   line_t query_line;
   logic query_hit;
@@ -38,20 +40,22 @@ module tb_csl_drain;
   csl_drain #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .store_valid_i(store_valid),
-      .store_i      (store),
-      .store_ready_o(store_ready),
-      .tso_i        (tso),
-      .query_valid_i(query_valid),
-      .query_line_i (query_line),
-      .query_hit_o  (query_hit),
-      .write_valid_o(write_valid),
-      .write_ready_i(write_ready),
-      .write_o      (write),
-      .write_ack_i  (write_ack),
-      .acked_o      (acked)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .store_valid_i   (store_valid),
+      .store_i         (store),
+      .store_ready_o   (store_ready),
+      .tso_i           (tso),
+      .switch_barrier_i(switch_barrier),
+      .switch_acked_o  (switch_acked),
+      .query_valid_i   (query_valid),
+      .query_line_i    (query_line),
+      .query_hit_o     (query_hit),
+      .write_valid_o   (write_valid),
+      .write_ready_i   (write_ready),
+      .write_o         (write),
+      .write_ack_i     (write_ack),
+      .acked_o         (acked)
   );
 
   always #5 clk = ~clk;
@@ -75,11 +79,15 @@ module tb_csl_drain;
   int merges_seen;
   int query_writes_seen;
   int timeout_writes_seen;
+  int switch_left;
+  int switches_seen;
+  int switch_waits_seen;
 
   // Stimulus controls
   int ready_percent;
   int ack_delay_max;
   bit ack_enable;
+  int switch_percent;
 
   function automatic line_t line_of(csl_store_commit_t s);
     return s.pa[PA_W-1:LINE_OFFSET_W];
@@ -114,11 +122,13 @@ module tb_csl_drain;
   endfunction
 
   // Merge or allocate by the ordering rules
-  function automatic void model_store(csl_store_commit_t s, bit sending);
+  function automatic void model_store(csl_store_commit_t s, bit sending, bit no_merge);
     line_t line = line_of(s);
     int target = -1;
     int first_open = sending ? 1 : 0;
-    if (tso) begin
+    if (no_merge) begin
+      target = -1;
+    end else if (tso) begin
       int last = model.size() - 1;
       if (last >= first_open && model[last].line == line && !model[last].barrier_after) begin
         target = last;
@@ -210,6 +220,7 @@ module tb_csl_drain;
       end
       model.delete();
       outstanding = 0;
+      switch_left = 0;
       ack_due.delete();
       held_last = 1'b0;
       last_store_cycle = cycle;
@@ -220,6 +231,13 @@ module tb_csl_drain;
       hit_expected = query_valid && model_holds(query_line);
       if (query_hit !== hit_expected) begin
         fail($sformatf("query_hit_o %b, expected %b", query_hit, hit_expected));
+      end
+      if (switch_acked !== ((switch_left == 0) && !switch_barrier)) begin
+        fail($sformatf(
+             "switch_acked_o %b with %0d entries of the switch unacknowledged",
+             switch_acked,
+             switch_left
+             ));
       end
       if (acked !== ((model.size() == 0) && (outstanding == 0))) begin
         fail($sformatf(
@@ -260,12 +278,26 @@ module tb_csl_drain;
       fire = write_valid && write_ready;
       held_last = write_valid && !write_ready;
 
+      // A switch barrier follows every entry held before this cycle
+      if (switch_barrier) begin
+        switch_left = model.size() + outstanding - int'(write_ack);
+        if (model.size() != 0) begin
+          model[model.size()-1].barrier_after = 1'b1;
+        end
+        switches_seen++;
+        if (switch_left != 0) begin
+          switch_waits_seen++;
+        end
+      end else if (write_ack && switch_left != 0) begin
+        switch_left--;
+      end
+
       // Stores, slot 0 first
       store_taken = store_ready && (|store_valid);
       if (store_taken) begin
         for (int s = 0; s < Slots; s++) begin
           if (store_valid[s]) begin
-            model_store(store[s], write_valid);
+            model_store(store[s], write_valid, switch_barrier && (s == 0 || !store_valid[0]));
             golden_store(store[s]);
             stores_seen++;
           end
@@ -330,6 +362,15 @@ module tb_csl_drain;
   task automatic idle_inputs();
     store_valid <= '0;
     query_valid <= 1'b0;
+    switch_barrier <= 1'b0;
+  endtask
+
+  // Place a switch barrier for one cycle
+  task automatic place_switch();
+    @(negedge clk);
+    switch_barrier <= 1'b1;
+    @(negedge clk);
+    switch_barrier <= 1'b0;
   endtask
 
   // Offer up to two stores until accepted
@@ -484,6 +525,67 @@ module tb_csl_drain;
     expect_sent(expected, "RVWMO merge into the older entry of the line");
   endtask
 
+  // Directed: a switch barrier stops merging and waits for the older acknowledgements
+  task automatic test_switch();
+    line_t a = 50'h3c0;
+    line_t b = 50'h3c1;
+    line_t expected[$];
+    int waited;
+    $display("test switch: A, B, switch, A in RVWMO");
+    tso <= 1'b0;
+    ready_percent = 0;
+    ack_enable = 1'b0;
+    sent_lines.delete();
+    push_one(make_store(a, 0, 8'h01, 64'h01, 1'b0));
+    push_one(make_store(b, 0, 8'h01, 64'h02, 1'b0));
+    place_switch();
+    push_one(make_store(a, 0, 8'h01, 64'h03, 1'b0));
+    ready_percent = 100;
+    wait_cycles(20);
+    expected = '{a, b};
+    expect_sent(expected, "the barrier writes the older entries at once");
+    if (switch_acked) begin
+      fail("switch_acked_o high before the older WRITEs are acknowledged");
+    end
+    ack_enable = 1'b1;
+    waited = 0;
+    while (!switch_acked) begin
+      @(negedge clk);
+      if (++waited > 40) begin
+        fail("switch_acked_o missing after the acknowledgements");
+      end
+    end
+    drain_all(200);
+    expected = '{a, b, a};
+    expect_sent(expected, "A after the switch does not merge into the older A");
+    expect_byte(a, 0, 8'h03, "A ends with the younger store");
+
+    $display("test switch: barrier and a store in one cycle, TSO");
+    tso <= 1'b1;
+    ready_percent = 0;
+    sent_lines.delete();
+    push_one(make_store(a, 1, 8'h01, 64'h04, 1'b0));
+    @(negedge clk);
+    store[0] <= make_store(a, 1, 8'h01, 64'h05, 1'b0);
+    store_valid <= 2'b01;
+    switch_barrier <= 1'b1;
+    @(negedge clk);
+    store_valid <= '0;
+    switch_barrier <= 1'b0;
+    drain_all(200);
+    expected = '{a, a};
+    expect_sent(expected, "no merge in the barrier cycle");
+    expect_byte(a, 8, 8'h05, "younger byte wins");
+
+    $display("test switch: empty drain");
+    place_switch();
+    @(negedge clk);
+    if (!switch_acked) begin
+      fail("switch_acked_o low with nothing held at the barrier");
+    end
+    tso <= 1'b0;
+  endtask
+
   // Directed: the idle timeout writes a lone entry
   task automatic test_timeout();
     int waited = 0;
@@ -597,7 +699,8 @@ module tb_csl_drain;
         tso <= tso_mode[0];
       end
       query_valid <= $urandom_range(99, 0) < 20;
-      query_line  <= 50'h1000 + line_t'($urandom_range(lines, 0));
+      query_line <= 50'h1000 + line_t'($urandom_range(lines, 0));
+      switch_barrier <= $urandom_range(99, 0) < switch_percent;
     end
     idle_inputs();
   endtask
@@ -614,6 +717,7 @@ module tb_csl_drain;
     ack_enable = 1'b1;
     ack_delay_max = 6;
     tso = 1'b0;
+    switch_percent = 0;
     store = '0;
     query_line = '0;
     idle_inputs();
@@ -623,11 +727,13 @@ module tb_csl_drain;
 
     test_barrier_rvwmo();
     test_tso();
+    test_switch();
     test_timeout();
     test_query();
     test_backpressure();
     check_memory("directed");
 
+    switch_percent = 2;
     random_phase("rvwmo", 4000, 60, 5, 0, 70, 6);
     random_phase("tso", 4000, 60, 5, 1, 70, 6);
     random_phase("switching", 4000, 70, 3, 2, 40, 10);
@@ -652,7 +758,10 @@ module tb_csl_drain;
 
     $display("stores %0d, merges %0d, writes %0d, query writes %0d, timeout writes %0d",
              stores_seen, merges_seen, writes_seen, query_writes_seen, timeout_writes_seen);
-    if (merges_seen == 0 || query_writes_seen == 0 || timeout_writes_seen == 0) begin
+    $display("switch barriers %0d, %0d of them waiting for acknowledgements", switches_seen,
+             switch_waits_seen);
+    if (merges_seen == 0 || query_writes_seen == 0 || timeout_writes_seen == 0 ||
+        switch_waits_seen == 0) begin
       fail("a write reason or merges were never exercised");
     end
     $display("TEST PASSED");
