@@ -15,12 +15,24 @@ module csl_ctl
     output logic         reg_rsp_valid_o,
     output csl_reg_rsp_t reg_rsp_o,
 
-    // Modes and status
-    output logic tso_o,
-    input  logic link_up_i,
-    input  logic stb2_empty_i,
-    input  logic drain_acked_i,
-    input  logic write_error_i,
+    // Modes and the switch sequence
+    output logic   tso_o,
+    output logic   ssbd_o,
+    input  logic   flush_valid_i,
+    input  sq_id_t flush_sq_id_i,
+    input  sq_id_t stb2_head_i,
+    input  sq_id_t stb2_tail_i,
+    output logic   drain_arm_o,
+    output logic   drain_track_o,
+    output sq_id_t drain_point_o,
+    output logic   drain_barrier_o,
+    input  logic   drain_switch_acked_i,
+
+    // Status
+    input logic link_up_i,
+    input logic stb2_empty_i,
+    input logic drain_acked_i,
+    input logic write_error_i,
 
     // Events
     input logic [SLICES-1:0] ev_load_i,
@@ -40,6 +52,7 @@ module csl_ctl
   localparam logic [REG_ADDR_W-1:0] AddrStatus = 12'h00C;
   localparam logic [REG_ADDR_W-1:0] AddrError = 12'h010;
   localparam logic [REG_ADDR_W-1:0] AddrCounterCtrl = 12'h014;
+  localparam logic [REG_ADDR_W-1:0] AddrMode = 12'h018;
   localparam logic [REG_ADDR_W-1:0] AddrCounterBase = 12'h100;
 
   localparam logic [REG_DATA_W-1:0] IdValue = 32'h4353_4C55;
@@ -103,21 +116,105 @@ module csl_ctl
   assign counter_sel = reg_req_i.addr[CounterSelW+2:3];
 
   // Mode and error registers
-  logic tso_q;
+  typedef enum logic [1:0] {
+    SWITCH_IDLE,
+    SWITCH_POINT,
+    SWITCH_STORES,
+    SWITCH_ACKS
+  } switch_state_e;
+
+  typedef struct packed {
+    logic ssbd;
+    logic tso;
+  } mode_t;
+
+  localparam mode_t ResetMode = '{ssbd: 1'b0, tso: Cfg.reset_tso};
+
   logic write_error_q;
   logic clear_counters;
   logic error_write;
+  logic mode_write;
+  mode_t written;
+  mode_t force_q;
+  mode_t force_d;
+  mode_t request_q;
+  mode_t strong_q;
+  mode_t strong_d;
+  mode_t apply_q;
+  switch_state_e switch_q;
+  switch_state_e switch_d;
+  sq_id_t point_q;
+  sq_id_t point_d;
+  logic stores_out;
 
   assign error_write = accept && reg_req_i.write && (reg_req_i.addr == AddrError);
   assign clear_counters = accept && reg_req_i.write && (reg_req_i.addr == AddrCounterCtrl) &&
       reg_req_i.wdata[0];
+  assign mode_write = accept && reg_req_i.write && (reg_req_i.addr == AddrMode);
+  assign written = mode_t'(reg_req_i.wdata[1:0]);
 
-  // The ordering-mode switch is not built, so the mode keeps its reset value
+  // Every store older than the point has left STB2 once the head is not older
+  assign stores_out = !sq_older(stb2_head_i, point_q);
+
+  // Step the switch. A write in any state restarts it at the new point.
+  always_comb begin
+    switch_d = switch_q;
+    force_d = force_q;
+    strong_d = strong_q;
+    point_d = point_q;
+    drain_barrier_o = 1'b0;
+
+    unique case (switch_q)
+      SWITCH_POINT: begin
+        point_d  = flush_valid_i ? flush_sq_id_i : stb2_tail_i;
+        switch_d = SWITCH_STORES;
+      end
+      SWITCH_STORES: begin
+        if (flush_valid_i && sq_older(flush_sq_id_i, point_q)) begin
+          point_d = flush_sq_id_i;
+        end
+        if (stores_out) begin
+          drain_barrier_o = 1'b1;
+          switch_d = SWITCH_ACKS;
+        end
+      end
+      SWITCH_ACKS: begin
+        if (drain_switch_acked_i) begin
+          force_d  = request_q;
+          switch_d = SWITCH_IDLE;
+        end
+      end
+      default: ;
+    endcase
+
+    if (mode_write) begin
+      strong_d = ((switch_q == SWITCH_IDLE) ? force_q : strong_q) | written;
+      switch_d = SWITCH_POINT;
+    end
+  end
+
+  // Let the drain hold the entries of the older stores
+  assign drain_arm_o   = switch_q == SWITCH_POINT;
+  assign drain_track_o = switch_q == SWITCH_STORES;
+  assign drain_point_o = point_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tso_q <= Cfg.reset_tso;
+      switch_q  <= SWITCH_IDLE;
+      force_q   <= ResetMode;
+      request_q <= ResetMode;
+      strong_q  <= ResetMode;
+      apply_q   <= ResetMode;
+      point_q   <= '0;
     end else begin
-      tso_q <= tso_q;
+      switch_q <= switch_d;
+      force_q  <= force_d;
+      strong_q <= strong_d;
+      point_q  <= point_d;
+      apply_q  <= (switch_d == SWITCH_IDLE) ? force_d : strong_d;
+      if (mode_write) begin
+        request_q <= written;
+      end
     end
   end
 
@@ -132,7 +229,8 @@ module csl_ctl
     end
   end
 
-  assign tso_o = tso_q;
+  assign tso_o  = apply_q.tso;
+  assign ssbd_o = apply_q.ssbd;
 
   // Count the set event bits of each cycle, one cycle late
   logic [Counters-1:0][IncrementW-1:0] increment;
@@ -198,9 +296,20 @@ module csl_ctl
         end
         AddrStatus: begin
           rdata = {
-            20'h0, active_banks, 3'b000, drain_acked_i, stb2_empty_i, link_up_i, 1'b0, tso_q
+            20'h0,
+            active_banks,
+            2'b00,
+            switch_q != SWITCH_IDLE,
+            drain_acked_i,
+            stb2_empty_i,
+            link_up_i,
+            force_q.ssbd,
+            force_q.tso
           };
           error = reg_req_i.write;
+        end
+        AddrMode: begin
+          rdata = {30'h0, request_q};
         end
         AddrError: begin
           rdata = {31'h0, write_error_q};
@@ -230,8 +339,23 @@ module csl_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_valid_o |-> !reg_req_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_valid_o |-> $past(accept));
 
-  // Keep the mode at its reset value
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tso_o == Cfg.reset_tso);
+  // Apply the mode in force when idle and never less than it or the request while switching
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (switch_q == SWITCH_IDLE) |-> (apply_q == force_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (switch_q != SWITCH_IDLE) |-> ((apply_q & force_q) == force_q) &&
+      ((apply_q & request_q) == request_q));
+
+  // Take the new mode only after the drain reports the older stores acknowledged
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (force_q != $past(
+      force_q
+  )) |-> $past(
+      switch_q == SWITCH_ACKS
+  ) && $past(
+      drain_switch_acked_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_barrier_o |-> (switch_q == SWITCH_STORES));
 
   // Fit the configuration into its fields
   initial begin

@@ -13,10 +13,13 @@ module csl_drain
     input  csl_store_commit_t [COMMIT_STORES-1:0] store_i,
     output logic                                  store_ready_o,
 
-    // Ordering mode and the switch barrier
-    input  logic tso_i,
-    input  logic switch_barrier_i,
-    output logic switch_acked_o,
+    // Ordering mode and the switch sequence
+    input  logic   tso_i,
+    input  logic   switch_arm_i,
+    input  logic   switch_track_i,
+    input  sq_id_t switch_point_i,
+    input  logic   switch_barrier_i,
+    output logic   switch_acked_o,
 
     // Line query from the miss path
     input  logic  query_valid_i,
@@ -72,7 +75,10 @@ module csl_drain
   logic lock_q;
   logic [IdleW-1:0] idle_q;
   logic [OutstandingW-1:0] outstanding_q;
-  logic [OutstandingW:0] switch_left_q;
+  logic [Depth-1:0] held_q;
+  logic [Depth-1:0] held_d;
+  logic [OutstandingW-1:0] held_writes_q;
+  logic [Slots-1:0] store_older;
 
   // Store decode
   line_t [Slots-1:0] store_line;
@@ -196,7 +202,33 @@ module csl_drain
   end
 
   assign acked_o = (count_q == '0) && (outstanding_q == '0);
-  assign switch_acked_o = (switch_left_q == '0) && !switch_barrier_i;
+  assign switch_acked_o = !(|(held_q & valid_q)) && (held_writes_q == '0) && !switch_arm_i;
+
+  // Hold the entries of stores older than the switch point until their WRITEs are acknowledged
+  for (genvar s = 0; s < Slots; s++) begin : g_older
+    assign store_older[s] = switch_arm_i || (switch_track_i && sq_older(
+        store_i[s].sq_id, switch_point_i
+    ));
+  end
+
+  always_comb begin
+    held_d = held_q;
+    if (switch_arm_i) begin
+      held_d = valid_q;
+    end
+    if (write_fire) begin
+      held_d[head_q] = 1'b0;
+    end
+    for (int s = 0; s < Slots; s++) begin
+      if (write_slot[s]) begin
+        if (allocate[s]) begin
+          held_d[target[s]] = store_older[s];
+        end else if (store_older[s]) begin
+          held_d[target[s]] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Next entry flags. A closed entry takes no more stores. A new entry closes the older
   // entries of its line and a barrier closes every entry, which leaves at most one open entry
@@ -308,7 +340,8 @@ module csl_drain
       lock_q <= 1'b0;
       idle_q <= '0;
       outstanding_q <= '0;
-      switch_left_q <= '0;
+      held_q <= '0;
+      held_writes_q <= '0;
     end else begin
       active_q <= 1'b1;
       lock_q   <= write_valid_o && !write_ready_i;
@@ -319,12 +352,13 @@ module csl_drain
         idle_q <= idle_q + IdleW'(1);
       end
 
-      // Count down the entries and WRITEs held at the switch barrier
-      if (switch_barrier_i) begin
-        switch_left_q <= (OutstandingW + 1)'(count_q) + (OutstandingW + 1)'(outstanding_q) -
-            (OutstandingW + 1)'(write_ack_i);
-      end else if (write_ack_i && (switch_left_q != '0)) begin
-        switch_left_q <= switch_left_q - (OutstandingW + 1)'(1);
+      // Held WRITEs are the oldest outstanding ones, so acknowledgements count them down first
+      held_q <= held_d;
+      if (switch_arm_i) begin
+        held_writes_q <= outstanding_q + OutstandingW'(write_fire) - OutstandingW'(write_ack_i);
+      end else begin
+        held_writes_q <= held_writes_q + OutstandingW'(write_fire && held_q[head_q]) -
+            OutstandingW'(write_ack_i && (held_writes_q != '0));
       end
 
       case ({
@@ -416,9 +450,19 @@ module csl_drain
   assert property (@(posedge clk_i) disable iff (reset_active)
     (write_slot[0] && !allocate[0] && write_valid_o) |-> target[0] != head_q);
 
-  a_switch_left :
-  assert property (@(posedge clk_i) disable iff (reset_active)
-    int'(switch_left_q) <= int'(count_q) + int'(outstanding_q));
+  a_held_writes :
+  assert property (@(posedge clk_i) disable iff (reset_active) held_writes_q <= outstanding_q);
+
+  // Held entries are the oldest ones
+  for (genvar i = 0; i < Depth; i++) begin : g_held_check
+    a_held_prefix :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      valid_q[i] && held_q[i] && (index_t'(i) != head_q) |-> held_q[prev_index(
+        index_t'(i)
+    )] && valid_q[prev_index(
+        index_t'(i)
+    )]);
+  end
 
   a_switch_no_merge :
   assert property (@(posedge clk_i) disable iff (reset_active)

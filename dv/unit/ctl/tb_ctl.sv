@@ -14,6 +14,16 @@ module tb_ctl;
   logic rsp_valid;
   csl_reg_rsp_t rsp;
   logic tso;
+  logic ssbd;
+  logic flush_valid;
+  sq_id_t flush_sq_id;
+  sq_id_t stb2_head;
+  sq_id_t stb2_tail;
+  logic drain_arm;
+  logic drain_track;
+  sq_id_t drain_point;
+  logic drain_barrier;
+  logic drain_switch_acked;
   logic link_up;
   logic stb2_empty;
   logic drain_acked;
@@ -38,6 +48,16 @@ module tb_ctl;
       .reg_rsp_valid_o     (rsp_valid),
       .reg_rsp_o           (rsp),
       .tso_o               (tso),
+      .ssbd_o              (ssbd),
+      .flush_valid_i       (flush_valid),
+      .flush_sq_id_i       (flush_sq_id),
+      .stb2_head_i         (stb2_head),
+      .stb2_tail_i         (stb2_tail),
+      .drain_arm_o         (drain_arm),
+      .drain_track_o       (drain_track),
+      .drain_point_o       (drain_point),
+      .drain_barrier_o     (drain_barrier),
+      .drain_switch_acked_i(drain_switch_acked),
       .link_up_i           (link_up),
       .stb2_empty_i        (stb2_empty),
       .drain_acked_i       (drain_acked),
@@ -110,6 +130,176 @@ module tb_ctl;
     end
   end
 
+  // Store environment. Every store has a unique number in dispatch order
+  // and a position that gives its SQ id. A flush reuses positions.
+  localparam int Depth = Cfg.stb2_entries;
+  localparam int SwitchTarget = 32;
+
+  typedef struct {
+    int value;
+    longint accepted;
+    int boundary;
+    int scan;
+    longint last_ack;
+    longint drained;
+  } mode_write_t;
+
+  bit traffic_on;
+  int next_seq;
+  int next_position;
+  int position_of[int];
+  int flush_position;
+  int stb2_seqs[$];
+  longint drain_due[$];
+  int drain_seqs[$];
+  bit drain_held[$];
+  int barriers;
+  longint cycle;
+  longint ack_cycle[int];
+  bit flushed_seq[int];
+  mode_write_t writes[$];
+  int in_force;
+  int latency_max;
+  int latencies;
+  int strong_checks;
+
+  function automatic sq_id_t id_of(int seq);
+    return {1'((seq / Depth) % 2), SQ_IDX_W'(seq % Depth)};
+  endfunction
+
+  // Drive the STB2 view and the drain acknowledgement before each edge
+  always @(negedge clk) begin
+    stb2_tail <= id_of(next_position);
+    stb2_head <= id_of((stb2_seqs.size() != 0) ? position_of[stb2_seqs[0]] : next_position);
+    drain_switch_acked <= !(1'b1 inside {drain_held});
+    flush_valid <= 1'b0;
+    if (traffic_on && rst_n && stb2_seqs.size() > 2 && $urandom_range(99, 0) < 3) begin
+      flush_position = position_of[stb2_seqs[stb2_seqs.size()-$urandom_range(2, 1)]];
+      flush_valid <= 1'b1;
+      flush_sq_id <= id_of(flush_position);
+    end
+  end
+
+  // Advance the stores at each edge, older effects first
+  always @(posedge clk) begin
+    bit ack;
+    cycle++;
+    if (!rst_n) begin
+      stb2_seqs.delete();
+      drain_due.delete();
+      drain_seqs.delete();
+      drain_held.delete();
+    end else begin
+      ack = (drain_due.size() != 0) && (drain_due[0] <= cycle);
+
+      // Hold the stores the drain has when armed, as the drain does
+      if (drain_arm) begin
+        foreach (drain_held[i]) begin
+          drain_held[i] = 1'b1;
+        end
+      end
+      barriers += int'(drain_barrier);
+
+      if (ack) begin
+        ack_cycle[drain_seqs[0]] = cycle;
+        void'(drain_due.pop_front());
+        void'(drain_seqs.pop_front());
+        void'(drain_held.pop_front());
+      end
+
+      // Flush removes the youngest stores
+      if (flush_valid) begin
+        while (stb2_seqs.size() != 0 && position_of[stb2_seqs[stb2_seqs.size()-1]] >= flush_position)
+        begin
+          flushed_seq[stb2_seqs.pop_back()] = 1'b1;
+        end
+        next_position = flush_position;
+      end
+
+      if (traffic_on) begin
+        // Stores leave STB2 in order into the drain
+        repeat ($urandom_range(
+            2, 0
+        )) begin
+          if (stb2_seqs.size() != 0 && drain_seqs.size() < 16 && $urandom_range(99, 0) < 40) begin
+            longint due;
+            due = cycle + longint'($urandom_range(24, 1));
+            if (drain_due.size() != 0 && due <= drain_due[drain_due.size()-1]) begin
+              due = drain_due[drain_due.size()-1] + 1;
+            end
+            drain_held.push_back(drain_arm || (drain_track && sq_older(
+                                 id_of(position_of[stb2_seqs[0]]), drain_point)));
+            drain_seqs.push_back(stb2_seqs.pop_front());
+            drain_due.push_back(due);
+          end
+        end
+
+        // Dispatch new stores, never in a flush cycle
+        if (!flush_valid && stb2_seqs.size() < Depth - 4) begin
+          repeat ($urandom_range(
+              2, 0
+          )) begin
+            stb2_seqs.push_back(next_seq);
+            position_of[next_seq] = next_position;
+            next_seq++;
+            next_position++;
+          end
+        end
+      end
+
+      // Record a MODE write after the stores dispatched in its cycle
+      if (req_valid && req_ready && req.write && req.addr == 12'h018) begin
+        mode_write_t entry;
+        entry.value = int'(req.wdata[1:0]);
+        entry.accepted = cycle;
+        entry.boundary = next_seq;
+        entry.drained = -1;
+        entry.scan = 0;
+        entry.last_ack = cycle;
+        writes.push_back(entry);
+      end
+    end
+  end
+
+
+  // While the older stores of a write are out, both values must apply
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < writes.size(); k++) begin
+        int previous;
+        int required;
+        // The older stores are done once each is acknowledged or flushed
+        while (writes[k].drained < 0) begin
+          if (writes[k].scan == writes[k].boundary) begin
+            writes[k].drained = writes[k].last_ack;
+          end else if (flushed_seq.exists(writes[k].scan)) begin
+            writes[k].scan++;
+          end else if (ack_cycle.exists(writes[k].scan)) begin
+            if (ack_cycle[writes[k].scan] > writes[k].last_ack) begin
+              writes[k].last_ack = ack_cycle[writes[k].scan];
+            end
+            writes[k].scan++;
+          end else begin
+            break;
+          end
+        end
+        if (cycle <= writes[k].accepted) begin
+          continue;
+        end
+        if (writes[k].drained >= 0 && cycle > writes[k].drained) begin
+          continue;
+        end
+        previous = (k == 0) ? in_force : writes[k-1].value;
+        required = writes[k].value | previous;
+        strong_checks++;
+        if ((required & 1) && !tso)
+          fail($sformatf("TSO not applied during the switch to %0d", writes[k].value));
+        if ((required & 2) && !ssbd)
+          fail($sformatf("SSBD not applied during the switch to %0d", writes[k].value));
+      end
+    end
+  end
+
   // One bus access, checking the handshake and the response timing
   task automatic access (input logic [REG_ADDR_W-1:0] addr, input logic write,
                          input logic [REG_DATA_W-1:0] wdata, output logic [REG_DATA_W-1:0] rdata,
@@ -179,6 +369,56 @@ module tb_ctl;
     end
   endtask
 
+  // Write MODE, then poll STATUS until the value is in force. With
+  // overlap set the next write may come while the switch is pending.
+  task automatic switch_sequence(int count, bit overlap);
+    logic [REG_DATA_W-1:0] rdata;
+    logic error;
+    longint read_cycle;
+    longint done;
+    int value;
+    for (int n = 0; n < count; n++) begin
+      value = $urandom_range(3, 0);
+      expect_write(12'h018, 32'(value));
+      if (overlap && n != count - 1 && $urandom_range(1, 0) == 1) begin
+        continue;
+      end
+      forever begin
+        @(negedge clk);
+        req_valid = 1'b1;
+        req.addr  = 12'h00C;
+        req.write = 1'b0;
+        while (!req_ready) @(negedge clk);
+        read_cycle = cycle + 1;
+        @(negedge clk);
+        req_valid = 1'b0;
+        rdata = rsp.rdata;
+        done = writes[writes.size()-1].drained;
+        if (!rdata[5]) begin
+          if (int'(rdata[1:0]) != value)
+            fail($sformatf("STATUS shows %0d after the switch to %0d", rdata[1:0], value));
+          if (done < 0 || done >= read_cycle)
+            fail("switch ended before the older stores were acknowledged");
+          if ({ssbd, tso} != 2'(value)) fail("mode outputs differ from STATUS after the switch");
+          if (read_cycle - done > longint'(latency_max)) latency_max = int'(read_cycle - done);
+          latencies++;
+          in_force = value;
+          writes.delete();
+          break;
+        end
+        if (read_cycle - writes[writes.size()-1].accepted > 20000) begin
+          fail($sformatf("switch to %0d never completed (older stores done at %0d)", value, done));
+        end
+        if (done >= 0 && read_cycle - done > SwitchTarget) begin
+          fail($sformatf(
+               "switch still pending %0d cycles after the last older acknowledgement",
+               read_cycle - done
+               ));
+        end
+      end
+    end
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     #2;
@@ -193,6 +433,8 @@ module tb_ctl;
       count[index] = 0;
       count_seen[index] = 0;
     end
+    writes.delete();
+    in_force = int'(Cfg.reset_tso);
   endtask
 
   initial begin
@@ -212,6 +454,10 @@ module tb_ctl;
     write_error = 1'b0;
     events_on = 1'b0;
     checks = 0;
+    traffic_on = 1'b0;
+    next_seq = 0;
+    cycle = 0;
+    flush_sq_id = '0;
     apply_reset();
 
     // Access in the first cycle after reset
@@ -234,7 +480,7 @@ module tb_ctl;
 
     // Unmapped addresses and writes to read-only registers
     $display("ctl: errors");
-    expect_error(12'h018, 1'b0);
+    expect_error(12'h01C, 1'b0);
     expect_error(12'h0FC, 1'b0);
     expect_error(12'h140, 1'b0);
     expect_error(12'h101, 1'b0);
@@ -302,6 +548,25 @@ module tb_ctl;
     for (int index = 0; index < Counters; index++) check_counter(index);
     events_on = 1'b1;
     for (int round = 0; round < 10; round++) check_counter($urandom_range(Counters - 1, 0));
+
+    // Mode switches
+    $display("ctl: mode switches, directed");
+    events_on = 1'b0;
+    in_force  = int'(Cfg.reset_tso);
+    expect_read(12'h018, 32'(Cfg.reset_tso));
+    switch_sequence(4, 0);
+    expect_read(12'h018, 32'(in_force));
+    $display("ctl: mode switches under store traffic");
+    traffic_on = 1'b1;
+    switch_sequence(60, 0);
+    $display("ctl: back-to-back mode writes");
+    switch_sequence(30, 1);
+    traffic_on = 1'b0;
+    $display(
+        "ctl: %0d switches, longest %0d cycles from the last older acknowledgement, target %0d",
+        latencies, latency_max, SwitchTarget);
+    $display("ctl: %0d cycles checked for both rules", strong_checks);
+    if (latencies < 40 || strong_checks == 0) fail("too few switches measured");
 
     // Reset in the middle of traffic
     $display("ctl: reset under traffic");

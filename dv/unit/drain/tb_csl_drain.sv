@@ -17,6 +17,7 @@ module tb_csl_drain;
     logic [LINE_BYTES-1:0] mask;
     logic [LINE_BYTES-1:0][7:0] data;
     bit barrier_after;
+    bit held;
   } entry_t;
 
   logic clk = 1'b0;
@@ -26,6 +27,9 @@ module tb_csl_drain;
   csl_store_commit_t [Slots-1:0] store;
   logic store_ready;
   logic tso;
+  logic switch_arm;
+  logic switch_track;
+  sq_id_t switch_point;
   logic switch_barrier;
   logic switch_acked;
   logic query_valid;
@@ -46,6 +50,9 @@ module tb_csl_drain;
       .store_i         (store),
       .store_ready_o   (store_ready),
       .tso_i           (tso),
+      .switch_arm_i    (switch_arm),
+      .switch_track_i  (switch_track),
+      .switch_point_i  (switch_point),
       .switch_barrier_i(switch_barrier),
       .switch_acked_o  (switch_acked),
       .query_valid_i   (query_valid),
@@ -79,9 +86,12 @@ module tb_csl_drain;
   int merges_seen;
   int query_writes_seen;
   int timeout_writes_seen;
-  int switch_left;
+  bit out_held[$];
+  sq_id_t next_sq_id;
   int switches_seen;
   int switch_waits_seen;
+  int switch_state;
+  int switch_timer;
 
   // Stimulus controls
   int ready_percent;
@@ -122,7 +132,7 @@ module tb_csl_drain;
   endfunction
 
   // Merge or allocate by the ordering rules
-  function automatic void model_store(csl_store_commit_t s, bit sending, bit no_merge);
+  function automatic int model_store(csl_store_commit_t s, bit sending, bit no_merge);
     line_t line = line_of(s);
     int target = -1;
     int first_open = sending ? 1 : 0;
@@ -164,6 +174,21 @@ module tb_csl_drain;
     if (model.size() > Depth) begin
       fail("store accepted beyond the drain depth");
     end
+    return target;
+  endfunction
+
+  function automatic bit model_held();
+    foreach (model[i]) begin
+      if (model[i].held) begin
+        return 1'b1;
+      end
+    end
+    foreach (out_held[i]) begin
+      if (out_held[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit model_barrier();
@@ -220,7 +245,7 @@ module tb_csl_drain;
       end
       model.delete();
       outstanding = 0;
-      switch_left = 0;
+      out_held.delete();
       ack_due.delete();
       held_last = 1'b0;
       last_store_cycle = cycle;
@@ -232,11 +257,8 @@ module tb_csl_drain;
       if (query_hit !== hit_expected) begin
         fail($sformatf("query_hit_o %b, expected %b", query_hit, hit_expected));
       end
-      if (switch_acked !== ((switch_left == 0) && !switch_barrier)) begin
-        fail($sformatf(
-             "switch_acked_o %b with %0d entries of the switch unacknowledged",
-             switch_acked,
-             switch_left
+      if (switch_acked !== (!model_held() && !switch_arm)) begin
+        fail($sformatf("switch_acked_o %b, expected %b", switch_acked, !model_held() && !switch_arm
              ));
       end
       if (acked !== ((model.size() == 0) && (outstanding == 0))) begin
@@ -280,16 +302,23 @@ module tb_csl_drain;
 
       // A switch barrier follows every entry held before this cycle
       if (switch_barrier) begin
-        switch_left = model.size() + outstanding - int'(write_ack);
         if (model.size() != 0) begin
           model[model.size()-1].barrier_after = 1'b1;
         end
         switches_seen++;
-        if (switch_left != 0) begin
+        if (model_held()) begin
           switch_waits_seen++;
         end
-      end else if (write_ack && switch_left != 0) begin
-        switch_left--;
+      end
+
+      // Arming holds every entry and WRITE the drain has
+      if (switch_arm) begin
+        foreach (model[i]) begin
+          model[i].held = 1'b1;
+        end
+        foreach (out_held[i]) begin
+          out_held[i] = 1'b1;
+        end
       end
 
       // Stores, slot 0 first
@@ -297,7 +326,12 @@ module tb_csl_drain;
       if (store_taken) begin
         for (int s = 0; s < Slots; s++) begin
           if (store_valid[s]) begin
-            model_store(store[s], write_valid, switch_barrier && (s == 0 || !store_valid[0]));
+            int target;
+            target =
+                model_store(store[s], write_valid, switch_barrier && (s == 0 || !store_valid[0]));
+            if (switch_arm || (switch_track && sq_older(store[s].sq_id, switch_point))) begin
+              model[target].held = 1'b1;
+            end
             golden_store(store[s]);
             stores_seen++;
           end
@@ -317,6 +351,7 @@ module tb_csl_drain;
         l2_data[write.line] = data;
         sent_lines.push_back(write.line);
         sent_masks.push_back(write.mask);
+        out_held.push_back(model[0].held);
         void'(model.pop_front());
         outstanding++;
         writes_seen++;
@@ -329,6 +364,7 @@ module tb_csl_drain;
         end
         outstanding--;
         void'(ack_due.pop_front());
+        void'(out_held.pop_front());
       end
 
       if (store_ready || !(|store_valid)) begin
@@ -350,7 +386,8 @@ module tb_csl_drain;
                                                    logic [63:0] data, bit barrier);
     csl_store_commit_t s;
     s = '0;
-    s.sq_id = sq_id_t'($urandom);
+    s.sq_id = next_sq_id;
+    next_sq_id = sq_inc(next_sq_id, Cfg.stb2_entries);
     s.pa = {line, 3'(granule), 3'b000};
     s.alias_bits = ALIAS_W'($urandom);
     s.mask = mask;
@@ -363,15 +400,47 @@ module tb_csl_drain;
     store_valid <= '0;
     query_valid <= 1'b0;
     switch_barrier <= 1'b0;
+    switch_arm <= 1'b0;
+    switch_track <= 1'b0;
   endtask
 
-  // Place a switch barrier for one cycle
+  // Arm at the next store, then place the switch barrier
   task automatic place_switch();
     @(negedge clk);
+    switch_arm   <= 1'b1;
+    switch_point <= next_sq_id;
+    @(negedge clk);
+    switch_arm <= 1'b0;
     switch_barrier <= 1'b1;
     @(negedge clk);
     switch_barrier <= 1'b0;
   endtask
+
+  // Run the arm, track and barrier steps at random in the random phases
+  always @(negedge clk) begin
+    if (switch_state == 0 && switch_percent != 0 && $urandom_range(99, 0) < switch_percent) begin
+      sq_id_t point;
+      point = next_sq_id;
+      repeat ($urandom_range(6, 0)) point = sq_inc(point, Cfg.stb2_entries);
+      switch_arm   <= 1'b1;
+      switch_point <= point;
+      switch_state = 1;
+    end else if (switch_state == 1) begin
+      switch_arm   <= 1'b0;
+      switch_track <= 1'b1;
+      switch_state = 2;
+      switch_timer = $urandom_range(20, 1);
+    end else if (switch_state == 2) begin
+      if (--switch_timer == 0) begin
+        switch_track   <= 1'b0;
+        switch_barrier <= 1'b1;
+        switch_state = 3;
+      end
+    end else if (switch_state == 3) begin
+      switch_barrier <= 1'b0;
+      switch_state = 0;
+    end
+  end
 
   // Offer up to two stores until accepted
   task automatic push(csl_store_commit_t s0, bit v0, csl_store_commit_t s1, bit v1);
@@ -699,8 +768,7 @@ module tb_csl_drain;
         tso <= tso_mode[0];
       end
       query_valid <= $urandom_range(99, 0) < 20;
-      query_line <= 50'h1000 + line_t'($urandom_range(lines, 0));
-      switch_barrier <= $urandom_range(99, 0) < switch_percent;
+      query_line  <= 50'h1000 + line_t'($urandom_range(lines, 0));
     end
     idle_inputs();
   endtask
@@ -718,6 +786,9 @@ module tb_csl_drain;
     ack_delay_max = 6;
     tso = 1'b0;
     switch_percent = 0;
+    switch_state = 0;
+    next_sq_id = '0;
+    switch_point = '0;
     store = '0;
     query_line = '0;
     idle_inputs();
@@ -738,6 +809,7 @@ module tb_csl_drain;
     random_phase("tso", 4000, 60, 5, 1, 70, 6);
     random_phase("switching", 4000, 70, 3, 2, 40, 10);
     random_phase("sparse", 3000, 3, 1, 2, 90, 16);
+    switch_percent = 0;
     drain_all(2000);
     check_memory("random");
 
