@@ -43,6 +43,13 @@ module csl_lq
     input logic                       walk_done_access_i,
     input sq_id_t                     visible_sq_id_i,
 
+    // Probes and ordering mode
+    input logic   probe_valid_i,
+    input line_t  probe_line_i,
+    input logic   tso_i,
+    input logic   hold_valid_i,
+    input lq_id_t hold_lq_id_i,
+
     // Replay
     output logic     [SLICES-1:0] replay_valid_o,
     output csl_uop_t [SLICES-1:0] replay_uop_o,
@@ -169,6 +176,7 @@ module csl_lq
 
   // Ordering, completion and redispatch
   logic [Entries-1:0] violation;
+  logic [Entries-1:0] squash;
   logic any_violation;
   logic [Entries-1:0] completion_sent;
   logic redispatch_take;
@@ -412,7 +420,7 @@ module csl_lq
         .grant_part_i        (grant_part),
         .grant_return_i      (grant_return),
         .result_i            (result),
-        .violation_i         (violation[i]),
+        .violation_i         (violation[i] || squash[i]),
         .take_i              (redispatch_grant[i]),
         .completion_sent_i   (completion_sent[i]),
         .last_sent_valid_i   (last_sent_valid_q),
@@ -557,6 +565,35 @@ module csl_lq
       .load_i       (perform),
       .violation_o  (violation),
       .any_o        (any_violation)
+  );
+
+  // Probe search
+  csl_lq_snoop #(
+      .Cfg(Cfg)
+  ) u_snoop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .probe_valid_i  (probe_valid_i),
+      .probe_line_i   (probe_line_i),
+      .tso_i          (tso_i),
+      .hold_valid_i   (hold_valid_i),
+      .hold_lq_id_i   (hold_lq_id_i),
+      .dispatch_fire_i(dispatch_fire),
+      .dispatch_i     (dispatch_i),
+      .slot_alloc_i   (slot_alloc),
+      .slot_id_i      (slot_id),
+      .result_i       (result),
+      .e3_i           (e3_q),
+      .head_i         (head_q[LQ_IDX_W-1:0]),
+      .valid_i        (entry_valid),
+      .id_i           (entry_id),
+      .halted_i       (entry_halted),
+      .done_i         (part_done),
+      .performed_i    (performed),
+      .granule_i      (part_granule),
+      .flush_valid_i  (flush_valid_i),
+      .flush_lq_id_i  (flush_i.lq_id),
+      .squash_o       (squash)
   );
 
   // Completion

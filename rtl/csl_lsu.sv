@@ -169,6 +169,17 @@ module csl_lsu
 
   // Control
   logic tso_mode;
+  // STB2 and the LQ take the bypass switch in a later release
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ssbd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic drain_arm;
+  logic drain_track;
+  sq_id_t drain_point;
+  logic drain_barrier;
+  logic drain_switch_acked;
+  logic snoop_valid;
+  line_t snoop_line;
   logic [Banks-1:0] ev_reroute;
   logic [Banks-1:0] ev_replay;
   logic [Banks-1:0] ev_miss;
@@ -332,6 +343,18 @@ module csl_lsu
       .flush_i           (flush_i)
   );
 
+  // Search the LQ in the cycle the probe's bank is done
+  always_comb begin
+    snoop_valid = 1'b0;
+    snoop_line  = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (probe_done[bank]) begin
+        snoop_valid = 1'b1;
+        snoop_line  = probe[bank].line;
+      end
+    end
+  end
+
   // Load queue
   csl_lq #(
       .Cfg(Cfg)
@@ -357,6 +380,11 @@ module csl_lsu
       .walk_done_fault_i   (walk_done_fault),
       .walk_done_access_i  (walk_done_access),
       .visible_sq_id_i     (visible_sq_id),
+      .probe_valid_i       (snoop_valid),
+      .probe_line_i        (snoop_line),
+      .tso_i               (tso_mode),
+      .hold_valid_i        (1'b0),
+      .hold_lq_id_i        ('0),
       .replay_valid_o      (lq_replay_valid),
       .replay_uop_o        (lq_replay_uop),
       .replay_wake_o       (lq_replay_wake),
@@ -406,20 +434,25 @@ module csl_lsu
   csl_drain #(
       .Cfg(Cfg)
   ) u_drain (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .store_valid_i(drain_valid),
-      .store_i      (drain_store),
-      .store_ready_o(drain_ready),
-      .tso_i        (tso_mode),
-      .query_valid_i(read_query_valid),
-      .query_line_i (read_query_line),
-      .query_hit_o  (drain_holds_line),
-      .write_valid_o(write_valid),
-      .write_ready_i(write_ready),
-      .write_o      (write_req),
-      .write_ack_i  (write_ack),
-      .acked_o      (drain_acked)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .store_valid_i   (drain_valid),
+      .store_i         (drain_store),
+      .store_ready_o   (drain_ready),
+      .tso_i           (tso_mode),
+      .switch_arm_i    (drain_arm),
+      .switch_track_i  (drain_track),
+      .switch_point_i  (drain_point),
+      .switch_barrier_i(drain_barrier),
+      .switch_acked_o  (drain_switch_acked),
+      .query_valid_i   (read_query_valid),
+      .query_line_i    (read_query_line),
+      .query_hit_o     (drain_holds_line),
+      .write_valid_o   (write_valid),
+      .write_ready_i   (write_ready),
+      .write_o         (write_req),
+      .write_ack_i     (write_ack),
+      .acked_o         (drain_acked)
   );
 
   // L2 channels, probes and link
@@ -467,6 +500,16 @@ module csl_lsu
       .reg_rsp_valid_o     (reg_rsp_valid_o),
       .reg_rsp_o           (reg_rsp_o),
       .tso_o               (tso_mode),
+      .ssbd_o              (ssbd),
+      .flush_valid_i       (flush_valid_i),
+      .flush_sq_id_i       (flush_i.sq_id),
+      .stb2_head_i         (visible_sq_id),
+      .stb2_tail_i         (dispatch_sq_id[0]),
+      .drain_arm_o         (drain_arm),
+      .drain_track_o       (drain_track),
+      .drain_point_o       (drain_point),
+      .drain_barrier_o     (drain_barrier),
+      .drain_switch_acked_i(drain_switch_acked),
       .link_up_i           (link_up),
       .stb2_empty_i        (stb2_empty),
       .drain_acked_i       (drain_acked),
