@@ -65,7 +65,7 @@ Units
      - yes
    * - ``csl_ctl``
      - 1
-     - Register bus, status, counters
+     - Register bus, status, counters, ordering-mode and SSBD switch
      - yes
    * - ``csl_stb1``
      - 4
@@ -376,8 +376,13 @@ barrier closes every entry held so far and is kept on the youngest of them,
 so that entry and every older one are written before any store that follows.
 In this release only a mode switch places one.
 
-The drain also counts, for the mode switch, the entries and WRITEs held when
-the barrier was placed, and reports when the last of them is acknowledged.
+For a mode switch the drain also marks the entries that hold stores older
+than the switch point, and counts the WRITEs of marked entries that are
+outstanding. Marked entries are always the oldest, and WRITE_ACKs come in
+order, so the count falls with each acknowledgement. The drain reports the
+switch acknowledged when no marked entry or WRITE is left. Younger stores
+that reach the drain in the same cycle as the last older one are not
+marked, so a stalled L2 cannot hold the switch on their account.
 
 Ordering
 --------
@@ -438,10 +443,13 @@ sets the switch pending. In the next cycle ``csl_ctl`` records the STB2
 tail as the switch point and waits until the STB2 head is no longer older
 than it, which means that every older store has left STB2 for the drain or
 has been removed by a flush. A flush that reaches below the point lowers
-the point to the flush's SQ id. ``csl_ctl`` then asks the drain to place a
-barrier, and the drain counts its entries and WRITEs outstanding at that
-time down as WRITE_ACKs arrive. When the count reaches zero, the written
-value is put in force and the switch ends. Between the write and the end of
+the point to the flush's SQ id. In the cycle it records the point,
+``csl_ctl`` arms the drain, which marks every entry and WRITE it holds, and
+while it waits it gives the drain the point, so that the drain also marks
+the entries of older stores that arrive. Once the head has passed the
+point, ``csl_ctl`` asks the drain to place the barrier and waits until the
+drain reports the marked entries acknowledged. The written value is then
+put in force and the switch ends, two cycles after the last WRITE_ACK. Between the write and the end of
 the switch, the TSO and SSBD outputs give the OR of the mode in force and
 every value written since, which is the stronger of the old and new rules.
 
@@ -508,7 +516,8 @@ Targets
      - not measured in this release
    * - Ordering-mode or bypass switch after older stores drain
      - within 32 cycles
-     - ``make test`` (``dv/unit/ctl`` and ``mode_switch_latency``)
+     - ``make test`` (``dv/unit/ctl``, and ``switch_time`` in
+       ``dv/tb/litmus_tests.py``)
    * - Bank fence with all MSHRs busy and a 20-cycle L2
      - within 3,000 cycles
      - not measured in this release

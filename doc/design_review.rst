@@ -180,7 +180,7 @@ row whose feature is not in this release says so.
        no recorded copy, and the probe searches the LQ.
      - ``test_probe_uncached_line`` and the L2 protocol model (``make
        model``)
-     - the L2 model of ``dv/tb`` and ``make model`` follow the rule. The LQ squash on probes is not in this release
+     - run: the LQ is searched for every probe, cached or not, and ``corr_hammer_rvwmo`` in ``dv/tb`` passes with squashes. A directed test of a load that took all its bytes without an L1 copy is not written, because this release has no STB1
    * - 15
      - A switch from TSO to RVWMO lets an older load in flight lose the
        protection of TSO, and a later probe does not squash a younger
@@ -189,7 +189,7 @@ row whose feature is not in this release says so.
      - Each LQ entry records the mode at dispatch, and the stricter of it and
        the current mode applies until the load retires.
      - ``test_mode_switch``: probe during a switch with loads in flight
-     - planned, mode switching not in this release
+     - built: ``csl_lq_snoop`` records the mode at dispatch. ``tso_switch_invalidation`` in ``dv/tb`` is the test, and it does not yet run to its first switch (known issue)
    * - 16
      - A walk is outstanding when an SFENCE.VMA is accepted. Its response,
        read from the old page table, is installed after the SFENCE.VMA and
