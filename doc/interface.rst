@@ -1189,10 +1189,10 @@ the point. Reservations and µops in flight survive a switch.
 
 TSO applies to a load if it applied in the cycle of the load's dispatch or
 applies in the current cycle. A load dispatched under TSO therefore keeps
-TSO protection until it retires, even after a switch to RVWMO. In the drain
-a switch places a barrier after the last store older than its point, and
-TSO write order applies to every store that reaches the drain while TSO
-applies.
+TSO protection until it retires, even after a switch to RVWMO. A switch
+places a barrier in the drain once every store older than its point has
+reached the drain, and TSO write order applies to every store that reaches
+the drain while TSO applies.
 
 Under SSBD a load's data is released only when every older store has its
 address and no older store that the cache cannot yet show overlaps it.
@@ -1208,8 +1208,8 @@ is acknowledged on ``probe_ack_o`` exactly three cycles after its slot.
 
 A load part performs when it reads the bank, and a load has performed on
 line X when a part on X has performed. A load whose part on X performed in
-a slot before the probe's slot and that has not retired is squashed when one of these holds in the cycle of the
-probe's slot:
+a slot before the probe's slot and that has not retired is squashed when
+one of these holds in the cycle of the probe's slot:
 
 * in either mode, an older FENCE, AMO or acquire has not completed;
 * when RVWMO applies to the load, an older load has a part that has not
@@ -1221,12 +1221,15 @@ If the probe is acknowledged in cycle *a*, its slot is cycle *a* - 3, and
 the loads examined are those whose bank access was in cycle *a* - 4 or
 earlier. A load that hits returns its data two cycles after its bank
 access, so these are the loads whose non-cancelled return for X came in
-cycle *a* - 2 or earlier. Loads are ``MEM_LOAD`` and ``MEM_LR`` entries. A part that failed its
-check, waits for a replay or faulted has not performed. Squashing a load
-sets a redispatch cause for it in cycle *a*. The oldest cause wins the
-redispatch port, as for every other cause, so ``redispatch_valid_o`` is
-high from cycle *a* + 1 until the core has accepted a request for the
-squashed load or an older one, or a flush has removed the load. No load
+cycle *a* - 2 or earlier. Loads are ``MEM_LOAD`` and ``MEM_LR`` entries.
+A part that failed its check, waits for a replay or faulted has not
+performed.
+
+Squashing a load sets a redispatch cause for it in cycle *a*. The oldest
+cause wins the redispatch port, as for every other cause. From cycle *a* +
+1 until a request for the squashed load or an older one is accepted, or a
+flush removes the load, ``redispatch_valid_o`` is high in every cycle in
+which the core does not owe the flush of a request it has accepted. No load
 can therefore retire with data that a probe made stale. A squash does not
 set ``skip_stb1`` and is not counted in COUNTER3.
 

@@ -60,8 +60,11 @@ module csl_lq_order
   // Assertions
 
 `ifndef SYNTHESIS
+  // Skip the check while the inputs are still unknown before reset
   always_comb begin
-    a_needs_store : assert ((store_valid_i != '0) || (violation_o == '0));
+    if (!$isunknown(store_valid_i)) begin
+      a_needs_store : assert ((store_valid_i != '0) || (violation_o == '0));
+    end
   end
 `endif
 
