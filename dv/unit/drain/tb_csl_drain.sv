@@ -17,6 +17,7 @@ module tb_csl_drain;
     logic [LINE_BYTES-1:0] mask;
     logic [LINE_BYTES-1:0][7:0] data;
     bit barrier_after;
+    bit held;
   } entry_t;
 
   logic clk = 1'b0;
@@ -26,6 +27,11 @@ module tb_csl_drain;
   csl_store_commit_t [Slots-1:0] store;
   logic store_ready;
   logic tso;
+  logic switch_arm;
+  logic switch_track;
+  sq_id_t switch_point;
+  logic switch_barrier;
+  logic switch_acked;
   logic query_valid;
   line_t query_line;
   logic query_hit;
@@ -38,20 +44,25 @@ module tb_csl_drain;
   csl_drain #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .store_valid_i(store_valid),
-      .store_i      (store),
-      .store_ready_o(store_ready),
-      .tso_i        (tso),
-      .query_valid_i(query_valid),
-      .query_line_i (query_line),
-      .query_hit_o  (query_hit),
-      .write_valid_o(write_valid),
-      .write_ready_i(write_ready),
-      .write_o      (write),
-      .write_ack_i  (write_ack),
-      .acked_o      (acked)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .store_valid_i   (store_valid),
+      .store_i         (store),
+      .store_ready_o   (store_ready),
+      .tso_i           (tso),
+      .switch_arm_i    (switch_arm),
+      .switch_track_i  (switch_track),
+      .switch_point_i  (switch_point),
+      .switch_barrier_i(switch_barrier),
+      .switch_acked_o  (switch_acked),
+      .query_valid_i   (query_valid),
+      .query_line_i    (query_line),
+      .query_hit_o     (query_hit),
+      .write_valid_o   (write_valid),
+      .write_ready_i   (write_ready),
+      .write_o         (write),
+      .write_ack_i     (write_ack),
+      .acked_o         (acked)
   );
 
   always #5 clk = ~clk;
@@ -75,11 +86,18 @@ module tb_csl_drain;
   int merges_seen;
   int query_writes_seen;
   int timeout_writes_seen;
+  bit out_held[$];
+  sq_id_t next_sq_id;
+  int switches_seen;
+  int switch_waits_seen;
+  int switch_state;
+  int switch_timer;
 
   // Stimulus controls
   int ready_percent;
   int ack_delay_max;
   bit ack_enable;
+  int switch_percent;
 
   function automatic line_t line_of(csl_store_commit_t s);
     return s.pa[PA_W-1:LINE_OFFSET_W];
@@ -114,11 +132,13 @@ module tb_csl_drain;
   endfunction
 
   // Merge or allocate by the ordering rules
-  function automatic void model_store(csl_store_commit_t s, bit sending);
+  function automatic int model_store(csl_store_commit_t s, bit sending, bit no_merge);
     line_t line = line_of(s);
     int target = -1;
     int first_open = sending ? 1 : 0;
-    if (tso) begin
+    if (no_merge) begin
+      target = -1;
+    end else if (tso) begin
       int last = model.size() - 1;
       if (last >= first_open && model[last].line == line && !model[last].barrier_after) begin
         target = last;
@@ -154,6 +174,21 @@ module tb_csl_drain;
     if (model.size() > Depth) begin
       fail("store accepted beyond the drain depth");
     end
+    return target;
+  endfunction
+
+  function automatic bit model_held();
+    foreach (model[i]) begin
+      if (model[i].held) begin
+        return 1'b1;
+      end
+    end
+    foreach (out_held[i]) begin
+      if (out_held[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit model_barrier();
@@ -210,6 +245,7 @@ module tb_csl_drain;
       end
       model.delete();
       outstanding = 0;
+      out_held.delete();
       ack_due.delete();
       held_last = 1'b0;
       last_store_cycle = cycle;
@@ -220,6 +256,10 @@ module tb_csl_drain;
       hit_expected = query_valid && model_holds(query_line);
       if (query_hit !== hit_expected) begin
         fail($sformatf("query_hit_o %b, expected %b", query_hit, hit_expected));
+      end
+      if (switch_acked !== (!model_held() && !switch_arm)) begin
+        fail($sformatf("switch_acked_o %b, expected %b", switch_acked, !model_held() && !switch_arm
+             ));
       end
       if (acked !== ((model.size() == 0) && (outstanding == 0))) begin
         fail($sformatf(
@@ -260,12 +300,38 @@ module tb_csl_drain;
       fire = write_valid && write_ready;
       held_last = write_valid && !write_ready;
 
+      // A switch barrier follows every entry held before this cycle
+      if (switch_barrier) begin
+        if (model.size() != 0) begin
+          model[model.size()-1].barrier_after = 1'b1;
+        end
+        switches_seen++;
+        if (model_held()) begin
+          switch_waits_seen++;
+        end
+      end
+
+      // Arming holds every entry and WRITE the drain has
+      if (switch_arm) begin
+        foreach (model[i]) begin
+          model[i].held = 1'b1;
+        end
+        foreach (out_held[i]) begin
+          out_held[i] = 1'b1;
+        end
+      end
+
       // Stores, slot 0 first
       store_taken = store_ready && (|store_valid);
       if (store_taken) begin
         for (int s = 0; s < Slots; s++) begin
           if (store_valid[s]) begin
-            model_store(store[s], write_valid);
+            int target;
+            target =
+                model_store(store[s], write_valid, switch_barrier && (s == 0 || !store_valid[0]));
+            if (switch_arm || (switch_track && sq_older(store[s].sq_id, switch_point))) begin
+              model[target].held = 1'b1;
+            end
             golden_store(store[s]);
             stores_seen++;
           end
@@ -285,6 +351,7 @@ module tb_csl_drain;
         l2_data[write.line] = data;
         sent_lines.push_back(write.line);
         sent_masks.push_back(write.mask);
+        out_held.push_back(model[0].held);
         void'(model.pop_front());
         outstanding++;
         writes_seen++;
@@ -297,6 +364,7 @@ module tb_csl_drain;
         end
         outstanding--;
         void'(ack_due.pop_front());
+        void'(out_held.pop_front());
       end
 
       if (store_ready || !(|store_valid)) begin
@@ -318,7 +386,8 @@ module tb_csl_drain;
                                                    logic [63:0] data, bit barrier);
     csl_store_commit_t s;
     s = '0;
-    s.sq_id = sq_id_t'($urandom);
+    s.sq_id = next_sq_id;
+    next_sq_id = sq_inc(next_sq_id, Cfg.stb2_entries);
     s.pa = {line, 3'(granule), 3'b000};
     s.alias_bits = ALIAS_W'($urandom);
     s.mask = mask;
@@ -330,7 +399,48 @@ module tb_csl_drain;
   task automatic idle_inputs();
     store_valid <= '0;
     query_valid <= 1'b0;
+    switch_barrier <= 1'b0;
+    switch_arm <= 1'b0;
+    switch_track <= 1'b0;
   endtask
+
+  // Arm at the next store, then place the switch barrier
+  task automatic place_switch();
+    @(negedge clk);
+    switch_arm   <= 1'b1;
+    switch_point <= next_sq_id;
+    @(negedge clk);
+    switch_arm <= 1'b0;
+    switch_barrier <= 1'b1;
+    @(negedge clk);
+    switch_barrier <= 1'b0;
+  endtask
+
+  // Run the arm, track and barrier steps at random in the random phases
+  always @(negedge clk) begin
+    if (switch_state == 0 && switch_percent != 0 && $urandom_range(99, 0) < switch_percent) begin
+      sq_id_t point;
+      point = next_sq_id;
+      repeat ($urandom_range(6, 0)) point = sq_inc(point, Cfg.stb2_entries);
+      switch_arm   <= 1'b1;
+      switch_point <= point;
+      switch_state = 1;
+    end else if (switch_state == 1) begin
+      switch_arm   <= 1'b0;
+      switch_track <= 1'b1;
+      switch_state = 2;
+      switch_timer = $urandom_range(20, 1);
+    end else if (switch_state == 2) begin
+      if (--switch_timer == 0) begin
+        switch_track   <= 1'b0;
+        switch_barrier <= 1'b1;
+        switch_state = 3;
+      end
+    end else if (switch_state == 3) begin
+      switch_barrier <= 1'b0;
+      switch_state = 0;
+    end
+  end
 
   // Offer up to two stores until accepted
   task automatic push(csl_store_commit_t s0, bit v0, csl_store_commit_t s1, bit v1);
@@ -484,6 +594,67 @@ module tb_csl_drain;
     expect_sent(expected, "RVWMO merge into the older entry of the line");
   endtask
 
+  // Directed: a switch barrier stops merging and waits for the older acknowledgements
+  task automatic test_switch();
+    line_t a = 50'h3c0;
+    line_t b = 50'h3c1;
+    line_t expected[$];
+    int waited;
+    $display("test switch: A, B, switch, A in RVWMO");
+    tso <= 1'b0;
+    ready_percent = 0;
+    ack_enable = 1'b0;
+    sent_lines.delete();
+    push_one(make_store(a, 0, 8'h01, 64'h01, 1'b0));
+    push_one(make_store(b, 0, 8'h01, 64'h02, 1'b0));
+    place_switch();
+    push_one(make_store(a, 0, 8'h01, 64'h03, 1'b0));
+    ready_percent = 100;
+    wait_cycles(20);
+    expected = '{a, b};
+    expect_sent(expected, "the barrier writes the older entries at once");
+    if (switch_acked) begin
+      fail("switch_acked_o high before the older WRITEs are acknowledged");
+    end
+    ack_enable = 1'b1;
+    waited = 0;
+    while (!switch_acked) begin
+      @(negedge clk);
+      if (++waited > 40) begin
+        fail("switch_acked_o missing after the acknowledgements");
+      end
+    end
+    drain_all(200);
+    expected = '{a, b, a};
+    expect_sent(expected, "A after the switch does not merge into the older A");
+    expect_byte(a, 0, 8'h03, "A ends with the younger store");
+
+    $display("test switch: barrier and a store in one cycle, TSO");
+    tso <= 1'b1;
+    ready_percent = 0;
+    sent_lines.delete();
+    push_one(make_store(a, 1, 8'h01, 64'h04, 1'b0));
+    @(negedge clk);
+    store[0] <= make_store(a, 1, 8'h01, 64'h05, 1'b0);
+    store_valid <= 2'b01;
+    switch_barrier <= 1'b1;
+    @(negedge clk);
+    store_valid <= '0;
+    switch_barrier <= 1'b0;
+    drain_all(200);
+    expected = '{a, a};
+    expect_sent(expected, "no merge in the barrier cycle");
+    expect_byte(a, 8, 8'h05, "younger byte wins");
+
+    $display("test switch: empty drain");
+    place_switch();
+    @(negedge clk);
+    if (!switch_acked) begin
+      fail("switch_acked_o low with nothing held at the barrier");
+    end
+    tso <= 1'b0;
+  endtask
+
   // Directed: the idle timeout writes a lone entry
   task automatic test_timeout();
     int waited = 0;
@@ -614,6 +785,10 @@ module tb_csl_drain;
     ack_enable = 1'b1;
     ack_delay_max = 6;
     tso = 1'b0;
+    switch_percent = 0;
+    switch_state = 0;
+    next_sq_id = '0;
+    switch_point = '0;
     store = '0;
     query_line = '0;
     idle_inputs();
@@ -623,15 +798,18 @@ module tb_csl_drain;
 
     test_barrier_rvwmo();
     test_tso();
+    test_switch();
     test_timeout();
     test_query();
     test_backpressure();
     check_memory("directed");
 
+    switch_percent = 2;
     random_phase("rvwmo", 4000, 60, 5, 0, 70, 6);
     random_phase("tso", 4000, 60, 5, 1, 70, 6);
     random_phase("switching", 4000, 70, 3, 2, 40, 10);
     random_phase("sparse", 3000, 3, 1, 2, 90, 16);
+    switch_percent = 0;
     drain_all(2000);
     check_memory("random");
 
@@ -652,7 +830,10 @@ module tb_csl_drain;
 
     $display("stores %0d, merges %0d, writes %0d, query writes %0d, timeout writes %0d",
              stores_seen, merges_seen, writes_seen, query_writes_seen, timeout_writes_seen);
-    if (merges_seen == 0 || query_writes_seen == 0 || timeout_writes_seen == 0) begin
+    $display("switch barriers %0d, %0d of them waiting for acknowledgements", switches_seen,
+             switch_waits_seen);
+    if (merges_seen == 0 || query_writes_seen == 0 || timeout_writes_seen == 0 ||
+        switch_waits_seen == 0) begin
       fail("a write reason or merges were never exercised");
     end
     $display("TEST PASSED");
