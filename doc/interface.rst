@@ -147,7 +147,8 @@ Parameters
    * - ``bank_pred_entries``, ``store_set_entries``, ``nfs_entries``
      - 1024, 1024, 512
      - 1024, 1024, 512
-     - Predictor sizes (no predictors in this release)
+     - Entries of each bank predictor table, of the store-set table and
+       of the non-forwarding store table (powers of two)
    * - ``drain_timeout``
      - 64
      - 64
@@ -394,13 +395,69 @@ dispatched after reset receives LQ id 0, and the first STB2 operation SQ id
 next STB2 operation ``flush_i.sq_id``.
 
 In the cycle after a group is accepted, ``predict_o.slot[k]`` gives the
-prediction for slot *k*: bank, non-forwarding store bit and a store-set wait
-(``wait_valid``, ``wait_sq_id``). The predictors are not in this release and
-``predict_o`` is held at zero, so every ``valid`` is 0 and the core uses its
-own bank prediction.
+prediction for slot *k* (see Predictions).
 
 In this release the core must dispatch only ``MEM_LOAD`` and ``MEM_STORE``.
 The other operations are described under Not in this release.
+
+Predictions
+-----------
+
+The LSU predicts, for every load and store it accepts, the bank that the
+access will use, whether a store will forward to a load, and which older store
+a load should wait for. The predictions are hints. You may follow them, ignore
+them or follow them in part, and the values the LSU returns, the stores it
+writes and its completions are the same whatever you do. A wrong prediction
+costs time only: a wrong bank is rerouted, a wrong ``nfs`` bit makes a load
+wait or be redispatched, and a wrong wait delays a load.
+
+For a group accepted in cycle *t*, ``predict_o`` holds the predictions of its
+slots in cycle *t* + 1 only. In every other cycle, and while ``rst_ni`` is
+low, ``predict_o`` is zero. The prediction of slot *k* depends only on the
+µops of slots 0 to *k* of its group and on the predictor state at the start
+of cycle *t*, so a µop that is flushed later still has a valid prediction.
+
+.. list-table:: ``csl_predict_slot_t`` (``predict_o.slot[k]``)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - Slot *k* of the group was a ``MEM_LOAD`` or a ``MEM_STORE``. The
+       other fields are 0 when ``valid`` is 0
+   * - ``bank``
+     - 2
+     - Predicted bank of the first byte of the access. In variant B only the
+       pair (VA[6]) is predicted and ``bank`` names the lower bank of the
+       pair (0 or 2)
+   * - ``nfs``
+     - 1
+     - A store is predicted not to forward to any load. Always 0 for a load
+   * - ``wait_valid``
+     - 1
+     - A load is predicted to depend on an older store. Always 0 for a store
+   * - ``wait_sq_id``
+     - 8
+     - SQ id of that store when ``wait_valid`` is 1, otherwise 0
+
+A store with ``nfs`` set may be issued on any port with its ``nfs`` issue bit
+set. When ``wait_valid`` is 1, ``wait_sq_id`` names a store of an earlier
+group, or of an older slot of the same group, that had not committed when the
+load's group was accepted. You should hold the load until that store has
+issued. A wait on a store that has already issued, committed or been flushed
+is already met.
+
+The predictors learn from the µops that retire. A load trains the bank
+predictor when ``commit_i.loads`` retires it, and a store trains the bank,
+non-forwarding and store-set predictors when ``commit_i.stores`` commits it.
+A µop removed by a flush never trains. The tables are reset with the LSU, so
+after every reset the predictions of a given µop stream are the same: bank 0
+for every access (bank 0 or pair 0 in variant B), ``nfs`` 0 and no wait,
+until training changes them. The tables, their sizes and the update rules are
+given on the Design page.
 
 Issue
 -----
@@ -1333,7 +1390,8 @@ Atomics and fences
    that line until the WRITE is accepted. Misaligned LR, SC and AMO raise
    an address-misaligned exception (causes 4 and 6).
 
-STB1, predictors and variant B replication
-   STB1 forwarding with its ``skip_stb1`` recovery, the bank, store-set and
-   non-forwarding store predictors on ``predict_o``, and the replicated
-   pairs of variant B with ``pair_issue``.
+STB1 and variant B replication
+   STB1 forwarding with its ``skip_stb1`` recovery, and the replicated
+   pairs of variant B with ``pair_issue``. Until the pairs are built,
+   variant B uses the four-bank map, so a µop issued on the bank that its
+   pair prediction names is rerouted unless VA[7:6] is 0.
