@@ -178,6 +178,11 @@ module csl_lsu
   logic ev_order_violation;
   logic ev_redispatch;
 
+  // Ordering violations for the store-set predictor
+  logic [Banks-1:0] order_valid;
+  lq_id_t [Banks-1:0] order_lq_id;
+  sq_id_t [Banks-1:0] order_sq_id;
+
   // Accept a dispatch group whole
   assign dispatch_ready_o = lq_dispatch_ready & stb2_dispatch_ready;
   assign dispatch_fire = dispatch_valid_i & dispatch_ready_o;
@@ -187,8 +192,28 @@ module csl_lsu
     assign dispatch_rsp_o.slot[slot].sq_id = dispatch_sq_id[slot];
   end
 
-  // Predictions are not offered by this build
-  assign predict_o = '0;
+  // Predictors
+  csl_pred #(
+      .Cfg      (Cfg),
+      .predict_t(predict_t)
+  ) u_pred (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dispatch_fire_i  (dispatch_fire),
+      .dispatch_i       (dispatch_i),
+      .dispatch_rsp_i   (dispatch_rsp_o),
+      .predict_o        (predict_o),
+      .e3_i             (e3),
+      .check_rsp_valid_i(check_rsp_valid),
+      .check_rsp_i      (check_rsp),
+      .order_valid_i    (order_valid),
+      .order_lq_id_i    (order_lq_id),
+      .order_sq_id_i    (order_sq_id),
+      .commit_loads_i   (commit_i.loads),
+      .commit_stores_i  (commit_i.stores),
+      .flush_valid_i    (flush_valid_i),
+      .flush_sq_id_i    (flush_i.sq_id)
+  );
 
   // Address generation, bank check and reroute
   csl_agu #(
@@ -368,6 +393,9 @@ module csl_lsu
       .commit_loads_i      (commit_i.loads),
       .flush_valid_i       (flush_valid_i),
       .flush_i             (flush_i),
+      .order_valid_o       (order_valid),
+      .order_lq_id_o       (order_lq_id),
+      .order_sq_id_o       (order_sq_id),
       .ev_order_violation_o(ev_order_violation),
       .ev_redispatch_o     (ev_redispatch)
   );

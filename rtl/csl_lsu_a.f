@@ -21,4 +21,8 @@ rtl/csl_lq_redispatch.sv
 rtl/csl_lq_entry.sv
 rtl/csl_lq.sv
 rtl/csl_ctl.sv
+rtl/csl_pred_bank.sv
+rtl/csl_pred_nfs.sv
+rtl/csl_pred_ssp.sv
+rtl/csl_pred.sv
 rtl/csl_lsu.sv

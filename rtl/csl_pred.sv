@@ -1,0 +1,551 @@
+// Cassiar-LSU predictors
+
+module csl_pred
+  import csl_pkg::*;
+#(
+    parameter csl_cfg_t Cfg = CslCfgDefault,
+    parameter type predict_t = csl_predict_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input  logic              dispatch_fire_i,
+    input  csl_dispatch_t     dispatch_i,
+    input  csl_dispatch_rsp_t dispatch_rsp_i,
+    output predict_t          predict_o,
+
+    // Outcomes of executing µops
+    input csl_e3_t        [SLICES-1:0] e3_i,
+    input logic           [SLICES-1:0] check_rsp_valid_i,
+    input csl_check_rsp_t [SLICES-1:0] check_rsp_i,
+    input logic           [SLICES-1:0] order_valid_i,
+    input lq_id_t         [SLICES-1:0] order_lq_id_i,
+    input sq_id_t         [SLICES-1:0] order_sq_id_i,
+
+    // Retire and recovery
+    input logic   [2:0] commit_loads_i,
+    input logic   [1:0] commit_stores_i,
+    input logic         flush_valid_i,
+    input sq_id_t       flush_sq_id_i
+);
+
+  localparam int unsigned LqEntries = Cfg.lq_entries;
+  localparam int unsigned SqEntries = Cfg.stb2_entries;
+  localparam int unsigned BankW = $clog2(Cfg.bank_pred_entries);
+  localparam int unsigned SetIndexW = $clog2(Cfg.store_set_entries);
+  localparam int unsigned NfsW = $clog2(Cfg.nfs_entries);
+  localparam int unsigned KeyW = (BankW > SetIndexW) ? ((BankW > NfsW) ? BankW : NfsW)
+                                                    : ((SetIndexW > NfsW) ? SetIndexW : NfsW);
+  localparam int unsigned BankBits = ((Cfg.variant == VARIANT_A) && (Cfg.banks == 4)) ? 2 : 1;
+  localparam int unsigned TrainPorts = COMMIT_LOADS + COMMIT_STORES;
+  localparam int unsigned FwdSources = SLICES * GRANULE_BYTES + SLICES;
+
+  typedef logic [KeyW-1:0] key_t;
+  typedef logic [BankBits-1:0] bank_bits_t;
+
+  // What a µop saw at dispatch
+  typedef struct packed {
+    key_t                           key;
+    logic [BankBits-1:0][BankW-1:0] history;
+    logic [BankBits-1:0][2:0]       vote;
+  } note_t;
+
+  // A retiring µop
+  typedef struct packed {
+    logic       bank_valid;
+    note_t      note;
+    bank_bits_t bank;
+  } retire_t;
+
+  // Only the low PC bits and the bank bits of an address are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic key_t key_of(logic [XLEN-1:0] pc);
+    return pc[KeyW:1] ^ pc[2*KeyW:KeyW+1];
+  endfunction
+
+  function automatic bank_bits_t bank_bits_of(logic [XLEN-1:0] va);
+    return bank_bits_t'(va[6+:BankBits]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic majority(logic [2:0] vote);
+    return (vote[0] & vote[1]) | (vote[0] & vote[2]) | (vote[1] & vote[2]);
+  endfunction
+
+  // Dispatch slots
+  logic [DISPATCH_WIDTH-1:0] slot_load;
+  logic [DISPATCH_WIDTH-1:0] slot_store;
+  logic [DISPATCH_WIDTH-1:0] slot_lq;
+  logic [DISPATCH_WIDTH-1:0] slot_sq;
+  key_t [DISPATCH_WIDTH-1:0] slot_key;
+  note_t [DISPATCH_WIDTH-1:0] slot_note;
+  logic [DISPATCH_WIDTH-1:0][BankBits-1:0] slot_bank;
+  logic [DISPATCH_WIDTH-1:0] slot_nfs;
+  logic [DISPATCH_WIDTH-1:0] slot_wait;
+  sq_id_t [DISPATCH_WIDTH-1:0] slot_wait_sq_id;
+  predict_t predict_d;
+  predict_t predict_q;
+
+  // Records per LQ and SQ id
+  note_t [LqEntries-1:0] lq_note;
+  logic [LqEntries-1:0] lq_train;
+  logic [LqEntries-1:0] lq_resolved;
+  bank_bits_t [LqEntries-1:0] lq_bank;
+  note_t [SqEntries-1:0] sq_note;
+  logic [SqEntries-1:0] sq_train;
+  logic [SqEntries-1:0] sq_resolved;
+  bank_bits_t [SqEntries-1:0] sq_bank;
+  logic [SqEntries-1:0] sq_needed;
+  logic [SqEntries-1:0] sq_violated;
+  key_t [SqEntries-1:0] sq_load_key;
+
+  // Evidence from the slices
+  logic [FwdSources-1:0] fwd_valid;
+  sq_id_t [FwdSources-1:0] fwd_sq_id;
+  key_t [SLICES-1:0] order_load_key;
+
+  // Retire
+  lq_id_t lq_head_q;
+  sq_id_t sq_head_q;
+  lq_id_t [COMMIT_LOADS-1:0] retire_lq_id;
+  sq_id_t [COMMIT_STORES-1:0] retire_sq_id;
+  logic [COMMIT_STORES-1:0] retire_store;
+  retire_t [TrainPorts-1:0] retire_d;
+  retire_t [TrainPorts-1:0] retire_q;
+  logic [COMMIT_STORES-1:0] nfs_train_d;
+  logic [COMMIT_STORES-1:0] nfs_train_q;
+  logic [COMMIT_STORES-1:0] needed_d;
+  logic [COMMIT_STORES-1:0] needed_q;
+  logic [COMMIT_STORES-1:0] set_train_d;
+  logic [COMMIT_STORES-1:0] set_train_q;
+  key_t [COMMIT_STORES-1:0] load_key_d;
+  key_t [COMMIT_STORES-1:0] load_key_q;
+
+  // Decode the group
+  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_slot
+    // Only the kind and the PC of a slot are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    csl_dispatch_slot_t slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign slot = dispatch_i.slot[k];
+    assign slot_load[k] = slot.valid && (slot.op == MEM_LOAD);
+    assign slot_store[k] = slot.valid && (slot.op == MEM_STORE);
+    assign slot_lq[k] = slot.valid && (slot.op inside {MEM_LOAD, MEM_LR, MEM_AMO});
+    assign slot_sq[k] = slot.valid && (slot.op inside {MEM_STORE, MEM_SC});
+    assign slot_key[k] = key_of(slot.pc);
+    assign slot_note[k].key = slot_key[k];
+  end
+
+  // Bank bit predictors
+  for (genvar j = 0; j < BankBits; j++) begin : g_bank_bit
+    logic [DISPATCH_WIDTH-1:0][BankW-1:0] read_key;
+    logic [DISPATCH_WIDTH-1:0][2:0] read_vote;
+    logic [BankW-1:0] history;
+    logic [TrainPorts-1:0] train_valid;
+    logic [TrainPorts-1:0][BankW-1:0] train_key;
+    logic [TrainPorts-1:0][BankW-1:0] train_history;
+    logic [TrainPorts-1:0][2:0] train_vote;
+    logic [TrainPorts-1:0] train_outcome;
+
+    for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_read
+      assign read_key[k] = slot_key[k][BankW-1:0];
+      assign slot_note[k].history[j] = history;
+      assign slot_note[k].vote[j] = read_vote[k];
+      assign slot_bank[k][j] = majority(read_vote[k]);
+    end
+
+    for (genvar port = 0; port < TrainPorts; port++) begin : g_train
+      assign train_valid[port] = retire_q[port].bank_valid;
+      assign train_key[port] = retire_q[port].note.key[BankW-1:0];
+      assign train_history[port] = retire_q[port].note.history[j];
+      assign train_vote[port] = retire_q[port].note.vote[j];
+      assign train_outcome[port] = retire_q[port].bank[j];
+    end
+
+    csl_pred_bank #(
+        .Entries   (Cfg.bank_pred_entries),
+        .ReadPorts (DISPATCH_WIDTH),
+        .TrainPorts(TrainPorts)
+    ) u_bank (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .read_key_i     (read_key),
+        .read_vote_o    (read_vote),
+        .history_o      (history),
+        .train_valid_i  (train_valid),
+        .train_key_i    (train_key),
+        .train_history_i(train_history),
+        .train_vote_i   (train_vote),
+        .train_outcome_i(train_outcome)
+    );
+  end
+
+  // Non-forwarding store predictor
+  logic [DISPATCH_WIDTH-1:0][NfsW-1:0] nfs_read_key;
+  logic [COMMIT_STORES-1:0][NfsW-1:0] nfs_train_key;
+
+  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_nfs_read
+    assign nfs_read_key[k] = slot_key[k][NfsW-1:0];
+  end
+
+  for (genvar c = 0; c < COMMIT_STORES; c++) begin : g_nfs_train
+    assign nfs_train_key[c] = retire_q[COMMIT_LOADS+c].note.key[NfsW-1:0];
+  end
+
+  csl_pred_nfs #(
+      .Entries   (Cfg.nfs_entries),
+      .ReadPorts (DISPATCH_WIDTH),
+      .TrainPorts(COMMIT_STORES)
+  ) u_nfs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_key_i    (nfs_read_key),
+      .read_nfs_o    (slot_nfs),
+      .train_valid_i (nfs_train_q),
+      .train_key_i   (nfs_train_key),
+      .train_needed_i(needed_q)
+  );
+
+  // Store-set predictor
+  logic [DISPATCH_WIDTH-1:0][SetIndexW-1:0] set_read_key;
+  sq_id_t [DISPATCH_WIDTH-1:0] slot_sq_id;
+  logic [COMMIT_STORES-1:0][SetIndexW-1:0] set_load_key;
+  logic [COMMIT_STORES-1:0][SetIndexW-1:0] set_store_key;
+
+  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_set_read
+    assign set_read_key[k] = slot_key[k][SetIndexW-1:0];
+    assign slot_sq_id[k] = dispatch_rsp_i.slot[k].sq_id;
+  end
+
+  for (genvar c = 0; c < COMMIT_STORES; c++) begin : g_set_train
+    assign set_load_key[c]  = load_key_q[c][SetIndexW-1:0];
+    assign set_store_key[c] = retire_q[COMMIT_LOADS+c].note.key[SetIndexW-1:0];
+  end
+
+  csl_pred_ssp #(
+      .Entries(Cfg.store_set_entries)
+  ) u_ssp (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dispatch_valid_i (dispatch_fire_i),
+      .slot_load_i      (slot_load),
+      .slot_store_i     (slot_store),
+      .slot_key_i       (set_read_key),
+      .slot_sq_id_i     (slot_sq_id),
+      .wait_valid_o     (slot_wait),
+      .wait_sq_id_o     (slot_wait_sq_id),
+      .commit_valid_i   (retire_store),
+      .commit_sq_id_i   (retire_sq_id),
+      .flush_valid_i    (flush_valid_i),
+      .flush_sq_id_i    (flush_sq_id_i),
+      .train_valid_i    (set_train_q),
+      .train_load_key_i (set_load_key),
+      .train_store_key_i(set_store_key)
+  );
+
+  // Register the predictions of the group
+  always_comb begin
+    predict_d = '0;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (dispatch_fire_i && (slot_load[k] || slot_store[k])) begin
+        predict_d.slot[k].valid = 1'b1;
+        if (BankBits == 2) begin
+          predict_d.slot[k].bank = SLICE_W'(slot_bank[k]);
+        end else if (Cfg.variant == VARIANT_B) begin
+          predict_d.slot[k].bank = {slot_bank[k][0], 1'b0};
+        end else begin
+          predict_d.slot[k].bank = {1'b0, slot_bank[k][0]};
+        end
+        predict_d.slot[k].nfs = slot_store[k] && slot_nfs[k];
+        predict_d.slot[k].wait_valid = slot_wait[k];
+        predict_d.slot[k].wait_sq_id = slot_wait_sq_id[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      predict_q <= '0;
+    end else begin
+      predict_q <= predict_d;
+    end
+  end
+
+  assign predict_o = predict_q;
+
+  // Gather the stores that loads took bytes from or waited for
+  for (genvar b = 0; b < SLICES; b++) begin : g_fwd
+    for (genvar y = 0; y < GRANULE_BYTES; y++) begin : g_byte
+      assign fwd_valid[b*GRANULE_BYTES+y] = e3_i[b].valid && (e3_i[b].uop.kind == UOP_LOAD) &&
+          e3_i[b].fwd.stb1[y];
+      assign fwd_sq_id[b*GRANULE_BYTES+y] = e3_i[b].fwd.sq_id[y];
+    end
+
+    assign fwd_valid[SLICES*GRANULE_BYTES+b] = check_rsp_valid_i[b] && check_rsp_i[b].wait_store;
+    assign fwd_sq_id[SLICES*GRANULE_BYTES+b] = check_rsp_i[b].wait_sq_id;
+    assign order_load_key[b] = lq_note[order_lq_id_i[b][LQ_IDX_W-1:0]].key;
+  end
+
+  // LQ records, written at dispatch and resolved in E3
+  for (genvar i = 0; i < LqEntries; i++) begin : g_lq
+    note_t note_q;
+    logic train_q;
+    logic resolved_q;
+    bank_bits_t bank_q;
+    logic allocate;
+    note_t note_d;
+    logic train_d;
+    logic resolve;
+    bank_bits_t bank_d;
+
+    always_comb begin
+      allocate = 1'b0;
+      note_d = slot_note[0];
+      train_d = 1'b0;
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (dispatch_fire_i && slot_lq[k] &&
+            (dispatch_rsp_i.slot[k].lq_id[LQ_IDX_W-1:0] == LQ_IDX_W'(i))) begin
+          allocate = 1'b1;
+          note_d = slot_note[k];
+          train_d = slot_load[k];
+        end
+      end
+    end
+
+    always_comb begin
+      resolve = 1'b0;
+      bank_d  = '0;
+      for (int b = 0; b < SLICES; b++) begin
+        if (e3_i[b].valid && (e3_i[b].uop.kind == UOP_LOAD) && !e3_i[b].uop.part &&
+            (e3_i[b].uop.lq_id[LQ_IDX_W-1:0] == LQ_IDX_W'(i))) begin
+          resolve = 1'b1;
+          bank_d  = bank_bits_of(e3_i[b].uop.va);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        train_q <= 1'b0;
+        resolved_q <= 1'b0;
+      end else if (allocate) begin
+        train_q <= train_d;
+        resolved_q <= 1'b0;
+      end else if (resolve) begin
+        resolved_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (allocate) begin
+        note_q <= note_d;
+      end
+      if (!allocate && resolve) begin
+        bank_q <= bank_d;
+      end
+    end
+
+    assign lq_note[i] = note_q;
+    assign lq_train[i] = train_q;
+    assign lq_resolved[i] = resolved_q;
+    assign lq_bank[i] = bank_q;
+  end
+
+  // SQ records, also marked by forwarding and ordering violations
+  for (genvar i = 0; i < SqEntries; i++) begin : g_sq
+    note_t note_q;
+    logic train_q;
+    logic resolved_q;
+    bank_bits_t bank_q;
+    logic wrap_q;
+    logic needed_bit_q;
+    logic violated_q;
+    key_t violator_key_q;
+    logic allocate;
+    note_t note_d;
+    logic train_d;
+    logic wrap_d;
+    logic resolve;
+    bank_bits_t bank_d;
+    logic needed;
+    logic violated;
+    key_t load_key;
+    sq_id_t id;
+
+    assign id = {wrap_q, SQ_IDX_W'(i)};
+
+    always_comb begin
+      allocate = 1'b0;
+      note_d = slot_note[0];
+      train_d = 1'b0;
+      wrap_d = 1'b0;
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (dispatch_fire_i && slot_sq[k] &&
+            (dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0] == SQ_IDX_W'(i))) begin
+          allocate = 1'b1;
+          note_d = slot_note[k];
+          train_d = slot_store[k];
+          wrap_d = dispatch_rsp_i.slot[k].sq_id[SQ_ID_W-1];
+        end
+      end
+    end
+
+    always_comb begin
+      resolve = 1'b0;
+      bank_d  = '0;
+      for (int b = 0; b < SLICES; b++) begin
+        if (e3_i[b].valid && (e3_i[b].uop.kind == UOP_STORE) && !e3_i[b].uop.part &&
+            (e3_i[b].uop.sq_id[SQ_IDX_W-1:0] == SQ_IDX_W'(i))) begin
+          resolve = 1'b1;
+          bank_d  = bank_bits_of(e3_i[b].uop.va);
+        end
+      end
+    end
+
+    always_comb begin
+      needed = 1'b0;
+      for (int x = 0; x < FwdSources; x++) begin
+        needed = needed || (fwd_valid[x] && (fwd_sq_id[x] == id));
+      end
+    end
+
+    // Keep the load of the last report, the highest slice winning
+    always_comb begin
+      violated = 1'b0;
+      load_key = order_load_key[0];
+      for (int b = 0; b < SLICES; b++) begin
+        if (order_valid_i[b] && (order_sq_id_i[b] == id)) begin
+          violated = 1'b1;
+          load_key = order_load_key[b];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        train_q <= 1'b0;
+        resolved_q <= 1'b0;
+        wrap_q <= 1'b0;
+        needed_bit_q <= 1'b0;
+        violated_q <= 1'b0;
+      end else if (allocate) begin
+        train_q <= train_d;
+        resolved_q <= 1'b0;
+        wrap_q <= wrap_d;
+        needed_bit_q <= 1'b0;
+        violated_q <= 1'b0;
+      end else begin
+        resolved_q <= resolved_q || resolve;
+        needed_bit_q <= needed_bit_q || needed;
+        violated_q <= violated_q || violated;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (allocate) begin
+        note_q <= note_d;
+      end
+      if (!allocate && resolve) begin
+        bank_q <= bank_d;
+      end
+      if (!allocate && violated) begin
+        violator_key_q <= load_key;
+      end
+    end
+
+    assign sq_note[i] = note_q;
+    assign sq_train[i] = train_q;
+    assign sq_resolved[i] = resolved_q;
+    assign sq_bank[i] = bank_q;
+    assign sq_needed[i] = needed_bit_q;
+    assign sq_violated[i] = violated_q;
+    assign sq_load_key[i] = violator_key_q;
+  end
+
+  // Name the µops that retire in this cycle
+  assign retire_lq_id[0] = lq_head_q;
+  for (genvar j = 1; j < COMMIT_LOADS; j++) begin : g_retire_lq_id
+    assign retire_lq_id[j] = lq_inc(retire_lq_id[j-1], LqEntries);
+  end
+
+  assign retire_sq_id[0] = sq_head_q;
+  for (genvar c = 1; c < COMMIT_STORES; c++) begin : g_retire_sq_id
+    assign retire_sq_id[c] = sq_inc(retire_sq_id[c-1], SqEntries);
+  end
+
+  // Read their records, loads first, then stores
+  for (genvar j = 0; j < COMMIT_LOADS; j++) begin : g_retire_load
+    logic [LQ_IDX_W-1:0] index;
+
+    assign index = retire_lq_id[j][LQ_IDX_W-1:0];
+    assign retire_d[j].bank_valid = (3'(j) < commit_loads_i) && lq_train[index] && lq_resolved[index];
+    assign retire_d[j].note = lq_note[index];
+    assign retire_d[j].bank = lq_bank[index];
+  end
+
+  for (genvar c = 0; c < COMMIT_STORES; c++) begin : g_retire_store
+    logic [SQ_IDX_W-1:0] index;
+
+    assign index = retire_sq_id[c][SQ_IDX_W-1:0];
+    assign retire_store[c] = (2'(c) < commit_stores_i);
+    assign retire_d[COMMIT_LOADS+c].bank_valid = retire_store[c] && sq_train[index] &&
+        sq_resolved[index];
+    assign retire_d[COMMIT_LOADS+c].note = sq_note[index];
+    assign retire_d[COMMIT_LOADS+c].bank = sq_bank[index];
+    assign nfs_train_d[c] = retire_store[c] && sq_train[index];
+    assign needed_d[c] = sq_needed[index];
+    assign set_train_d[c] = retire_store[c] && sq_train[index] && sq_violated[index];
+    assign load_key_d[c] = sq_load_key[index];
+  end
+
+  // Advance past retired µops and train one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_head_q <= '0;
+      sq_head_q <= '0;
+      retire_q <= '0;
+      nfs_train_q <= '0;
+      needed_q <= '0;
+      set_train_q <= '0;
+      load_key_q <= '0;
+    end else begin
+      lq_head_q <= (commit_loads_i == '0) ? lq_head_q :
+          lq_inc(retire_lq_id[commit_loads_i-3'd1], LqEntries);
+      sq_head_q <= (commit_stores_i == '0) ? sq_head_q :
+          sq_inc(retire_sq_id[commit_stores_i-2'd1], SqEntries);
+      retire_q <= retire_d;
+      nfs_train_q <= nfs_train_d;
+      needed_q <= needed_d;
+      set_train_q <= set_train_d;
+      load_key_q <= load_key_d;
+    end
+  end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_commit_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (commit_loads_i <= 3'(COMMIT_LOADS)) && (commit_stores_i <= 2'(COMMIT_STORES)));
+
+  a_no_dispatch_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch_fire_i && flush_valid_i));
+
+  a_predict_after_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (predict_d != '0) |-> dispatch_fire_i);
+
+  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_predict_check
+    a_nfs_for_stores :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        predict_d.slot[k].nfs |-> slot_store[k]);
+
+    a_wait_for_loads :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        predict_d.slot[k].wait_valid |-> slot_load[k]);
+  end
+`endif
+
+endmodule
