@@ -58,6 +58,11 @@ module csl_lq
     input  logic                            flush_valid_i,
     input  csl_flush_t                      flush_i,
 
+    // Ordering violations found by stores
+    output logic   [SLICES-1:0] order_valid_o,
+    output lq_id_t [SLICES-1:0] order_lq_id_o,
+    output sq_id_t [SLICES-1:0] order_sq_id_o,
+
     // Events
     output logic ev_order_violation_o,
     output logic ev_redispatch_o
@@ -556,8 +561,14 @@ module csl_lq
       .load_valid_i (perform_valid),
       .load_i       (perform),
       .violation_o  (violation),
-      .any_o        (any_violation)
+      .any_o        (any_violation),
+      .found_o      (order_valid_o),
+      .found_lq_id_o(order_lq_id_o)
   );
+
+  for (genvar b = 0; b < SLICES; b++) begin : g_order_sq_id
+    assign order_sq_id_o[b] = store_search[b].sq_id;
+  end
 
   // Completion
   csl_lq_complete #(

@@ -14,10 +14,13 @@ module csl_lq_order
     input  logic              [ SLICES-1:0]                         load_valid_i,
     input  csl_check_req_t    [ SLICES-1:0]                         load_i,
     output logic              [Entries-1:0]                         violation_o,
-    output logic                                                    any_o
+    output logic                                                    any_o,
+    output logic              [ SLICES-1:0]                         found_o,
+    output lq_id_t            [ SLICES-1:0]                         found_lq_id_o
 );
 
   logic [SLICES-1:0][SLICES-1:0] load_match;
+  logic [SLICES-1:0][Entries-1:0] store_hit;
 
   // Search performed parts of younger entries
   for (genvar i = 0; i < Entries; i++) begin : g_entry
@@ -44,6 +47,30 @@ module csl_lq_order
     end
 
     assign violation_o[i] = |store_match || |load_hit;
+
+    for (genvar s = 0; s < SLICES; s++) begin : g_store_hit
+      logic [SLICES-1:0] load_pair;
+
+      for (genvar l = 0; l < SLICES; l++) begin : g_load
+        assign load_pair[l] = load_match[l][s] && (load_i[l].lq_id[LQ_IDX_W-1:0] == LQ_IDX_W'(i));
+      end
+
+      assign store_hit[s][i] = store_match[s] || |load_pair;
+    end
+  end
+
+  // Name one load found by each store, the lowest index winning
+  for (genvar s = 0; s < SLICES; s++) begin : g_found
+    always_comb begin
+      found_lq_id_o[s] = '0;
+      for (int i = Entries - 1; i >= 0; i--) begin
+        if (store_hit[s][i]) begin
+          found_lq_id_o[s] = {wrap_i[i], LQ_IDX_W'(i)};
+        end
+      end
+    end
+
+    assign found_o[s] = |store_hit[s];
   end
 
   // Compare stores with parts performing now
