@@ -74,7 +74,7 @@ Units
    * - ``csl_pred``
      - 1
      - Bank, store-set and non-forwarding store predictors
-     - no
+     - yes
    * - ``csl_amo``
      - 1
      - LR/SC, AMOs at the L2, fences
@@ -217,6 +217,154 @@ The reroute bound is stated from issue. A µop rerouted after issue in cycle
 number of reroutes ahead of it in the queue and *h* the number of slots of
 that bank taken in between by fills, woken loads, probes and forced
 write-buffer updates.
+
+Predictors
+----------
+
+``csl_pred`` reads the PC of every slot of an accepted group, looks up three
+predictors and registers the result onto ``predict_o`` for the next cycle.
+It keeps a record for every LQ and SQ id, filled at dispatch and while the
+µop executes, and trains the predictors from that record when the µop
+retires. Every table is a flop array that is reset, so a given µop stream
+always gets the same predictions. The predictions are hints, and nothing
+else in the LSU reads them.
+
+All three predictors are indexed from one PC key. With *K* the largest of
+the three index widths (10 for ``CslCfgA`` and ``CslCfgB``), the key is
+PC[*K*:1] XOR PC[2\ *K*:\ *K* + 1]. A table of 2\ :sup:`n` entries uses the
+low *n* bits of the key or of a value formed from it. Table sizes must be
+powers of two.
+
+.. list-table:: Predictor tables
+   :header-rows: 1
+   :widths: 25 20 20 35
+
+   * - Table
+     - Entries
+     - Entry
+     - Ports
+   * - Bank counters, three per predicted bit
+     - ``bank_pred_entries``
+     - 2-bit counter, reset to 1
+     - 4 reads, 6 updates
+   * - Non-forwarding store counters
+     - ``nfs_entries``
+     - 3-bit counter, reset to 0
+     - 4 reads, 2 updates
+   * - Store-set id table (SSIT)
+     - ``store_set_entries``
+     - valid and set id, reset invalid
+     - 8 reads, 4 writes
+   * - Last fetched store table (LFST)
+     - ``store_set_entries`` / 8
+     - valid and SQ id, reset invalid
+     - 4 reads, 4 writes, clears by compare
+
+Bank predictor
+~~~~~~~~~~~~~~
+
+Each predicted address bit has its own skewed predictor, after the
+enhanced skewed predictor that the reference paper uses for bank prediction.
+Variant A predicts VA[6] and VA[7], and ``bank`` is {VA[7], VA[6]}. Variant B
+predicts VA[6] (the pair) and ``bank`` is {VA[6], 0}. A build with two banks
+predicts VA[6] and ``bank`` is {0, VA[6]}.
+
+The predictor of bit *j* has a history *h* of *n* bits
+(*n* = log2 ``bank_pred_entries``) and three tables T0, T1 and T2, indexed
+with the key *k* (its low *n* bits) as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Table
+     - Index
+   * - T0
+     - *k*
+   * - T1
+     - *k* XOR *h*
+   * - T2
+     - (*k* rotated left by one bit) XOR (*h* with its bit order reversed)
+
+Each table votes with the top bit of its counter, and the prediction is the
+majority of the three votes. All slots of a group use the tables and the
+history as they were at the start of the dispatch cycle. The record of the
+µop keeps the key, the history and the three votes of each bit.
+
+The actual bank bits of a µop are taken from the VA of its first part when
+that part is in E3, on any slice and in any pass. At retire, for each bit,
+the counters move one step toward the actual bit value, saturating at 0 and
+3. If the recorded majority was right, only the tables whose recorded vote
+was right are moved. If it was wrong, all three are moved. The indices are
+those recorded at dispatch. The actual bit is then shifted into *h* at bit
+0. The retiring µops of a cycle are taken in order: loads oldest first, then
+stores oldest first. When several of them move one counter, the last of
+them in that order sets the direction and the counter moves one step.
+
+Non-forwarding store predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A store is predicted not to forward when its counter is 7. A store is marked
+as needed when, between its dispatch and the cycle before its commit, either
+of these names its SQ id:
+
+* a load in E3 that took a byte from STB1 (``e3.fwd``);
+* a load check that waits for the store (``wait_store`` and ``wait_sq_id``).
+
+At commit a needed store clears its counter, and any other store counts it
+up, saturating at 7. The counter therefore needs seven commits without a
+forward in a row, so that few forwarding stores are sent past STB1. When
+both stores of a cycle update one counter, the younger one decides.
+
+Store-set predictor
+~~~~~~~~~~~~~~~~~~~
+
+The SSIT maps a load or store key to a store set, and the LFST holds the SQ
+id of the youngest dispatched store of each set that has not yet committed.
+
+At dispatch, a store whose key has a valid set becomes the last fetched
+store of that set. A load whose key has a valid set waits for the youngest
+store of the same set in an older slot of its group, or else for the LFST
+entry of the set if it is valid. Stores never get a wait. An LFST entry is
+cleared in the cycle its store commits, and by a flush that removes its
+store. A store of the group that writes the entry in the same cycle takes
+precedence over the clear.
+
+The ordering search of the LQ reports, for each slice, a store that found a
+younger performed load and one such load (``order_valid``, ``order_lq_id``,
+``order_sq_id``). The store's record keeps the key of that load, the last
+report winning and the highest slice winning within a cycle. When the store
+commits with such a report, its key and the load's key are merged:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - SSIT entries of load and store
+     - Both are written with
+   * - Neither valid
+     - The low bits of the store's key as the new set
+   * - One valid
+     - Its set
+   * - Both valid
+     - The smaller of the two sets
+
+Two stores committed in one cycle are merged from the tables as they were
+at the start of the cycle, and where they write one entry the younger one
+wins. The tables are never cleared except by reset.
+
+Retire timing
+~~~~~~~~~~~~~
+
+The records of the µops that ``commit_i`` retires in cycle *c* are read in
+cycle *c* and registered. The counters, histories and the SSIT are updated
+at the end of cycle *c* + 1, so a group dispatched in cycle *c* + 2 or later
+sees them. Only the LFST clear happens at the end of cycle *c*.
+
+A flush needs no rollback in the records, because every record is written
+again when its id is dispatched, and retire never reaches a removed id
+before then. The histories hold retired µops only, so they need no repair
+either. The LFST drops the flushed stores as stated above.
 
 Stores
 ------

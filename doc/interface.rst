@@ -445,8 +445,8 @@ of cycle *t*, so a µop that is flushed later still has a valid prediction.
 
 A store with ``nfs`` set may be issued on any port with its ``nfs`` issue bit
 set. When ``wait_valid`` is 1, ``wait_sq_id`` names a store of an earlier
-group, or of an older slot of the same group, that had not committed when the
-load's group was accepted. You should hold the load until that store has
+group, or of an older slot of the same group, that had not committed before
+the cycle in which the load's group was accepted. You should hold the load until that store has
 issued. A wait on a store that has already issued, committed or been flushed
 is already met.
 
