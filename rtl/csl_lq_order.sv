@@ -19,7 +19,7 @@ module csl_lq_order
     output lq_id_t            [ SLICES-1:0]                         found_lq_id_o
 );
 
-  logic [SLICES-1:0][SLICES-1:0] load_match;
+  logic [SLICES-1:0][ SLICES-1:0] load_match;
   logic [SLICES-1:0][Entries-1:0] store_hit;
 
   // Search performed parts of younger entries

@@ -87,7 +87,7 @@ module csl_pred
   predict_t predict_d;
   predict_t predict_q;
 
-  // Records per LQ and SQ id
+  // Records per LQ and SQ id, flop arrays
   note_t [LqEntries-1:0] lq_note;
   logic [LqEntries-1:0] lq_train;
   logic [LqEntries-1:0] lq_resolved;
@@ -96,6 +96,7 @@ module csl_pred
   logic [SqEntries-1:0] sq_train;
   logic [SqEntries-1:0] sq_resolved;
   bank_bits_t [SqEntries-1:0] sq_bank;
+  logic [SqEntries-1:0] sq_wrap;
   logic [SqEntries-1:0] sq_needed;
   logic [SqEntries-1:0] sq_violated;
   key_t [SqEntries-1:0] sq_load_key;
@@ -103,7 +104,11 @@ module csl_pred
   // Evidence from the slices
   logic [FwdSources-1:0] fwd_valid;
   sq_id_t [FwdSources-1:0] fwd_sq_id;
+  logic [FwdSources-1:0] fwd_owned;
   key_t [SLICES-1:0] order_load_key;
+  logic [SLICES-1:0] order_owned;
+  logic [SLICES-1:0] resolve_load;
+  logic [SLICES-1:0] resolve_store;
 
   // Retire
   lq_id_t lq_head_q;
@@ -184,7 +189,7 @@ module csl_pred
 
   // Non-forwarding store predictor
   logic [DISPATCH_WIDTH-1:0][NfsW-1:0] nfs_read_key;
-  logic [COMMIT_STORES-1:0][NfsW-1:0] nfs_train_key;
+  logic [ COMMIT_STORES-1:0][NfsW-1:0] nfs_train_key;
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_nfs_read
     assign nfs_read_key[k] = slot_key[k][NfsW-1:0];
@@ -216,7 +221,7 @@ module csl_pred
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_set_read
     assign set_read_key[k] = slot_key[k][SetIndexW-1:0];
-    assign slot_sq_id[k] = dispatch_rsp_i.slot[k].sq_id;
+    assign slot_sq_id[k]   = dispatch_rsp_i.slot[k].sq_id;
   end
 
   for (genvar c = 0; c < COMMIT_STORES; c++) begin : g_set_train
@@ -285,183 +290,106 @@ module csl_pred
 
     assign fwd_valid[SLICES*GRANULE_BYTES+b] = check_rsp_valid_i[b] && check_rsp_i[b].wait_store;
     assign fwd_sq_id[SLICES*GRANULE_BYTES+b] = check_rsp_i[b].wait_sq_id;
+
+    // Resolve the bank from the first part in E3
+    assign resolve_load[b] = e3_i[b].valid && (e3_i[b].uop.kind == UOP_LOAD) && !e3_i[b].uop.part;
+    assign resolve_store[b] = e3_i[b].valid && (e3_i[b].uop.kind == UOP_STORE) && !e3_i[b].uop.part;
+
+    assign order_owned[b] = order_valid_i[b] &&
+        (sq_wrap[order_sq_id_i[b][SQ_IDX_W-1:0]] == order_sq_id_i[b][SQ_ID_W-1]);
     assign order_load_key[b] = lq_note[order_lq_id_i[b][LQ_IDX_W-1:0]].key;
   end
 
-  // LQ records, written at dispatch and resolved in E3
-  for (genvar i = 0; i < LqEntries; i++) begin : g_lq
-    note_t note_q;
-    logic train_q;
-    logic resolved_q;
-    bank_bits_t bank_q;
-    logic allocate;
-    note_t note_d;
-    logic train_d;
-    logic resolve;
-    bank_bits_t bank_d;
+  // Count evidence only for the store that holds the id now
+  for (genvar x = 0; x < FwdSources; x++) begin : g_owned
+    assign fwd_owned[x] = fwd_valid[x] &&
+        (sq_wrap[fwd_sq_id[x][SQ_IDX_W-1:0]] == fwd_sq_id[x][SQ_ID_W-1]);
+  end
 
-    always_comb begin
-      allocate = 1'b0;
-      note_d = slot_note[0];
-      train_d = 1'b0;
-      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-        if (dispatch_fire_i && slot_lq[k] &&
-            (dispatch_rsp_i.slot[k].lq_id[LQ_IDX_W-1:0] == LQ_IDX_W'(i))) begin
-          allocate = 1'b1;
-          note_d = slot_note[k];
-          train_d = slot_load[k];
-        end
-      end
-    end
-
-    always_comb begin
-      resolve = 1'b0;
-      bank_d  = '0;
+  // LQ records, 4 allocation and 4 resolve write ports, 4 retire read ports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_train <= '0;
+      lq_resolved <= '0;
+    end else begin
       for (int b = 0; b < SLICES; b++) begin
-        if (e3_i[b].valid && (e3_i[b].uop.kind == UOP_LOAD) && !e3_i[b].uop.part &&
-            (e3_i[b].uop.lq_id[LQ_IDX_W-1:0] == LQ_IDX_W'(i))) begin
-          resolve = 1'b1;
-          bank_d  = bank_bits_of(e3_i[b].uop.va);
+        if (resolve_load[b]) begin
+          lq_resolved[e3_i[b].uop.lq_id[LQ_IDX_W-1:0]] <= 1'b1;
+        end
+      end
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (dispatch_fire_i && slot_lq[k]) begin
+          lq_train[dispatch_rsp_i.slot[k].lq_id[LQ_IDX_W-1:0]] <= slot_load[k];
+          lq_resolved[dispatch_rsp_i.slot[k].lq_id[LQ_IDX_W-1:0]] <= 1'b0;
         end
       end
     end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        train_q <= 1'b0;
-        resolved_q <= 1'b0;
-      end else if (allocate) begin
-        train_q <= train_d;
-        resolved_q <= 1'b0;
-      end else if (resolve) begin
-        resolved_q <= 1'b1;
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < SLICES; b++) begin
+      if (resolve_load[b]) begin
+        lq_bank[e3_i[b].uop.lq_id[LQ_IDX_W-1:0]] <= bank_bits_of(e3_i[b].uop.va);
       end
     end
-
-    always_ff @(posedge clk_i) begin
-      if (allocate) begin
-        note_q <= note_d;
-      end
-      if (!allocate && resolve) begin
-        bank_q <= bank_d;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (dispatch_fire_i && slot_lq[k]) begin
+        lq_note[dispatch_rsp_i.slot[k].lq_id[LQ_IDX_W-1:0]] <= slot_note[k];
       end
     end
-
-    assign lq_note[i] = note_q;
-    assign lq_train[i] = train_q;
-    assign lq_resolved[i] = resolved_q;
-    assign lq_bank[i] = bank_q;
   end
 
   // SQ records, also marked by forwarding and ordering violations
-  for (genvar i = 0; i < SqEntries; i++) begin : g_sq
-    note_t note_q;
-    logic train_q;
-    logic resolved_q;
-    bank_bits_t bank_q;
-    logic wrap_q;
-    logic needed_bit_q;
-    logic violated_q;
-    key_t violator_key_q;
-    logic allocate;
-    note_t note_d;
-    logic train_d;
-    logic wrap_d;
-    logic resolve;
-    bank_bits_t bank_d;
-    logic needed;
-    logic violated;
-    key_t load_key;
-    sq_id_t id;
-
-    assign id = {wrap_q, SQ_IDX_W'(i)};
-
-    always_comb begin
-      allocate = 1'b0;
-      note_d = slot_note[0];
-      train_d = 1'b0;
-      wrap_d = 1'b0;
-      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-        if (dispatch_fire_i && slot_sq[k] &&
-            (dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0] == SQ_IDX_W'(i))) begin
-          allocate = 1'b1;
-          note_d = slot_note[k];
-          train_d = slot_store[k];
-          wrap_d = dispatch_rsp_i.slot[k].sq_id[SQ_ID_W-1];
-        end
-      end
-    end
-
-    always_comb begin
-      resolve = 1'b0;
-      bank_d  = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_train <= '0;
+      sq_resolved <= '0;
+      sq_wrap <= '0;
+      sq_needed <= '0;
+      sq_violated <= '0;
+    end else begin
       for (int b = 0; b < SLICES; b++) begin
-        if (e3_i[b].valid && (e3_i[b].uop.kind == UOP_STORE) && !e3_i[b].uop.part &&
-            (e3_i[b].uop.sq_id[SQ_IDX_W-1:0] == SQ_IDX_W'(i))) begin
-          resolve = 1'b1;
-          bank_d  = bank_bits_of(e3_i[b].uop.va);
+        if (resolve_store[b]) begin
+          sq_resolved[e3_i[b].uop.sq_id[SQ_IDX_W-1:0]] <= 1'b1;
+        end
+        if (order_owned[b]) begin
+          sq_violated[order_sq_id_i[b][SQ_IDX_W-1:0]] <= 1'b1;
         end
       end
-    end
-
-    always_comb begin
-      needed = 1'b0;
       for (int x = 0; x < FwdSources; x++) begin
-        needed = needed || (fwd_valid[x] && (fwd_sq_id[x] == id));
+        if (fwd_owned[x]) begin
+          sq_needed[fwd_sq_id[x][SQ_IDX_W-1:0]] <= 1'b1;
+        end
       end
-    end
 
-    // Keep the load of the last report, the highest slice winning
-    always_comb begin
-      violated = 1'b0;
-      load_key = order_load_key[0];
-      for (int b = 0; b < SLICES; b++) begin
-        if (order_valid_i[b] && (order_sq_id_i[b] == id)) begin
-          violated = 1'b1;
-          load_key = order_load_key[b];
+      // Allocation clears the marks of the previous store
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (dispatch_fire_i && slot_sq[k]) begin
+          sq_train[dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0]] <= slot_store[k];
+          sq_resolved[dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0]] <= 1'b0;
+          sq_wrap[dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0]] <= dispatch_rsp_i.slot[k].sq_id[SQ_ID_W-1];
+          sq_needed[dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0]] <= 1'b0;
+          sq_violated[dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0]] <= 1'b0;
         end
       end
     end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        train_q <= 1'b0;
-        resolved_q <= 1'b0;
-        wrap_q <= 1'b0;
-        needed_bit_q <= 1'b0;
-        violated_q <= 1'b0;
-      end else if (allocate) begin
-        train_q <= train_d;
-        resolved_q <= 1'b0;
-        wrap_q <= wrap_d;
-        needed_bit_q <= 1'b0;
-        violated_q <= 1'b0;
-      end else begin
-        resolved_q <= resolved_q || resolve;
-        needed_bit_q <= needed_bit_q || needed;
-        violated_q <= violated_q || violated;
+  // Keep the load of the last report, the highest slice winning
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < SLICES; b++) begin
+      if (resolve_store[b]) begin
+        sq_bank[e3_i[b].uop.sq_id[SQ_IDX_W-1:0]] <= bank_bits_of(e3_i[b].uop.va);
+      end
+      if (order_owned[b]) begin
+        sq_load_key[order_sq_id_i[b][SQ_IDX_W-1:0]] <= order_load_key[b];
       end
     end
-
-    always_ff @(posedge clk_i) begin
-      if (allocate) begin
-        note_q <= note_d;
-      end
-      if (!allocate && resolve) begin
-        bank_q <= bank_d;
-      end
-      if (!allocate && violated) begin
-        violator_key_q <= load_key;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (dispatch_fire_i && slot_sq[k]) begin
+        sq_note[dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0]] <= slot_note[k];
       end
     end
-
-    assign sq_note[i] = note_q;
-    assign sq_train[i] = train_q;
-    assign sq_resolved[i] = resolved_q;
-    assign sq_bank[i] = bank_q;
-    assign sq_needed[i] = needed_bit_q;
-    assign sq_violated[i] = violated_q;
-    assign sq_load_key[i] = violator_key_q;
   end
 
   // Name the µops that retire in this cycle
@@ -511,10 +439,12 @@ module csl_pred
       set_train_q <= '0;
       load_key_q <= '0;
     end else begin
-      lq_head_q <= (commit_loads_i == '0) ? lq_head_q :
-          lq_inc(retire_lq_id[commit_loads_i-3'd1], LqEntries);
-      sq_head_q <= (commit_stores_i == '0) ? sq_head_q :
-          sq_inc(retire_sq_id[commit_stores_i-2'd1], SqEntries);
+      lq_head_q <= (commit_loads_i == '0) ? lq_head_q : lq_inc(
+          retire_lq_id[commit_loads_i-3'd1], LqEntries
+      );
+      sq_head_q <= (commit_stores_i == '0) ? sq_head_q : sq_inc(
+          retire_sq_id[commit_stores_i-2'd1], SqEntries
+      );
       retire_q <= retire_d;
       nfs_train_q <= nfs_train_d;
       needed_q <= needed_d;
@@ -534,8 +464,7 @@ module csl_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch_fire_i && flush_valid_i));
 
   a_predict_after_dispatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (predict_d != '0) |-> dispatch_fire_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (predict_d != '0) |-> dispatch_fire_i);
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_predict_check
     a_nfs_for_stores :

@@ -47,68 +47,64 @@ module csl_pred_bank
   endfunction
 
   // Counter tables, ReadPorts read ports and TrainPorts update ports each
-  counter_t [Tables-1:0][Entries-1:0] counter;
+  counter_t [Tables-1:0][Entries-1:0] counter_q;
   index_t history_q;
   index_t history_d;
 
   logic [TrainPorts-1:0][Tables-1:0] update;
-  logic [Tables-1:0][TrainPorts-1:0][Entries-1:0] select;
+  index_t [TrainPorts-1:0][Tables-1:0] index;
+  counter_t [TrainPorts-1:0][Tables-1:0] stepped;
 
   // Read the three votes of every port
   for (genvar port = 0; port < ReadPorts; port++) begin : g_read
     for (genvar t = 0; t < Tables; t++) begin : g_table
-      assign read_vote_o[port][t] = counter[t][table_index(t, read_key_i[port], history_q)][1];
+      assign read_vote_o[port][t] = counter_q[t][table_index(t, read_key_i[port], history_q)][1];
     end
   end
 
   assign history_o = history_q;
 
-  // Choose the tables to update
+  // Move the counters toward the outcome where the vote allows
   for (genvar port = 0; port < TrainPorts; port++) begin : g_update
     logic correct;
 
     assign correct = (majority(train_vote_i[port]) == train_outcome_i[port]);
 
     for (genvar t = 0; t < Tables; t++) begin : g_table
-      index_t index;
+      counter_t current;
 
-      assign index = table_index(t, train_key_i[port], train_history_i[port]);
+      assign index[port][t] = table_index(t, train_key_i[port], train_history_i[port]);
       assign update[port][t] = train_valid_i[port] &&
           (!correct || (train_vote_i[port][t] == train_outcome_i[port]));
-      assign select[t][port] = update[port][t] ? (Entries'(1) << index) : '0;
+      assign current = counter_q[t][index[port][t]];
+
+      always_comb begin
+        stepped[port][t] = current;
+        if (train_outcome_i[port] && (current != 2'd3)) begin
+          stepped[port][t] = current + 2'd1;
+        end else if (!train_outcome_i[port] && (current != 2'd0)) begin
+          stepped[port][t] = current - 2'd1;
+        end
+      end
     end
   end
 
-  // Step each selected counter once, the last port winning
-  for (genvar t = 0; t < Tables; t++) begin : g_table
-    for (genvar e = 0; e < Entries; e++) begin : g_entry
-      counter_t counter_q;
-      logic hit;
-      logic up;
-
-      always_comb begin
-        hit = 1'b0;
-        up  = 1'b0;
-        for (int port = 0; port < TrainPorts; port++) begin
-          if (select[t][port][e]) begin
-            hit = 1'b1;
-            up  = train_outcome_i[port];
+  // Write the counters, the last port winning, from a weak 0 at reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < Tables; t++) begin
+        for (int e = 0; e < Entries; e++) begin
+          counter_q[t][e] <= 2'd1;
+        end
+      end
+    end else begin
+      for (int port = 0; port < TrainPorts; port++) begin
+        for (int t = 0; t < Tables; t++) begin
+          if (update[port][t]) begin
+            counter_q[t][index[port][t]] <= stepped[port][t];
           end
         end
       end
-
-      // Start weakly at 0
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          counter_q <= 2'd1;
-        end else if (hit && up && (counter_q != 2'd3)) begin
-          counter_q <= counter_q + 2'd1;
-        end else if (hit && !up && (counter_q != 2'd0)) begin
-          counter_q <= counter_q - 2'd1;
-        end
-      end
-
-      assign counter[t][e] = counter_q;
     end
   end
 

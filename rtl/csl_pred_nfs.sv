@@ -27,46 +27,34 @@ module csl_pred_nfs
   typedef logic [CounterW-1:0] counter_t;
 
   // Counter table, ReadPorts read ports and TrainPorts update ports
-  counter_t [Entries-1:0] counter;
-  logic [TrainPorts-1:0][Entries-1:0] select;
+  counter_t [Entries-1:0] counter_q;
+  counter_t [TrainPorts-1:0] next;
 
   // Predict no forwarding only from a saturated counter
   for (genvar port = 0; port < ReadPorts; port++) begin : g_read
-    assign read_nfs_o[port] = (counter[read_key_i[port]] == Saturated);
+    assign read_nfs_o[port] = (counter_q[read_key_i[port]] == Saturated);
   end
 
-  for (genvar port = 0; port < TrainPorts; port++) begin : g_select
-    assign select[port] = train_valid_i[port] ? (Entries'(1) << train_key_i[port]) : '0;
+  // Clear on a forwarding store, count up otherwise
+  for (genvar port = 0; port < TrainPorts; port++) begin : g_next
+    counter_t current;
+
+    assign current = counter_q[train_key_i[port]];
+    assign next[port] = train_needed_i[port] ? '0 :
+        (current == Saturated) ? Saturated : current + counter_t'(1);
   end
 
-  // Clear on a forwarding store, count up otherwise, the last port winning
-  for (genvar e = 0; e < Entries; e++) begin : g_entry
-    counter_t counter_q;
-    logic hit;
-    logic needed;
-
-    always_comb begin
-      hit = 1'b0;
-      needed = 1'b0;
+  // Write the counters, the last port winning
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else begin
       for (int port = 0; port < TrainPorts; port++) begin
-        if (select[port][e]) begin
-          hit = 1'b1;
-          needed = train_needed_i[port];
+        if (train_valid_i[port]) begin
+          counter_q[train_key_i[port]] <= next[port];
         end
       end
     end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        counter_q <= '0;
-      end else if (hit && needed) begin
-        counter_q <= '0;
-      end else if (hit && (counter_q != Saturated)) begin
-        counter_q <= counter_q + counter_t'(1);
-      end
-    end
-
-    assign counter[e] = counter_q;
   end
 
   // Assertions
@@ -76,8 +64,8 @@ module csl_pred_nfs
     a_entries_power_of_two : assert ((Entries >= 2) && (Entries == (1 << IndexW)));
   end
 
-  a_select_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select[0]));
+  a_train_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(train_valid_i));
 `endif
 
 endmodule

@@ -12,7 +12,7 @@ module csl_pred_ssp
     input logic rst_ni,
 
     // Dispatch group, one lookup a slot
-    input  logic                                  dispatch_valid_i,
+    input  logic                                    dispatch_valid_i,
     input  logic   [DISPATCH_WIDTH-1:0]             slot_load_i,
     input  logic   [DISPATCH_WIDTH-1:0]             slot_store_i,
     input  logic   [DISPATCH_WIDTH-1:0][IndexW-1:0] slot_key_i,
@@ -51,6 +51,7 @@ module csl_pred_ssp
 
   // Last fetched store table, DISPATCH_WIDTH read and write ports, clears by compare
   lfst_t [Sets-1:0] lfst;
+  lfst_t [Sets-1:0] lfst_d;
 
   ssit_t [DISPATCH_WIDTH-1:0] slot_ssit;
   logic [TrainWrites-1:0] write_valid;
@@ -112,73 +113,44 @@ module csl_pred_ssp
   end
 
   // Write the set table, the last write winning
-  for (genvar e = 0; e < Entries; e++) begin : g_ssit
-    ssit_t entry_q;
-    logic hit;
-    ssit_t value;
-
-    always_comb begin
-      hit   = 1'b0;
-      value = entry_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ssit <= '0;
+    end else begin
       for (int w = 0; w < TrainWrites; w++) begin
-        if (write_valid[w] && (write_key[w] == IndexW'(e))) begin
-          hit   = 1'b1;
-          value = write_value[w];
+        if (write_valid[w]) begin
+          ssit[write_key[w]] <= write_value[w];
         end
       end
     end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry_q <= '0;
-      end else if (hit) begin
-        entry_q <= value;
-      end
-    end
-
-    assign ssit[e] = entry_q;
   end
 
-  // Track the last fetched store of each set
-  for (genvar e = 0; e < Sets; e++) begin : g_lfst
-    lfst_t entry_q;
-    logic fetched;
-    sq_id_t fetched_sq_id;
-    logic cleared;
-
-    always_comb begin
-      fetched = 1'b0;
-      fetched_sq_id = '0;
-      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-        if (dispatch_valid_i && slot_store_i[k] && slot_ssit[k].valid &&
-            (slot_ssit[k].set == SetW'(e))) begin
-          fetched = 1'b1;
-          fetched_sq_id = slot_sq_id_i[k];
-        end
+  // Drop stores that commit or are flushed, then record the group's stores
+  always_comb begin
+    lfst_d = lfst;
+    for (int e = 0; e < Sets; e++) begin
+      if (flush_valid_i && !sq_older(lfst[e].sq_id, flush_sq_id_i)) begin
+        lfst_d[e].valid = 1'b0;
       end
-    end
-
-    // Drop a store that commits or is flushed
-    always_comb begin
-      cleared = flush_valid_i && !sq_older(entry_q.sq_id, flush_sq_id_i);
       for (int c = 0; c < COMMIT_STORES; c++) begin
-        if (commit_valid_i[c] && (commit_sq_id_i[c] == entry_q.sq_id)) begin
-          cleared = 1'b1;
+        if (commit_valid_i[c] && (commit_sq_id_i[c] == lfst[e].sq_id)) begin
+          lfst_d[e].valid = 1'b0;
         end
       end
     end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry_q <= '0;
-      end else if (fetched) begin
-        entry_q <= '{valid: 1'b1, sq_id: fetched_sq_id};
-      end else if (cleared) begin
-        entry_q.valid <= 1'b0;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (dispatch_valid_i && slot_store_i[k] && slot_ssit[k].valid) begin
+        lfst_d[slot_ssit[k].set] = '{valid: 1'b1, sq_id: slot_sq_id_i[k]};
       end
     end
+  end
 
-    assign lfst[e] = entry_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfst <= '0;
+    end else begin
+      lfst <= lfst_d;
+    end
   end
 
   // Assertions
