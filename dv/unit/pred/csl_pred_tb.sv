@@ -55,6 +55,7 @@ module csl_pred_tb;
   int unsigned seen_flush;
   int unsigned seen_violation;
   int unsigned seen_needed;
+  int unsigned seen_stale;
   int unsigned retired_loads;
   int unsigned retired_stores;
 
@@ -528,19 +529,29 @@ module csl_pred_tb;
     for (int s = 0; s < Sites; s++) begin
       int unsigned kind;
       kind = $urandom_range(0, 9);
-      site[s].op = (kind < 5) ? MEM_LOAD : (kind < 9) ? MEM_STORE :
+      site[s].op = (kind < 4) ? MEM_LOAD : (kind < 9) ? MEM_STORE :
           (kind == 9 && s % 2 == 0) ? MEM_LR : MEM_FENCE;
-      site[s].pc = {32'h0, 4'h8, 16'h0, 12'($urandom_range(0, 4095))} & ~64'h1;
+      site[s].pc = {32'h0, 4'h8, 16'h0, 12'($urandom_range(0, 4095))} & ~64'h9;
+      site[s].pc[3] = s[1];
       site[s].base = 64'(($urandom_range(0, 255)) << 6);
       site[s].stride = (s % 3 == 0) ? 0 : (s % 3 == 1) ? 8 : 64;
       site[s].count = 0;
     end
   endtask
 
-  function automatic int unsigned pick_in_flight(bit want_store, int unsigned first, output bit found);
+  // Stores of PCs with bit 3 set forward to loads in the random program
+  function automatic bit forwards(uop_t uop);
+    return uop.pc[3];
+  endfunction
+
+  function automatic int unsigned pick_in_flight(bit want_store, int unsigned first, output bit found,
+                                                 input int want_forward = -1);
     int unsigned candidates[$];
     for (int i = first; i < in_flight.size(); i++) begin
-      if (want_store ? is_sq_op(in_flight[i].op) : is_lq_op(in_flight[i].op)) candidates.push_back(i);
+      if ((want_store ? is_sq_op(in_flight[i].op) : is_lq_op(in_flight[i].op)) &&
+          (want_forward < 0 || forwards(in_flight[i]) == want_forward[0])) begin
+        candidates.push_back(i);
+      end
     end
     found = candidates.size() != 0;
     if (!found) return 0;
@@ -566,13 +577,18 @@ module csl_pred_tb;
         index = pick_in_flight($urandom_range(0, 1), first, found);
         if (found) begin
           add_e3(value, b, in_flight[index], $urandom_range(0, 9) == 0);
-          if (!is_sq_op(in_flight[index].op) && $urandom_range(0, 3) == 0) begin
+          if (!is_sq_op(in_flight[index].op) && $urandom_range(0, 2) == 0) begin
             int unsigned store;
-            store = pick_in_flight(1'b1, 0, found);
+            sq_id_t source;
+            bit stale;
+            stale = $urandom_range(0, 1);
+            store = pick_in_flight(1'b1, 0, found, stale ? 0 : 1);
+            source = in_flight[store].sq_id ^ {stale, {SQ_IDX_W{1'b0}}};
+            if (found && stale) seen_stale++;
             for (int y = 0; y < GRANULE_BYTES; y++) begin
-              if ($urandom_range(0, 2) == 0) begin
+              if (found && $urandom_range(0, 2) == 0) begin
                 value.e3[b].fwd.stb1[y] = 1'b1;
-                value.e3[b].fwd.sq_id[y] = found ? in_flight[store].sq_id : sq_id_t'($urandom());
+                value.e3[b].fwd.sq_id[y] = source;
               end
             end
           end
@@ -580,14 +596,16 @@ module csl_pred_tb;
       end
       if ($urandom_range(0, 99) < 15) begin
         int unsigned store;
-        store = pick_in_flight(1'b1, 0, found);
+        bit stale;
+        stale = $urandom_range(0, 1);
+        store = pick_in_flight(1'b1, 0, found, stale ? 0 : 1);
         value.check_valid[b] = 1'b1;
         value.check[b].pass = $urandom_range(0, 1);
-        value.check[b].wait_store = !value.check[b].pass;
+        value.check[b].wait_store = !value.check[b].pass && found;
         if (committed_stores.size() != 0 && $urandom_range(0, 3) == 0) begin
           value.check[b].wait_sq_id = committed_stores[$urandom_range(0, committed_stores.size()-1)];
         end else begin
-          value.check[b].wait_sq_id = found ? in_flight[store].sq_id : sq_id_t'($urandom());
+          value.check[b].wait_sq_id = in_flight[store].sq_id ^ {stale, {SQ_IDX_W{1'b0}}};
         end
       end
       if ($urandom_range(0, 99) < 4) begin
@@ -687,6 +705,7 @@ module csl_pred_tb;
 
     $display("predictions: bank 0/1/2/3 %0d/%0d/%0d/%0d, nfs %0d, waits %0d", seen_bank[0],
              seen_bank[1], seen_bank[2], seen_bank[3], seen_nfs, seen_wait);
+    $display("evidence: %0d loads named a store with a stale wrap bit", seen_stale);
     $display("events: %0d flushes, %0d with retire, %0d violations, %0d loads, %0d stores retired",
              seen_flush, seen_flush_train, seen_violation, retired_loads, retired_stores);
     if (seen_bank[1] == 0 || seen_bank[2] == 0 || seen_bank[3] == 0 || seen_nfs == 0 ||
