@@ -229,6 +229,11 @@ retires. Every table is a flop array that is reset, so a given µop stream
 always gets the same predictions. The predictions are hints, and nothing
 else in the LSU reads them.
 
+With ``CslCfgA`` the tables and records hold about 36,000 flops, most of
+them in the bank counters (12,288) and the SSIT (8,192). Each update port
+reads the counter it writes, so an update is a read-modify-write within one
+cycle.
+
 All three predictors are indexed from one PC key. With *K* the largest of
 the three index widths (10 for ``CslCfgA`` and ``CslCfgB``), the key is
 PC[*K*:1] XOR PC[2\ *K*:\ *K* + 1]. A table of 2\ :sup:`n` entries uses the
