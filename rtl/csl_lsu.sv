@@ -121,7 +121,6 @@ module csl_lsu
   logic [Banks-1:0] release_valid;
   logic [Banks-1:0] release_data;
   logic [Banks-1:0] load_ok;
-  logic ssbd;
 
   // Misses, fills and probes
   logic [Banks-1:0] miss_valid;
@@ -339,9 +338,6 @@ module csl_lsu
     assign ev_store[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_STORE);
     assign ev_check_wait[bank] = check_rsp_valid[bank] && check_rsp[bank].wait_store;
   end
-
-  // Speculative store bypass stays enabled until the control unit drives it
-  assign ssbd = 1'b0;
 
   // Second-level store buffer
   csl_stb2 #(
