@@ -57,6 +57,9 @@ class CoreConfig:
     commit_delay: int = 0
     check_values: bool = True
     await_prediction: bool = True
+    # Follow predict_o on issue; otherwise the core keeps its own bank choice
+    # and the predictions are only counted
+    use_predictions: bool = False
 
 
 @dataclass
@@ -556,8 +559,14 @@ class CoreModel(Component):
             prediction = PREDICT_SLOT.unpack(words[slot])
             if not prediction.valid or uop.state == PENDING:
                 continue
-            uop.prediction = prediction
             self.stats["predictions"] += 1
+            if not self.config.use_predictions:
+                if not (uop.op.is_store and prediction.nfs):
+                    self.stats["bank_predictions"] += 1
+                    if prediction.bank == bank_of(uop.op.va, self.config.banks):
+                        self.stats["bank_predictions_right"] += 1
+                continue
+            uop.prediction = prediction
             uop.history.append(("predict", self.env.cycle, prediction.bank, prediction.nfs, prediction.wait_valid))
             if prediction.wait_valid and uop.is_load:
                 self.stats["store_set_waits"] += 1

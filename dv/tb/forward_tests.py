@@ -465,7 +465,7 @@ async def stb1_coverage(dut):
 async def predicted_stream(dut):
     """The generated stream issued by the core's use of predict_o."""
     seed = seeded(42)
-    config = CoreConfig(mispredict=0.0, dispatch_rate=0.9, issue_rate=0.9, commit_rate=0.8)
+    config = CoreConfig(mispredict=0.0, dispatch_rate=0.9, issue_rate=0.9, commit_rate=0.8, use_predictions=True)
     harness, core, monitor = await coverage_run(dut, seed, "predicted_stream", config, use_discipline=False, count=2000)
     harness.log.info("predictors: %s", core.prediction_summary())
     stats = core.stats
