@@ -42,7 +42,17 @@ for item in "${tests[@]}"; do
     COCOTB_RANDOM_SEED=$seed \
     poppy sim -Irtl -f "rtl/csl_lsu_$variant.f" -f rtl/csl_sim.f dv/tb/csl_lsu_tb.sv --top csl_lsu_tb --seed "$seed" \
     --timescale 1ns/1ps -vpi "$vpi" >"$build/$module.$test.log" 2>&1 || true
-  if python3 - "$results" <<'PY'
+  # Poppy reports a failed assertion or $error on a line of its own and goes on,
+  # so such a line fails the test as a cocotb failure does
+  log=$build/$module.$test.log
+  if grep -q -E "^(ERROR|FATAL): " "$log"; then
+    echo "sim_tb: $module:$test: the simulator reported $(grep -c -E '^(ERROR|FATAL): ' "$log") assertion or error lines"
+    grep -E "^(ERROR|FATAL): " "$log" | sort | uniq -c | sort -rn | head -5
+    simulator_errors=1
+  else
+    simulator_errors=0
+  fi
+  if [ "$simulator_errors" -eq 0 ] && python3 - "$results" <<'PY'
 import sys
 import xml.etree.ElementTree as et
 try:
@@ -58,8 +68,8 @@ PY
     echo "sim_tb: $module:$test passed"
   else
     failed=$((failed + 1))
-    echo "sim_tb: $module:$test failed (log in $build/$module.$test.log)"
-    grep -E "FAIL|Error|error|assert" "$build/$module.$test.log" | head -20 || true
+    echo "sim_tb: $module:$test failed (log in $log)"
+    grep -E "FAIL|Error|error|assert" "$log" | head -20 || true
   fi
 done
 echo "sim_tb: $passed passed, $failed failed"
