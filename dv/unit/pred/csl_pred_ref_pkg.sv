@@ -5,19 +5,19 @@ package csl_pred_ref_pkg;
 
   // Inputs of one cycle, as the unit sees them
   typedef struct {
-    logic                                 fire;
-    csl_dispatch_t                        dispatch;
-    csl_dispatch_rsp_t                    ids;
-    csl_e3_t        [SLICES-1:0]          e3;
-    logic           [SLICES-1:0]          check_valid;
-    csl_check_rsp_t [SLICES-1:0]          check;
-    logic           [SLICES-1:0]          order_valid;
-    lq_id_t         [SLICES-1:0]          order_lq_id;
-    sq_id_t         [SLICES-1:0]          order_sq_id;
-    int unsigned                          commit_loads;
-    int unsigned                          commit_stores;
-    logic                                 flush;
-    sq_id_t                               flush_sq_id;
+    logic                        fire;
+    csl_dispatch_t               dispatch;
+    csl_dispatch_rsp_t           ids;
+    csl_e3_t [SLICES-1:0]        e3;
+    logic [SLICES-1:0]           check_valid;
+    csl_check_rsp_t [SLICES-1:0] check;
+    logic [SLICES-1:0]           order_valid;
+    lq_id_t [SLICES-1:0]         order_lq_id;
+    sq_id_t [SLICES-1:0]         order_sq_id;
+    int unsigned                 commit_loads;
+    int unsigned                 commit_stores;
+    logic                        flush;
+    sq_id_t                      flush_sq_id;
   } cycle_in_t;
 
   class pred_ref;
@@ -34,13 +34,13 @@ package csl_pred_ref_pkg;
     bit          variant_b;
 
     // Tables
-    int unsigned counter[];
-    int unsigned history[2];
-    int unsigned nfs_counter[];
-    bit          ssit_valid[];
-    int unsigned ssit_set[];
-    bit          lfst_valid[];
-    sq_id_t      lfst_sq_id[];
+    int unsigned counter         [];
+    int unsigned history         [2 ];
+    int unsigned nfs_counter     [];
+    bit          ssit_valid      [];
+    int unsigned ssit_set        [];
+    bit          lfst_valid      [];
+    sq_id_t      lfst_sq_id      [];
 
     // Records
     typedef struct {
@@ -106,7 +106,7 @@ package csl_pred_ref_pkg;
       foreach (nfs_counter[e]) nfs_counter[e] = 0;
       foreach (ssit_valid[e]) begin
         ssit_valid[e] = 0;
-        ssit_set[e] = 0;
+        ssit_set[e]   = 0;
       end
       foreach (lfst_valid[e]) begin
         lfst_valid[e] = 0;
@@ -176,7 +176,7 @@ package csl_pred_ref_pkg;
       k = key & mask;
       if (table_id == 0) return k;
       if (table_id == 1) return k ^ hist;
-      rotated = ((k << 1) | (k >> (n - 1))) & mask;
+      rotated  = ((k << 1) | (k >> (n - 1))) & mask;
       reversed = 0;
       for (int b = 0; b < n; b++) begin
         if (hist[b]) reversed |= 1 << (n - 1 - b);
@@ -213,7 +213,7 @@ package csl_pred_ref_pkg;
           csl_dispatch_slot_t slot;
           int unsigned key;
           slot = in.dispatch.slot[k];
-          key = key_of(slot.pc);
+          key  = key_of(slot.pc);
           if (slot.valid && (slot.op inside {MEM_LOAD, MEM_STORE})) begin
             int unsigned bank;
             bank = 0;
@@ -227,7 +227,7 @@ package csl_pred_ref_pkg;
             end
             next_expected.slot[k].bank = variant_b ? 2'(bank << 1) : 2'(bank);
             if (slot.op == MEM_STORE) begin
-              next_expected.slot[k].nfs = nfs_counter[key % nfs_entries] == 7;
+              next_expected.slot[k].nfs = nfs_counter[key%nfs_entries] == 7;
             end else begin
               int unsigned index;
               index = key % set_entries;
@@ -291,7 +291,8 @@ package csl_pred_ref_pkg;
           if (dir[e] == 0 && counter[e] > 0) counter_next[e] = counter[e] - 1;
         end
         foreach (retired[p]) begin
-          if (retired[p].nfs_valid) nfs_dir[retired[p].record.key % nfs_entries] = retired[p].record.needed;
+          if (retired[p].nfs_valid)
+            nfs_dir[retired[p].record.key%nfs_entries] = retired[p].record.needed;
         end
         foreach (nfs_dir[e]) begin
           if (nfs_dir[e]) nfs_next[e] = 0;
@@ -302,7 +303,7 @@ package csl_pred_ref_pkg;
             int unsigned load_index;
             int unsigned store_index;
             int unsigned set;
-            load_index = retired[p].record.load_key % set_entries;
+            load_index  = retired[p].record.load_key % set_entries;
             store_index = retired[p].record.key % set_entries;
             if (ssit_valid[load_index] && ssit_valid[store_index]) begin
               set = (ssit_set[load_index] < ssit_set[store_index]) ? ssit_set[load_index]
@@ -337,7 +338,7 @@ package csl_pred_ref_pkg;
           lq_id = next_lq(lq_id);
         end
         lq_head = lq_id;
-        sq_id = sq_head;
+        sq_id   = sq_head;
         for (int c = 0; c < in.commit_stores; c++) begin
           retired_t r;
           r.record = sq_record[sq_id[SQ_IDX_W-1:0]];
@@ -417,7 +418,7 @@ package csl_pred_ref_pkg;
             r.wrap = in.ids.slot[k].sq_id[SQ_ID_W-1];
             sq_next[in.ids.slot[k].sq_id[SQ_IDX_W-1:0]] = r;
           end
-          if (slot.valid && (slot.op == MEM_STORE) && ssit_valid[r.key % set_entries]) begin
+          if (slot.valid && (slot.op == MEM_STORE) && ssit_valid[r.key%set_entries]) begin
             lfst_next_valid[ssit_set[r.key%set_entries]] = 1;
             lfst_next_sq_id[ssit_set[r.key%set_entries]] = in.ids.slot[k].sq_id;
           end
@@ -446,7 +447,7 @@ package csl_pred_ref_pkg;
 
     // Prediction of a lone slot from the current tables, for directed checks
     function int unsigned nfs_of(logic [63:0] pc);
-      return nfs_counter[key_of(pc) % nfs_entries];
+      return nfs_counter[key_of(pc)%nfs_entries];
     endfunction
   endclass
 

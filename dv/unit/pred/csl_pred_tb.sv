@@ -281,7 +281,8 @@ module csl_pred_tb;
 
   function automatic int find_uop(lq_id_t lq_id, sq_id_t sq_id, mem_op_e op);
     foreach (in_flight[i]) begin
-      if (in_flight[i].op == op && in_flight[i].lq_id == lq_id && in_flight[i].sq_id == sq_id) return i;
+      if (in_flight[i].op == op && in_flight[i].lq_id == lq_id && in_flight[i].sq_id == sq_id)
+        return i;
     end
     return -1;
   endfunction
@@ -357,7 +358,8 @@ module csl_pred_tb;
     pc = 64'h0000_0000_8000_1234;
     $display("directed: bank learning");
     predict_group('{MEM_LOAD}, '{pc}, '{64'h10c0}, seen_a, seen_b);
-    expect_true(seen_a.slot[0].valid && seen_a.slot[0].bank == 2'd0, "untrained load predicts bank 0");
+    expect_true(seen_a.slot[0].valid && seen_a.slot[0].bank == 2'd0,
+                "untrained load predicts bank 0");
     drain_program();
     repeat (40) lone_uop(MEM_LOAD, pc, 64'h20c0, 1'b0);
     predict_group('{MEM_LOAD}, '{pc}, '{64'h20c0}, seen_a, seen_b);
@@ -408,7 +410,7 @@ module csl_pred_tb;
     value = idle();
     add_group(value, '{MEM_STORE, MEM_LOAD}, '{store_pc, load_pc}, '{64'h4000, 64'h4000});
     store = in_flight[in_flight.size()-2];
-    load = in_flight[in_flight.size()-1];
+    load  = in_flight[in_flight.size()-1];
     run_cycle(value);
     value = idle();
     add_e3(value, 2, load, 1'b0);
@@ -544,18 +546,23 @@ module csl_pred_tb;
     return uop.pc[3];
   endfunction
 
-  function automatic int unsigned pick_in_flight(bit want_store, int unsigned first, output bit found,
-                                                 input int want_forward = -1);
+  function automatic int unsigned pick_in_flight(bit want_store, int unsigned first,
+                                                 output bit found, input int want_forward = -1);
     int unsigned candidates[$];
     for (int i = first; i < in_flight.size(); i++) begin
-      if ((want_store ? is_sq_op(in_flight[i].op) : is_lq_op(in_flight[i].op)) &&
-          (want_forward < 0 || forwards(in_flight[i]) == want_forward[0])) begin
+      if ((want_store ? is_sq_op(
+              in_flight[i].op
+          ) : is_lq_op(
+              in_flight[i].op
+          )) && (want_forward < 0 || forwards(
+              in_flight[i]
+          ) == want_forward[0])) begin
         candidates.push_back(i);
       end
     end
     found = candidates.size() != 0;
     if (!found) return 0;
-    return candidates[$urandom_range(0, candidates.size() - 1)];
+    return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
   task automatic random_cycle(int unsigned flush_percent);
@@ -581,13 +588,13 @@ module csl_pred_tb;
             int unsigned store;
             sq_id_t source;
             bit stale;
-            stale = $urandom_range(0, 1);
-            store = pick_in_flight(1'b1, 0, found, stale ? 0 : 1);
+            stale  = $urandom_range(0, 1);
+            store  = pick_in_flight(1'b1, 0, found, stale ? 0 : 1);
             source = in_flight[store].sq_id ^ {stale, {SQ_IDX_W{1'b0}}};
             if (found && stale) seen_stale++;
             for (int y = 0; y < GRANULE_BYTES; y++) begin
               if (found && $urandom_range(0, 2) == 0) begin
-                value.e3[b].fwd.stb1[y] = 1'b1;
+                value.e3[b].fwd.stb1[y]  = 1'b1;
                 value.e3[b].fwd.sq_id[y] = source;
               end
             end
@@ -603,7 +610,8 @@ module csl_pred_tb;
         value.check[b].pass = $urandom_range(0, 1);
         value.check[b].wait_store = !value.check[b].pass && found;
         if (committed_stores.size() != 0 && $urandom_range(0, 3) == 0) begin
-          value.check[b].wait_sq_id = committed_stores[$urandom_range(0, committed_stores.size()-1)];
+          value.check[b].wait_sq_id =
+              committed_stores[$urandom_range(0, committed_stores.size()-1)];
         end else begin
           value.check[b].wait_sq_id = in_flight[store].sq_id ^ {stale, {SQ_IDX_W{1'b0}}};
         end
@@ -613,10 +621,11 @@ module csl_pred_tb;
         int unsigned load;
         bit found_load;
         store = pick_in_flight(1'b1, 0, found);
-        load = pick_in_flight(1'b0, 0, found_load);
+        load  = pick_in_flight(1'b0, 0, found_load);
         if (found && found_load) begin
           value.order_valid[b] = 1'b1;
-          value.order_sq_id[b] = in_flight[store].sq_id;
+          value.order_sq_id[b] = in_flight[store].sq_id ^
+              {$urandom_range(0, 3) == 0, {SQ_IDX_W{1'b0}}};
           value.order_lq_id[b] = in_flight[load].lq_id;
         end
       end
@@ -632,16 +641,18 @@ module csl_pred_tb;
       int unsigned size;
       int unsigned loads;
       int unsigned stores;
-      size = $urandom_range(1, 4);
-      loads = 0;
+      size   = $urandom_range(1, 4);
+      loads  = 0;
       stores = 0;
       for (int k = 0; k < size; k++) begin
         int unsigned s;
         s = $urandom_range(0, Sites - 1);
         op.push_back(site[s].op);
         pc.push_back(site[s].pc);
-        va.push_back(site[s].base + 64'(site[s].stride * site[s].count) +
-                     ((site[s].stride == 0 && $urandom_range(0, 7) == 0) ? 64'h40 : 64'h0));
+        va.push_back(
+            site[s].base + 64'(site[s].stride * site[s].count) +
+                     ((site[s].stride == 0 && $urandom_range(
+            0, 7) == 0) ? 64'h40 : 64'h0));
         site[s].count++;
         loads += is_lq_op(site[s].op);
         stores += is_sq_op(site[s].op);
