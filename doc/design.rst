@@ -304,7 +304,9 @@ was right are moved. If it was wrong, all three are moved. The indices are
 those recorded at dispatch. The actual bit is then shifted into *h* at bit
 0. The retiring µops of a cycle are taken in order: loads oldest first, then
 stores oldest first. When several of them move one counter, the last of
-them in that order sets the direction and the counter moves one step.
+them in that order sets the direction and the counter moves one step. Only
+``MEM_LOAD`` and ``MEM_STORE`` train, and a µop whose first part never
+reached E3 neither trains nor enters the history.
 
 Non-forwarding store predictor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
