@@ -440,10 +440,10 @@ module csl_pred
       load_key_q <= '0;
     end else begin
       lq_head_q <= (commit_loads_i == '0) ? lq_head_q : lq_inc(
-          retire_lq_id[commit_loads_i-3'd1], LqEntries
+          retire_lq_id[2'(commit_loads_i-3'd1)], LqEntries
       );
       sq_head_q <= (commit_stores_i == '0) ? sq_head_q : sq_inc(
-          retire_sq_id[commit_stores_i-2'd1], SqEntries
+          retire_sq_id[1'(commit_stores_i-2'd1)], SqEntries
       );
       retire_q <= retire_d;
       nfs_train_q <= nfs_train_d;
