@@ -339,7 +339,7 @@ module csl_pred
     end
   end
 
-  // SQ records, also marked by forwarding and ordering violations
+  // SQ records, 4 allocation, 4 resolve, 36 mark and 4 report write ports, 2 retire read ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_train <= '0;
