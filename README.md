@@ -134,8 +134,14 @@ is not built, with its reason.
 - The STB2 unit testbench and its reference model were written by the same
   designer, so that model is not independent. Mutant 33 (the written-store
   window ignoring PA bit 55) survives its test.
-- The mutant table was first run before it was committed. Mutants run
-  outside CI; `dv/mutants/ci_units.txt` lists no unit yet.
+- The mutant table was first run before it was committed. The mutants of
+  agu, dtlb, mshr, l2_port, drain, ctl and dbank run in CI
+  (`dv/mutants/ci_units.txt`), and all 19 of their rows are killed. Those of
+  stb2 and lq do not run in CI yet.
+- Room that a pop frees in a reroute queue reaches issue readiness one cycle
+  later, because readiness is registered and the pops come late from the
+  bank arbiters. Reroute-heavy traffic is therefore withheld somewhat more
+  often than the queue depth requires.
 - The top-level tests also run in four-state simulation (`make
   test-top-sim`, outside CI): 19 of 21 pass, and `alias_probe` and
   `check_latency` fail as under Verilator. Variant B has been linted and
