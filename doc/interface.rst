@@ -382,8 +382,11 @@ the whole group or none of it. The core must not assert
      - Program counter of the instruction
 
 ``dispatch_ready_o`` is never asserted when the LQ or STB2 lacks an entry
-for an operation of the group. It is asserted in every cycle outside reset
-in which the LQ and STB2 each have four or more free entries. In between, it
+for an operation of the group, or when the atomics unit lacks a record for
+an LR, SC, AMO, FENCE or FENCE.TSO of the group. The atomics unit holds eight
+records. ``dispatch_ready_o`` is asserted in every cycle outside reset in
+which the LQ, STB2 and the atomics unit each have four or more free entries.
+In between, it
 may depend on the group offered in the same cycle. The core must not make
 ``dispatch_valid_i`` depend on ``dispatch_ready_o``.
 
@@ -399,8 +402,11 @@ prediction for slot *k*: bank, non-forwarding store bit and a store-set wait
 ``predict_o`` is held at zero, so every ``valid`` is 0 and the core uses its
 own bank prediction.
 
-In this release the core must dispatch only ``MEM_LOAD`` and ``MEM_STORE``.
-The other operations are described under Not in this release.
+An LR, SC or AMO must have size ``SIZE_W`` or ``SIZE_D``, and its
+``is_unsigned`` is ignored. ``amo_op`` is read for an AMO only, and
+``fence_pred`` and ``fence_succ`` for a FENCE only. See Atomics and fences
+under Memory model for how these operations execute, and Not in this release
+for what this build accepts.
 
 Issue
 -----
@@ -460,7 +466,15 @@ involved.
 dispatch. Its identifiers, size and sign must match its dispatch. A µop
 accepted in the cycle of a flush that removes its entry is discarded.
 
+An LR is issued like a load (``is_store`` = 0). An SC is issued like a
+store, with its data in ``store_data``. An AMO is issued with ``is_store`` =
+1 on the port of its bank, with its operand in the low ``size`` bytes of
+``store_data`` and ``nfs`` = 0. Fences are not issued. The identifiers of
+each are those returned at its dispatch.
+
 Loads and stores of any alignment are performed without an exception. An
+LR, SC or AMO whose address is not a multiple of its size raises an
+address-misaligned exception and is not performed. An
 access that crosses an
 aligned 8-byte granule is performed as two parts, which may lie in two lines,
 two banks or two pages.
@@ -492,7 +506,9 @@ these:
 The data then comes in a later return with ``cancel`` = 0, on any port,
 unless the load completes with an exception. Cancelled returns may also
 appear for the parts of a split load and for replays, and they carry no
-data. In one cycle at most one non-cancelled return names a given
+data. Returns that name the ``lq_id`` of an LR or AMO carry no meaning, and
+you must ignore them. Their values come on ``complete_o.other``. In one
+cycle at most one non-cancelled return names a given
 ``lq_id``. The value of a load is its last non-cancelled return before its completion on
 ``complete_o.load``. A load removed by a flush in cycle *t* has no return
 after cycle *t*.
@@ -502,8 +518,9 @@ Completion
 
 ``complete_o.load[k]`` and ``complete_o.other[k]`` are four slots each, and
 the slot number carries no meaning. Completions come in any order. Every
-dispatched LQ operation and store completes exactly once unless a flush
-removes it first.
+dispatched µop completes exactly once unless a flush removes it first. Loads
+complete on ``complete_o.load``. Stores, LR, SC, AMO and fences complete on
+``complete_o.other``.
 
 .. list-table:: ``csl_complete_slot_t``
    :header-rows: 1
@@ -529,7 +546,8 @@ removes it first.
      - Virtual address of the first byte of the faulting part
    * - ``value``
      - 64
-     - Carries no meaning for loads and stores
+     - Value of an LR or AMO, sign-extended from its size, or the result
+       of an SC (0 for success, 1 for failure). 0 for stores and fences
 
 A load completes on ``complete_o.load`` once its STB2 check has passed and
 no part of it is outstanding. A load that hits its predicted bank and
@@ -561,8 +579,19 @@ store finish first: a redispatch request that a store causes is presented on
      - 5
      - not applicable
      - L2
+   * - LR, SC or AMO address not a multiple of its size
+     - 4
+     - 6
+     - LSU
+   * - AMO_RESP with ``error`` set
+     - not applicable
+     - 7
+     - L2
 
-When both parts of a split access fault, the first part is reported.
+An LR takes the causes of a load, and an SC or AMO those of a store,
+including the Sv48 permissions of a store. When both parts of a split
+access fault, the first part is reported. A misaligned LR, SC or AMO is
+reported before translation and has ``tval`` set to its address.
 
 Commit
 ------
@@ -586,7 +615,8 @@ Commit
        completed without an exception in an earlier cycle
    * - ``go``
      - 1
-     - The µop at the ROB head (AMO, LR, SC or fence) may execute
+     - The LR, SC, AMO, FENCE or FENCE.TSO named by ``go_rob_id`` is the
+       oldest µop in the ROB and may execute
    * - ``go_rob_id``
      - 9
      - ROB id of that µop
@@ -595,6 +625,15 @@ A committed store is never removed by a flush. It reaches the L2 later
 (see Drain and write acknowledgements under Memory model). The core never
 commits a µop that completed with an exception. It takes the trap and
 flushes it.
+
+The core asserts ``go`` for exactly one cycle for each dispatch of an LR,
+SC, AMO, FENCE or FENCE.TSO, once the µop is the oldest in the ROB, every
+older LQ operation has retired and every older store is committed. ``go``
+may come before the µop is issued, and is never given to a µop that has
+completed with an exception. Between ``go`` and the completion of the µop,
+the core must not flush it. After the completion, an LR or AMO is retired
+with ``commit_i.loads`` and an SC is committed with ``commit_i.stores``, like
+any other LQ operation or store. A fence needs no count.
 
 Redispatch and flush
 --------------------
@@ -829,7 +868,9 @@ Requests
    * - ``amo_op``, ``amo_size``, ``amo_offset``, ``amo_operand``
      - 4, 2, 6, 64
      - AMO
-     - Operation, size, byte offset in the line and operand
+     - Operation, size (``SIZE_W`` or ``SIZE_D``), byte offset of the
+       naturally aligned word in the line, and operand in the low ``size``
+       bytes
    * - ``aq``, ``rl``
      - 1, 1
      - AMO
@@ -838,6 +879,11 @@ Requests
 The LSU keeps at most one READ outstanding per line and per MSHR. It sends
 no READ for a line while the drain holds stores to that line that the L2 has
 not accepted. It sends no request while ``link_ready_i`` is low.
+
+At most one AMO is outstanding. The LSU sends an AMO only when no READ of its
+line is outstanding, and sends no READ of that line from then until the
+AMO_RESP arrives. The WRITE of a successful SC carries the SC's bytes only
+and is acknowledged like any other WRITE.
 
 Responses
 ~~~~~~~~~
@@ -869,14 +915,15 @@ Responses
    * - ``data``
      - 512
      - FILL, AMO_RESP
-     - Line data, or the old value of an AMO in its bytes at
-       ``amo_offset``
+     - Line data, or the old value of an AMO in its ``amo_size`` bytes at
+       ``amo_offset`` of the request
    * - ``error``
      - 1
      - FILL, WRITE_ACK, AMO_RESP
      - The L2 could not perform the request
 
-The L2 sends one FILL per READ and one WRITE_ACK per WRITE. A probe accepted in cycle *t* is
+The L2 sends one FILL per READ, one WRITE_ACK per WRITE and one AMO_RESP per
+AMO. A probe accepted in cycle *t* is
 acknowledged by a ``probe_ack_o`` pulse in cycle *t* + 1 or later, after the
 L1 copy of the line (if any) has been invalidated and the LQ has been
 searched for loads of the line. Acknowledgements come in probe order, one
@@ -912,6 +959,10 @@ testbench L2 model must keep them.
    once that PROBE has been acknowledged as well.
 #. The L2 accepts requests without waiting for probe acknowledgements, and
    the LSU accepts responses without waiting to send requests.
+#. The L2 performs an AMO when it accepts it, like a WRITE of this LSU, and
+   returns the old value in AMO_RESP. It sends no PROBE to this LSU for its
+   own AMO, and from then on it records no L1 copy of the line. An AMO_RESP
+   with ``error`` set means that memory was not changed.
 #. The L2 sends no response while ``link_ready_i`` is low.
 
 The LSU keeps these rules on its side:
@@ -1158,6 +1209,109 @@ not retired and is hit by the search is squashed (a redispatch from it) when:
 * in RVWMO, an older load to the same line has not performed;
 * in TSO, any older load has not performed.
 
+The invalidation of an AMO and the WRITE of a successful SC search the LQ
+in the same way (see Atomics and fences).
+
+Atomics and fences
+~~~~~~~~~~~~~~~~~~
+
+LR, SC, AMO, FENCE and FENCE.TSO execute one at a time, at the head of the
+ROB, when ``commit_i.go`` names them. Each is recorded by the atomics unit at
+dispatch. An LR, SC or AMO also takes its LQ or STB2 entry and is issued to
+give its address, data or operand, before or after ``go``. After ``go`` the
+µop waits for its address and for the events in the table, then acts and
+completes on ``complete_o.other``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 30 20
+
+   * - µop
+     - Waits after ``go`` for
+     - Then
+     - Completes with ``value``
+   * - FENCE with W in ``fence_pred`` and R in ``fence_succ``
+     - nothing
+     - Places a drain barrier, then waits until every older store has its
+       WRITE_ACK
+     - 0
+   * - Other FENCE, FENCE.TSO
+     - nothing
+     - Places a drain barrier
+     - 0
+   * - LR
+     - Its address. With ``rl``, every older store has its WRITE_ACK
+     - Reads its word through the load path and sets the reservation
+     - Loaded value
+   * - SC
+     - Its address and data, and every older store has its WRITE_ACK
+     - Succeeds if the reservation names its line and sends a WRITE, or
+       fails at once. Clears the reservation either way
+     - 0 once the WRITE is accepted, or 1
+   * - AMO
+     - Its address and operand, every older store has its WRITE_ACK, and no
+       READ of its line is outstanding
+     - Invalidates its line in the L1 under every alias, searches the LQ and
+       sends the AMO
+     - Old value from AMO_RESP
+
+For a FENCE, ``FENCE_I`` counts as R and ``FENCE_O`` as W. A µop with
+``rl`` set also places a drain barrier after ``go``. Every store committed
+before ``go`` lies in front of the barrier, and stores committed later are
+never merged into an entry in front of it nor written before it. A fence
+that waits for nothing completes no later than cycle 4 after ``go``, plus
+one cycle for each cycle in which all four ``complete_o.other`` slots carry
+stores. The other rows complete within the same delay after the event they
+wait for.
+
+An LR, SC or AMO that raises an exception (misaligned, translation fault)
+completes with it as soon as it is known, without waiting for ``go``, and
+has no other effect. An AMO whose AMO_RESP carries ``error`` completes with a
+store access fault (cause 7).
+
+Reservation
+   The reservation names one 64-byte line by its PA. An LR sets it when it
+   completes. It is cleared by a PROBE of the line accepted on the response
+   channel, by any SC, by another LR, by a fill into the set that holds the
+   line (a possible eviction), and by reset. A PROBE of the line accepted in
+   the cycle in which an SC decides makes the SC fail. The value of an LR is
+   read after its ``go`` or, if it was read earlier, no PROBE of its line
+   has been accepted since then, so the value and the reservation always
+   start together.
+
+Successful SC
+   From the cycle in which an SC decides to succeed until the L2 accepts its
+   WRITE, ``probe_ack_o`` is withheld for any PROBE of the SC's line, and so
+   for every later PROBE as well. The remote write is therefore ordered
+   after the SC. Once the core commits the SC, its bytes enter the bank write
+   buffer and younger loads see them. A failed SC changes neither the L2 nor
+   the cache, and a younger load of its bytes returns the older value.
+
+Loads around an AMO or SC
+   The invalidation of an AMO, and a successful SC when its WRITE is
+   accepted, search the LQ for loads of the line as a PROBE does. While the
+   AMO or SC is incomplete, every younger performed load of the line is
+   squashed, so no younger load keeps a value from before the AMO or SC.
+   Younger loads that read the line after the invalidation miss, and their
+   READ waits for the AMO_RESP. STB2 checks loads against an SC like any
+   store, and SC data is never forwarded.
+
+Acquire
+   An LR, SC or AMO with ``aq`` set counts as an acquire for the squash
+   rules under Probes and squashes until it completes. Every AMO, and every
+   fence, counts likewise.
+
+Flush
+   An LR or AMO is removed by a flush like an LQ operation, and an SC like a
+   store. A fence is removed when its load boundary is younger than
+   ``flush_i.lq_id`` or its store boundary is younger than
+   ``flush_i.sq_id``. A fence whose two boundaries equal the flush
+   identifiers is kept, because the LSU cannot tell whether it lies in front
+   of the first removed µop. If the core did remove it, the LSU drops the
+   record when a later µop with the same ROB id is dispatched or when
+   ``go`` names another µop. Until then it counts as an incomplete fence,
+   which can cause extra squashes and nothing else.
+
 Where requests meet
 -------------------
 
@@ -1261,6 +1415,27 @@ outcome may be observed, and a test must accept both.
      - The lookup may use the removed entry. The order is free.
    * - Store merging into a drain entry that is being written
      - The store does not merge and opens a new entry, written after it.
+   * - SC decision and PROBE of its line accepted in one cycle
+     - The SC fails.
+   * - PROBE of the line of a successful SC before its WRITE is accepted
+     - The acknowledgement waits until the WRITE is accepted, so the remote
+       write follows the SC.
+   * - LR read and a PROBE of its line before ``go``
+     - The LR reads again after ``go`` and returns the later value.
+   * - Two LRs
+     - The later one in program order holds the reservation.
+   * - AMO and an outstanding READ of its line
+     - The AMO waits for the FILL and then invalidates the line.
+   * - AMO and a younger load of its line
+     - The load returns the value after the AMO, either by missing and
+       waiting for the AMO_RESP or by being squashed.
+   * - SC and a younger load of its bytes
+     - The load waits until the SC leaves STB2, then returns the SC's bytes
+       if it succeeded and the older value if it failed.
+   * - ``go`` before the µop is issued
+     - The µop executes once its address is known.
+   * - FENCE and stores committed before its ``go``
+     - Every such store is in front of the barrier.
    * - Counter event and counter read in one cycle
      - The read returns the value with or without the event. The order is
        free.
@@ -1321,17 +1496,8 @@ Bank configuration register
    active banks.
 
 Atomics and fences
-   LR, SC, AMO, FENCE and FENCE.TSO execute at the head of the ROB when
-   ``commit_i.go`` names them. A FENCE with W in its predecessor set and R
-   in its successor set completes once every older store has its
-   WRITE_ACK, and other fences once their drain barrier is placed. An AMO
-   waits for older stores to be acknowledged and for no MSHR to be open on
-   its line, invalidates its L1 copy, searches the LQ as a probe does, and is
-   performed by the L2 (``L2_AMO`` and ``L2_AMO_RESP``). No READ for that
-   line is sent until the AMO_RESP arrives. An SC with its reservation
-   sends a WRITE, and the LSU holds back the acknowledgement of a probe to
-   that line until the WRITE is accepted. Misaligned LR, SC and AMO raise
-   an address-misaligned exception (causes 4 and 6).
+   They are specified under Memory model, but this build does not accept
+   them yet. The core must dispatch only ``MEM_LOAD`` and ``MEM_STORE``.
 
 STB1, predictors and variant B replication
    STB1 forwarding with its ``skip_stb1`` recovery, the bank, store-set and
