@@ -1,6 +1,7 @@
 # Build, run in Spike and convert to a dispatch stream
 
 import argparse
+import fcntl
 import json
 import pathlib
 import re
@@ -335,20 +336,30 @@ def make_stream(name, out=None, source=None, timeout=SPIKE_TIMEOUT):
     if code != 0:
         raise FlowError(f"{name}: Spike exited with code {code}, which the program returned or its trap handler set")
     stream = convert(name, log_path, elf, code)
-    with open(out / "stream.json", "w") as handle:
+    # Replace the stream in one step, because parallel tests may be reading it
+    partial = out / "stream.json.partial"
+    with open(partial, "w") as handle:
         json.dump(stream.to_json(), handle)
+    partial.replace(out / "stream.json")
     return stream
 
 
 def load_stream(name, out=None):
-    """Read a converted stream, making it first when it is missing or older than its inputs."""
+    """Read a converted stream, making it first when it is missing or older than its inputs.
+
+    Parallel tests ask for the same programs, so one caller at a time makes a
+    stream and the others then read it.
+    """
     out = out or BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
     path = out / "stream.json"
     inputs = [source_of(name), HERE / "link.ld", HERE / "crt0.S", pathlib.Path(__file__)]
-    if not path.exists() or any(p.stat().st_mtime > path.stat().st_mtime for p in inputs):
-        return make_stream(name, out)
-    with open(path) as handle:
-        return SpikeStream.from_json(json.load(handle))
+    with open(out / "stream.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not path.exists() or any(p.stat().st_mtime > path.stat().st_mtime for p in inputs):
+            return make_stream(name, out)
+        with open(path) as handle:
+            return SpikeStream.from_json(json.load(handle))
 
 
 def main(argv=None):

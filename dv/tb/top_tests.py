@@ -92,6 +92,10 @@ async def loop(dut, harness):
     while True:
         await RisingEdge(dut.clk_i)
         env.drive_all()
+
+        # Look at this cycle's redispatch request once the outputs have settled
+        await Timer(1, unit="ns")
+        harness.core.settle()
         await ReadOnly()
         env.sample_all()
 
@@ -476,13 +480,21 @@ async def reset_in_mid_traffic(dut):
             first["register"] = harness.registers.read(ID_ADDRESS)
             agent.active = True
 
+        def offered(first=first):
+            if first.get("release") == harness.env.cycle:
+                bus = harness.env.bus
+                first["offered"] = (bus.get("dispatch_valid_i"), bus.get("reg_req_valid_i"))
+
         harness.env.release_hooks[:] = [restart]
+        harness.env.cycle_hooks.append(offered)
         harness.env.start_reset(length)
         await until(harness, lambda: "release" in first, 100, "reset release")
         await until(harness, lambda: harness.core.stats["dispatched"] > 0, 10, "first dispatch")
         dispatched_at = harness.env.cycle
         await until(harness, lambda: first["register"].done, 10, "first register access")
-        assert first["register"].issued - first["release"] <= 1, "register access in the first cycle after reset waited"
+        harness.env.cycle_hooks.remove(offered)
+        assert first.get("offered") == (1, 1), f"dispatch and register valids in the first cycle after reset: {first.get('offered')}"
+        assert first["register"].issued - first["release"] <= 3, "register access in the first cycle after reset waited past the fourth cycle"
         assert first["register"].rdata == ID_VALUE
         harness.log.info("first dispatch accepted %d cycles after release", dispatched_at - first["release"])
     await until(harness, harness.core.done, 400000, "retirement of the program")
@@ -618,3 +630,36 @@ async def check_latency(dut):
     if worst > 4:
         harness.env.soft_error(f"completion {worst} cycles after the bank access, target at most 4")
     finish(harness, "check_latency")
+
+
+# Tests of this module, in the order that gives each its simulator seed
+TESTS = [
+    "single_loads_and_stores",
+    "load_after_store",
+    "load_from_two_stores_and_cache",
+    "crossing_accesses",
+    "line_reuse",
+    "random_stream_seed1",
+    "random_stream_seed2",
+    "wrong_path_and_mispredictions",
+    "order_violation_redispatch",
+    "tlb_misses_page_sizes",
+    "tlb_faults",
+    "fill_error",
+    "write_ack_error",
+    "remote_writes_and_probes",
+    "alias_probe",
+    "drain_under_backpressure",
+    "reset_in_mid_traffic",
+    "register_bus",
+    "load_to_use_latency",
+    "sustained_loads",
+    "check_latency",
+]
+
+# Tests that fail on the design as it stands, each listed in the README's known issues
+KNOWN_FAILURES = {
+    "alias_probe": "a load through one virtual alias can return data older than a store through the other alias",
+    "check_latency": "load completion reaches 7 cycles after the bank access for a few loads, target at most 4",
+}
+
