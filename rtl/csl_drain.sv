@@ -13,8 +13,9 @@ module csl_drain
     input  csl_store_commit_t [COMMIT_STORES-1:0] store_i,
     output logic                                  store_ready_o,
 
-    // Ordering mode
+    // Ordering mode and the barrier of a fence, release or AMO
     input logic tso_i,
+    input logic barrier_i,
 
     // Line query from the miss path
     input  logic  query_valid_i,
@@ -202,6 +203,12 @@ module csl_drain
     if (write_fire) begin
       valid_d[head_q]   = 1'b0;
       barrier_d[head_q] = 1'b0;
+    end
+
+    // Close every held entry behind a barrier without a store
+    if (barrier_i && (count_q != '0)) begin
+      closed_d = '1;
+      barrier_d[youngest] = 1'b1;
     end
 
     // Apply slot 0, then slot 1

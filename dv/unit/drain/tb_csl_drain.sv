@@ -44,6 +44,7 @@ module tb_csl_drain;
       .store_i      (store),
       .store_ready_o(store_ready),
       .tso_i        (tso),
+      .barrier_i    (1'b0),
       .query_valid_i(query_valid),
       .query_line_i (query_line),
       .query_hit_o  (query_hit),
