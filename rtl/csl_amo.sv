@@ -143,6 +143,7 @@ module csl_amo
 
   // Head views
   line_t head_line;
+  logic older_left;
   logic older_acked;
   logic write_then_read;
   logic probe_on_head;
@@ -189,7 +190,8 @@ module csl_amo
 
   // Derive the head conditions
   assign head_line = head.pa[PA_W-1:LINE_OFFSET_W];
-  assign older_acked = !sq_older(visible_sq_id_i, head.sq_id) && drain_acked_i && !sc_ack_pending_q;
+  assign older_left = !sq_older(visible_sq_id_i, head.sq_id);
+  assign older_acked = older_left && drain_acked_i && !sc_ack_pending_q;
   assign write_then_read = (head.op == MEM_FENCE) &&
       (head.pred[FENCE_W] || head.pred[FENCE_O]) && (head.succ[FENCE_R] || head.succ[FENCE_I]);
   assign probe_on_head = probe_ack_i && (probe_ack_line_i == head_line);
@@ -228,7 +230,7 @@ module csl_amo
         end
       end
       EXEC_BARRIER: begin
-        if (barrier_ready_i) begin
+        if (barrier_valid_o && barrier_ready_i) begin
           state_d = (is_fence_op(head.op) && !write_then_read) ? EXEC_DONE : EXEC_ACKS;
         end
       end
@@ -371,7 +373,7 @@ module csl_amo
 
   // Drive the unit outputs
   assign write_ack_taken_o = sc_ack_pending_q && write_ack_i;
-  assign barrier_valid_o = state_q == EXEC_BARRIER;
+  assign barrier_valid_o = (state_q == EXEC_BARRIER) && older_left;
   assign mshr_query_line_o = head_line;
   assign read_block_valid_o = (state_q == EXEC_INVAL) || (state_q == EXEC_INVAL_WAIT) ||
       (state_q == EXEC_AMO) || (state_q == EXEC_RESP);

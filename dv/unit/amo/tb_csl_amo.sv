@@ -811,6 +811,10 @@ module tb_csl_amo;
           fail("barrier from a µop that needs none");
         end
         if (fl[0].barrier_seen) fail("second barrier");
+        foreach (stores[i]) begin
+          if (sq_older(stores[i].sq, fl[0].sq) && !stores[i].left)
+            fail("barrier before an older store");
+        end
         fl[0].barrier_seen = 1'b1;
       end
     end
