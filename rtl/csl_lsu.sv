@@ -167,6 +167,42 @@ module csl_lsu
   logic drain_holds_line;
   logic drain_acked;
 
+  // Atomics and fences
+  logic amo_dispatch_ready;
+  csl_complete_slot_t [SLICES-1:0] lq_complete;
+  csl_complete_slot_t [SLICES-1:0] stb2_complete;
+  logic [SLICES-1:0] lq_complete_taken;
+  logic [SLICES-1:0] stb2_complete_taken;
+  logic [Banks-1:0] amo_e3_claim;
+  logic drain_barrier;
+  logic drain_write_ack;
+  logic amo_write_ack_taken;
+  logic amo_complete_valid;
+  logic amo_complete_ready;
+  csl_complete_slot_t amo_complete;
+  logic [Banks-1:0] fill_seen;
+  logic [Banks-1:0][SET_W-1:0] fill_set;
+
+  // Paths of LR, SC and AMO that this build leaves unconnected
+  line_t amo_mshr_query_line;
+  logic amo_read_block_valid;
+  line_t amo_read_block_line;
+  logic amo_ack_hold;
+  line_t amo_ack_hold_line;
+  logic amo_inval_valid;
+  csl_probe_t amo_inval;
+  logic amo_snoop_valid;
+  line_t amo_snoop_line;
+  logic amo_order_hold_valid;
+  lq_id_t amo_order_hold_lq_id;
+  logic amo_l2_req_valid;
+  csl_l2_req_t amo_l2_req;
+  logic amo_sc_done_valid;
+  sq_id_t amo_sc_done_sq_id;
+  logic amo_sc_done_success;
+  logic amo_redispatch_valid;
+  csl_redispatch_t amo_redispatch;
+
   // Control
   logic tso_mode;
   logic [Banks-1:0] ev_reroute;
@@ -179,7 +215,7 @@ module csl_lsu
   logic ev_redispatch;
 
   // Accept a dispatch group whole
-  assign dispatch_ready_o = lq_dispatch_ready & stb2_dispatch_ready;
+  assign dispatch_ready_o = lq_dispatch_ready & stb2_dispatch_ready & amo_dispatch_ready;
   assign dispatch_fire = dispatch_valid_i & dispatch_ready_o;
 
   for (genvar slot = 0; slot < DISPATCH_WIDTH; slot++) begin : g_dispatch_rsp
@@ -311,7 +347,7 @@ module csl_lsu
       .e3_i              (e3),
       .check_rsp_valid_o (check_rsp_valid),
       .check_rsp_o       (check_rsp),
-      .complete_o        (complete_o.other),
+      .complete_o        (stb2_complete),
       .replay_valid_o    (sq_replay_valid),
       .replay_uop_o      (sq_replay_uop),
       .replay_ready_i    (sq_replay_ready),
@@ -361,7 +397,7 @@ module csl_lsu
       .replay_uop_o        (lq_replay_uop),
       .replay_wake_o       (lq_replay_wake),
       .replay_ready_i      (lq_replay_ready),
-      .complete_o          (complete_o.load),
+      .complete_o          (lq_complete),
       .redispatch_valid_o  (redispatch_valid_o),
       .redispatch_ready_i  (redispatch_ready_i),
       .redispatch_o        (redispatch_o),
@@ -412,13 +448,14 @@ module csl_lsu
       .store_i      (drain_store),
       .store_ready_o(drain_ready),
       .tso_i        (tso_mode),
+      .barrier_i    (drain_barrier),
       .query_valid_i(read_query_valid),
       .query_line_i (read_query_line),
       .query_hit_o  (drain_holds_line),
       .write_valid_o(write_valid),
       .write_ready_i(write_ready),
       .write_o      (write_req),
-      .write_ack_i  (write_ack),
+      .write_ack_i  (drain_write_ack),
       .acked_o      (drain_acked)
   );
 
@@ -454,6 +491,109 @@ module csl_lsu
       .probe_ready_i (probe_ready),
       .probe_done_i  (probe_done)
   );
+
+  // Atomics and fences
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_fill_seen
+    assign fill_seen[bank] = fill_valid[bank] && fill_ready[bank];
+    assign fill_set[bank]  = fill[bank].set;
+  end
+
+  csl_amo #(
+      .Cfg     (Cfg),
+      .l2_req_t(csl_l2_req_t),
+      .l2_rsp_t(csl_l2_rsp_t)
+  ) u_amo (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .dispatch_valid_i      (dispatch_fire),
+      .dispatch_i            (dispatch_i),
+      .dispatch_lq_id_i      (dispatch_lq_id),
+      .dispatch_sq_id_i      (dispatch_sq_id),
+      .dispatch_ready_o      (amo_dispatch_ready),
+      .e3_i                  (e3),
+      .e4_i                  (e4),
+      .load_ok_i             (load_ok),
+      .walk_done_valid_i     (walk_done_valid),
+      .walk_done_id_i        (walk_done_id),
+      .load_complete_i       (lq_complete),
+      .load_complete_taken_o (lq_complete_taken),
+      .store_complete_i      (stb2_complete),
+      .store_complete_taken_o(stb2_complete_taken),
+      .e3_amo_o              (amo_e3_claim),
+      .go_i                  (commit_i.go),
+      .go_rob_id_i           (commit_i.go_rob_id),
+      .flush_valid_i         (flush_valid_i),
+      .flush_i               (flush_i),
+      .visible_sq_id_i       (visible_sq_id),
+      .drain_acked_i         (drain_acked),
+      .write_ack_i           (write_ack),
+      .write_ack_taken_o     (amo_write_ack_taken),
+      .barrier_valid_o       (drain_barrier),
+      .barrier_ready_i       (1'b1),
+      .mshr_query_line_o     (amo_mshr_query_line),
+      .mshr_line_open_i      (1'b1),
+      .read_block_valid_o    (amo_read_block_valid),
+      .read_block_line_o     (amo_read_block_line),
+      .probe_ack_i           (1'b0),
+      .probe_ack_line_i      ('0),
+      .ack_hold_o            (amo_ack_hold),
+      .ack_hold_line_o       (amo_ack_hold_line),
+      .fill_seen_i           (fill_seen),
+      .fill_set_i            (fill_set),
+      .inval_valid_o         (amo_inval_valid),
+      .inval_ready_i         (1'b0),
+      .inval_o               (amo_inval),
+      .inval_done_i          (1'b0),
+      .snoop_valid_o         (amo_snoop_valid),
+      .snoop_line_o          (amo_snoop_line),
+      .order_hold_valid_o    (amo_order_hold_valid),
+      .order_hold_lq_id_o    (amo_order_hold_lq_id),
+      .l2_req_valid_o        (amo_l2_req_valid),
+      .l2_req_ready_i        (1'b0),
+      .l2_req_o              (amo_l2_req),
+      .amo_rsp_valid_i       (1'b0),
+      .amo_rsp_i             ('0),
+      .sc_done_valid_o       (amo_sc_done_valid),
+      .sc_done_sq_id_o       (amo_sc_done_sq_id),
+      .sc_done_success_o     (amo_sc_done_success),
+      .redispatch_valid_o    (amo_redispatch_valid),
+      .redispatch_ready_i    (1'b0),
+      .redispatch_o          (amo_redispatch),
+      .complete_valid_o      (amo_complete_valid),
+      .complete_ready_i      (amo_complete_ready),
+      .complete_o            (amo_complete)
+  );
+
+  assign drain_write_ack = write_ack && !amo_write_ack_taken;
+
+  // Give the completions of LR and SC to the atomics unit
+  always_comb begin
+    complete_o.load = lq_complete;
+    for (int k = 0; k < SLICES; k++) begin
+      if (lq_complete_taken[k]) begin
+        complete_o.load[k].valid = 1'b0;
+      end
+    end
+  end
+
+  // Put an atomics completion into the first other slot that STB2 leaves free
+  always_comb begin
+    complete_o.other   = stb2_complete;
+    amo_complete_ready = 1'b0;
+    for (int k = 0; k < SLICES; k++) begin
+      if (stb2_complete_taken[k]) begin
+        complete_o.other[k].valid = 1'b0;
+      end
+    end
+    for (int k = 0; k < SLICES; k++) begin
+      if (!complete_o.other[k].valid && !amo_complete_ready) begin
+        amo_complete_ready = 1'b1;
+        if (amo_complete_valid) begin
+          complete_o.other[k] = amo_complete;
+        end
+      end
+    end
+  end
 
   // Registers and counters
   csl_ctl #(

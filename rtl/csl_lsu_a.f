@@ -20,5 +20,8 @@ rtl/csl_lq_complete.sv
 rtl/csl_lq_redispatch.sv
 rtl/csl_lq_entry.sv
 rtl/csl_lq.sv
+rtl/csl_amo_pkg.sv
+rtl/csl_amo_queue.sv
+rtl/csl_amo.sv
 rtl/csl_ctl.sv
 rtl/csl_lsu.sv
