@@ -78,7 +78,7 @@ Units
    * - ``csl_amo``
      - 1
      - LR/SC, AMOs at the L2, fences
-     - no
+     - fences only
 
 The bank arrays are the only RAMs. Each bank uses nine 64 × 256-bit macros
 behind the single-port wrapper ``csl_ram_sp``. Eight hold the data (one per
@@ -371,8 +371,11 @@ an entry that is being written takes no more stores.
        holds the same line. Entries are written strictly in allocation
        order, so no store becomes visible before an older one.
 
-A barrier is placed by a FENCE, a release, an AMO or a mode switch. None of
-these is in this release, so no barrier is placed yet.
+A barrier is placed by a FENCE, a release, an AMO or a mode switch. A store
+commit can carry one, and the atomics unit places one without a store. The
+barrier closes every held entry, so later stores open new entries, and marks
+the youngest entry, which makes the drain write everything up to it. Mode
+switches are not in this release.
 
 Ordering
 --------
@@ -401,6 +404,51 @@ to RVWMO cannot remove protection from older loads in flight. An AMO's own
 L1 invalidation, and a successful SC, will search the LQ as a probe does and
 squash younger performed loads of the line, so that a load performed before
 the AMO cannot keep the old value.
+
+Atomics and fences
+------------------
+
+The atomics unit (``csl_amo``) keeps a record of every LR, SC, AMO, FENCE and
+FENCE.TSO in flight, eight at most, in program order. A record is written at
+dispatch with the µop's ROB id, identifiers, ordering bits and fence sets.
+While the µop travels through a slice, the unit takes its address, data and
+faults from E3, and the value of an LR from the first return that is not
+cancelled. The completions that the LQ and STB2 make for an LR or an SC are
+taken over by the unit, which completes the µop itself on
+``complete_o.other``. An exception completes at once, from any record.
+
+Only the oldest record executes, and only after ``go`` names it. The
+execution steps are the barrier, the wait for older stores and then the
+action of the kind (see Atomics and fences on the Interface page). A µop
+waits for older stores by comparing its store boundary with
+``visible_sq_id`` and by the drain's acknowledged flag. The WRITE_ACK of an
+SC is claimed by the unit, because the drain does not know that WRITE. That
+works because the SC's WRITE is the only one outstanding when it is sent and
+no younger store can commit before the SC completes.
+
+An LR reads through the load path like any load, before or after ``go``. The
+unit remembers whether a probe of the line was acknowledged after that read.
+If so, the LR is redispatched when it reaches the head, because its value
+might be older than the reservation. The reservation is set when the LR
+completes, and is cleared by an acknowledged probe of the line, by a fill
+into its set, and by any SC. An SC decides in one cycle, which also clears
+the reservation, and a successful SC holds the probe acknowledgements of its
+line from the next cycle until its WRITE is accepted.
+
+An AMO first waits until no MSHR is open for its line. From then on it blocks
+READs of the line until the AMO_RESP arrives, invalidates the line in every
+alias set of its bank through the probe path, which also searches the LQ,
+and then sends the AMO request.
+
+A flush cannot tell a fence from the µop that follows it when no LQ or STB2
+operation lies between them, because both carry the same identifiers. Such a
+fence is kept and marked. A marked fence is dropped when its ROB id is
+dispatched again or when ``go`` names a later µop. A marked record that
+really was removed can only cause extra squashes.
+
+This build connects the fence path. The LR, SC and AMO paths of the unit are
+built and tested in its unit testbench, but their connections to the L2
+port, the MSHRs, STB2, the LQ and the probe sequencer are not made yet.
 
 Translation
 -----------

@@ -631,7 +631,8 @@ SC, AMO, FENCE or FENCE.TSO, once the µop is the oldest in the ROB, every
 older LQ operation has retired and every older store is committed. ``go``
 may come before the µop is issued, and is never given to a µop that has
 completed with an exception. Between ``go`` and the completion of the µop,
-the core must not flush it. After the completion, an LR or AMO is retired
+the core must not flush it, except to answer a redispatch request that names
+it. After the completion, an LR or AMO is retired
 with ``commit_i.loads`` and an SC is committed with ``commit_i.stores``, like
 any other LQ operation or store. A fence needs no count.
 
@@ -1256,13 +1257,21 @@ completes on ``complete_o.other``.
      - Old value from AMO_RESP
 
 For a FENCE, ``FENCE_I`` counts as R and ``FENCE_O`` as W. A µop with
-``rl`` set also places a drain barrier after ``go``. Every store committed
-before ``go`` lies in front of the barrier, and stores committed later are
-never merged into an entry in front of it nor written before it. A fence
-that waits for nothing completes no later than cycle 4 after ``go``, plus
-one cycle for each cycle in which all four ``complete_o.other`` slots carry
-stores. The other rows complete within the same delay after the event they
-wait for.
+``rl`` set also places a drain barrier after ``go``. The barrier is placed
+once every store committed before ``go`` has left STB2, so all of them lie in
+front of it, and stores committed later are never merged into an entry in
+front of it nor written before it. A fence without W before and R after
+completes no later than cycle 4 after ``go``, or two cycles after the last
+older store has left STB2 if that is later. A FENCE with W before and R after
+completes no later than two cycles after the last older WRITE_ACK, if that
+is later. Add one cycle for each cycle in which all four
+``complete_o.other`` slots carry stores.
+
+Two cases end in a redispatch request that names the µop itself, after
+``go``: an LR whose line was probed after it read (see Reservation), and an
+AMO whose translation missed the DTLB, because no unit replays an AMO. The
+core answers as for any redispatch, dispatches the µop again and gives it
+``go`` again.
 
 An LR, SC or AMO that raises an exception (misaligned, translation fault)
 completes with it as soon as it is known, without waiting for ``go``, and
@@ -1271,13 +1280,13 @@ store access fault (cause 7).
 
 Reservation
    The reservation names one 64-byte line by its PA. An LR sets it when it
-   completes. It is cleared by a PROBE of the line accepted on the response
-   channel, by any SC, by another LR, by a fill into the set that holds the
-   line (a possible eviction), and by reset. A PROBE of the line accepted in
-   the cycle in which an SC decides makes the SC fail. The value of an LR is
-   read after its ``go`` or, if it was read earlier, no PROBE of its line
-   has been accepted since then, so the value and the reservation always
-   start together.
+   completes. It is cleared by the acknowledgement of a PROBE of the line,
+   by any SC, by another LR, by a fill into the set that holds the
+   line (a possible eviction), and by reset. A PROBE of the line
+   acknowledged in the cycle in which an SC decides makes the SC fail. An LR
+   may read before its ``go``. It completes only if no PROBE of its line has
+   been acknowledged since the read, so that the value and the reservation
+   start together. Otherwise the LSU asks for a redispatch from the LR.
 
 Successful SC
    From the cycle in which an SC decides to succeed until the L2 accepts its
@@ -1415,13 +1424,15 @@ outcome may be observed, and a test must accept both.
      - The lookup may use the removed entry. The order is free.
    * - Store merging into a drain entry that is being written
      - The store does not merge and opens a new entry, written after it.
-   * - SC decision and PROBE of its line accepted in one cycle
+   * - SC decision and the acknowledgement of a PROBE of its line in one
+       cycle
      - The SC fails.
    * - PROBE of the line of a successful SC before its WRITE is accepted
      - The acknowledgement waits until the WRITE is accepted, so the remote
        write follows the SC.
    * - LR read and a PROBE of its line before ``go``
-     - The LR reads again after ``go`` and returns the later value.
+     - The LSU asks for a redispatch from the LR, which then reads again and
+       returns the later value.
    * - Two LRs
      - The later one in program order holds the reservation.
    * - AMO and an outstanding READ of its line
@@ -1495,9 +1506,12 @@ Bank configuration register
    with all 16 MSHRs busy against a 20-cycle L2. STATUS bits 11:8 show the
    active banks.
 
-Atomics and fences
-   They are specified under Memory model, but this build does not accept
-   them yet. The core must dispatch only ``MEM_LOAD`` and ``MEM_STORE``.
+LR, SC and AMO
+   They are specified under Atomics and fences, but this build does not
+   accept them yet, and the core must not dispatch them. FENCE and
+   FENCE.TSO are accepted and execute as specified. The squash of younger
+   performed loads by a probe while a fence is incomplete needs the LQ
+   squash on probes, which is not in this release.
 
 STB1, predictors and variant B replication
    STB1 forwarding with its ``skip_stb1`` recovery, the bank, store-set and

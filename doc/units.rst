@@ -173,3 +173,66 @@ A flush in cycle t removes, at the end of cycle t, every LQ entry not older
 than ``flush_i.lq_id`` and every uncommitted STB2 entry not older than
 ``flush_i.sq_id``, and kills µops of those entries in every stage and queue.
 The core does not dispatch in a flush cycle.
+
+Atomics
+-------
+
+``csl_amo`` records the LR, SC, AMO and fence µops of each dispatch group
+and raises ``dispatch_ready_o`` only when it has a record for each of them.
+It reads ``e3_o`` of every slice and matches an LR by its LQ id and a
+``UOP_LOAD`` kind, and an SC or AMO by both identifiers and a ``UOP_STORE``
+kind. The LQ completion of an LR and the STB2 completion of an SC are matched
+by ROB id and removed from ``complete_o`` by the top level. The unit's own
+completions take the first ``complete_o.other`` slot that STB2 leaves free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Signal
+     - Direction
+     - Contract
+   * - ``barrier_valid_o``
+     - to drain
+     - One cycle per barrier, only after every older store has left STB2.
+       The drain places it in the same cycle
+   * - ``write_ack_taken_o``
+     - to drain
+     - The WRITE_ACK of this cycle belongs to an SC. The drain does not
+       count it
+   * - ``mshr_query_line_o``, ``mshr_line_open_i``
+     - MSHRs
+     - The AMO at the head asks whether an MSHR is open for its line
+   * - ``read_block_valid_o``, ``read_block_line_o``
+     - MSHRs or L2 port
+     - No READ of the line may be sent while asserted
+   * - ``ack_hold_o``, ``ack_hold_line_o``
+     - L2 port
+     - No probe acknowledgement for the line while asserted
+   * - ``probe_ack_i``, ``probe_ack_line_i``
+     - from L2 port
+     - A probe of the line is acknowledged in this cycle
+   * - ``inval_valid_o``, ``inval_ready_i``, ``inval_done_i``
+     - probe path
+     - Invalidation of one alias set of the AMO's line, with the LQ search
+       of a probe and no acknowledgement to the L2
+   * - ``snoop_valid_o``, ``snoop_line_o``
+     - LQ
+     - A successful SC searches the LQ for its line as a probe does
+   * - ``order_hold_valid_o``, ``order_hold_lq_id_o``
+     - LQ
+     - Loads whose LQ id is not older than ``order_hold_lq_id_o`` follow an
+       incomplete fence, AMO or acquire
+   * - ``sc_done_valid_o``, ``sc_done_sq_id_o``, ``sc_done_success_o``
+     - STB2
+     - A failed SC must leave STB2 without reaching the drain or the write
+       buffer, and a successful one reaches the write buffer only
+   * - ``redispatch_valid_o``, ``redispatch_o``
+     - LQ
+     - Redispatch request for the LR or AMO at the head
+   * - ``l2_req_valid_o``, ``amo_rsp_valid_i``
+     - L2 port
+     - The AMO request or the WRITE of an SC, and the AMO_RESP
+
+Only ``barrier_valid_o``, ``write_ack_taken_o``, the fill observation and the
+completion merge are connected in this build.
