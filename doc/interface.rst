@@ -626,9 +626,10 @@ A committed store is never removed by a flush. It reaches the L2 later
 commits a µop that completed with an exception. It takes the trap and
 flushes it.
 
-The core asserts ``go`` for exactly one cycle for each dispatch of an LR,
-SC, AMO, FENCE or FENCE.TSO, once the µop is the oldest in the ROB, every
-older LQ operation has retired and every older store is committed. ``go``
+The core asserts ``go`` for an LR, SC, AMO, FENCE or FENCE.TSO once the µop
+is the oldest in the ROB, every older LQ operation has retired and every
+older store is committed. It may keep ``go`` asserted, naming the same µop,
+until the µop completes, and a µop executes once for each dispatch. ``go``
 may come before the µop is issued, and is never given to a µop that has
 completed with an exception. Between ``go`` and the completion of the µop,
 the core must not flush it, except to answer a redispatch request that names

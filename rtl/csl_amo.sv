@@ -334,7 +334,8 @@ module csl_amo
       value_q <= value_d;
       error_q <= error_d;
       alias_q <= alias_d;
-      if (go_i) begin
+      // Take go only while idle, because the core may hold it until the completion
+      if (go_i && (state_q == EXEC_IDLE) && !start && !head_removed) begin
         go_pending_q <= 1'b1;
         go_rob_q <= go_rob_id_i;
       end else if (start || head_removed) begin
@@ -445,9 +446,9 @@ module csl_amo
     (state_q == EXEC_IDLE) && go_pending_q && head_valid && head.live && !head.uncertain |->
       head.rob_id == go_rob_q);
 
-  a_no_go_while_busy :
+  a_go_held_for_head :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    go_i |-> (state_q == EXEC_IDLE) && !go_pending_q);
+    go_i && (state_q != EXEC_IDLE) && (state_q != EXEC_REDISPATCH) |-> go_rob_id_i == head.rob_id);
 
   a_request_held :
   assert property (@(posedge clk_i) disable iff (reset_active)
