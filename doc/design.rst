@@ -77,7 +77,7 @@ Units
    * - ``csl_amo``
      - 1
      - LR/SC, AMOs at the L2, fences
-     - no
+     - fences only
 
 The bank arrays are the only RAMs. Each bank uses nine 64 × 256-bit macros
 behind the single-port wrapper ``csl_ram_sp``. Eight hold the data (one per
@@ -742,10 +742,12 @@ an entry that is being written takes no more stores.
        holds the same line. Entries are written strictly in allocation
        order, so no store becomes visible before an older one.
 
-A barrier is placed by a FENCE, a release, an AMO or a mode switch. A
-barrier closes every entry held so far and is kept on the youngest of them,
-so that entry and every older one are written before any store that follows.
-In this release only a mode switch places one.
+A barrier is placed by a FENCE, a release, an AMO or a mode switch. A store
+commit can carry one, and the atomics unit and the switch sequence place one
+without a store. A barrier closes every entry held so far and is kept on the
+youngest of them, so that entry and every older one are written before any
+store that follows. No store merges into a held entry in the cycle the
+barrier is placed.
 
 For a mode switch the drain also marks the entries that hold stores older
 than the switch point, and counts the WRITEs of marked entries that are
@@ -826,6 +828,51 @@ every value written since, which is the stronger of the old and new rules.
 
 The TSO output drives the drain, the LQ search and the mode recorded at
 dispatch. The SSBD output is given to STB2 and the LQ as ``ssbd``.
+
+Atomics and fences
+------------------
+
+The atomics unit (``csl_amo``) keeps a record of every LR, SC, AMO, FENCE and
+FENCE.TSO in flight, eight at most, in program order. A record is written at
+dispatch with the µop's ROB id, identifiers, ordering bits and fence sets.
+While the µop travels through a slice, the unit takes its address, data and
+faults from E3, and the value of an LR from the first return that is not
+cancelled. The completions that the LQ and STB2 make for an LR or an SC are
+taken over by the unit, which completes the µop itself on
+``complete_o.other``. An exception completes at once, from any record.
+
+Only the oldest record executes, and only after ``go`` names it. The
+execution steps are the barrier, the wait for older stores and then the
+action of the kind (see Atomics and fences on the Interface page). A µop
+waits for older stores by comparing its store boundary with
+``visible_sq_id`` and by the drain's acknowledged flag. The WRITE_ACK of an
+SC is claimed by the unit, because the drain does not know that WRITE. That
+works because the SC's WRITE is the only one outstanding when it is sent and
+no younger store can commit before the SC completes.
+
+An LR reads through the load path like any load, before or after ``go``. The
+unit remembers whether a probe of the line was acknowledged after that read.
+If so, the LR is redispatched when it reaches the head, because its value
+might be older than the reservation. The reservation is set when the LR
+completes, and is cleared by an acknowledged probe of the line, by a fill
+into its set, and by any SC. An SC decides in one cycle, which also clears
+the reservation, and a successful SC holds the probe acknowledgements of its
+line from the next cycle until its WRITE is accepted.
+
+An AMO first waits until no MSHR is open for its line. From then on it blocks
+READs of the line until the AMO_RESP arrives, invalidates the line in every
+alias set of its bank through the probe path, which also searches the LQ,
+and then sends the AMO request.
+
+A flush cannot tell a fence from the µop that follows it when no LQ or STB2
+operation lies between them, because both carry the same identifiers. Such a
+fence is kept and marked. A marked fence is dropped when its ROB id is
+dispatched again or when ``go`` names a later µop. A marked record that
+really was removed can only cause extra squashes.
+
+This build connects the fence path. The LR, SC and AMO paths of the unit are
+built and tested in its unit testbench, but their connections to the L2
+port, the MSHRs, STB2, the LQ and the probe sequencer are not made yet.
 
 Translation
 -----------

@@ -13,8 +13,9 @@ module csl_drain
     input  csl_store_commit_t [COMMIT_STORES-1:0] store_i,
     output logic                                  store_ready_o,
 
-    // Ordering mode and the switch sequence
+    // Ordering mode, the barrier of a fence, release or AMO, and the switch sequence
     input  logic   tso_i,
+    input  logic   barrier_i,
     input  logic   switch_arm_i,
     input  logic   switch_track_i,
     input  sq_id_t switch_point_i,
@@ -130,7 +131,7 @@ module csl_drain
   always_comb begin
     merge_vector = '0;
 
-    if (switch_barrier_i) begin
+    if (switch_barrier_i || barrier_i) begin
       merge_vector[0] = '0;
     end else if (tso_i) begin
       merge_vector[0] = open_match[0] & youngest_onehot;
@@ -139,7 +140,7 @@ module csl_drain
     end
 
     // A store in slot 1 sees the effect of slot 0 first
-    if (switch_barrier_i) begin
+    if (switch_barrier_i || barrier_i) begin
       merge_vector[1] = '0;
     end else if (store_valid_i[0] && store_i[0].barrier) begin
       merge_vector[1] = '0;
@@ -244,8 +245,8 @@ module csl_drain
       barrier_d[head_q] = 1'b0;
     end
 
-    // Place the switch barrier after the entries held before this cycle
-    if (switch_barrier_i && (count_q != '0)) begin
+    // Place a switch or fence barrier after the entries held before this cycle
+    if ((switch_barrier_i || barrier_i) && (count_q != '0)) begin
       closed_d = '1;
       barrier_d[youngest] = !(write_fire && (youngest == head_q));
     end

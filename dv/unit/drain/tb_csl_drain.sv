@@ -50,6 +50,7 @@ module tb_csl_drain;
       .store_i         (store),
       .store_ready_o   (store_ready),
       .tso_i           (tso),
+      .barrier_i       (1'b0),
       .switch_arm_i    (switch_arm),
       .switch_track_i  (switch_track),
       .switch_point_i  (switch_point),
