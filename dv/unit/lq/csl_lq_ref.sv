@@ -18,6 +18,8 @@ module csl_lq_ref
     input logic           [SLICES-1:0] check_rsp_valid_i,
     input csl_check_rsp_t [SLICES-1:0] check_rsp_i,
     input csl_e4_t        [SLICES-1:0] e4_i,
+    input logic           [SLICES-1:0] release_valid_i,
+    input logic           [SLICES-1:0] release_i,
     input logic           [SLICES-1:0] load_ok_i,
 
     input logic          [SLICES-1:0] miss_rsp_valid_i,
@@ -72,7 +74,8 @@ module csl_lq_ref
     S_WALK,
     S_STORE,
     S_READY,
-    S_DONE
+    S_DONE,
+    S_CHECK
   } pstate_e;
 
   // Entry state
@@ -118,6 +121,11 @@ module csl_lq_ref
   bit                     r_walk_seen    [SLICES];
   bit                     r_walk_fault   [SLICES];
   bit                     r_walk_access  [SLICES];
+
+  // Parts waiting for their check result, one and two cycles after cycle 4
+  bit                     f_valid        [SLICES] [2];
+  lq_id_t                 f_id           [SLICES] [2];
+  int                     f_part         [SLICES] [2];
 
   longint unsigned        cycle;
 
@@ -254,7 +262,11 @@ module csl_lq_ref
     m_last_valid = 0;
     m_held = 0;
     m_ev_order = 0;
-    for (int b = 0; b < SLICES; b++) r_valid[b] = 0;
+    for (int b = 0; b < SLICES; b++) begin
+      r_valid[b] = 0;
+      f_valid[b][0] = 0;
+      f_valid[b][1] = 0;
+    end
   endfunction
 
   initial begin
@@ -295,6 +307,10 @@ module csl_lq_ref
     bit start_halted[N];
     bit new_exc[N];
     logic [4:0] new_cause[N];
+    bit check_hit[N][2];
+    bit fast_due[N];
+    int check_bank[N][2];
+    bit next_follow[SLICES];
 
     // Dispatch readiness and identifiers
     if (dispatch_ready_i !== (m_active && (N - m_count >= 4)))
@@ -321,7 +337,7 @@ module csl_lq_ref
             !flushed(e.uop.lq_id);
         if (present && e.uop.kind == UOP_RETURN) exp_ok = 1;
         if (present && e.uop.kind == UOP_LOAD && !e.uop.split && e.tlb.hit && !e.tlb.fault &&
-            !e.uop.agu_fault && e.hit && check_rsp_valid_i[b] && check_rsp_i[b].pass)
+            !e.uop.agu_fault && e.hit && release_valid_i[b] && release_i[b])
           exp_ok = 1;
       end
       if (load_ok_i[b] !== exp_ok)
@@ -338,9 +354,25 @@ module csl_lq_ref
       offer_entry[b] = e;
       offer_part[b]  = p;
       offer_ret[b]   = ret;
-      if (replay_valid_i[b] !== v)
+      if (replay_valid_i[b] !== v) begin
+        int i;
+        i = int'(replay_uop_i[b].lq_id[LQ_IDX_W-1:0]);
         fail($sformatf(
-             "bank %0d replay valid %0b, expected %0b (entry %0d)", b, replay_valid_i[b], v, e));
+             "bank %0d replay valid %0b, expected %0b (entry %0d, offered entry %0d %s part %0d, model states %s %s split %0b halted %0b return sent %0b)",
+             b,
+             replay_valid_i[b],
+             v,
+             e,
+             i,
+             replay_uop_i[b].kind.name(),
+             replay_uop_i[b].part,
+             m_state[i][0].name(),
+             m_state[i][1].name(),
+             m_split[i],
+             m_halted[i],
+             m_ret_sent[i]
+             ));
+      end
       if (v) begin
         csl_uop_t u;
         u = replay_uop_i[b];
@@ -361,6 +393,29 @@ module csl_lq_ref
       end
     end
 
+    // Check results of cycle 6, and the loads they complete at once
+    for (int i = 0; i < N; i++) begin
+      check_hit[i][0] = 0;
+      check_hit[i][1] = 0;
+      fast_due[i] = 0;
+    end
+    for (int b = 0; b < SLICES; b++) begin
+      int i, p;
+      if (!f_valid[b][1]) continue;
+      if (!check_rsp_valid_i[b] || check_rsp_i[b].lq_id !== f_id[b][1])
+        fail($sformatf("bank %0d check result missing for lq id %h", b, f_id[b][1]));
+      i = int'(f_id[b][1][LQ_IDX_W-1:0]);
+      p = f_part[b][1];
+      if (!(m_valid[i] && m_wrap[i] == f_id[b][1][LQ_ID_W-1] && !m_halted[i] &&
+            m_state[i][p] == S_CHECK && !flushed(
+              f_id[b][1]
+          )))
+        continue;
+      check_hit[i][p]  = 1;
+      check_bank[i][p] = b;
+      if (check_rsp_i[b].pass && !m_split[i]) fast_due[i] = 1;
+    end
+
     // Completions
     for (int i = 0; i < N; i++) clear_pending[i] = 0;
     for (int k = 0; k < SLICES; k++) begin
@@ -369,7 +424,8 @@ module csl_lq_ref
         hits  = 0;
         i_hit = 0;
         for (int i = 0; i < N; i++) begin
-          if (m_valid[i] && m_pending[i] && !clear_pending[i] && m_rob[i] == complete_i[k].rob_id) begin
+          if (m_valid[i] && (m_pending[i] || fast_due[i]) && !clear_pending[i] &&
+              m_rob[i] == complete_i[k].rob_id) begin
             hits++;
             i_hit = i;
           end
@@ -388,11 +444,18 @@ module csl_lq_ref
                m_cause[i_hit],
                m_addr[i_hit]
                ));
-        if (!m_exc[i_hit] && !(m_state[i_hit][0] == S_DONE && m_state[i_hit][1] == S_DONE))
+        if (!m_exc[i_hit] && !fast_due[i_hit] &&
+            !(m_state[i_hit][0] == S_DONE && m_state[i_hit][1] == S_DONE))
           fail("completion before the check");
+        if (fast_due[i_hit] && complete_i[k].exception !== 1'b0)
+          fail("completion from the check with an exception");
         clear_pending[i_hit] = 1;
         completions_o++;
       end
+    end
+    for (int i = 0; i < N; i++) begin
+      if (fast_due[i] && !clear_pending[i])
+        fail($sformatf("entry %0d passed its check but did not complete in cycle 6", i));
     end
 
     // Redispatch port and events
@@ -430,7 +493,7 @@ module csl_lq_ref
       for (int i = 0; i < N; i++) begin
         if (!m_valid[i] || m_amo[i] || m_halted[i] || lq_older(id_of(i), st.uop.lq_id)) continue;
         for (int p = 0; p < 2; p++) begin
-          if (m_state[i][p] != S_DONE || (p == 1 && !m_split[i])) continue;
+          if (!(m_state[i][p] inside {S_DONE, S_CHECK}) || (p == 1 && !m_split[i])) continue;
           if (m_gran[i][p] == st.tlb.pa[PA_W-1:3] && (m_mask[i][p] & st.uop.mask) != 0)
             new_viol[i] = 1;
         end
@@ -445,9 +508,7 @@ module csl_lq_ref
                 ld.uop.lq_id
             )))
           continue;
-        if (!(ld.tlb.hit && !ld.tlb.fault && !ld.uop.agu_fault && ld.hit && check_rsp_valid_i[b] &&
-              check_rsp_i[b].pass))
-          continue;
+        if (!(ld.tlb.hit && !ld.tlb.fault && !ld.uop.agu_fault && ld.hit)) continue;
         if (lq_older(ld.uop.lq_id, st.uop.lq_id)) continue;
         if (ld.tlb.pa[PA_W-1:3] == st.tlb.pa[PA_W-1:3] && (ld.uop.mask & st.uop.mask) != 0) begin
           new_viol[i] = 1;
@@ -510,10 +571,11 @@ module csl_lq_ref
     end
 
     // Slice results of cycle 4
+    for (int b = 0; b < SLICES; b++) next_follow[b] = 0;
     for (int b = 0; b < SLICES; b++) begin
       csl_e3_t e;
       int i, p;
-      bit fault, pass, wait_store, walk_woken, walk_fault, walk_access;
+      bit fault, walk_woken, walk_fault, walk_access;
       pstate_e next;
       e = r_e3[b];
       i = int'(e.uop.lq_id[LQ_IDX_W-1:0]);
@@ -539,8 +601,6 @@ module csl_lq_ref
       m_gran[i][p] = e.tlb.pa[PA_W-1:3];
       m_mask[i][p] = e.uop.mask;
       fault = e.tlb.fault || e.uop.agu_fault;
-      pass = check_rsp_valid_i[b] && check_rsp_i[b].pass;
-      wait_store = check_rsp_valid_i[b] && !check_rsp_i[b].pass && check_rsp_i[b].wait_store;
       walk_woken = r_walk_seen[b] || (walk_done_valid_i && walk_done_id_i == e.tlb.walk_id);
       walk_fault = r_walk_seen[b] ? r_walk_fault[b] : walk_done_fault_i;
       walk_access = r_walk_seen[b] ? r_walk_access[b] : walk_done_access_i;
@@ -558,9 +618,6 @@ module csl_lq_ref
         end else begin
           next = S_READY;
         end
-      end else if (!pass && !wait_store) begin
-        m_fail[i]   = 1;
-        m_halted[i] = 1;
       end else if (!e.hit) begin
         next = S_READY;
         if (!miss_rsp_valid_i[b]) fail("missing miss answer");
@@ -572,23 +629,37 @@ module csl_lq_ref
           MISS_FULL: if (!mshr_freed_i) next = S_MSHR;
           default:   ;
         endcase
-      end else if (wait_store) begin
-        if (sq_older(check_rsp_i[b].wait_sq_id, visible_sq_id_i)) begin
-          next = S_READY;
-        end else begin
-          next = S_STORE;
-          m_tag[i][p] = int'(check_rsp_i[b].wait_sq_id);
-        end
-      end else if (e.uop.split) begin
-        m_raw[i][p] = e4_i[b].raw;
       end else begin
-        begin
-          if (m_completed[i]) fail($sformatf("entry %0d completes twice", i));
-          m_pending[i] = 1;
-        end
+        // The STB2 check decides two cycles later
+        next = S_CHECK;
+        next_follow[b] = 1;
+        if (e.uop.split) m_raw[i][p] = e4_i[b].raw;
       end
       m_state[i][p] = next;
       if (!e.uop.split) m_state[i][1] = S_DONE;
+    end
+
+    // Apply the check results, both parts of a split load in one cycle too
+    for (int i = 0; i < N; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        int b;
+        if (!check_hit[i][p]) continue;
+        b = check_bank[i][p];
+        if (check_rsp_i[b].pass) begin
+          m_state[i][p] = S_DONE;
+        end else if (check_rsp_i[b].wait_store) begin
+          if (sq_older(check_rsp_i[b].wait_sq_id, visible_sq_id_i)) begin
+            m_state[i][p] = S_READY;
+          end else begin
+            m_state[i][p] = S_STORE;
+            m_tag[i][p]   = int'(check_rsp_i[b].wait_sq_id);
+          end
+        end else begin
+          if (m_skip[i]) fail($sformatf("entry %0d with skip_stb1 failed its check", i));
+          m_fail[i]   = 1;
+          m_halted[i] = 1;
+        end
+      end
     end
 
     // First fault completes the load
@@ -706,6 +777,16 @@ module csl_lq_ref
     if (m_count > N) fail("occupancy above the depth");
     m_active   = 1;
     m_ev_order = any_viol;
+
+    // Follow the parts under check, dropping those that the flush removes
+    for (int b = 0; b < SLICES; b++) begin
+      f_valid[b][1] = f_valid[b][0] && !flushed(f_id[b][0]);
+      f_id[b][1] = f_id[b][0];
+      f_part[b][1] = f_part[b][0];
+      f_valid[b][0] = next_follow[b] && !flushed(r_e3[b].uop.lq_id);
+      f_id[b][0] = r_e3[b].uop.lq_id;
+      f_part[b][0] = int'(r_e3[b].uop.part);
+    end
 
     // Register this cycle's slice results
     for (int b = 0; b < SLICES; b++) begin

@@ -31,7 +31,7 @@ module csl_lq_tb;
   localparam int N = Cfg.lq_entries;
   localparam int SqDepth = Cfg.stb2_entries;
   localparam int GrantGap = 8;
-  localparam int unsigned ReplayBound = 2 * N * GrantGap + 4 + N / 4 + 4;
+  localparam int unsigned ReplayBound = 2 * N * GrantGap + 6 + N / 4 + 4;
   localparam int MshrCount = 4;
   localparam int Walks = 4;
 
@@ -55,6 +55,9 @@ module csl_lq_tb;
   csl_check_rsp_t     [        SLICES-1:0] check_rsp;
   csl_e4_t            [        SLICES-1:0] e4;
   logic               [        SLICES-1:0] load_ok;
+  logic                                    ssbd;
+  logic               [        SLICES-1:0] release_valid;
+  logic               [        SLICES-1:0] release_data;
   logic               [        SLICES-1:0] miss_rsp_valid;
   csl_miss_rsp_t      [        SLICES-1:0] miss_rsp;
   logic               [        SLICES-1:0] wake_valid;
@@ -103,10 +106,13 @@ module csl_lq_tb;
       .dispatch_ready_o    (dispatch_ready),
       .dispatch_lq_id_o    (dispatch_lq_id),
       .e3_i                (e3),
+      .e4_i                (e4),
+      .ssbd_i              (ssbd),
+      .release_valid_i     (release_valid),
+      .release_i           (release_data),
+      .load_ok_o           (load_ok),
       .check_rsp_valid_i   (check_rsp_valid),
       .check_rsp_i         (check_rsp),
-      .e4_i                (e4),
-      .load_ok_o           (load_ok),
       .miss_rsp_valid_i    (miss_rsp_valid),
       .miss_rsp_i          (miss_rsp),
       .wake_valid_i        (wake_valid),
@@ -146,6 +152,8 @@ module csl_lq_tb;
       .check_rsp_valid_i   (check_rsp_valid),
       .check_rsp_i         (check_rsp),
       .e4_i                (e4),
+      .release_valid_i     (release_valid),
+      .release_i           (release_data),
       .load_ok_i           (load_ok),
       .miss_rsp_valid_i    (miss_rsp_valid),
       .miss_rsp_i          (miss_rsp),
@@ -197,6 +205,7 @@ module csl_lq_tb;
   int              p_cache_miss;
   int              p_check_wait;
   int              p_check_fail;
+  int              p_release;
   int              p_grant;
   int              p_issue;
   int              p_flush;
@@ -207,26 +216,26 @@ module csl_lq_tb;
   int              address_lines;
 
   // Core view of loads, by LQ index
-  bit              l_valid            [        N];
-  lq_id_t          l_id               [        N];
-  rob_id_t         l_rob              [        N];
-  mem_size_e       l_size             [        N];
-  bit              l_uns              [        N];
-  va_t             l_addr             [        N];
-  sq_id_t          l_sq               [        N];
-  bit              l_amo              [        N];
-  bit              l_skip             [        N];
-  bit              l_issued           [        N] [2];
-  bit              l_done             [        N];
+  bit              l_valid            [      N];
+  lq_id_t          l_id               [      N];
+  rob_id_t         l_rob              [      N];
+  mem_size_e       l_size             [      N];
+  bit              l_uns              [      N];
+  va_t             l_addr             [      N];
+  sq_id_t          l_sq               [      N];
+  bit              l_amo              [      N];
+  bit              l_skip             [      N];
+  bit              l_issued           [      N] [2];
+  bit              l_done             [      N];
 
   // Core view of stores, by SQ index
-  bit              s_valid            [  SqDepth];
-  sq_id_t          s_id               [  SqDepth];
-  lq_id_t          s_lq               [  SqDepth];
-  va_t             s_addr             [  SqDepth];
-  mem_size_e       s_size             [  SqDepth];
-  bit              s_issued           [  SqDepth];
-  longint          s_exec_at          [  SqDepth];
+  bit              s_valid            [SqDepth];
+  sq_id_t          s_id               [SqDepth];
+  lq_id_t          s_lq               [SqDepth];
+  va_t             s_addr             [SqDepth];
+  mem_size_e       s_size             [SqDepth];
+  bit              s_issued           [SqDepth];
+  longint          s_exec_at          [SqDepth];
 
   lq_id_t          lq_head;
   lq_id_t          lq_tail;
@@ -237,24 +246,33 @@ module csl_lq_tb;
   bit              group_held;
 
   // Bank pipelines
-  stage_t          arb                [   SLICES];
-  stage_t          stage_e2           [   SLICES];
-  stage_t          stage_e3           [   SLICES];
-  stage_t          stage_e4           [   SLICES];
-  int              refused            [   SLICES];
+  stage_t          arb                [ SLICES];
+  stage_t          stage_e2           [ SLICES];
+  stage_t          stage_e3           [ SLICES];
+  stage_t          stage_e4           [ SLICES];
+
+  // STB2 check results on their way to cycle 6
+  typedef struct packed {
+    logic           valid;
+    csl_check_rsp_t rsp;
+  } check_stage_t;
+  check_stage_t check_c5      [   SLICES];
+  check_stage_t check_c6      [   SLICES];
+  check_stage_t check_next    [   SLICES];
+  int           refused       [   SLICES];
 
   // Walker and MSHRs
-  bit              walk_busy          [    Walks];
-  longint          walk_due           [    Walks];
-  bit              mshr_busy          [MshrCount];
-  mshr_id_t        mshr_tag           [MshrCount];
-  longint          mshr_due           [MshrCount];
-  bit              freed_next;
+  bit           walk_busy     [    Walks];
+  longint       walk_due      [    Walks];
+  bit           mshr_busy     [MshrCount];
+  mshr_id_t     mshr_tag      [MshrCount];
+  longint       mshr_due      [MshrCount];
+  bit           freed_next;
 
   // Pending core flush
-  bit              flush_pending;
-  longint          flush_at;
-  csl_flush_t      flush_point;
+  bit           flush_pending;
+  longint       flush_at;
+  csl_flush_t   flush_point;
 
   function automatic int percent();
     return $urandom_range(99, 0);
@@ -375,6 +393,9 @@ module csl_lq_tb;
       stage_e2[b] = '0;
       stage_e3[b] = '0;
       stage_e4[b] = '0;
+      check_c5[b] = '0;
+      check_c6[b] = '0;
+      check_next[b] = '0;
       refused[b] = 0;
     end
     for (int w = 0; w < Walks; w++) walk_busy[w] = 0;
@@ -396,6 +417,9 @@ module csl_lq_tb;
     e3 = '0;
     check_rsp_valid = '0;
     check_rsp = '0;
+    release_valid = '0;
+    release_data = '0;
+    ssbd = percent() < 20;
     e4 = '0;
     miss_rsp_valid = '0;
     miss_rsp = '0;
@@ -458,18 +482,22 @@ module csl_lq_tb;
     e4[b].data  = (st.uop.kind == UOP_RETURN) ? st.uop.data : {$urandom, $urandom};
     if (st.uop.kind != UOP_LOAD || !st.tlb.hit || st.tlb.fault) return;
 
-    // Second-level store buffer check
-    check_rsp_valid[b] = 1;
-    check_rsp[b].lq_id = st.uop.lq_id;
-    check_rsp[b].pass  = 1;
-    if (percent() < p_check_fail) begin
-      check_rsp[b].pass = 0;
+    // Release of the data slot, and the check result due in cycle 6. A load
+    // with skip_stb1 never fails.
+    release_valid[b] = 1;
+    release_data[b] = percent() < p_release;
+    check_next[b].valid = !uop_flushed(st.uop);
+    check_next[b].rsp = '0;
+    check_next[b].rsp.lq_id = st.uop.lq_id;
+    check_next[b].rsp.pass = 1;
+    if (!st.uop.skip_stb1 && percent() < p_check_fail) begin
+      check_next[b].rsp.pass = 0;
     end else if (percent() < p_check_wait && sq_older(visible_sq_id, st.uop.sq_id)) begin
       int span;
       span = sq_count(visible_sq_id, st.uop.sq_id);
-      check_rsp[b].pass = 0;
-      check_rsp[b].wait_store = 1;
-      check_rsp[b].wait_sq_id = sq_add(visible_sq_id, $urandom_range(span - 1, 0));
+      check_next[b].rsp.pass = 0;
+      check_next[b].rsp.wait_store = 1;
+      check_next[b].rsp.wait_sq_id = sq_add(visible_sq_id, $urandom_range(span - 1, 0));
     end
 
     // Miss handling
@@ -790,6 +818,18 @@ module csl_lq_tb;
     drive_idle();
     drive_flush();
 
+    // Move the check results along and kill those that a flush removes
+    for (int b = 0; b < SLICES; b++) begin
+      check_c6[b]   = check_c5[b];
+      check_c5[b]   = check_next[b];
+      check_next[b] = '0;
+      if (check_c5[b].valid && flush_valid && !lq_older(check_c5[b].rsp.lq_id, flush.lq_id)) begin
+        check_c5[b].valid = 0;
+      end
+      check_rsp_valid[b] = check_c6[b].valid;
+      check_rsp[b] = check_c6[b].rsp;
+    end
+
     // E3 of this cycle
     for (int b = 0; b < SLICES; b++) begin
       if (stage_e3[b].valid) begin
@@ -837,6 +877,7 @@ module csl_lq_tb;
     p_cache_miss = 20;
     p_check_wait = 8;
     p_check_fail = 1;
+    p_release = 85;
     p_grant = 60;
     p_issue = 70;
     p_flush = 1;
