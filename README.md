@@ -107,7 +107,7 @@ requirements' figures.
 | Load-to-use latency of an L1 hit | 4 cycles from issue | 4 cycles (64 of 64 loads) | `make test` (`load_to_use_latency`) |
 | Sustained loads on a conflict-free stream, variant A | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | check result registered 2 cycles after the bank access by design; completion seen at the port 3 to 7 cycles after it (4% of loads over 4) | `make test` (`check_latency`, fails) |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,221,184 cells (145,304 registers), clock missed by 278 ps by the synthesis estimate; worst path from `u_agu.second_q` to `issue_ready_o[0]` | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,213,455 cells (145,692 registers), clock missed by 321 ps by the synthesis estimate (worst endpoint slack -789 ps without the layout estimate); latest path from `u_stb2.head_q` to the `alias_q` flops of a bank write buffer | `make synth` |
 | STB1 coverage of forwarding loads | 98% | not measured, STB1 not in this release | none |
 | Mode or bypass switch after older stores drain | 32 cycles | not measured, not in this release | none |
 | Bank fence with all MSHRs busy, 20-cycle L2 | 3,000 cycles | not measured, not in this release | none |
@@ -125,8 +125,13 @@ is not built, with its reason.
 
 - `check_latency` fails: completion at the port comes up to 7 cycles after
   the bank access for a few loads; the target is 4.
-- Synthesis misses 400 MHz by 278 ps (estimate). The path from the address
-  unit's split state to `issue_ready_o` must be pipelined.
+- Synthesis misses 400 MHz by 321 ps (estimate). Issue readiness is now
+  registered, and the latest paths are these: STB2's commit head through
+  the store match of a bank write buffer (-321 ps), LQ replay picks through
+  the bank arbiter into the reroute queues of the address unit and into E2
+  (-321 ps), LQ entries to `complete_o` (-264 ps), `flush_i` into the LQ
+  redispatch registers (-244 ps), `l2_rsp_i` to `l2_rsp_ready_o` through the
+  MSHR fill staging (-190 ps) and `dispatch_i` to `dispatch_rsp_o` (-35 ps).
 - LQ replays rank below reroutes, so a steady stream of reroutes into one bank
   can delay them without bound.
 - The counterexamples of the Murphi models are written up as directed tests
