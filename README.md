@@ -147,9 +147,9 @@ is not built, with its reason.
   later, because readiness is registered and the pops come late from the
   bank arbiters. Reroute-heavy traffic is therefore withheld somewhat more
   often than the queue depth requires.
-- The top-level tests also run in four-state simulation (`make
-  test-top-sim`, outside CI): 19 of 21 pass, and `alias_probe` and
-  `check_latency` fail as under Verilator. Variant B has been linted and
+- In four-state simulation all 62 top-level tests ran on variant A: 39 pass
+  and the 23 that fail are exactly those listed as known failures in their
+  test modules (`check_latency` among the 21 of `top_tests`). Variant B has been linted and
   elaborated but not simulated; its replicated banks are not built, so it
   behaves as variant A.
 - Not in this release: the predictors (the predict port is driven to zero),
