@@ -186,6 +186,9 @@ module csl_lsu
   logic [Banks-1:0] fill_seen;
   logic [Banks-1:0][SET_W-1:0] fill_set;
 
+  logic amo_order_hold_valid;
+  lq_id_t amo_order_hold_lq_id;
+
   // Paths of LR, SC and AMO that this build leaves unconnected
   line_t amo_mshr_query_line;
   logic amo_read_block_valid;
@@ -196,8 +199,6 @@ module csl_lsu
   csl_probe_t amo_inval;
   logic amo_snoop_valid;
   line_t amo_snoop_line;
-  logic amo_order_hold_valid;
-  lq_id_t amo_order_hold_lq_id;
   logic amo_l2_req_valid;
   csl_l2_req_t amo_l2_req;
   logic amo_sc_done_valid;
@@ -455,8 +456,8 @@ module csl_lsu
       .probe_valid_i       (snoop_valid),
       .probe_line_i        (snoop_line),
       .tso_i               (tso_mode),
-      .hold_valid_i        (1'b0),
-      .hold_lq_id_i        ('0),
+      .hold_valid_i        (amo_order_hold_valid),
+      .hold_lq_id_i        (amo_order_hold_lq_id),
       .replay_valid_o      (lq_replay_valid),
       .replay_uop_o        (lq_replay_uop),
       .replay_wake_o       (lq_replay_wake),
