@@ -21,8 +21,8 @@ SEED = int(os.environ.get("CSL_SEED", "1"))
 STATUS_TSO = 1 << 0
 STATUS_SSBD = 1 << 1
 
-# Ordering-mode and SSBD register: no address is assigned in this release
-MODE_ADDRESS = None
+# Ordering-mode and SSBD register (MODE)
+MODE_ADDRESS = 0x018
 MODE_TSO = 1 << 0
 MODE_SSBD = 1 << 1
 
