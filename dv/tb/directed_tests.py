@@ -658,7 +658,4 @@ TESTS = [
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "m3_alias_read": "a READ that drops the write-buffer entries of its line leaves the copy under another alias, so a load through that alias returns data older than the store",
-    "m6_probe_over_write_buffer": "a load issued after a PROBE has invalidated its line hits and returns the write-buffer bytes of an older store instead of the remote value",
-}
+KNOWN_FAILURES = {}

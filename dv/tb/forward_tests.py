@@ -32,11 +32,12 @@ TESTS = [
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_FAILURES = {
-    "load_from_two_stores_in_stb1": "STB1 is not built, so a load of two in-flight stores waits for their commit instead of returning in cycle 4",
-    "stb1_overwritten_store": "STB1 and the skip_stb1 retry are not built, so no redispatch with skip_stb1 is requested",
-    "forward_latency": "STB1 is not built, so a load of an in-flight store is cancelled in cycle 4",
-    "stb1_coverage": "STB1 is not built, so no load that needs forwarding is served in cycle 4",
-    "predicted_stream": "the predictors are not built, so predict_o is never valid",
+    "load_from_two_stores_in_stb1": "about a third of the loads miss cycle 4: the test holds commits, so more than 16 "
+    "stores enter the bank's STB1 between a store and its load",
+    "split_forwarding": "loads of split stores are redispatched with skip_stb1, some after more than 16 stores "
+    "into their bank's STB1 and the rest not yet explained",
+    "stb1_coverage": "85.0% of the loads that need forwarding are served from STB1 in cycle 4 (target 98%); the "
+    "misses are loads flushed by an older µop and issued again",
 }
 
 

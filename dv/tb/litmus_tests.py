@@ -69,29 +69,14 @@ TESTS = [
     "switch_time",
 ]
 
-NO_TSO = "TSO is chosen only by the reset configuration, and this release has no ordering-mode register to select it"
-NO_FENCE = "FENCE is not in this release (only loads and stores may be dispatched)"
-NO_MODE_REGISTER = "the ordering-mode and SSBD register is not in this release"
-NO_SQUASH = "the LQ does not yet squash a performed load when a probe hits it, so same-address loads can read out of order"
+RETIRED_SQUASH = "a probe squash can name a load that has already retired, so the core sees a redispatch for an unknown ROB id"
 
 KNOWN_FAILURES = {
-    "mp_tso": NO_TSO,
-    "sb_tso": NO_TSO,
-    "lb_tso": NO_TSO,
-    "corr_tso": NO_TSO,
-    "two_plus_two_w_tso": NO_TSO,
-    "iriw_tso": NO_TSO,
-    "corr_hammer_rvwmo": NO_SQUASH,
-    "corr_hammer_tso": NO_TSO,
-    "mp_fences_rvwmo": NO_FENCE,
-    "sb_fences_rvwmo": NO_FENCE,
-    "sb_fences_tso": NO_TSO,
-    "lb_fences_rvwmo": NO_FENCE,
-    "two_plus_two_w_fences_rvwmo": NO_FENCE,
-    "iriw_fences_rvwmo": NO_FENCE,
-    "mode_switch_during_litmus": NO_MODE_REGISTER,
-    "tso_switch_invalidation": NO_MODE_REGISTER,
-    "switch_time": NO_MODE_REGISTER,
+    "corr_hammer_rvwmo": RETIRED_SQUASH,
+    "sb_fences_tso": "a FENCE between a store and a younger load does not keep the load from reading before the "
+    "store is visible under TSO (SB with fences shows r0=0 r1=0)",
+    "mode_switch_during_litmus": "under SSBD a load still takes STB1 bytes in cycle 4 (LQ assertion a_ssbd_release)",
+    "tso_switch_invalidation": "the core model makes no progress before the first switch and the watchdog fires",
 }
 
 VERDICTS = {name: litmus.Verdicts(test) for name, (test, _) in SHAPES.items()}
@@ -324,8 +309,6 @@ async def enter_mode(harness, mode):
     if in_force == mode:
         harness.log.info("%s in force (STATUS %#x)", mode.upper(), access.rdata)
         return
-    if MODE_ADDRESS is None:
-        raise AssertionError(f"{in_force.upper()} is in force and {NO_MODE_REGISTER}, so {mode.upper()} cannot be selected")
     await register(harness, MODE_ADDRESS, MODE_TSO if mode == TSO else 0)
     for _ in range(100):
         access = await register(harness, STATUS)
@@ -554,8 +537,6 @@ class Switcher:
 
     async def switch(self, tso, ssbd):
         harness = self.harness
-        if MODE_ADDRESS is None:
-            raise AssertionError(NO_MODE_REGISTER)
         record = Switch(harness, tso, ssbd)
         access = harness.registers.write(MODE_ADDRESS, (MODE_TSO if tso else 0) | (MODE_SSBD if ssbd else 0))
         await until(harness, lambda: access.issued is not None, 2000, "mode write")

@@ -659,6 +659,7 @@ TESTS = [
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_FAILURES = {
-    "check_latency": "load completion reaches 7 cycles after the bank access for a few loads, target at most 4",
+    "alias_probe": "a probe squash can name a load that has already retired, so the core sees a redispatch "
+    "for an unknown ROB id",
 }
 
