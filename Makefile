@@ -9,7 +9,7 @@ BUILD := build
 JOBS ?= $(shell nproc)
 PYTEST := python3 -m pytest -p no:cacheprovider -n $(JOBS) --durations=15
 
-.PHONY: all lint test test-units test-top test-top-verilator streams elab model synth ci clean
+.PHONY: all lint test test-units test-top test-top-verilator streams elab model formal synth ci clean
 
 all: lint test elab
 
@@ -46,6 +46,27 @@ streams:
 # Protocol models, run outside CI
 model:
 	$(MAKE) -C model
+
+# Every task of every proof under formal/, one at a time
+formal:
+	@mkdir -p $(BUILD)/formal
+	@failed=""; \
+	for file in formal/*.sby; do \
+	  name=$$(basename $$file .sby); \
+	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p}' $$file); do \
+	    echo "formal: $$name $$task"; \
+	    if (cd formal && nice sby -f $$name.sby -d ../$(BUILD)/formal/$$name-$$task $$task \
+	        > ../$(BUILD)/formal/$$name-$$task.log 2>&1); then \
+	      echo "formal: $$name $$task passed"; \
+	    else \
+	      echo "formal: $$name $$task FAILED, see $(BUILD)/formal/$$name-$$task.log"; \
+	      grep -h "summary\|DONE" $(BUILD)/formal/$$name-$$task.log | tail -4; \
+	      failed="$$failed $$name-$$task"; \
+	    fi; \
+	  done; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
+	echo "formal: all proofs passed"
 
 ci: lint elab test
 

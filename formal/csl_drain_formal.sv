@@ -1,0 +1,322 @@
+// Store drain proof harness
+
+module csl_drain_formal
+  import csl_pkg::*;
+#(
+    parameter int unsigned Entries = 4,
+    parameter bit Tso = 1'b0,
+    parameter bit SameLine = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Committed stores
+    input logic              [COMMIT_STORES-1:0] store_valid_i,
+    input csl_store_commit_t [COMMIT_STORES-1:0] store_i,
+
+    // Miss path and L2
+    input logic  query_valid_i,
+    input line_t query_line_i,
+    input logic  write_ready_i,
+    input logic  write_ack_i,
+
+    // Watched bytes and the choice of the two watched stores
+    input line_t                     first_line_i,
+    input logic  [LINE_OFFSET_W-1:0] first_offset_i,
+    input line_t                     second_line_i,
+    input logic  [LINE_OFFSET_W-1:0] second_offset_i,
+    input logic  [COMMIT_STORES-1:0] pick_first_i,
+    input logic  [COMMIT_STORES-1:0] pick_second_i
+);
+
+  localparam int unsigned Slots = COMMIT_STORES;
+  localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES);
+  localparam int unsigned WatchW = 3;
+  localparam int unsigned LineVaryW = 1;
+
+  function automatic csl_cfg_t drain_config(int unsigned entries);
+    csl_cfg_t cfg;
+    cfg = CslCfgFormal;
+    cfg.drain_entries = entries;
+    return cfg;
+  endfunction
+
+  localparam csl_cfg_t Cfg = drain_config(Entries);
+
+  // Age of a store against a watched store
+  typedef enum logic [1:0] {
+    AGE_OLDER   = 2'd0,
+    AGE_WATCHED = 2'd1,
+    AGE_YOUNGER = 2'd2
+  } age_e;
+
+  logic store_ready;
+  logic write_valid;
+  csl_l2_req_t write;
+  logic query_hit;
+  logic acked;
+
+  csl_drain #(
+      .Cfg(Cfg)
+  ) u_drain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .store_valid_i(store_valid_i),
+      .store_i      (store_i),
+      .store_ready_o(store_ready),
+      .tso_i        (Tso),
+      .query_valid_i(query_valid_i),
+      .query_line_i (query_line_i),
+      .query_hit_o  (query_hit),
+      .write_valid_o(write_valid),
+      .write_ready_i(write_ready_i),
+      .write_o      (write),
+      .write_ack_i  (write_ack_i),
+      .acked_o      (acked)
+  );
+
+  // Start from reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // Hold the watched bytes
+  line_t first_line_q;
+  logic [LINE_OFFSET_W-1:0] first_offset_q;
+  line_t second_line_q;
+  logic [LINE_OFFSET_W-1:0] second_offset_q;
+
+  always_ff @(posedge clk_i) begin
+    first_line_q <= first_line_i;
+    first_offset_q <= LINE_OFFSET_W'(first_offset_i[WatchW-1:0]);
+    second_line_q <= second_line_i;
+    second_offset_q <= LINE_OFFSET_W'(second_offset_i[WatchW-1:0]);
+  end
+
+  // Decode stores against the watched bytes
+  logic [Slots-1:0] fire;
+  logic [Slots-1:0] covers_first;
+  logic [Slots-1:0] covers_second;
+  logic [Slots-1:0] is_first;
+  logic [Slots-1:0] is_second;
+  age_e [Slots-1:0] first_age;
+  age_e [Slots-1:0] second_age;
+  logic first_taken_q;
+  logic second_taken_q;
+  logic fenced_q;
+
+  function automatic logic covers(csl_store_commit_t store, line_t line,
+                                  logic [LINE_OFFSET_W-1:0] offset);
+    return (store.pa[PA_W-1:LINE_OFFSET_W] == line) &&
+        (store.pa[LINE_OFFSET_W-1:GranuleShift] == offset[LINE_OFFSET_W-1:GranuleShift]) &&
+        store.mask[offset[GranuleShift-1:0]];
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      fire[s] = store_valid_i[s] && store_ready;
+      covers_first[s] = covers(store_i[s], first_line_i, first_offset_i);
+      covers_second[s] = covers(store_i[s], second_line_i, second_offset_i);
+    end
+
+    // Take the first watched store at the lowest picked slot
+    is_first = '0;
+    if (!first_taken_q) begin
+      if (fire[0] && pick_first_i[0] && covers_first[0]) begin
+        is_first[0] = 1'b1;
+      end else if (fire[1] && pick_first_i[1] && covers_first[1]) begin
+        is_first[1] = 1'b1;
+      end
+    end
+
+    // Take the second watched store strictly after the first
+    is_second = '0;
+    if (!second_taken_q) begin
+      if (first_taken_q && fire[0] && pick_second_i[0] && covers_second[0]) begin
+        is_second[0] = 1'b1;
+      end else if ((first_taken_q || is_first[0]) && fire[1] && pick_second_i[1] &&
+                   covers_second[1]) begin
+        is_second[1] = 1'b1;
+      end
+    end
+
+    // Give every store its age against both watched stores
+    first_age[0] = first_taken_q ? AGE_YOUNGER : (is_first[0] ? AGE_WATCHED : AGE_OLDER);
+    first_age[1] = (first_taken_q || is_first[0]) ? AGE_YOUNGER :
+        (is_first[1] ? AGE_WATCHED : AGE_OLDER);
+    second_age[0] = second_taken_q ? AGE_YOUNGER : (is_second[0] ? AGE_WATCHED : AGE_OLDER);
+    second_age[1] = (second_taken_q || is_second[0]) ? AGE_YOUNGER :
+        (is_second[1] ? AGE_WATCHED : AGE_OLDER);
+  end
+
+  // Track the watched stores and a barrier between them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_taken_q <= 1'b0;
+      second_taken_q <= 1'b0;
+      fenced_q <= 1'b0;
+    end else begin
+      if (|is_first) begin
+        first_taken_q <= 1'b1;
+      end
+      if (|is_second) begin
+        second_taken_q <= 1'b1;
+      end
+      for (int s = 0; s < Slots; s++) begin
+        if (fire[s] && store_i[s].barrier && (first_age[s] != AGE_OLDER) &&
+            (second_age[s] == AGE_OLDER)) begin
+          fenced_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Expected final byte values, the age of the youngest store to each byte
+  age_e first_expect_q;
+  age_e second_expect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_expect_q  <= AGE_OLDER;
+      second_expect_q <= AGE_OLDER;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (fire[s] && covers_first[s]) begin
+          first_expect_q <= first_age[s];
+        end
+        if (fire[s] && covers_second[s]) begin
+          second_expect_q <= second_age[s];
+        end
+      end
+    end
+  end
+
+  // L2 model of the two watched bytes and the WRITEs owed an ack
+  logic write_fire;
+  logic write_first;
+  logic write_second;
+  age_e write_first_age;
+  age_e write_second_age;
+  age_e first_memory_q;
+  age_e second_memory_q;
+  logic first_written_q;
+  logic [7:0] owed_q;
+
+  assign write_fire = write_valid && write_ready_i;
+  assign write_first = write_fire && (write.line == first_line_q) && write.mask[first_offset_q];
+  assign write_second = write_fire && (write.line == second_line_q) && write.mask[second_offset_q];
+  assign write_first_age = age_e'(write.data[first_offset_q][1:0]);
+  assign write_second_age = age_e'(write.data[second_offset_q][3:2]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_memory_q <= AGE_OLDER;
+      second_memory_q <= AGE_OLDER;
+      first_written_q <= 1'b0;
+      owed_q <= '0;
+    end else begin
+      if (write_first) begin
+        first_memory_q <= write_first_age;
+        if (write_first_age == AGE_WATCHED) begin
+          first_written_q <= 1'b1;
+        end
+      end
+      if (write_second) begin
+        second_memory_q <= write_second_age;
+      end
+      owed_q <= owed_q + 8'(write_fire) - 8'(write_ack_i);
+    end
+  end
+
+  // Environment
+  logic ordered;
+
+  assign ordered = Tso || SameLine || fenced_q;
+
+  // Reset once at the start
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+  assume property (@(posedge clk_i) !started_q || rst_ni);
+
+  // Keep the watched bytes fixed
+  assume property (@(posedge clk_i) !started_q || (first_line_i == first_line_q));
+  assume property (@(posedge clk_i) !started_q || (first_offset_i == first_offset_q));
+  assume property (@(posedge clk_i) !started_q || (second_line_i == second_line_q));
+  assume property (@(posedge clk_i) !started_q || (second_offset_i == second_offset_q));
+  assume property (@(posedge clk_i) !SameLine || (second_line_i == first_line_i));
+
+  // Watch bytes of the first granule and use two lines to keep the solver small.
+  // Stores still write every granule.
+  assume property (@(posedge clk_i) first_offset_i[LINE_OFFSET_W-1:WatchW] == '0);
+  assume property (@(posedge clk_i) second_offset_i[LINE_OFFSET_W-1:WatchW] == '0);
+  for (genvar s = 0; s < Slots; s++) begin : g_line
+    assume property (@(posedge clk_i) store_i[s].pa[PA_W-1:LINE_OFFSET_W+LineVaryW] == '0);
+  end
+  assume property (@(posedge clk_i) query_line_i[LINE_W-1:LineVaryW] == '0);
+
+  // Present stores in program order, slot 0 first
+  assume property (@(posedge clk_i) !store_valid_i[1] || store_valid_i[0]);
+
+  // Carry the ages in the data, bits 1:0 against the first store and bits 3:2
+  // against the second. The drain never reads the data, so the tags lose no
+  // generality.
+  for (genvar s = 0; s < Slots; s++) begin : g_tag
+    for (genvar b = 0; b < GRANULE_BYTES; b++) begin : g_byte
+      assume property (@(posedge clk_i) store_i[s].data[b] == {4'd0, second_age[s], first_age[s]});
+    end
+  end
+
+  // Acknowledge only WRITEs the L2 took, and never more than 255 outstanding
+  assume property (@(posedge clk_i) !write_ack_i || (owed_q != 8'd0));
+  assume property (@(posedge clk_i) !write_fire || (owed_q != 8'hff) || write_ack_i);
+
+  // Properties
+`ifdef FORMAL
+  // Carry the watched store in exactly one WRITE
+  p_once :
+  assert property (@(posedge clk_i) !rst_ni || !(write_first && first_written_q &&
+      (write_first_age == AGE_WATCHED)));
+
+  // Never overwrite a byte with an older store
+  p_byte_order :
+  assert property (@(posedge clk_i) !rst_ni || !write_first || (write_first_age >= first_memory_q));
+
+  // Never show the second store before the first
+  p_pair_order :
+  assert property (@(posedge clk_i) !rst_ni || !ordered || !((second_memory_q != AGE_OLDER) &&
+      (first_memory_q == AGE_OLDER) && first_taken_q));
+
+  // Hold the youngest store of each byte once the drain reports it acknowledged
+  p_landed :
+  assert property (@(posedge clk_i) !rst_ni || !acked || ((first_memory_q == first_expect_q) &&
+      (second_memory_q == second_expect_q)));
+`ifdef CHECK_COVER
+  // Reach the second store written after the first, and a younger store landing
+  c_pair_written :
+  cover property (@(posedge clk_i) rst_ni && ordered && (second_memory_q != AGE_OLDER) &&
+      (first_memory_q == AGE_WATCHED));
+
+  c_younger_landed :
+  cover property (@(posedge clk_i) rst_ni && acked && first_written_q &&
+      (first_expect_q == AGE_YOUNGER) && (first_memory_q == AGE_YOUNGER));
+`endif
+`else
+  p_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_first && (write_first_age == AGE_WATCHED) |-> !first_written_q);
+
+  p_byte_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_first |-> write_first_age >= first_memory_q);
+
+  p_pair_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ordered && first_taken_q && (second_memory_q != AGE_OLDER) |-> first_memory_q != AGE_OLDER);
+
+  p_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acked |-> (first_memory_q == first_expect_q) && (second_memory_q == second_expect_q));
+`endif
+
+endmodule

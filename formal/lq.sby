@@ -1,0 +1,38 @@
+[tasks]
+complete
+flush
+replay
+cover
+
+[options]
+mode bmc
+cover: mode cover
+depth 12
+timeout 420
+
+[engines]
+~cover: abc bmc3
+cover: smtbmc yices
+
+[script]
+complete: read_slang -DFORMAL -DCHECK_COMPLETE --blackboxed-module csl_lq_redispatch --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+cover: read_slang -DFORMAL -DCHECK_COVER --blackboxed-module csl_lq_redispatch --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+flush: read_slang -DFORMAL -DCHECK_FLUSH --blackboxed-module csl_lq_redispatch --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+replay: read_slang -DFORMAL -DCHECK_REPLAY --blackboxed-module csl_lq_redispatch --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+hierarchy -top csl_lq_formal
+flatten
+delete t:*csl_lq_redispatch*
+setundef -anyseq -undriven
+prep -top csl_lq_formal
+
+[files]
+../rtl/csl_pkg.sv
+../rtl/csl_lq_pkg.sv
+../rtl/csl_lq_pick.sv
+../rtl/csl_lq_replay.sv
+../rtl/csl_lq_order.sv
+../rtl/csl_lq_complete.sv
+../rtl/csl_lq_redispatch.sv
+../rtl/csl_lq_entry.sv
+../rtl/csl_lq.sv
+csl_lq_formal.sv
