@@ -1156,11 +1156,12 @@ module csl_dbank_tb;
     end
     foreach (granted[name]) $display("  %-8s granted in cycle %0d", name, granted[name] - start);
     // The fill reserves its pair one cycle ahead, so the wake takes the first slot. Fill ready
-    // comes with the write, two cycles after the read won its slot.
+    // comes with the write, two cycles after the read won its slot. By the fourth slot both
+    // replays have waited two cycles, so they rank above the reroute and take turns.
     if (!(granted["wake"] - start == 0 && granted["fill"] - start == 3 &&
-          granted["probe"] - start == 3 && granted["reroute"] - start == 4 &&
-          granted["lq"] - start == 5 && granted["sq"] - start == 6)) begin
-      $fatal(1, "test priority: order differs from fill, wake, probe, reroute, LQ, STB2");
+          granted["probe"] - start == 3 && granted["lq"] - start == 4 &&
+          granted["sq"] - start == 5 && granted["reroute"] - start == 6)) begin
+      $fatal(1, "test priority: order differs from fill, wake, probe, aged LQ, aged STB2, reroute");
     end
     wait_drained(500, "test priority");
   endtask
