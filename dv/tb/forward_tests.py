@@ -8,7 +8,7 @@ import cocotb
 from ..model.refmodel import LOAD, STORE, MemOp
 from . import streams
 from .core import COMPLETED, ISSUED, PENDING, CoreConfig, bank_of
-from .forwarding import DATA_CYCLE, REUSE_CYCLES, Discipline, HoldStores, crossing_of, overlaps
+from .forwarding import DATA_CYCLE, REUSE_CYCLES, STB1_ENTRIES, Discipline, HoldStores, RoundWindow, crossing_of, overlaps
 from .top_tests import drain, finish, make, start, until, warm
 
 # Offset of every stream seed, so that CSL_SEED=N gives another run
@@ -56,10 +56,11 @@ def lines_of(count, base=REGION):
     return [base + streams.LINE * index for index in range(count)]
 
 
-def report_misses(harness, records, limit=40):
-    """Print each load that needed forwarding and was not served from STB1."""
+def report_misses(harness, records):
+    """Print every load that needed forwarding and was not served from STB1, and a count per cause."""
     misses = [record for record in records if record.needs_forwarding and not record.served]
-    for record in misses[:limit]:
+    causes = {}
+    for record in misses:
         harness.log.info(
             "STB1 miss: load #%d issued in cycle %d on port %d, %s, store %s cycles earlier: %s",
             record.seq,
@@ -69,9 +70,30 @@ def report_misses(harness, records, limit=40):
             record.distance,
             record.cause,
         )
-    if len(misses) > limit:
-        harness.log.info("STB1 miss: %d more not printed", len(misses) - limit)
+        head = record.cause.split(",")[0]
+        causes[head] = causes.get(head, 0) + 1
+    for head, count in sorted(causes.items(), key=lambda item: -item[1]):
+        harness.log.info("STB1 misses %s: %d", head, count)
     return misses
+
+
+def within_stb1(program, core, size, rounds):
+    """Issue discipline for rounds of size µops, with at most rounds rounds open at a time.
+
+    The stores that reach a bank between a store and its load then come from
+    the rounds around its own, which keeps them within the 16 entries of STB1.
+    """
+    discipline = Discipline(program, core.outcomes, gap=DATA_CYCLE, hold_younger_stores=True)
+    window = RoundWindow(program, size, rounds)
+    return lambda core, uop: window(core, uop) and discipline(core, uop)
+
+
+def check_capacity(harness, monitor):
+    """Fail if a load of an in-flight store found STB1 beyond its capacity, as the stimulus must prevent."""
+    records = [r for r in monitor.records if r.needs_forwarding]
+    peak = max((r.bank_stores for r in records), default=0)
+    harness.log.info("most STB1 allocations in a load's bank since its store: %d (capacity %d with the store)", peak, STB1_ENTRIES)
+    assert peak < STB1_ENTRIES, f"the stimulus put {peak} stores into one STB1 between a store and its load"
 
 
 async def settle(harness, core, name):
@@ -101,10 +123,11 @@ async def load_from_two_stores_in_stb1(dut):
         program.append(MemOp(STORE, granule + second, 1, rng.getrandbits(8)))
         program.append(MemOp(LOAD, granule, 8, is_unsigned=True))
     core = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(mispredict=0.0))
-    core.issue_filter = Discipline(program, core.outcomes, gap=DATA_CYCLE, hold_younger_stores=True)
+    core.issue_filter = within_stb1(program, core, 3, 16)
     core.commit_filter = HoldStores(program, core.outcomes)
     monitor = phase_monitor(harness)
     await settle(harness, core, "the rounds")
+    check_capacity(harness, monitor)
 
     # Every load must return in cycle 4 from STB1
     mixed = [r for r in monitor.records if r.sources == "stores_and_cache"]
@@ -304,10 +327,11 @@ async def split_forwarding(dut):
     await start(dut, harness)
     await warm(harness, lines)
     core = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(mispredict=0.0))
-    core.issue_filter = Discipline(program, core.outcomes, gap=DATA_CYCLE, hold_younger_stores=True)
+    core.issue_filter = within_stb1(program, core, 4, 4)
     core.commit_filter = HoldStores(program, core.outcomes)
     monitor = phase_monitor(harness)
     await settle(harness, core, "the split pairs")
+    check_capacity(harness, monitor)
 
     # Every load of an in-flight split store passes without a skip_stb1 redispatch
     counts = {}
@@ -440,8 +464,26 @@ async def stb1_coverage(dut):
     harness, core, monitor = await coverage_run(dut, seed, "stb1_coverage", config)
 
     # Check the stream's rates at the ports
-    over = [r for r in monitor.records if r.needs_forwarding and r.bank_stores >= 16]
-    harness.log.info("loads whose STB1 took 16 or more stores since their store: %d", len(over))
+    peak, over = monitor.bank_rate()
+    harness.log.info(
+        "stream rate: at most %d STB1 allocations of one bank in %d cycles, %d allocations beyond the 16th",
+        peak,
+        REUSE_CYCLES,
+        over,
+    )
+    crowded = [r for r in monitor.records if r.needs_forwarding and r.bank_stores >= 16]
+    harness.log.info("loads whose STB1 took 16 or more stores since their store: %d", len(crowded))
+    flushed = [r for r in monitor.records if r.flushed]
+    harness.log.info(
+        "loads removed by the flush of an older µop and judged by their next issue: %d, %d of them needing forwarding then",
+        len(flushed),
+        sum(1 for r in flushed if r.needs_forwarding),
+    )
+
+    # Print every redispatch and what the ports showed before it
+    harness.log.info("redispatch requests: %d", len(monitor.redispatches))
+    for cycle, _, skip, cause in monitor.redispatches:
+        harness.log.info("redispatch in cycle %d, skip_stb1 %d: %s", cycle, skip, cause)
 
     # Count and print the figure
     counted, served, beyond = monitor.coverage()
