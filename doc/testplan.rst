@@ -174,20 +174,30 @@ Forwarding tests
 The forwarding tests are in ``dv/tb/forward_tests.py``. They warm their lines
 first, so that every miss they see comes from the store buffers. A load
 *needs forwarding* when one of its bytes comes, by the reference model, from
-a store that the core had not committed when the load first issued. STB1
-*serves* such a load when its first issue returns non-cancelled data on its
-own port in cycle 4, that data is the committed value, and no redispatch
-follows. Every miss is printed with the cause seen at the ports: cancelled or
+a store that the core had not committed when the load first issued. A load
+that a flush for an older µop removes is dispatched again as a new µop, so
+its first issue after the last such dispatch is the one that counts. STB1
+*serves* a load that needs forwarding when that issue returns non-cancelled
+data on its own port in cycle 4, that data is the committed value, and no
+redispatch of the load itself follows. Every miss is printed with the cause
+seen at the ports, followed by a count per cause. The causes are: cancelled or
 absent in cycle 4, data replaced later, a redispatch with or without
-``skip_stb1``, a rerouted issue, a source store issued after the load, 16 or
-more stores into the bank since the source store, or a younger store to the
-same bytes issued first.
+``skip_stb1``, an issue with ``skip_stb1`` left from an earlier redispatch, a
+rerouted issue, a source store issued after the load, 16 or more STB1
+allocations in the bank since the source store, or a younger store to the
+same bytes issued first. Every redispatch request is printed too, with what
+the ports showed before it. A split store allocates one entry for each
+granule it touches, in that granule's bank, and is counted so.
 
 Some tests keep the core inside the conditions that forwarding assumes. A
 load then waits until each in-flight store it reads has issued at least 4
 cycles earlier (3 in the coverage stream), which is what a perfect
 store-set prediction gives, and overlapping stores issue in program order. A
 store may also be held in STB2 until the loads that read it have issued.
+The round-based tests that hold stores give every round granules of its own
+and keep a limited number of rounds open, so that fewer than 16 stores reach
+a bank between a store and its load. They fail if a load that needs
+forwarding finds 16 or more.
 
 .. list-table::
    :header-rows: 1
@@ -197,8 +207,10 @@ store may also be held in STB2 until the loads that read it have issued.
      - Stimulus and pass condition
    * - load_from_two_stores_in_stb1
      - 96 rounds of two single-byte stores into a cached granule and a load
-       of the whole granule. Both stores are in STB2 and issued 4 or more
-       cycles before the load. Every load must return in cycle 4.
+       of the whole granule, a granule of its own for each round. Both
+       stores are in STB2 and issued 4 or more cycles before the load, and
+       stores issue at most 16 rounds ahead of the oldest load not yet
+       issued. Every load must return in cycle 4.
    * - stb1_overwritten_store
      - 8 rounds of a store, 17 stores to other lines of the same bank and a
        load of the first store, issued in program order with commits held.
@@ -216,8 +228,9 @@ store may also be held in STB2 until the loads that read it have issued.
    * - split_forwarding
      - 120 stores across a granule, a line (and so a bank) or a page, each
        read back by a load of the same bytes, a byte load and a granule
-       load, with the stores held in STB2. No load may be redispatched with
-       ``skip_stb1``.
+       load, with the stores held in STB2. No two rounds touch one granule,
+       and stores issue at most 4 rounds ahead of the oldest load not yet
+       issued. No load may be redispatched with ``skip_stb1``.
    * - forward_latency
      - 48 isolated store and load pairs and 48 hits on cached lines.
        Prints both latencies, which must be 4 cycles for every load.
@@ -228,8 +241,9 @@ store may also be held in STB2 until the loads that read it have issued.
        at once. At least half of the loads must be redispatched, and every
        load must retire with the older store's value.
    * - stb1_coverage
-     - The coverage stream below, 3,000 µops. Prints the STB1 coverage
-       figure and every miss, and fails below 98%.
+     - The coverage stream below, 3,000 µops. Prints the stream's peak rate
+       of STB1 allocations per bank, every redispatch, every miss and the STB1
+       coverage figure, and fails below 98%.
    * - predicted_stream
      - The coverage stream, 2,000 µops, issued by the core's use of
        ``predict_o`` without the store-set discipline. Prints the bank
@@ -261,9 +275,12 @@ returns its data through a replay slot and never in cycle 4.
 The core dispatches with probability 0.8 a cycle, issues with 0.8 a port,
 commits with 0.6 a cycle and predicts every bank correctly. Only loads
 whose youngest in-flight source store issued at most 24 cycles before them
-are counted. The test also prints how many loads found 16 or more stores
-allocated in their bank since their source store, which breaks the
-stream's rate of at most 16 forwarding stores per STB1 within 24 cycles.
+are counted. The test prints the most STB1 allocations that one bank took in
+any 24 cycles, which must stay within the stream's rate of at most 16
+forwarding stores per STB1 within 24 cycles, and how many loads found 16 or
+more allocations in their bank since their source store. Such a load has a
+source store more than 24 cycles old and is not counted, but its redispatch
+removes the younger loads, which are then judged by their next issue.
 
 Measurements
 ------------

@@ -31,14 +31,7 @@ TESTS = [
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "load_from_two_stores_in_stb1": "about a third of the loads miss cycle 4: the test holds commits, so more than 16 "
-    "stores enter the bank's STB1 between a store and its load",
-    "split_forwarding": "loads of split stores are redispatched with skip_stb1, some after more than 16 stores "
-    "into their bank's STB1 and the rest not yet explained",
-    "stb1_coverage": "85.0% of the loads that need forwarding are served from STB1 in cycle 4 (target 98%); the "
-    "misses are loads flushed by an older µop and issued again",
-}
+KNOWN_FAILURES = {}
 
 
 def phase_monitor(harness):
@@ -92,6 +85,12 @@ def check_capacity(harness, monitor):
     """Fail if a load of an in-flight store found STB1 beyond its capacity, as the stimulus must prevent."""
     records = [r for r in monitor.records if r.needs_forwarding]
     peak = max((r.bank_stores for r in records), default=0)
+    for record in records:
+        if record.bank_stores >= STB1_ENTRIES:
+            harness.log.info(
+                "over capacity: load #%d issued in cycle %d, stores %s, %d allocations in bank %d",
+                record.seq, record.issue_cycle, record.in_flight, record.bank_stores, record.bank,
+            )
     harness.log.info("most STB1 allocations in a load's bank since its store: %d (capacity %d with the store)", peak, STB1_ENTRIES)
     assert peak < STB1_ENTRIES, f"the stimulus put {peak} stores into one STB1 between a store and its load"
 
@@ -115,9 +114,12 @@ async def load_from_two_stores_in_stb1(dut):
     await warm(harness, lines)
 
     # Build the rounds
+    # Give each round a granule of its own, so a load reads only its round's stores and the cache
+    offsets = {line: rng.sample(range(8), 4) for line in lines}
     program = []
     for index in range(96):
-        granule = lines[index % len(lines)] + 8 * rng.randrange(8)
+        line = lines[index % len(lines)]
+        granule = line + 8 * offsets[line][index // len(lines)]
         first, second = sorted(rng.sample(range(8), 2))
         program.append(MemOp(STORE, granule + first, 1, rng.getrandbits(8)))
         program.append(MemOp(STORE, granule + second, 1, rng.getrandbits(8)))

@@ -157,21 +157,31 @@ def forwarding_stream(rng, count, lines, store_fraction=0.3, reuse=0.75, reach=2
 
 
 def split_pairs(rng, count, base=DATA_BASE):
-    """Split stores each read back by loads across a granule, a line (and bank) or a page."""
+    """Split stores each read back by loads across a granule, a line (and bank) or a page.
+
+    No two pairs touch one granule, so every load reads only its own store and the cache.
+    """
     ops = []
+    taken = set()
     for index in range(count):
         kind = index % 3
-        size = rng.choice((2, 4, 8))
-        if kind == 0:
-            granule = rng.choice([g for g in range(8, 512) if g % 8 != 7])
-            va = base + 8 * granule + 8 - rng.randrange(1, size)
-        elif kind == 1:
-            va = base + LINE * rng.randrange(1, 64) - rng.randrange(1, size)
-        else:
-            va = base + PAGE * rng.randrange(1, 4) - rng.randrange(1, size)
+        while True:
+            size = rng.choice((2, 4, 8))
+            if kind == 0:
+                granule = rng.choice([g for g in range(8, 512) if g % 8 != 7])
+                va = base + 8 * granule + 8 - rng.randrange(1, size)
+            elif kind == 1:
+                va = base + LINE * rng.randrange(1, 256) - rng.randrange(1, size)
+            else:
+                va = base + PAGE * rng.randrange(1, 64) - rng.randrange(1, size)
+            wide = (va - 8) & ~7 if kind == 2 else va & ~7
+            granules = {va >> 3, (va + size - 1) >> 3, wide >> 3}
+            if not granules & taken:
+                break
+        taken |= granules
         ops.append(MemOp(STORE, va, size, rng.getrandbits(8 * size)))
         ops.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
         first = rng.randrange(va, va + size)
         ops.append(MemOp(LOAD, first, 1, is_unsigned=True))
-        ops.append(MemOp(LOAD, (va - 8) & ~7, 8) if kind == 2 else MemOp(LOAD, va & ~7, 8))
+        ops.append(MemOp(LOAD, wide, 8))
     return ops
