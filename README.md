@@ -36,22 +36,44 @@ Viñals, Llabería), sections 2.3 and 5.
   `fakeram7_64x256` macros behind the project's single-port RAM wrapper,
   four ways, 64-byte lines, pseudo-LRU, fill port, probe lookup and an
   8-entry coalescing write buffer.
+- A 16-entry STB1 in every bank: allocation when a store executes, a free
+  entry first and otherwise the least recently allocated one, search by
+  virtual address with the newest covering entry supplying each byte, and
+  invalidation when the store leaves STB2 or a flush removes it. A load
+  takes its bytes from STB1, then the write buffer, then the array, and
+  returns in cycle 4 from STB1 as from a hit.
+- STB2 with 112 entries and two commits a cycle. Its four-stage check of
+  every load finds the youngest older store of each byte and passes the byte
+  only if it came from that store's STB1 entry, or from the cache when no
+  such store is waiting. A failed check asks the core to redispatch with
+  `skip_stb1`, and such a load waits for the store to reach the bank.
+- A 160-entry LQ with the store-execute ordering search, replay with a
+  bounded wait behind reroutes, and the probe squash of performed loads
+  (same line in RVWMO, any older unperformed load in TSO, and behind an
+  incomplete fence in both modes).
+- Live RVWMO/TSO and speculative-store-bypass switching through the MODE
+  register, in program order at the dispatch point, with the drain's
+  barrier and the stricter mode applied until older stores are
+  acknowledged.
+- FENCE and FENCE.TSO through the atomics unit, with drain barriers and the
+  wait for acknowledgements of a FENCE with W before R.
+- The bank, store-set and non-forwarding store predictors on `predict_o`,
+  trained at retire.
 - Four address slices with a 64-bit add, the carry-free A+B=K bank check,
-  3-deep reroute queues and the split of accesses that cross an aligned
-  8-byte granule.
+  3-deep reroute queues, registered issue readiness and the split of
+  accesses that cross an aligned 8-byte granule.
 - A 64-entry fully associative Sv48 DTLB with four lookups a cycle, 4 KiB,
   2 MiB and 1 GiB pages, ASIDs, SFENCE.VMA and a walker port.
 - 16 MSHRs with secondary-miss merge, fill staging and wake-up of waiting
-  loads; an L2 port with the probe sequencer and the link handshake.
-- STB2 with 112 entries, four load checks a cycle and two commits a cycle;
-  a 160-entry LQ with the store-execute ordering search, replay and
-  redispatch; an 8-entry write-through drain with the RVWMO and TSO rules.
-- A register block with ID, configuration, status, sticky error and eight
-  64-bit event counters (`include/csl_regs.h`).
+  loads ahead of probes to the same line; an L2 port with the probe
+  sequencer and the link handshake; an 8-entry write-through drain.
+- A register block with ID, configuration, status, MODE, sticky error and
+  eight 64-bit event counters (`include/csl_regs.h`).
 
-The predictors, STB1, atomics and fences, live mode and SSBD switching, bank
-fencing, snoop squash and the replicated banks of variant B are not part of
-this release (see Known issues).
+LR, SC and AMO are built in the atomics unit and pass its unit testbench,
+but this build refuses them at dispatch because their paths to the L2 port,
+MSHRs, STB2 and LQ are not connected. Bank fencing and the replicated pairs
+of variant B are not built (see Known issues).
 
 ## Building and testing
 
@@ -95,7 +117,8 @@ slang, Verible and the four-state simulator come with the machine, and
 `doc/interface.rst` specifies every port and register. `doc/design.rst`
 describes the pipeline and the rules, `doc/units.rst` the contract between
 units, `doc/design_review.rst` the review findings, `doc/models.rst` the
-Murphi models and `doc/testplan.rst` the tests and cover points.
+Murphi models, `doc/formal.rst` the bounded proofs and `doc/testplan.rst`
+the tests and cover points.
 
 ## Measured results
 
@@ -105,12 +128,13 @@ requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Load-to-use latency of an L1 hit | 4 cycles from issue | 4 cycles (64 of 64 loads) | `make test` (`load_to_use_latency`) |
+| Load-to-use latency of an STB1 forward | 4 cycles from issue | 4 cycles (48 of 48 loads) | `make test` (`forward_latency`) |
 | Sustained loads on a conflict-free stream, variant A | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
-| STB2 check after the bank access | at most 4 cycles | check result registered 2 cycles after the bank access by design; completion seen at the port 3 to 7 cycles after it (4% of loads over 4) | `make test` (`check_latency`, fails) |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,213,455 cells (145,692 registers), clock missed by 321 ps by the synthesis estimate (worst endpoint slack -789 ps without the layout estimate); latest path from `u_stb2.head_q` to the `alias_q` flops of a bank write buffer | `make synth` |
-| STB1 coverage of forwarding loads | 98% | not measured, STB1 not in this release | none |
-| Mode or bypass switch after older stores drain | 32 cycles | not measured, not in this release | none |
-| Bank fence with all MSHRs busy, 20-cycle L2 | 3,000 cycles | not measured, not in this release | none |
+| STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
+| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
+| Mode or bypass switch after older stores are acknowledged | within 32 cycles | at most 5 cycles over 85 switches (unit test); 3 cycles at the top where the testbench's measurement holds (see Known issues) | `make test` (`dv/unit/ctl`, `switch_time`) |
+| Bank fence with all MSHRs busy, 20-cycle L2 | 3,000 cycles | not measured, bank fencing not built | none |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,213,455 cells (145,692 registers), clock missed by 321 ps by the synthesis estimate, before STB1, the predictors, the probe squash and the atomics unit were added | `make synth` |
 
 The Murphi models (`make model`) pass in all four configurations: the L2
 protocol with 2,957,059 states and, with a link reset, 989,871 states; the
@@ -121,39 +145,60 @@ on a loaded machine.
 ## Known issues
 
 Each line names a test that fails, a target that is missed or a feature that
-is not built, with its reason.
+is not built, with its reason. Failing tests stay in the suite and are
+listed under `KNOWN_FAILURES` in their test module.
 
-- `check_latency` fails: completion at the port comes up to 7 cycles after
-  the bank access for a few loads; the target is 4.
-- Synthesis misses 400 MHz by 321 ps (estimate). Issue readiness is now
-  registered, and the latest paths are these: STB2's commit head through
-  the store match of a bank write buffer (-321 ps), LQ replay picks through
-  the bank arbiter into the reroute queues of the address unit and into E2
-  (-321 ps), LQ entries to `complete_o` (-264 ps), `flush_i` into the LQ
-  redispatch registers (-244 ps), `l2_rsp_i` to `l2_rsp_ready_o` through the
-  MSHR fill staging (-190 ps) and `dispatch_i` to `dispatch_rsp_o` (-35 ps).
-- LQ replays rank below reroutes, so a steady stream of reroutes into one bank
-  can delay them without bound.
-- The counterexamples of the Murphi models are written up as directed tests
-  in `doc/models.rst` but are not yet coded as top-level tests.
-- The STB2 unit testbench and its reference model were written by the same
-  designer, so that model is not independent. Mutant 33 (the written-store
-  window ignoring PA bit 55) survives its test.
-- The mutant table was first run before it was committed. The mutants of
-  agu, dtlb, mshr, l2_port, drain, ctl and dbank run in CI
-  (`dv/mutants/ci_units.txt`), and all 19 of their rows are killed. Those of
-  stb2 and lq do not run in CI yet.
+- `alias_probe` and `corr_hammer_rvwmo` fail: a probe squash can name a load
+  that the core has already retired, so the core sees a redispatch for an
+  unknown ROB id.
+- `mode_switch_during_litmus` fails: under SSBD a load can still take STB1
+  bytes in cycle 4, which the LQ assertion `a_ssbd_release` reports.
+- `tso_switch_invalidation` fails: the core model makes no progress before
+  the first switch and the watchdog fires. Whether the testbench or the
+  design is at fault has not been found.
+- `switch_time` prints negative switch times for the first switches of a
+  run, with STATUS showing the new mode before the testbench sees every
+  older store acknowledged. Either the testbench counts stores that the
+  specification does not count as older, or the switch ends early. The ctl
+  unit test, which tracks each store, never saw an early end.
+- Synthesis missed 400 MHz by 321 ps (estimate) before STB1, the predictors,
+  the probe squash and the atomics unit were added, and has not been run
+  since. The latest paths then were STB2's commit head through the store
+  match of a bank write buffer (-321 ps), LQ replay picks through the bank
+  arbiter into the reroute queues and E2 (-321 ps), LQ entries to
+  `complete_o` (-264 ps), `flush_i` into the LQ redispatch registers
+  (-244 ps), `l2_rsp_i` to `l2_rsp_ready_o` through the MSHR fill staging
+  (-190 ps) and `dispatch_i` to `dispatch_rsp_o` (-35 ps). The probe search
+  over 160 LQ entries and the 36,000 predictor flops are not yet timed.
+- `make formal` fails on the LQ flush task: a flush to the tail of a full LQ
+  removes the head entry, because `lq_older` is ambiguous when head and tail
+  share an index. The proofs are bounded only (the drain at 4 entries for 8
+  cycles, the LQ at 8 entries for 12 cycles), STB2 has none, and
+  `make formal` runs outside CI.
+- LR, SC and AMO are refused at dispatch: the atomics unit is built and
+  unit-tested, but its paths to the L2 port, MSHRs, STB2 and LQ are not
+  connected. Model counterexample M4 and the LR/SC part of M2 are therefore
+  not coded as top-level tests.
+- Bank fencing is not built, and the bank configuration register has no
+  address.
+- Variant B is linted and elaborated, but its replicated pairs are not built
+  and its top-level tests do not pass, so CI runs the top-level tests on
+  variant A only (`CSL_VARIANTS="a b"` adds variant B). Its pair prediction
+  names bank {pair, 0}, which the four-bank map then reroutes.
+- A failed check's redispatch request reaches the port in cycle 7, one cycle
+  later than the architecture's stage plan gives. Passing loads complete in
+  cycle 6.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
-  bank arbiters. Reroute-heavy traffic is therefore withheld somewhat more
-  often than the queue depth requires.
-- In four-state simulation all 62 top-level tests ran on variant A: 39 pass
-  and the 23 that fail are exactly those listed as known failures in their
-  test modules (`check_latency` among the 21 of `top_tests`). Variant B has been linted and
-  elaborated but not simulated; its replicated banks are not built, so it
-  behaves as variant A.
-- Not in this release: the predictors (the predict port is driven to zero),
-  STB1 and the skip-STB1 retry, atomics, FENCE and FENCE.TSO (only loads and
-  stores may be dispatched), live RVWMO/TSO and SSBD switching (the mode is
-  set by the configuration), bank fencing, LQ squash on probes and the
-  litmus tests, line and branch coverage, formal proofs and place and route.
+  bank arbiters.
+- The reference models of the STB2, predictor and atomics unit testbenches
+  were written by the units' designers, so they are not independent.
+- The mutant table was first run before it was committed. The mutants of
+  agu, dtlb, mshr, l2_port, drain, ctl and dbank run in CI
+  (`dv/mutants/ci_units.txt`); those of stb2, lq, stb1, pred and amo do
+  not. Mutant 33 (the written-store window ignoring PA bit 55) survives its
+  test.
+- Line and branch coverage (`make coverage`) and place and route are not
+  built.
+- `csl_dbank.sv` holds about 690 lines with its assertions and is not yet
+  split.
