@@ -27,7 +27,7 @@ lint:
 # Unit and top-level tests, independent tests in parallel
 test:
 	-python3 -m dv.spike.flow
-	$(PYTEST) dv -q -rfEx --junitxml=$(BUILD)/test-results.xml
+	$(PYTEST) dv/test_units.py dv/mutants dv/tb dv/spike dv/model -q -rfEx --junitxml=$(BUILD)/test-results.xml
 
 test-units:
 	$(PYTEST) dv/test_units.py -q
