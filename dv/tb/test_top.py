@@ -177,7 +177,8 @@ def run_simulator(variant, module, name, seed):
         timeout=TIMEOUT,
     )
     print(run.stdout[-3000:], run.stderr[-2000:])
-    return BUILD / f"poppy_{variant}" / f"{module}.{name}.xml"
+    # The script also fails a test whose log holds an assertion or error line
+    return BUILD / f"poppy_{variant}" / f"{module}.{name}.xml", run.returncode
 
 
 def params():
@@ -193,11 +194,13 @@ def params():
 def test_top(variant, module, name):
     seed = seed_of(module, name)
     print(f"{module}.{name}: variant {variant}, seed {seed}, simulator {SIMULATOR}", flush=True)
+    returncode = 0
     if SIMULATOR == "verilator":
         results = run_verilator(variant, module, name, seed)
     else:
-        results = run_simulator(variant, module, name, seed)
+        results, returncode = run_simulator(variant, module, name, seed)
     assert results.exists(), f"no results file from {module}.{name}"
     tests, failures = results_of(results)
     assert tests == 1, f"{module}.{name}: {tests} cocotb tests ran"
     assert not failures, "\n".join(failures)
+    assert returncode == 0, f"{module}.{name}: the simulator reported assertion or error lines"
