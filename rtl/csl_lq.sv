@@ -194,6 +194,8 @@ module csl_lq
   // Ordering, completion and redispatch
   logic [Entries-1:0] violation;
   logic [Entries-1:0] squash;
+  logic [Entries-1:0] retiring;
+  logic [Entries-1:0] cause_live;
   logic any_violation;
   logic [Entries-1:0] completion_sent;
   logic redispatch_take;
@@ -221,6 +223,16 @@ module csl_lq
   // Advance the pointers
   for (genvar j = 0; j < COMMIT_LOADS; j++) begin : g_retire_id
     assign retire_id[j] = lq_add(head_q, 3'(j));
+  end
+
+  // Mark the entries that retire in this cycle
+  always_comb begin
+    retiring = '0;
+    for (int j = 0; j < COMMIT_LOADS; j++) begin
+      if (3'(j) < commit_loads_i) begin
+        retiring[retire_id[j][LQ_IDX_W-1:0]] = 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -685,6 +697,7 @@ module csl_lq
       .granule_i      (part_granule),
       .flush_valid_i  (flush_valid_i),
       .flush_lq_id_i  (flush_i.lq_id),
+      .retire_i       (retiring),
       .squash_o       (squash)
   );
 
@@ -709,13 +722,15 @@ module csl_lq
       .sent_o       (completion_sent)
   );
 
-  // Redispatch
+  // Redispatch, never for a load that retires in this cycle
+  assign cause_live = cause_eligible & ~retiring;
+
   csl_lq_redispatch #(
       .Entries(Entries)
   ) u_redispatch (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cause_i      (cause_eligible),
+      .cause_i      (cause_live),
       .info_i       (redispatch_info),
       .head_i       (head_q[LQ_IDX_W-1:0]),
       .flush_valid_i(flush_valid_i),
@@ -830,6 +845,12 @@ module csl_lq
   ) |=> redispatch_valid_o && $stable(
       redispatch_o
   ));
+
+  // Name only loads that have not retired
+  a_redispatch_unretired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redispatch_valid_o |-> entry_valid[redispatch_o.lq_id[LQ_IDX_W-1:0]] &&
+      (entry_id[redispatch_o.lq_id[LQ_IDX_W-1:0]] == redispatch_o.lq_id));
 
   // No completion before the check
   for (genvar i = 0; i < Entries; i++) begin : g_entry_check

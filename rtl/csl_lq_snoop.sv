@@ -41,6 +41,7 @@ module csl_lq_snoop
     input granule_t [Cfg.lq_entries-1:0][LQ_PARTS-1:0] granule_i,
     input logic                                        flush_valid_i,
     input lq_id_t                                      flush_lq_id_i,
+    input logic     [Cfg.lq_entries-1:0]               retire_i,
 
     // Squash causes
     output logic [Cfg.lq_entries-1:0] squash_o
@@ -152,7 +153,7 @@ module csl_lq_snoop
         strict_q[i] <= 1'b0;
         hold_q[i] <= 1'b0;
       end else if (probe_valid_i) begin
-        hit_q[i] <= hit && !flushed;
+        hit_q[i] <= hit && !flushed && !retire_i[i];
         open_any_q[i] <= |open_part;
         open_line_q[i] <= |(open_part & (~known_q[i] | on_line));
         strict_q[i] <= tso_q[i] || tso_i;
@@ -189,8 +190,10 @@ module csl_lq_snoop
       open_line_q
   ) | {Entries{|(open_line_q & from_head)}});
 
-  // Squash performed loads of the line behind an open load or an open barrier
-  assign squash_o = {Entries{search_q}} & valid_i & hit_q &
+  // Squash performed loads of the line behind an open load or an open barrier.
+  // Leave out a load that retires in the squash cycle, because the core has
+  // taken its commit decision before the request can reach the port.
+  assign squash_o = {Entries{search_q}} & valid_i & hit_q & ~retire_i &
       (hold_q | (strict_q & older_any) | (~strict_q & older_line));
 
   // Assertions
@@ -214,7 +217,7 @@ module csl_lq_snoop
             expected = 1'b1;
           end
         end
-        expected = valid_i[i] && hit_q[i] && (hold_q[i] || expected);
+        expected = valid_i[i] && hit_q[i] && !retire_i[i] && (hold_q[i] || expected);
         a_squash_matches :
         assert (squash_o[i] == expected)
         else $error("probe squash of LQ entry %0d is %0b, expected %0b", i, squash_o[i], expected);

@@ -658,8 +658,5 @@ TESTS = [
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "alias_probe": "a probe squash can name a load that has already retired, so the core sees a redispatch "
-    "for an unknown ROB id",
-}
+KNOWN_FAILURES = {}
 
