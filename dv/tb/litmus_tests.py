@@ -71,7 +71,9 @@ TESTS = [
 
 KNOWN_FAILURES = {
     "mode_switch_during_litmus": "under SSBD a load still takes STB1 bytes in cycle 4 (LQ assertion a_ssbd_release)",
-    "tso_switch_invalidation": "the core model makes no progress before the first switch and the watchdog fires",
+    "tso_switch_invalidation": "the test holds the older load of every round from the start, so the first switch "
+    "waits for stores dispatched behind the second round's held load, which cannot commit until that round "
+    "releases it, and the watchdog fires",
 }
 
 VERDICTS = {name: litmus.Verdicts(test) for name, (test, _) in SHAPES.items()}
