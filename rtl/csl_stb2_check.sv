@@ -151,7 +151,10 @@ module csl_stb2_check
     assign covered = (|covering) || (|window_hit[HoldLane]);
     assign any_unknown = |unknown;
     assign any_stb1 = |(load.fwd.stb1 & load.mask);
-    assign release_now = load.ssbd ? (!covered && !any_unknown) : (!covered || any_stb1);
+
+    // Keep STB1 bytes back under SSBD, because STB1 does not compare ages
+    assign release_now = load.ssbd ? (!covered && !any_unknown && !any_stb1) :
+        (!covered || any_stb1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
