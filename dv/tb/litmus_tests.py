@@ -75,7 +75,6 @@ KNOWN_FAILURES = {
     "corr_hammer_rvwmo": RETIRED_SQUASH,
     "sb_fences_tso": "a FENCE between a store and a younger load does not keep the load from reading before the "
     "store is visible under TSO (SB with fences shows r0=0 r1=0)",
-    "mode_switch_during_litmus": "under SSBD a load still takes STB1 bytes in cycle 4 (LQ assertion a_ssbd_release)",
     "tso_switch_invalidation": "the core model makes no progress before the first switch and the watchdog fires",
 }
 
