@@ -656,7 +656,8 @@ module tb_stb2_env
     end
 
     expect_release_valid[slot] = 1'b1;
-    expect_release[slot] = ssbd ? (youngest_covering(granule, mask, boundary) < 0 && !any_unknown) :
+    expect_release[slot] = ssbd ?
+        (youngest_covering(granule, mask, boundary) < 0 && !any_unknown && !any_stb1) :
         (youngest_covering(granule, mask, boundary) < 0 || any_stb1);
 
     result.due = now + 3;
@@ -1332,7 +1333,53 @@ module tb_stb2_env
     directed_load(base, 8'h0F, 2, 9'h014, 1'b1, '0);
     directed_result("against the window", 2, 1'b0, 1'b1, 8'h00);
     directed_result("after the window", 1, 1'b1, 1'b0, 8'h00);
+    directed_ssbd(base);
     $display("%s: directed sequence passed", Name);
+  endtask
+
+  // Time the data release under SSBD, and hold back STB1 bytes
+  task automatic directed_ssbd(va_t base);
+    int slot;
+    int e3_cycle;
+    int latency;
+    csl_fwd_t fwd;
+
+    ssbd = 1'b1;
+    slot = bank_of_va(base + 64'h200);
+    begin_cycle();
+    put_load(slot, base + 64'h200, 8'hFF, tail_seq, 9'h022, 1'b1);
+    e3[slot].hit = 1'b1;
+    e3[slot].uop.skip_stb1 = 1'b0;
+    e3[slot].fwd = '0;
+    e3_cycle = now;
+    end_cycle();
+    if (!expect_release[slot]) fail("directed SSBD load is not expected to release");
+    latency = -1;
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      begin_cycle();
+      #1;
+      if (latency < 0 && release_valid[slot] && release_data[slot]) latency = 3 + now - e3_cycle;
+      end_cycle();
+    end
+    if (latency != 4) fail($sformatf("load-to-use with SSBD on is %0d cycles", latency));
+    $display("%s: load-to-use with SSBD on: %0d cycles from issue", Name, latency);
+
+    // A byte from STB1 keeps the data back under SSBD
+    fwd = '0;
+    fwd.stb1 = 8'h01;
+    fwd.sq_id[0] = 8'h05;
+    begin_cycle();
+    put_load(slot, base + 64'h200, 8'hFF, tail_seq, 9'h023, 1'b1);
+    e3[slot].hit = 1'b1;
+    e3[slot].uop.skip_stb1 = 1'b0;
+    e3[slot].fwd = fwd;
+    end_cycle();
+    if (expect_release[slot]) fail("directed SSBD load with an STB1 byte is expected to release");
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      begin_cycle();
+      end_cycle();
+    end
+    ssbd = 1'b0;
   endtask
 
   // Test sequence
