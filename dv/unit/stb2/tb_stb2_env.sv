@@ -574,9 +574,8 @@ module tb_stb2_env
       for (int part = 0; part < stores[seq].parts; part++) begin
         if (invisible(
                 seq, part, now
-            ) && (pa_of(
-                stores[seq].va[part]
-            ) >> 3) == granule && (stores[seq].mask[part] & mask) != 0 && seq > youngest) begin
+            ) && stores[seq].pa[part][PA_W-1:3] == granule &&
+                (stores[seq].mask[part] & mask) != 0 && seq > youngest) begin
           youngest = seq;
         end
       end
@@ -1333,8 +1332,73 @@ module tb_stb2_env
     directed_load(base, 8'h0F, 2, 9'h014, 1'b1, '0);
     directed_result("against the window", 2, 1'b0, 1'b1, 8'h00);
     directed_result("after the window", 1, 1'b1, 1'b0, 8'h00);
+    directed_high_pa(base);
     directed_ssbd(base);
     $display("%s: directed sequence passed", Name);
+  endtask
+
+  // Let a store with PA bit 55 set leave and load from both halves of the PA space
+  task automatic directed_high_pa(va_t base);
+    localparam pa_t HighPa = pa_t'(1) << (PA_W - 1);
+    tb_store fourth;
+    va_t va;
+    va_t other;
+    int slot;
+
+    // Dispatch one more store
+    begin_cycle();
+    dispatch_valid = 1'b1;
+    dispatch.slot[0].valid = 1'b1;
+    dispatch.slot[0].op = MEM_STORE;
+    dispatch.slot[0].size = SIZE_W;
+    dispatch.slot[0].rob_id = rob_id_t'(5);
+    end_cycle();
+
+    // Translate it with PA bit 55 set
+    fourth = stores[3];
+    va = base + 64'hC0;
+    other = base + 64'h200;
+    slot = bank_of_va(va);
+    shape_store(fourth, va);
+    begin_cycle();
+    put_store(slot, fourth, 0, 0, 0, '0);
+    e3[slot].tlb.pa = pa_of(va) | HighPa;
+    end_cycle();
+
+    // Wait for its completion
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      begin_cycle();
+      end_cycle();
+    end
+
+    // Commit the last two stores and let them leave
+    begin_cycle();
+    commit_stores = 2'd2;
+    end_cycle();
+    begin_cycle();
+    drain_ready = 1'b1;
+    wb_ready = '1;
+    end_cycle();
+    if (fourth.left_cycle[0] != now) fail("directed store with PA bit 55 did not leave");
+
+    // Load the same granule with and without PA bit 55
+    begin_cycle();
+    put_load(slot, va, 8'h0F, 4, 9'h020, 1'b1);
+    e3[slot].uop.skip_stb1 = 1'b1;
+    e3[slot].fwd = '0;
+    e3[slot].tlb.pa = pa_of(va) | HighPa;
+    put_load(bank_of_va(other), other, 8'h0F, 4, 9'h021, 1'b1);
+    e3[bank_of_va(other)].uop.skip_stb1 = 1'b1;
+    e3[bank_of_va(other)].fwd = '0;
+    e3[bank_of_va(other)].tlb.pa = pa_of(va) & ~HighPa;
+    end_cycle();
+    if (!expect_checks[slot][$].wait_store || expect_checks[slot][$].wait_seq != 3) begin
+      fail("directed load with PA bit 55 does not meet the window in the model");
+    end
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      begin_cycle();
+      end_cycle();
+    end
   endtask
 
   // Time the data release under SSBD, and hold back STB1 bytes
