@@ -4,6 +4,8 @@
 import argparse
 import concurrent.futures
 import csv
+import fcntl
+import os
 import pathlib
 import random
 import re
@@ -472,12 +474,27 @@ def evidence(log_path):
 
 
 def baseline(test):
-    """Run a test on an unmutated copy; True when it passes."""
+    """Run a test on an unmutated copy once a run; True when it passes.
+
+    Parallel workers ask for the same baselines, so one runs each while the
+    others wait and then read its verdict.
+    """
     name = re.sub(r"\W+", "_", test).strip("_")[-60:]
-    copy_root = BUILD / "baseline" / name
-    make_copy(copy_root)
-    outcome, seconds = run_test(test, copy_root, BUILD / "baseline" / f"{name}.log")
-    print(f"mutants: baseline {test}: {'passes' if outcome == SURVIVED else outcome} ({seconds:.0f} s)", flush=True)
+    folder = BUILD / "baseline"
+    folder.mkdir(parents=True, exist_ok=True)
+    run_id = os.environ.get("PYTEST_XDIST_TESTRUNUID", str(os.getpid()))
+    with open(folder / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        verdict = folder / f"{name}.verdict"
+        if verdict.exists():
+            recorded_id, _, recorded = verdict.read_text().strip().partition(" ")
+            if recorded_id == run_id:
+                return recorded == SURVIVED
+        copy_root = folder / name
+        make_copy(copy_root)
+        outcome, seconds = run_test(test, copy_root, folder / f"{name}.log")
+        print(f"mutants: baseline {test}: {'passes' if outcome == SURVIVED else outcome} ({seconds:.0f} s)", flush=True)
+        verdict.write_text(f"{run_id} {outcome}\n")
     return outcome == SURVIVED
 
 
