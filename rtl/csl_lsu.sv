@@ -209,10 +209,7 @@ module csl_lsu
 
   // Control
   logic tso_mode;
-  // STB2 and the LQ take the bypass switch in a later release
-  /* verilator lint_off UNUSEDSIGNAL */
   logic ssbd;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic drain_arm;
   logic drain_track;
   sq_id_t drain_point;
