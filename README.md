@@ -148,19 +148,22 @@ Each line names a test that fails, a target that is missed or a feature that
 is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` in their test module.
 
-- `alias_probe` and `corr_hammer_rvwmo` fail: a probe squash can name a load
-  that the core has already retired, so the core sees a redispatch for an
-  unknown ROB id.
-- `mode_switch_during_litmus` fails: under SSBD a load can still take STB1
-  bytes in cycle 4, which the LQ assertion `a_ssbd_release` reports.
-- `tso_switch_invalidation` fails: the core model makes no progress before
-  the first switch and the watchdog fires. Whether the testbench or the
-  design is at fault has not been found.
-- `switch_time` prints negative switch times for the first switches of a
-  run, with STATUS showing the new mode before the testbench sees every
-  older store acknowledged. Either the testbench counts stores that the
-  specification does not count as older, or the switch ends early. The ctl
-  unit test, which tracks each store, never saw an early end.
+- `tso_switch_invalidation` fails on a testbench fault: it holds the older
+  load of every round from the start, so the first switch waits for stores
+  dispatched behind the second round's held load, and the watchdog fires.
+  The corner case of an invalidation hitting a performed, unretired load
+  during a switch to TSO is therefore not yet reached at the top level.
+- `switch_time` and `mode_switch_during_litmus` print negative switch times
+  for some switches, with STATUS showing the new mode before the testbench
+  sees every older store acknowledged. Either the testbench counts stores
+  that the specification does not count as older, or the switch ends early.
+  The ctl unit test, which tracks each store, never saw an early end.
+- The LQ probe search reads the fence hold and the older-load state when it
+  records the probe, two cycles after the probe's bank slot, where the
+  interface specification names the probe's slot. The probe is acknowledged
+  after the record, so the remote write cannot be seen earlier, but the
+  search can squash fewer loads than the wording requires. The RTL or the
+  specification must be brought together.
 - Synthesis missed 400 MHz by 321 ps (estimate) before STB1, the predictors,
   the probe squash and the atomics unit were added, and has not been run
   since. The latest paths then were STB2's commit head through the store
@@ -196,9 +199,12 @@ listed under `KNOWN_FAILURES` in their test module.
 - The mutant table was first run before it was committed. The mutants of
   agu, dtlb, mshr, l2_port, drain, ctl and dbank run in CI
   (`dv/mutants/ci_units.txt`); those of stb2, lq, stb1, pred and amo do
-  not. Mutant 33 (the written-store window ignoring PA bit 55) survives its
-  test.
+  not. A directed STB2 case now catches mutant 33 (the written-store window
+  ignoring PA bit 55) on a copy, but the table's runner has not confirmed
+  the kill yet.
 - Line and branch coverage (`make coverage`) and place and route are not
   built.
+- The retire-in-the-same-cycle mask of the redispatch pick adds a path from
+  `commit_i.loads` through the 160-entry pick, which has not been timed.
 - `csl_dbank.sv` holds about 690 lines with its assertions and is not yet
   split.
