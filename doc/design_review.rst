@@ -49,7 +49,7 @@ row whose feature is not in this release says so.
        load while an older FENCE, AMO or acquire is incomplete.
      - SB litmus test with fences in both modes, with drain backpressure and
        delayed write acknowledgements (``test_litmus``)
-     - planned, fences not in this release
+     - run: ``sb_fences_rvwmo`` and ``sb_fences_tso`` in ``dv/tb`` pass (160 instances each, random L2 latency and backpressure), and the drain tasks of ``make formal`` hold the pair order across a barrier for 8 cycles. Delayed write acknowledgements are not injected separately
    * - 3
      - ``sw flag=0; sw data=1; fence w,w; sw flag=1`` with the L2 stalled.
        The last store merges into the older unsent entry of flag, which is
@@ -62,7 +62,7 @@ row whose feature is not in this release says so.
      - MP litmus test with fences under L2 backpressure (``test_litmus``),
        and a drain unit test of three stores to one line around a barrier
        (``dv/unit/drain``)
-     - run: the three-stores-around-a-barrier case of ``dv/unit/drain`` passes. The MP litmus test is not written, fences not in this release
+     - run: the three-stores-around-a-barrier case of ``dv/unit/drain`` and ``mp_fences_rvwmo`` in ``dv/tb`` pass
    * - 4
      - A store sits in the write buffer for a line that is not cached. A
        load misses the line and its READ waits for the drain. The drain
@@ -151,7 +151,7 @@ row whose feature is not in this release says so.
      - The first check stage decides the common case in time for the
        cycle-4 slot, and only the other loads wait and replay.
      - Latency measurement with SSBD on and off
-     - planned, SSBD not in this release
+     - run: the STB2 unit testbench gives 4 cycles from issue for a load released under SSBD, and about 22% of the loads of its random phases leave in cycle 4 with SSBD on against 82% with it off. Not measured at the top level
    * - 11
      - STB1 allocation always overwrote the next slot even when others were
        free, so a store survived only 16 later allocations, and bursts
@@ -162,7 +162,7 @@ row whose feature is not in this release says so.
        coverage stream's rates are stated with the measurement.
      - STB1 allocation-order unit test (``dv/unit/stb1``) and the STB1
        coverage measurement
-     - planned, STB1 not in this release
+     - run: ``dv/unit/stb1`` (allocation order and replacement when full) and ``stb1_coverage`` in ``dv/tb`` (100.0% of 1,277 loads that need forwarding) pass
    * - 12
      - A store through one virtual alias updates the write buffer while the
        line is cached in the set of another alias. The update misses its own
@@ -193,7 +193,7 @@ row whose feature is not in this release says so.
        no recorded copy, and the probe searches the LQ.
      - ``test_probe_uncached_line`` and the L2 protocol model (``make
        model``)
-     - run: the LQ is searched for every probe, cached or not, and ``corr_hammer_rvwmo`` in ``dv/tb`` passes with squashes. A directed test of a load that took all its bytes without an L1 copy is not written, because this release has no STB1
+     - run: the LQ is searched for every probe, cached or not, and ``corr_hammer_rvwmo`` in ``dv/tb`` passes with squashes. A directed test of a load that took all its bytes from STB1 without an L1 copy is not written
    * - 15
      - A switch from TSO to RVWMO lets an older load in flight lose the
        protection of TSO, and a later probe does not squash a younger

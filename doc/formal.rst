@@ -291,7 +291,7 @@ Not proven
 * The STB2 side of the third invariant (a check passes only when no older
   invisible store overlaps the load) and the STB2 commit path into the drain
   are not proven. STB2 has no harness yet.
-* STB1 is not in this release, so no proof uses the 4-entry STB1.
+* No proof covers STB1, so none uses the 4-entry STB1.
 * The bank's part of the replay bound (that a higher-ranked source really
   takes every slot that ``replay_ready_i`` withholds) lives in
   ``csl_dbank_arb`` and is not proven, nor is the completion within five

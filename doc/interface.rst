@@ -1721,9 +1721,8 @@ Bank configuration register
 LR, SC and AMO
    They are specified under Atomics and fences, but this build does not
    accept them yet, and the core must not dispatch them. FENCE and
-   FENCE.TSO are accepted and execute as specified. The squash of younger
-   performed loads by a probe while a fence is incomplete needs the LQ
-   squash on probes, which is not in this release.
+   FENCE.TSO are accepted and execute as specified, including the squash
+   of younger performed loads by a probe while a fence is incomplete.
 
 Variant B replication
    The replicated pairs of variant B with ``pair_issue``. Until the pairs

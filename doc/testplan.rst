@@ -479,17 +479,10 @@ switch fails the test.
 
    * - Test
      - Reason
-   * - every ``_tso`` test
-     - The design starts in RVWMO and this release has no ordering-mode
-       register to select TSO
-   * - fence tests in RVWMO
-     - FENCE is not in this release, and the first fence never completes
-   * - corr_hammer_rvwmo
-     - A probe does not squash a performed load while an older load of the
-       line has not performed, so two loads of one word can read a newer
-       and then an older value
-   * - mode_switch_during_litmus, tso_switch_invalidation, switch_time
-     - No ordering-mode and SSBD register in this release
+   * - tso_switch_invalidation
+     - A testbench fault: the test holds the older load of every round from
+       the start, so the first switch waits for stores dispatched behind the
+       second round's held load, and the watchdog fires
 
 The cover points ``top.litmus.<shape>.<mode>`` have one bin for each outcome
 that the model allows for that shape and mode, and ``top.litmus.hart_thread``
@@ -636,20 +629,20 @@ on the Interface and Design pages.
      - Status
    * - A store through one alias leaves a stale copy under another
      - Alias case of ``dv/unit/dbank``, and ``alias_probe`` at the top
-     - Unit case passes, ``alias_probe`` fails (known issue)
+     - Both pass
    * - Replicated banks of variant B choose different victims
      - Pair replacement case of ``dv/unit/dbank`` with variant B
      - Planned, replication not in this release
    * - A remote write sends no probe for a line that was only forwarded
      - The L2 model probes before every remote write; ``remote_writes_and_probes``
-     - The L2 model follows the rule; the LQ squash it feeds is not in this release
+     - The L2 model follows the rule, and ``corr_hammer_rvwmo`` passes with squashes
    * - A switch from TSO to RVWMO drops TSO protection of older loads
      - A probe during a mode switch with an older load waiting for a walk
-     - Planned, mode switching not in this release
+     - Planned; ``mode_switch_during_litmus`` switches under traffic but does not aim at this case
    * - A walk outstanding at SFENCE.VMA installs the old translation
      - Stale-walk case of ``dv/unit/dtlb`` and ``sfence_stale_walk``
      - Both pass
    * - A younger load performs before an AMO to its address
      - An AMO followed by a load of its address issued first
-     - Planned, atomics not in this release
+     - Planned, LR, SC and AMO are not accepted at dispatch in this release
 
