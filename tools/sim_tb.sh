@@ -5,7 +5,7 @@
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 variant=${CSL_VARIANT:-a}
-build=$root/build/tb/poppy_$variant
+build=$root/build/tb/sim_$variant
 mkdir -p "$build"
 cd "$root"
 
