@@ -178,7 +178,7 @@ def run_simulator(variant, module, name, seed):
     )
     print(run.stdout[-3000:], run.stderr[-2000:])
     # The script also fails a test whose log holds an assertion or error line
-    return BUILD / f"poppy_{variant}" / f"{module}.{name}.xml", run.returncode
+    return BUILD / f"sim_{variant}" / f"{module}.{name}.xml", run.returncode
 
 
 def params():
