@@ -560,25 +560,23 @@ class CoreModel(Component):
             if not prediction.valid or uop.state == PENDING:
                 continue
             self.stats["predictions"] += 1
+            nfs_store = uop.op.is_store and prediction.nfs
+            if not nfs_store:
+                self.stats["bank_predictions"] += 1
+                if prediction.bank == bank_of(uop.op.va, self.config.banks):
+                    self.stats["bank_predictions_right"] += 1
             if not self.config.use_predictions:
-                if not (uop.op.is_store and prediction.nfs):
-                    self.stats["bank_predictions"] += 1
-                    if prediction.bank == bank_of(uop.op.va, self.config.banks):
-                        self.stats["bank_predictions_right"] += 1
                 continue
             uop.prediction = prediction
             uop.history.append(("predict", self.env.cycle, prediction.bank, prediction.nfs, prediction.wait_valid))
             if prediction.wait_valid and uop.is_load:
                 self.stats["store_set_waits"] += 1
-            if uop.op.is_store and prediction.nfs:
+            if nfs_store:
                 self.stats["nfs_predictions"] += 1
                 uop.nfs = True
                 uop.any_port = uop.state == DISPATCHED
                 uop.pred_bank = prediction.bank
                 continue
-            self.stats["bank_predictions"] += 1
-            if prediction.bank == bank_of(uop.op.va, self.config.banks):
-                self.stats["bank_predictions_right"] += 1
             uop.port = prediction.bank
             if self.port_filter is not None:
                 uop.port = self.port_filter(self, uop, uop.port)
