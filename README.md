@@ -194,6 +194,10 @@ listed under `KNOWN_FAILURES` in their test module.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
   bank arbiters.
+- When the core model follows `predict_o` on the generated forwarding stream
+  (`predicted_stream`), bank prediction accuracy is 23.7%, near chance for
+  four banks, and loads fall to 0.563 a cycle. Whether the stream's PCs or
+  the predictor is at fault has not been analysed.
 - The reference models of the STB2, predictor and atomics unit testbenches
   were written by the units' designers, so they are not independent.
 - The mutant table was first run before it was committed. The mutants of
