@@ -1184,6 +1184,10 @@ register returns 0 without error. Reserved bits read 0 and ignore writes.
      - MODE
      - RW
      - Requested ordering mode and SSBD
+   * - 0x01C
+     - BANKS
+     - RW
+     - Requested bank map (see Bank fences)
    * - 0x100 + 8 *n*
      - COUNTER\ *n*\ _LO
      - RO
@@ -1230,8 +1234,11 @@ register returns 0 without error. Reserved bits read 0 and ignore writes.
    * - 5
      - Switching. A MODE write is waiting for older stores (see Mode
        switches)
+   * - 6
+     - Fencing. A BANKS write is being carried out (see Bank fences)
    * - 11:8
-     - Active banks, one bit a bank (0xF in this release)
+     - Active banks, one bit a bank: 0xF for the full map, 0x3 for the
+       fenced map of variant A and 0x5 for that of variant B
 
 .. list-table:: ERROR and COUNTER_CTRL
    :header-rows: 1
@@ -1253,6 +1260,9 @@ register returns 0 without error. Reserved bits read 0 and ignore writes.
    * - MODE
      - 1
      - SSBD. 1 disables speculative store bypass. Reset value 0
+   * - BANKS
+     - 0
+     - FENCED. 1 selects the fenced map, 0 the full map. Reset value 0
 
 The counters are 64 bits wide and wrap to zero. Events at the four slices
 are counted separately, so a counter can advance by up to four in a cycle.
@@ -1350,6 +1360,55 @@ the drain while TSO applies.
 
 Under SSBD a load's data is released only when every older store has its
 address and no older store that the cache cannot yet show overlaps it.
+
+Bank fences
+~~~~~~~~~~~
+
+The bank map decides which bank holds a line and which set it uses.
+
+.. list-table:: Bank maps
+   :header-rows: 1
+   :widths: 30 20 15 15 20
+
+   * - Map
+     - Bank
+     - Set
+     - Alias
+     - Active banks
+   * - A, full
+     - VA[7:6]
+     - VA[13:8]
+     - VA[13:12]
+     - 0, 1, 2, 3
+   * - A, fenced
+     - VA[6]
+     - VA[12:7]
+     - VA[12]
+     - 0, 1
+   * - B, full
+     - pair VA[6], either bank of the pair
+     - VA[12:7]
+     - VA[12]
+     - 0, 1, 2, 3
+   * - B, fenced
+     - pair VA[6], bank 0 or 2
+     - VA[12:7]
+     - VA[12]
+     - 0, 2
+
+A write to BANKS that changes FENCED starts a fence. A write of the value
+already requested changes nothing, and a write to BANKS while STATUS.FENCING
+is set is refused with ``error`` = 1. Let the write be accepted in cycle
+*t*. From cycle *t* + 1 STATUS.FENCING is set and every ``issue_ready_o``
+is low. µops already accepted finish under the old map, and fills and probes
+in flight are completed. The write buffers are then dropped (their stores
+are already in the drain), every line of every bank is invalidated, every
+STB1 entry is removed and the new map is put in force. Issue then reopens,
+STATUS.FENCING clears and STATUS bits 11:8 show the new active banks. Loads
+waiting in the LQ replay under the new map. Dispatch, commit, the drain,
+STB2 and the LQ go on during a fence, so no store is lost, duplicated or
+reordered. A fence completes within 3,000 cycles of cycle *t* with all 16
+MSHRs busy against a 20-cycle L2.
 
 Probes and squashes
 ~~~~~~~~~~~~~~~~~~~
@@ -1705,18 +1764,7 @@ Not in this release
 -------------------
 
 The following are part of the architecture but not of this release. Their
-intended behaviour is given so that you can plan for it. The bank
-configuration register has no address yet.
-
-Bank configuration register
-   A write fences the cache from four banks to two (banks 0 and 1, bank
-   VA[6], set VA[12:7], alias VA[12]) or back. Issue stops on all ports
-   until the slice pipelines, reroute queues and fills are empty. The write
-   buffers are dropped, whose stores are already in the drain, every line is
-   invalidated, and the bank map switches before issue reopens. STB2, the
-   LQ and the drain are untouched. A fence completes within 3,000 cycles
-   with all 16 MSHRs busy against a 20-cycle L2. STATUS bits 11:8 show the
-   active banks.
+intended behaviour is given so that you can plan for it.
 
 LR, SC and AMO
    They are specified under Atomics and fences, but this build does not

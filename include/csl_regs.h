@@ -11,6 +11,7 @@
 #define CSL_ERROR_OFFSET        0x010u
 #define CSL_COUNTER_CTRL_OFFSET 0x014u
 #define CSL_MODE_OFFSET         0x018u
+#define CSL_BANKS_OFFSET        0x01Cu
 #define CSL_COUNTER_LO_OFFSET(n) (0x100u + 8u * (n))
 #define CSL_COUNTER_HI_OFFSET(n) (0x104u + 8u * (n))
 
@@ -46,6 +47,8 @@
 #define CSL_STATUS_DRAIN_ACKED_MASK   0x00000010u
 #define CSL_STATUS_SWITCHING_SHIFT    5u
 #define CSL_STATUS_SWITCHING_MASK     0x00000020u
+#define CSL_STATUS_FENCING_SHIFT      6u
+#define CSL_STATUS_FENCING_MASK       0x00000040u
 #define CSL_STATUS_ACTIVE_BANKS_SHIFT 8u
 #define CSL_STATUS_ACTIVE_BANKS_MASK  0x00000F00u
 
@@ -62,6 +65,13 @@
 #define CSL_MODE_TSO_MASK   0x00000001u
 #define CSL_MODE_SSBD_SHIFT 1u
 #define CSL_MODE_SSBD_MASK  0x00000002u
+
+/* BANKS fields, in force once STATUS.FENCING is clear */
+#define CSL_BANKS_FENCED_SHIFT 0u
+#define CSL_BANKS_FENCED_MASK  0x00000001u
+
+/* Cycles from the BANKS write to the end of a fence, worst case */
+#define CSL_BANK_FENCE_CYCLES 3000u
 
 /* Cycles from the last older WRITE_ACK to the new mode in STATUS */
 #define CSL_MODE_SWITCH_CYCLES 32u

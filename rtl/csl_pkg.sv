@@ -544,6 +544,17 @@ package csl_pkg;
     return next;
   endfunction
 
+  // Active bank map, switched by a bank fence
+  typedef enum logic {
+    MAP_FULL   = 1'b0,
+    MAP_FENCED = 1'b1
+  } csl_bank_map_e;
+
+  // Address banks of a map, as bank_of and set_of take them
+  function automatic int unsigned map_banks(csl_cfg_t cfg, csl_bank_map_e map);
+    return (cfg.banks == 4 && cfg.variant == VARIANT_A && map == MAP_FULL) ? 4 : 2;
+  endfunction
+
   // Bank and set selection from a virtual address
   function automatic logic [SLICE_W-1:0] bank_of(logic [XLEN-1:0] va, int unsigned banks);
     return (banks == 4) ? va[7:6] : {1'b0, va[6]};
