@@ -283,9 +283,17 @@ Variant A predicts VA[6] and VA[7], and ``bank`` is {VA[7], VA[6]}. Variant B
 predicts VA[6] (the pair) and ``bank`` is {VA[6], 0}. A build with two banks
 predicts VA[6] and ``bank`` is {0, VA[6]}.
 
-The predictor of bit *j* has a history *h* of *n* bits
-(*n* = log2 ``bank_pred_entries``) and three tables T0, T1 and T2, indexed
-with the key *k* (its low *n* bits) as follows:
+The predictors share a path history *h* of *n* bits (*n* = log2
+``bank_pred_entries``). Every dispatched ``MEM_LOAD`` and ``MEM_STORE``
+shifts the parity of its PC bits 9:2 into *h* at bit 0, in program order, and
+each slot of a group sees *h* with the bits of the older slots of its group
+already shifted in. A flush does not repair *h*. The history holds PC bits
+rather than bank bits because retired bank bits reach the history a varying
+number of µops after the prediction, and predicted bank bits feed back into
+the index, so in both cases T1 and T2 seldom meet the same index twice.
+
+The predictor of bit *j* has three tables T0, T1 and T2, indexed with the key
+*k* (its low *n* bits) and the history *h* of the µop's slot as follows:
 
 .. list-table::
    :header-rows: 1
@@ -301,21 +309,20 @@ with the key *k* (its low *n* bits) as follows:
      - (*k* rotated left by one bit) XOR (*h* with its bit order reversed)
 
 Each table votes with the top bit of its counter, and the prediction is the
-majority of the three votes. All slots of a group use the tables and the
-history as they were at the start of the dispatch cycle. The record of the
-µop keeps the key, the history and the three votes of each bit.
+majority of the three votes. All slots of a group use the tables as they
+were at the start of the dispatch cycle. The record of the µop keeps the key,
+its history and the three votes of each bit.
 
 The actual bank bits of a µop are taken from the VA of its first part when
 that part is in E3, on any slice and in any pass. At retire, for each bit,
 the counters move one step toward the actual bit value, saturating at 0 and
 3. If the recorded majority was right, only the tables whose recorded vote
 was right are moved. If it was wrong, all three are moved. The indices are
-those recorded at dispatch. The actual bit is then shifted into *h* at bit
-0. The retiring µops of a cycle are taken in order: loads oldest first, then
+those recorded at dispatch. The retiring µops of a cycle are taken in order: loads oldest first, then
 stores oldest first. When several of them move one counter, the last of
 them in that order sets the direction and the counter moves one step. Only
 ``MEM_LOAD`` and ``MEM_STORE`` train, and a µop whose first part never
-reached E3 neither trains nor enters the history.
+reached E3 does not train.
 
 Non-forwarding store predictor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

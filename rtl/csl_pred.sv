@@ -40,15 +40,16 @@ module csl_pred
   localparam int unsigned BankBits = ((Cfg.variant == VARIANT_A) && (Cfg.banks == 4)) ? 2 : 1;
   localparam int unsigned TrainPorts = COMMIT_LOADS + COMMIT_STORES;
   localparam int unsigned FwdSources = SLICES * GRANULE_BYTES + SLICES;
+  localparam int unsigned PathBitsHigh = 9;
 
   typedef logic [KeyW-1:0] key_t;
   typedef logic [BankBits-1:0] bank_bits_t;
 
   // What a µop saw at dispatch
   typedef struct packed {
-    key_t                           key;
-    logic [BankBits-1:0][BankW-1:0] history;
-    logic [BankBits-1:0][2:0]       vote;
+    key_t                     key;
+    logic [BankW-1:0]         history;
+    logic [BankBits-1:0][2:0] vote;
   } note_t;
 
   // A retiring µop
@@ -143,11 +144,35 @@ module csl_pred
     assign slot_note[k].key = slot_key[k];
   end
 
+  // Path history, one PC parity bit for every load and store in dispatch order
+  //
+  // Each slot sees the bits of the older slots of its group, so a µop's
+  // history does not depend on how the stream was grouped. Bank bits are not
+  // used because retired ones lag the prediction by a varying distance and
+  // predicted ones feed back, so T1 and T2 would seldom meet an index twice.
+  logic [BankW-1:0] path_history_q;
+  logic [DISPATCH_WIDTH:0][BankW-1:0] slot_history;
+
+  assign slot_history[0] = path_history_q;
+  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_path
+    assign slot_history[k+1] = (slot_load[k] || slot_store[k]) ?
+        {slot_history[k][BankW-2:0], ^dispatch_i.slot[k].pc[PathBitsHigh:2]} : slot_history[k];
+    assign slot_note[k].history = slot_history[k];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_history_q <= '0;
+    end else if (dispatch_fire_i) begin
+      path_history_q <= slot_history[DISPATCH_WIDTH];
+    end
+  end
+
   // Bank bit predictors
   for (genvar j = 0; j < BankBits; j++) begin : g_bank_bit
     logic [DISPATCH_WIDTH-1:0][BankW-1:0] read_key;
+    logic [DISPATCH_WIDTH-1:0][BankW-1:0] read_history;
     logic [DISPATCH_WIDTH-1:0][2:0] read_vote;
-    logic [BankW-1:0] history;
     logic [TrainPorts-1:0] train_valid;
     logic [TrainPorts-1:0][BankW-1:0] train_key;
     logic [TrainPorts-1:0][BankW-1:0] train_history;
@@ -156,7 +181,7 @@ module csl_pred
 
     for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_read
       assign read_key[k] = slot_key[k][BankW-1:0];
-      assign slot_note[k].history[j] = history;
+      assign read_history[k] = slot_history[k];
       assign slot_note[k].vote[j] = read_vote[k];
       assign slot_bank[k][j] = majority(read_vote[k]);
     end
@@ -164,7 +189,7 @@ module csl_pred
     for (genvar port = 0; port < TrainPorts; port++) begin : g_train
       assign train_valid[port] = retire_q[port].bank_valid;
       assign train_key[port] = retire_q[port].note.key[BankW-1:0];
-      assign train_history[port] = retire_q[port].note.history[j];
+      assign train_history[port] = retire_q[port].note.history;
       assign train_vote[port] = retire_q[port].note.vote[j];
       assign train_outcome[port] = retire_q[port].bank[j];
     end
@@ -177,8 +202,8 @@ module csl_pred
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .read_key_i     (read_key),
+        .read_history_i (read_history),
         .read_vote_o    (read_vote),
-        .history_o      (history),
         .train_valid_i  (train_valid),
         .train_key_i    (train_key),
         .train_history_i(train_history),

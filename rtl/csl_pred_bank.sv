@@ -13,8 +13,8 @@ module csl_pred_bank
 
     // Prediction reads
     input  logic [ReadPorts-1:0][IndexW-1:0] read_key_i,
+    input  logic [ReadPorts-1:0][IndexW-1:0] read_history_i,
     output logic [ReadPorts-1:0][       2:0] read_vote_o,
-    output logic [   IndexW-1:0]             history_o,
 
     // Retire updates, in retire order
     input logic [TrainPorts-1:0]             train_valid_i,
@@ -48,8 +48,6 @@ module csl_pred_bank
 
   // Counter tables, ReadPorts read ports and TrainPorts update ports each
   counter_t [Tables-1:0][Entries-1:0] counter_q;
-  index_t history_q;
-  index_t history_d;
 
   logic [TrainPorts-1:0][Tables-1:0] update;
   index_t [TrainPorts-1:0][Tables-1:0] index;
@@ -58,11 +56,11 @@ module csl_pred_bank
   // Read the three votes of every port
   for (genvar port = 0; port < ReadPorts; port++) begin : g_read
     for (genvar t = 0; t < Tables; t++) begin : g_table
-      assign read_vote_o[port][t] = counter_q[t][table_index(t, read_key_i[port], history_q)][1];
+      assign read_vote_o[port][t] = counter_q[t][table_index(
+          t, read_key_i[port], read_history_i[port]
+      )][1];
     end
   end
-
-  assign history_o = history_q;
 
   // Move the counters toward the outcome where the vote allows
   for (genvar port = 0; port < TrainPorts; port++) begin : g_update
@@ -105,24 +103,6 @@ module csl_pred_bank
           end
         end
       end
-    end
-  end
-
-  // Shift retired outcomes into the history, oldest first
-  always_comb begin
-    history_d = history_q;
-    for (int port = 0; port < TrainPorts; port++) begin
-      if (train_valid_i[port]) begin
-        history_d = {history_d[IndexW-2:0], train_outcome_i[port]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      history_q <= '0;
-    end else begin
-      history_q <= history_d;
     end
   end
 

@@ -205,6 +205,19 @@ package csl_pred_ref_pkg;
       bit ssit_next_valid[];
       int unsigned ssit_next_set[];
       retired_t retiring[$];
+      int unsigned slot_hist[DISPATCH_WIDTH];
+      int unsigned path_after;
+
+      // Path history before each slot, one PC parity bit for each load and store
+      path_after = history[0];
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        csl_dispatch_slot_t slot;
+        slot = in.dispatch.slot[k];
+        slot_hist[k] = path_after;
+        if (slot.valid && (slot.op inside {MEM_LOAD, MEM_STORE})) begin
+          path_after = ((path_after << 1) | int'(^slot.pc[9:2])) & ((1 << bank_index_bits) - 1);
+        end
+      end
 
       // Predict the group from the tables at the start of the cycle
       next_expected = '0;
@@ -221,7 +234,7 @@ package csl_pred_ref_pkg;
             for (int j = 0; j < bits; j++) begin
               bit [2:0] vote;
               for (int t = 0; t < 3; t++) begin
-                vote[t] = counter[slot_of(j, t, bank_index(t, key, history[j]))] >= 2;
+                vote[t] = counter[slot_of(j, t, bank_index(t, key, slot_hist[k]))] >= 2;
               end
               if (majority(vote)) bank |= 1 << j;
             end
@@ -259,8 +272,8 @@ package csl_pred_ref_pkg;
       lfst_next_valid = lfst_valid;
       lfst_next_sq_id = lfst_sq_id;
       counter_next = counter;
-      history_next[0] = history[0];
-      history_next[1] = history[1];
+      history_next[0] = in.fire ? path_after : history[0];
+      history_next[1] = history_next[0];
       nfs_next = nfs_counter;
       ssit_next_valid = ssit_valid;
       ssit_next_set = ssit_set;
@@ -282,7 +295,6 @@ package csl_pred_ref_pkg;
                                                retired[p].record.history[j]))] = outcome;
                 end
               end
-              history_next[j] = ((history_next[j] << 1) | outcome) & ((1 << bank_index_bits) - 1);
             end
           end
         end
@@ -404,9 +416,9 @@ package csl_pred_ref_pkg;
           r = blank();
           r.key = key_of(slot.pc);
           for (int j = 0; j < bits; j++) begin
-            r.history[j] = history[j];
+            r.history[j] = slot_hist[k];
             for (int t = 0; t < 3; t++) begin
-              r.vote[j][t] = counter[slot_of(j, t, bank_index(t, r.key, history[j]))] >= 2;
+              r.vote[j][t] = counter[slot_of(j, t, bank_index(t, r.key, slot_hist[k]))] >= 2;
             end
           end
           if (slot.valid && (slot.op inside {MEM_LOAD, MEM_LR, MEM_AMO})) begin
