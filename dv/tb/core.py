@@ -364,11 +364,19 @@ class CoreModel(Component):
                     size=SIZE_CODE[uop.op.size],
                     is_unsigned=int(uop.op.is_unsigned),
                     rob_id=uop.rob_id,
-                    pc=(0x8000_0000 + 4 * (uop.seq if uop.seq is not None else 0x10000 + uop.block)) & MASK64,
+                    pc=self._pc_of(uop),
                 )
             )
         bus.set("dispatch_valid_i", 1)
         bus.set("dispatch_i", pack_array(slots, DISPATCH_SLOT.width))
+
+    @staticmethod
+    def _pc_of(uop):
+        """The op's own PC where the stream gives one, else one PC a program position."""
+        pc = getattr(uop.op, "pc", None)
+        if pc is None:
+            pc = 0x8000_0000 + 4 * (uop.seq if uop.seq is not None else 0x10000 + uop.block)
+        return pc & MASK64
 
     def _issue_fields(self, uop):
         va = uop.op.va

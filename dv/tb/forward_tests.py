@@ -28,6 +28,8 @@ TESTS = [
     "older_store_after_forwarded_load",
     "stb1_coverage",
     "predicted_stream",
+    "predicted_loop",
+    "predicted_fixed_bank",
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
@@ -519,3 +521,43 @@ async def predicted_stream(dut):
     if stats["predictions"] == 0:
         harness.env.soft_error("predict_o was never valid, so no prediction was used")
     finish(harness, "predicted_stream")
+
+
+@cocotb.test()
+async def predicted_loop(dut):
+    """A loop with fixed PCs issued by the core's use of predict_o."""
+    seed = seeded(43)
+    rng = random.Random(seed)
+    program = streams.loop_stream(rng, 320, REGION + 0x4_0000)
+    lines = sorted({op.va & ~(streams.LINE - 1) for op in program})
+    harness = make(dut, seed, [], core=CoreConfig(mispredict=0.0), watchdog=8000)
+    await start(dut, harness)
+    await warm(harness, lines)
+    config = CoreConfig(mispredict=0.0, dispatch_rate=0.9, issue_rate=0.9, commit_rate=0.8, use_predictions=True)
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    await settle(harness, core, "the loop")
+    harness.log.info("predictors on the loop: %s", core.prediction_summary())
+    if core.stats["predictions"] == 0:
+        harness.env.soft_error("predict_o was never valid, so no prediction was used")
+    finish(harness, "predicted_loop")
+
+
+@cocotb.test()
+async def predicted_fixed_bank(dut):
+    """One load PC whose bank never changes, issued by the core's use of predict_o."""
+    seed = seeded(44)
+    program = []
+    for index in range(200):
+        op = MemOp(LOAD, REGION + 0xC0 + 8 * (index % 8), 8)
+        op.pc = 0x8000_3000
+        program.append(op)
+    harness = make(dut, seed, [], core=CoreConfig(mispredict=0.0), watchdog=4000)
+    await start(dut, harness)
+    await warm(harness, [REGION + 0xC0])
+    config = CoreConfig(mispredict=0.0, dispatch_rate=0.5, issue_rate=0.9, commit_rate=0.8, use_predictions=True)
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    await settle(harness, core, "the repeated load")
+    harness.log.info("predictors on one PC: %s", core.prediction_summary())
+    if core.stats["predictions"] == 0:
+        harness.env.soft_error("predict_o was never valid, so no prediction was used")
+    finish(harness, "predicted_fixed_bank")

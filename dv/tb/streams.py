@@ -156,6 +156,29 @@ def forwarding_stream(rng, count, lines, store_fraction=0.3, reuse=0.75, reach=2
     return ops[:count]
 
 
+def loop_stream(rng, iterations, base, loop_pc=0x8000_2000):
+    """A loop body of six memory instructions with fixed PCs over four arrays.
+
+    Each iteration loads A[i] and B[i], stores C[i], loads C[i - 1] back,
+    loads a random element of D and stores E[i]. A, B, C and E advance by 8
+    bytes an iteration, so their banks change every 8 iterations, while D's
+    bank is random.
+    """
+    arrays = [base + index * 0x4000 + index * 64 for index in range(5)]
+    body = []
+    for i in range(iterations):
+        element = 8 * i
+        body.append(MemOp(LOAD, arrays[0] + element, 8))
+        body.append(MemOp(LOAD, arrays[1] + element, 8))
+        body.append(MemOp(STORE, arrays[2] + element, 8, rng.getrandbits(64)))
+        body.append(MemOp(LOAD, arrays[2] + max(element - 8, 0), 8))
+        body.append(MemOp(LOAD, arrays[3] + 8 * rng.randrange(512), 8))
+        body.append(MemOp(STORE, arrays[4] + element, 8, rng.getrandbits(64)))
+        for slot, op in enumerate(body[-6:]):
+            op.pc = loop_pc + 4 * slot
+    return body
+
+
 def split_pairs(rng, count, base=DATA_BASE):
     """Split stores each read back by loads across a granule, a line (and bank) or a page.
 
