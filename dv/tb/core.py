@@ -60,6 +60,9 @@ class CoreConfig:
     # Follow predict_o on issue; otherwise the core keeps its own bank choice
     # and the predictions are only counted
     use_predictions: bool = False
+    # With use_predictions, issue on the predicted bank; otherwise only the
+    # NFS and store-set predictions are followed
+    follow_bank_predictions: bool = True
 
 
 @dataclass
@@ -584,6 +587,8 @@ class CoreModel(Component):
                 uop.nfs = True
                 uop.any_port = uop.state == DISPATCHED
                 uop.pred_bank = prediction.bank
+                continue
+            if not self.config.follow_bank_predictions:
                 continue
             uop.port = prediction.bank
             if self.port_filter is not None:

@@ -30,6 +30,7 @@ TESTS = [
     "predicted_stream",
     "predicted_loop",
     "predicted_fixed_bank",
+    "stb1_coverage_nfs",
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
@@ -561,3 +562,31 @@ async def predicted_fixed_bank(dut):
     if core.stats["predictions"] == 0:
         harness.env.soft_error("predict_o was never valid, so no prediction was used")
     finish(harness, "predicted_fixed_bank")
+
+
+@cocotb.test()
+async def stb1_coverage_nfs(dut):
+    """STB1 service on the generated stream with the NFS and store-set predictions followed."""
+    seed = seeded(41)
+    config = CoreConfig(
+        mispredict=0.0,
+        dispatch_rate=0.8,
+        issue_rate=0.8,
+        commit_rate=0.6,
+        use_predictions=True,
+        follow_bank_predictions=False,
+    )
+    harness, core, monitor = await coverage_run(dut, seed, "stb1_coverage_nfs", config)
+    harness.log.info("predictors: %s", core.prediction_summary())
+    counted, served, _ = monitor.coverage()
+    report_misses(harness, counted)
+    share = len(served) / len(counted) if counted else 0.0
+    harness.log.info(
+        "STB1 coverage with NFS predictions followed: %.1f%% of %d loads needing forwarding (seed %d)",
+        100.0 * share,
+        len(counted),
+        seed,
+    )
+    if core.stats["predictions"] == 0:
+        harness.env.soft_error("predict_o was never valid, so no prediction was used")
+    finish(harness, "stb1_coverage_nfs")
