@@ -15,6 +15,13 @@ with the index in the range 0 to depth minus one. The index advances from
 depth minus one to zero and the wrap bit toggles there. Between two entries
 in flight, ``lq_older(a, b)`` and ``sq_older(a, b)`` give program order.
 
+A flush point or a boundary can be the tail of a full queue, which has the
+index of the head and the other wrap bit, and ``lq_older`` then calls the
+head younger than the tail. To compare an entry in flight with such a point,
+use ``lq_entry_older(entry, point)`` or ``sq_entry_older(entry, point)``,
+which count an entry with the point's index and the other wrap bit as a whole
+queue older.
+
 Every µop carries both identifiers. A load carries its own LQ id and, as its
 SQ id, the id that the next store dispatched after it receives (its store
 boundary). A store carries its own SQ id and, as its LQ id, the id of the

@@ -117,7 +117,7 @@ module csl_lq
   endfunction
 
   function automatic logic flushes(lq_id_t id, logic valid, lq_id_t flush_lq_id);
-    return valid && !lq_older(id, flush_lq_id);
+    return valid && !lq_entry_older(id, flush_lq_id);
   endfunction
 
   // Queue pointers
@@ -266,9 +266,9 @@ module csl_lq
     logic kill;
     logic walk_hit;
 
-    assign kill = flush_valid_i && ((e3_i[b].uop.kind == UOP_STORE) ? !sq_older(
+    assign kill = flush_valid_i && ((e3_i[b].uop.kind == UOP_STORE) ? !sq_entry_older(
         e3_i[b].uop.sq_id, flush_i.sq_id
-    ) : !lq_older(
+    ) : !lq_entry_older(
         e3_i[b].uop.lq_id, flush_i.lq_id
     ));
     assign walk_hit = walk_done_valid_i && (walk_done_id_i == e3_i[b].tlb.walk_id);
@@ -626,7 +626,7 @@ module csl_lq
     end
 
     // Hold back an entry that the flush of this cycle removes
-    assign flushed = flush_valid_i && !lq_older(id, flush_i.lq_id);
+    assign flushed = flush_valid_i && !lq_entry_older(id, flush_i.lq_id);
 
     assign replay_valid_o[b] = valid && !flushed;
     assign replay_wake_o[b] = wake;

@@ -52,7 +52,7 @@ module csl_lq_complete
     end
 
     // Drop a completion that the flush of this cycle removes
-    assign group_request[k] = |pending && !(flush_valid_i && !lq_older(id, flush_lq_id_i));
+    assign group_request[k] = |pending && !(flush_valid_i && !lq_entry_older(id, flush_lq_id_i));
   end
 
   // Place the group picks on the slots that the check leaves free

@@ -143,7 +143,7 @@ module csl_lq_entry
 
   // Remove on retire or flush
   always_comb begin
-    remove = valid_q && flush_valid_i && !lq_older(id, flush_lq_id_i);
+    remove = valid_q && flush_valid_i && !lq_entry_older(id, flush_lq_id_i);
     for (int j = 0; j < COMMIT_LOADS; j++) begin
       if ((3'(j) < commit_loads_i) && (retire_id_i[j][LQ_IDX_W-1:0] == EntryIndex)) begin
         remove = 1'b1;
@@ -424,9 +424,9 @@ module csl_lq_entry
   // the port in cycle 5, before the store can commit. Causes younger than the
   // last request wait for its flush.
   assign cause_eligible_o = valid_q && (cause_q || violation_i || fail_now) &&
-      !(flush_valid_i && !lq_older(
+      !(flush_valid_i && !lq_entry_older(
       id, flush_lq_id_i
-  )) && !(last_sent_valid_i && !lq_older(
+  )) && !(last_sent_valid_i && !lq_entry_older(
       id, last_sent_i
   ));
   assign redispatch_o.rob_id = rob_id_q;

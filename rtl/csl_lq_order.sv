@@ -43,7 +43,9 @@ module csl_lq_order
             |(mask_i[i][p] & store_i[s].mask);
       end
 
-      assign store_match[s] = store_valid_i[s] && !lq_older(id, store_i[s].lq_id) && |part_match;
+      assign store_match[s] = store_valid_i[s] && !lq_entry_older(
+          id, store_i[s].lq_id
+      ) && |part_match;
     end
 
     // Add parts that perform in this cycle
@@ -81,7 +83,7 @@ module csl_lq_order
   // Compare stores with parts performing now
   for (genvar l = 0; l < SLICES; l++) begin : g_load_match
     for (genvar s = 0; s < SLICES; s++) begin : g_store
-      assign load_match[l][s] = load_valid_i[l] && store_valid_i[s] && !lq_older(
+      assign load_match[l][s] = load_valid_i[l] && store_valid_i[s] && !lq_entry_older(
           load_i[l].lq_id, store_i[s].lq_id
       ) && (load_i[l].granule == store_i[s].granule) && |(load_i[l].mask & store_i[s].mask);
     end

@@ -52,7 +52,7 @@ module csl_lq_redispatch
   assign take_id_o = pick.lq_id;
 
   // Drop a held request that a flush removes
-  assign dropped = valid_q && flush_valid_i && !lq_older(redispatch_q.lq_id, flush_lq_id_i);
+  assign dropped = valid_q && flush_valid_i && !lq_entry_older(redispatch_q.lq_id, flush_lq_id_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -143,7 +143,7 @@ module csl_lq_snoop
     end
 
     assign hit = |(performed_i[i] & on_line);
-    assign flushed = flush_valid_i && !lq_older(id_i[i], flush_lq_id_i);
+    assign flushed = flush_valid_i && !lq_entry_older(id_i[i], flush_lq_id_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -157,7 +157,7 @@ module csl_lq_snoop
         open_any_q[i] <= |open_part;
         open_line_q[i] <= |(open_part & (~known_q[i] | on_line));
         strict_q[i] <= tso_q[i] || tso_i;
-        hold_q[i] <= hold_valid_i && !lq_older(id_i[i], hold_lq_id_i);
+        hold_q[i] <= hold_valid_i && !lq_entry_older(id_i[i], hold_lq_id_i);
       end
     end
   end

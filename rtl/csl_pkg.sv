@@ -524,6 +524,24 @@ package csl_pkg;
                                           : (a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0]);
   endfunction
 
+  // Age of a live entry against a flush point or a boundary. When a queue is
+  // full its tail has the head's index and the other wrap bit, and lq_older
+  // would call the head younger than the tail, so an entry with the point's
+  // index and the other wrap bit counts as a whole queue older.
+  function automatic logic lq_entry_older(lq_id_t entry, lq_id_t point);
+    if (entry[LQ_ID_W-1] == point[LQ_ID_W-1]) begin
+      return entry[LQ_IDX_W-1:0] < point[LQ_IDX_W-1:0];
+    end
+    return entry[LQ_IDX_W-1:0] >= point[LQ_IDX_W-1:0];
+  endfunction
+
+  function automatic logic sq_entry_older(sq_id_t entry, sq_id_t point);
+    if (entry[SQ_ID_W-1] == point[SQ_ID_W-1]) begin
+      return entry[SQ_IDX_W-1:0] < point[SQ_IDX_W-1:0];
+    end
+    return entry[SQ_IDX_W-1:0] >= point[SQ_IDX_W-1:0];
+  endfunction
+
   function automatic lq_id_t lq_inc(lq_id_t id, int unsigned depth);
     lq_id_t next;
     if (id[LQ_IDX_W-1:0] == LQ_IDX_W'(depth - 1)) begin

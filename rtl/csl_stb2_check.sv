@@ -63,7 +63,7 @@ module csl_stb2_check
   } load_t;
 
   function automatic logic killed(lq_id_t lq_id, logic flush_valid, lq_id_t flush_lq_id);
-    return flush_valid && !lq_older(lq_id, flush_lq_id);
+    return flush_valid && !lq_entry_older(lq_id, flush_lq_id);
   endfunction
 
   for (genvar port = 0; port < SLICES; port++) begin : g_port

@@ -179,9 +179,12 @@ module tb_stb2_env
     return {frame, va[11:0]};
   endfunction
 
+  // Age of a load in flight against a flush point. A load with the point's
+  // index and the other wrap bit is the head of a full LQ flushed to its tail,
+  // a whole queue older than the point.
   function automatic bit lq_is_older(lq_id_t a, lq_id_t b);
     if (a[LQ_ID_W-1] == b[LQ_ID_W-1]) return a[LQ_IDX_W-1:0] < b[LQ_IDX_W-1:0];
-    return a[LQ_IDX_W-1:0] > b[LQ_IDX_W-1:0];
+    return a[LQ_IDX_W-1:0] >= b[LQ_IDX_W-1:0];
   endfunction
 
   function automatic lq_id_t random_lq_id();
