@@ -784,9 +784,12 @@ the end of cycle *p* + 1, so the entry state read in cycle *p* + 2 holds
 every load that read the bank before the probe and no load that read it
 after. In that cycle each entry is compared with the probe's line, and
 three vectors are registered: the entries with a performed part on the
-line, the entries with a part not yet performed, and the entries with a
-part not yet performed whose line is the probe's or is not known. A part's
-line is known once a translated result has been written for it. In cycle
+line, the entries with an open part, and the entries with an open part
+whose line is the probe's or is not known. A part is open until its check
+has passed, and its line is known once a translated result has been written
+for it. The fence hold and the ordering mode are also taken in cycle
+*p* + 2, which the Interface page allows because the remote write follows
+the acknowledgement. In cycle
 *p* + 3 a prefix OR from the LQ head over the second or third vector gives,
 for each entry, whether an older load is still open, and the squash joins
 the store ordering causes at the entries. The probe is acknowledged in the

@@ -1420,23 +1420,38 @@ cycle in which the PROBE is taken from the response channel, and the probe
 is acknowledged on ``probe_ack_o`` exactly three cycles after its slot.
 
 A load part performs when it reads the bank, and a load has performed on
-line X when a part on X has performed. A load whose part on X performed in
-a slot before the probe's slot and that has not retired is squashed when
-one of these holds in the cycle of the probe's slot:
+line X when a part on X has performed. Let the probe be acknowledged in
+cycle *a*, so that its slot is cycle *a* - 3. The LQ judges the probe in
+cycle *a* - 1 from the state of its loads in that cycle. A load is a
+candidate when it has a part on X that read the bank in cycle *a* - 4 or
+earlier, the check of that part has not failed or made it wait in cycle
+*a* - 2 or earlier, and ``commit_i.loads`` has not retired the load in
+cycle *a* or earlier. A candidate is squashed when one of these holds in
+cycle *a* - 1:
 
 * in either mode, an older FENCE, AMO or acquire has not completed;
-* when RVWMO applies to the load, an older load has a part that has not
-  performed and whose line is X or not yet translated;
-* when TSO applies to the load, an older load has a part that has not
-  performed.
+* when RVWMO applies to the load, an older load has an open part whose
+  line is X or not yet translated;
+* when TSO applies to the load, an older load has an open part.
 
-If the probe is acknowledged in cycle *a*, its slot is cycle *a* - 3, and
-the loads examined are those whose bank access was in cycle *a* - 4 or
-earlier. A load that hits returns its data two cycles after its bank
-access, so these are the loads whose non-cancelled return for X came in
-cycle *a* - 2 or earlier. Loads are ``MEM_LOAD`` and ``MEM_LR`` entries.
-A part that failed its check, waits for a replay or faulted has not
-performed.
+A part stays open until its check has passed in cycle *a* - 2 or earlier.
+A part that has not yet read the bank, waits for a replay or faulted is
+open, and so is every part of a load whose check failed and every part that
+read the bank in cycle *a* - 5 or later. Loads are ``MEM_LOAD`` and
+``MEM_LR`` entries. A load that hits returns its data two cycles after its
+bank access, so the candidates are the loads whose non-cancelled return for
+X came in cycle *a* - 2 or earlier.
+
+The LQ records a bank access two cycles after it, which is why the probe is
+judged two cycles after its slot. No outcome of this later judgement can be
+seen at the ports, because the remote write is performed only after the
+acknowledgement in cycle *a* (rule 3 of the L2 contract). A fence, AMO or
+acquire that completes before cycle *a* - 1 is complete before the remote
+write, and a load retired by cycle *a* has completed, like every older load,
+before it. A candidate holds the value that X kept from its read until the
+remote write, so it reads as if it had performed in cycle *a* - 1. A load
+whose check fails or makes it wait after its read is redispatched or reads
+the bank again, and keeps no value from before the probe.
 
 Squashing a load sets a redispatch cause for it in cycle *a*. The oldest
 cause wins the redispatch port, as for every other cause. From cycle *a* +
@@ -1445,10 +1460,6 @@ flush removes the load, ``redispatch_valid_o`` is high in every cycle in
 which the core does not owe the flush of a request it has accepted. No load
 can therefore retire with data that a probe made stale. A squash does not
 set ``skip_stb1`` and is not counted in COUNTER3.
-
-The LSU may also squash a load that the rules above do not require, when an
-older part was performed in the same cycle as the probe's slot in another
-bank. A test must accept such a request.
 
 The invalidation of an AMO and the WRITE of a successful SC search the LQ
 in the same way (see Atomics and fences).
@@ -1704,9 +1715,9 @@ outcome may be observed, and a test must accept both.
      - They never share a slot. A load in the slot before the probe is
        examined, a load in the slot after it misses.
    * - Probe and completion of an older load in one cycle
-     - The older load counts as not performed unless its part read the bank
-       before the probe's slot. The squash may then be requested although
-       the older load completes.
+     - The older load counts as open unless its check passed in cycle *a* - 2
+       or earlier. The squash may then be requested although the older load
+       completes.
    * - SC decision and the acknowledgement of a PROBE of its line in one
        cycle
      - The SC fails.

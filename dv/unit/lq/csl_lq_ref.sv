@@ -33,6 +33,16 @@ module csl_lq_ref
     input logic                       walk_done_access_i,
     input sq_id_t                     visible_sq_id_i,
 
+    // Probe record in the cycle before its acknowledgement, mode and barrier
+    input logic   probe_valid_i,
+    input line_t  probe_line_i,
+    input logic   tso_i,
+    input logic   hold_valid_i,
+    input lq_id_t hold_lq_id_i,
+
+    // Oldest store not yet committed, as the core sees it after this cycle's commits
+    input sq_id_t sq_oldest_i,
+
     input logic     [SLICES-1:0] replay_valid_i,
     input csl_uop_t [SLICES-1:0] replay_uop_i,
     input logic     [SLICES-1:0] replay_wake_i,
@@ -61,7 +71,8 @@ module csl_lq_ref
     output int unsigned same_cycle_o,
     output int unsigned exceptions_o,
     output int unsigned flushes_o,
-    output int unsigned wraps_o
+    output int unsigned wraps_o,
+    output int unsigned squashes_o
 );
 
   localparam int N = Cfg.lq_entries;
@@ -101,11 +112,15 @@ module csl_lq_ref
   bit                     m_exc          [     N];
   logic            [ 4:0] m_cause        [     N];
   bit                     m_halted       [     N];
+  bit                     m_tso          [     N];
+  bit                     m_known        [     N] [2];
+  bit                     m_squash       [     N];
   bit                     m_viol         [     N];
   bit                     m_fail         [     N];
   int unsigned            m_busy         [     N];
 
   lq_id_t                 m_head;
+  lq_id_t                 m_order_head;
   lq_id_t                 m_tail;
   int                     m_count;
   bit                     m_active;
@@ -152,8 +167,26 @@ module csl_lq_ref
     return d;
   endfunction
 
+  // Program order of a live load against a point between the head and the tail,
+  // both included, by distance from the head at the start of the cycle
+  function automatic bit precedes(lq_id_t id, lq_id_t point);
+    return distance(m_order_head, id) < distance(m_order_head, point);
+  endfunction
+
   function automatic bit flushed(lq_id_t id);
-    return flush_valid_i && !lq_older(id, flush_i.lq_id);
+    return flush_valid_i && !precedes(id, flush_i.lq_id);
+  endfunction
+
+  // Stores in flight lie between the oldest uncommitted store and the tail
+  function automatic int sq_distance(sq_id_t from, sq_id_t to);
+    int d;
+    d = int'(to[SQ_IDX_W-1:0]) - int'(from[SQ_IDX_W-1:0]);
+    if (from[SQ_ID_W-1] != to[SQ_ID_W-1]) d += Cfg.stb2_entries;
+    return d;
+  endfunction
+
+  function automatic bit store_flushed(sq_id_t id);
+    return flush_valid_i && sq_distance(sq_oldest_i, id) >= sq_distance(sq_oldest_i, flush_i.sq_id);
   endfunction
 
   function automatic va_t part_va(int i, int p);
@@ -244,7 +277,7 @@ module csl_lq_ref
 
   function automatic bit eligible(int i);
     return m_valid[i] && (m_viol[i] || m_fail[i]) && !flushed(id_of(i)) &&
-        !(m_last_valid && !lq_older(id_of(i), m_last));
+        !(m_last_valid && !precedes(id_of(i), m_last));
   endfunction
 
   function automatic void reset_model();
@@ -254,8 +287,10 @@ module csl_lq_ref
       m_viol[i] = 0;
       m_fail[i] = 0;
       m_busy[i] = 0;
+      m_squash[i] = 0;
     end
     m_head = '0;
+    m_order_head = '0;
     m_tail = '0;
     m_count = 0;
     m_active = 0;
@@ -280,6 +315,7 @@ module csl_lq_ref
     exceptions_o = 0;
     flushes_o = 0;
     wraps_o = 0;
+    squashes_o = 0;
     cycle = 0;
     reset_model();
   end
@@ -292,6 +328,57 @@ module csl_lq_ref
       check_and_step();
     end
   end
+
+  function automatic bit retiring(lq_id_t id);
+    return distance(m_order_head, id) < int'(commit_loads_i);
+  endfunction
+
+  function automatic bit on_probe_line(int i, int p);
+    // The granule holds PA[55:3] from bit 0
+    return m_gran[i][p][PA_W-4:LINE_OFFSET_W-3] == probe_line_i;
+  endfunction
+
+  // A probe is judged in the cycle before its acknowledgement. Candidates are
+  // loads with a part on the line that read the bank before the probe's slot
+  // and has neither failed nor waited since. A part of an older load is open
+  // until its check has passed.
+  function automatic void record_probe();
+    bit open_any [N];
+    bit open_line[N];
+    for (int j = 0; j < N; j++) begin
+      open_any[j]  = 0;
+      open_line[j] = 0;
+      if (!m_valid[j] || m_amo[j]) continue;
+      for (int p = 0; p < 2; p++) begin
+        if (m_halted[j] || m_state[j][p] != S_DONE) begin
+          open_any[j] = 1;
+          if (!m_known[j][p] || on_probe_line(j, p)) open_line[j] = 1;
+        end
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      bit candidate;
+      bit strict;
+      bit cause;
+      candidate = 0;
+      if (!m_valid[i] || m_amo[i] || m_halted[i] || flushed(id_of(i)) || retiring(id_of(i)))
+        continue;
+      for (int p = 0; p < 2; p++) begin
+        if ((p == 0 || m_split[i]) && (m_state[i][p] inside {S_DONE, S_CHECK}) && on_probe_line(
+                i, p
+            ))
+          candidate = 1;
+      end
+      if (!candidate) continue;
+      strict = m_tso[i] || tso_i;
+      cause  = hold_valid_i && !precedes(id_of(i), hold_lq_id_i);
+      for (int j = 0; j < N; j++) begin
+        if (m_valid[j] && precedes(id_of(j), id_of(i)) && (strict ? open_any[j] : open_line[j]))
+          cause = 1;
+      end
+      m_squash[i] = cause;
+    end
+  endfunction
 
   task automatic check_and_step();
     int cnt;
@@ -311,6 +398,9 @@ module csl_lq_ref
     bit fast_due[N];
     int check_bank[N][2];
     bit next_follow[SLICES];
+    bit squash_now[N];
+
+    m_order_head = m_head;
 
     // Dispatch readiness and identifiers
     if (dispatch_ready_i !== (m_active && (N - m_count >= 4)))
@@ -475,6 +565,14 @@ module csl_lq_ref
       new_viol[i] = 0;
     end
 
+    // Squashes of the probe recorded last cycle, except for loads that retire now
+    for (int i = 0; i < N; i++) begin
+      squash_now[i] = m_squash[i] && m_valid[i] && !retiring(id_of(i));
+      if (squash_now[i]) squashes_o++;
+      m_squash[i] = 0;
+    end
+    if (probe_valid_i) record_probe();
+
     // Completion sent
     for (int i = 0; i < N; i++) begin
       if (clear_pending[i]) begin
@@ -491,7 +589,7 @@ module csl_lq_ref
       if (!(r_valid[s] && st.uop.kind == UOP_STORE && st.tlb.hit && !st.tlb.fault && !st.uop.agu_fault))
         continue;
       for (int i = 0; i < N; i++) begin
-        if (!m_valid[i] || m_amo[i] || m_halted[i] || lq_older(id_of(i), st.uop.lq_id)) continue;
+        if (!m_valid[i] || m_amo[i] || m_halted[i] || precedes(id_of(i), st.uop.lq_id)) continue;
         for (int p = 0; p < 2; p++) begin
           if (!(m_state[i][p] inside {S_DONE, S_CHECK}) || (p == 1 && !m_split[i])) continue;
           if (m_gran[i][p] == st.tlb.pa[PA_W-1:3] && (m_mask[i][p] & st.uop.mask) != 0)
@@ -509,7 +607,7 @@ module csl_lq_ref
             )))
           continue;
         if (!(ld.tlb.hit && !ld.tlb.fault && !ld.uop.agu_fault && ld.hit)) continue;
-        if (lq_older(ld.uop.lq_id, st.uop.lq_id)) continue;
+        if (precedes(ld.uop.lq_id, st.uop.lq_id)) continue;
         if (ld.tlb.pa[PA_W-1:3] == st.tlb.pa[PA_W-1:3] && (ld.uop.mask & st.uop.mask) != 0) begin
           new_viol[i] = 1;
           same_cycle_o++;
@@ -600,6 +698,7 @@ module csl_lq_ref
       m_split[i] = e.uop.split;
       m_gran[i][p] = e.tlb.pa[PA_W-1:3];
       m_mask[i][p] = e.uop.mask;
+      m_known[i][p] = e.tlb.hit && !e.tlb.fault && !e.uop.agu_fault;
       fault = e.tlb.fault || e.uop.agu_fault;
       walk_woken = r_walk_seen[b] || (walk_done_valid_i && walk_done_id_i == e.tlb.walk_id);
       walk_fault = r_walk_seen[b] ? r_walk_fault[b] : walk_done_fault_i;
@@ -673,7 +772,7 @@ module csl_lq_ref
           m_pending[i] = 1;
         end
       end
-      if (new_viol[i] && m_valid[i]) m_viol[i] = 1;
+      if ((new_viol[i] || squash_now[i]) && m_valid[i]) m_viol[i] = 1;
     end
 
     // Redispatch register, which sees this cycle's causes
@@ -726,7 +825,7 @@ module csl_lq_ref
     if (flush_valid_i) begin
       flushes_o++;
       for (int i = 0; i < N; i++) begin
-        if (m_valid[i] && !lq_older(id_of(i), flush_i.lq_id)) m_valid[i] = 0;
+        if (m_valid[i] && !precedes(id_of(i), flush_i.lq_id)) m_valid[i] = 0;
       end
       m_tail = flush_i.lq_id;
     end
@@ -763,6 +862,10 @@ module csl_lq_ref
           m_viol[i] = 0;
           m_fail[i] = 0;
           m_busy[i] = 0;
+          m_tso[i] = tso_i;
+          m_known[i][0] = 0;
+          m_known[i][1] = 0;
+          m_squash[i] = 0;
           cnt++;
         end
       end
@@ -791,9 +894,8 @@ module csl_lq_ref
     // Register this cycle's slice results
     for (int b = 0; b < SLICES; b++) begin
       bit kill;
-      kill = flush_valid_i &&
-          ((e3_i[b].uop.kind == UOP_STORE) ? !sq_older(e3_i[b].uop.sq_id, flush_i.sq_id) :
-           !lq_older(e3_i[b].uop.lq_id, flush_i.lq_id));
+      kill = (e3_i[b].uop.kind == UOP_STORE) ? store_flushed(e3_i[b].uop.sq_id) :
+          flushed(e3_i[b].uop.lq_id);
       r_valid[b] = e3_i[b].valid && !kill;
       r_e3[b] = e3_i[b];
       r_walk_seen[b] = walk_done_valid_i && walk_done_id_i == e3_i[b].tlb.walk_id;

@@ -83,6 +83,12 @@ module csl_lq_tb;
   logic                                    ev_redispatch;
   logic               [DISPATCH_WIDTH-1:0] note_valid;
   va_t                [DISPATCH_WIDTH-1:0] note_addr;
+  logic                                    probe_valid;
+  line_t                                   probe_line;
+  logic                                    tso;
+  logic                                    hold_valid;
+  lq_id_t                                  hold_lq_id;
+  sq_id_t                                  sq_commit;
 
   int unsigned                             max_busy;
   int unsigned                             completions;
@@ -94,6 +100,7 @@ module csl_lq_tb;
   int unsigned                             exceptions;
   int unsigned                             flushes;
   int unsigned                             wraps;
+  int unsigned                             squashes;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -123,11 +130,11 @@ module csl_lq_tb;
       .walk_done_fault_i   (walk_done_fault),
       .walk_done_access_i  (walk_done_access),
       .visible_sq_id_i     (visible_sq_id),
-      .probe_valid_i       (1'b0),
-      .probe_line_i        ('0),
-      .tso_i               (1'b0),
-      .hold_valid_i        (1'b0),
-      .hold_lq_id_i        ('0),
+      .probe_valid_i       (probe_valid),
+      .probe_line_i        (probe_line),
+      .tso_i               (tso),
+      .hold_valid_i        (hold_valid),
+      .hold_lq_id_i        (hold_lq_id),
       .replay_valid_o      (replay_valid),
       .replay_uop_o        (replay_uop),
       .replay_wake_o       (replay_wake),
@@ -170,6 +177,12 @@ module csl_lq_tb;
       .walk_done_fault_i   (walk_done_fault),
       .walk_done_access_i  (walk_done_access),
       .visible_sq_id_i     (visible_sq_id),
+      .probe_valid_i       (probe_valid),
+      .probe_line_i        (probe_line),
+      .tso_i               (tso),
+      .hold_valid_i        (hold_valid),
+      .hold_lq_id_i        (hold_lq_id),
+      .sq_oldest_i         (sq_commit),
       .replay_valid_i      (replay_valid),
       .replay_uop_i        (replay_uop),
       .replay_wake_i       (replay_wake),
@@ -194,7 +207,8 @@ module csl_lq_tb;
       .same_cycle_o        (same_cycle),
       .exceptions_o        (exceptions),
       .flushes_o           (flushes),
-      .wraps_o             (wraps)
+      .wraps_o             (wraps),
+      .squashes_o          (squashes)
   );
 
   initial clk = 1'b0;
@@ -218,7 +232,11 @@ module csl_lq_tb;
   int              p_walk_error;
   int              p_fill_error;
   int              p_retry;
+  int              p_probe;
+  int              p_hold;
+  int              p_tso_toggle;
   int              address_lines;
+  bit              full_groups;
 
   // Core view of loads, by LQ index
   bit              l_valid            [      N];
@@ -245,7 +263,6 @@ module csl_lq_tb;
   lq_id_t          lq_head;
   lq_id_t          lq_tail;
   sq_id_t          sq_tail;
-  sq_id_t          sq_commit;
   rob_id_t         rob_next;
   longint unsigned cycle;
   bit              group_held;
@@ -377,17 +394,24 @@ module csl_lq_tb;
     return u;
   endfunction
 
+  // Program order by distance from the oldest load and the oldest uncommitted
+  // store, so that a point at the tail of a full queue stays after its head
+  function automatic bit lq_before(lq_id_t id, lq_id_t point);
+    return lq_count(lq_head, id) < lq_count(lq_head, point);
+  endfunction
+
+  function automatic bit sq_removed(sq_id_t id, sq_id_t point);
+    return sq_count(sq_commit, id) < sq_count(sq_commit, sq_tail) &&
+        sq_count(sq_commit, id) >= sq_count(sq_commit, point);
+  endfunction
+
   function automatic bit lq_flushed(lq_id_t id);
-    return flush_valid && !lq_older(id, flush.lq_id);
+    return flush_valid && !lq_before(id, flush.lq_id);
   endfunction
 
   function automatic bit uop_flushed(csl_uop_t u);
     if (!flush_valid) return 0;
-    return (u.kind == UOP_STORE) ? !sq_older(
-        u.sq_id, flush.sq_id
-    ) : !lq_older(
-        u.lq_id, flush.lq_id
-    );
+    return (u.kind == UOP_STORE) ? sq_removed(u.sq_id, flush.sq_id) : lq_flushed(u.lq_id);
   endfunction
 
   task automatic clear_state();
@@ -440,6 +464,10 @@ module csl_lq_tb;
     commit_loads = '0;
     flush_valid = 0;
     flush = '0;
+    probe_valid = 0;
+    probe_line = '0;
+    hold_valid = 0;
+    hold_lq_id = '0;
   endtask
 
   // Translation outcome, decided as the part enters E3
@@ -607,7 +635,7 @@ module csl_lq_tb;
         i = int'(id[LQ_IDX_W-1:0]);
         boundary = l_sq[i];
         if (!l_done[i]) break;
-        if (flush_pending && !lq_older(id, flush_point.lq_id)) break;
+        if (flush_pending && !lq_before(id, flush_point.lq_id)) break;
         if (sq_older(sq_commit, boundary)) break;
         retire++;
         l_valid[i] = 0;
@@ -620,7 +648,7 @@ module csl_lq_tb;
 
   // Core flush to a point, removing younger work everywhere
   task automatic apply_flush(csl_flush_t point);
-    if (flush_pending && !lq_older(flush_point.lq_id, point.lq_id)) flush_pending = 0;
+    if (flush_pending && !lq_before(flush_point.lq_id, point.lq_id)) flush_pending = 0;
     flush_valid = 1;
     flush = point;
 
@@ -629,10 +657,10 @@ module csl_lq_tb;
       rob_next = l_rob[int'(point.lq_id[LQ_IDX_W-1:0])];
     end
     for (int i = 0; i < N; i++) begin
-      if (l_valid[i] && !lq_older(l_id[i], point.lq_id)) l_valid[i] = 0;
+      if (l_valid[i] && !lq_before(l_id[i], point.lq_id)) l_valid[i] = 0;
     end
     for (int s = 0; s < SqDepth; s++) begin
-      if (s_valid[s] && !sq_older(s_id[s], point.sq_id)) s_valid[s] = 0;
+      if (s_valid[s] && sq_removed(s_id[s], point.sq_id)) s_valid[s] = 0;
     end
     lq_tail = point.lq_id;
     sq_tail = point.sq_id;
@@ -646,6 +674,12 @@ module csl_lq_tb;
     if (flush_pending && flush_at <= longint'(cycle)) begin
       flush_pending = 0;
       apply_flush(flush_point);
+    end else if (percent() < p_flush && lq_head != lq_tail && percent() < 20) begin
+      // Flush to the tail, which removes no load
+      csl_flush_t point;
+      point.lq_id = lq_tail;
+      point.sq_id = sq_tail;
+      apply_flush(point);
     end else if (percent() < p_flush && lq_head != lq_tail) begin
       int pick;
       lq_id_t id;
@@ -655,6 +689,22 @@ module csl_lq_tb;
       point.lq_id = id;
       point.sq_id = l_sq[int'(id[LQ_IDX_W-1:0])];
       apply_flush(point);
+    end
+  endtask
+
+  // Probe records, the barrier of an open fence and the ordering mode. A hold
+  // names a load boundary between the head and the tail, both included.
+  task automatic drive_probe();
+    if (percent() < p_tso_toggle) tso = !tso;
+    if (percent() < p_probe) begin
+      pa_t pa;
+      pa = translate(pick_address(SIZE_B));
+      probe_valid = 1;
+      probe_line = pa[PA_W-1:LINE_OFFSET_W];
+    end
+    if (percent() < p_hold) begin
+      hold_valid = 1;
+      hold_lq_id = lq_add(lq_head, $urandom_range(lq_count(lq_head, lq_tail), 0));
     end
   endtask
 
@@ -674,7 +724,8 @@ module csl_lq_tb;
         else if (r < p_load + p_store) op = MEM_STORE;
         else if (r < p_load + p_store + 3) op = MEM_AMO;
         else op = MEM_FENCE;
-        dispatch.slot[k].valid = percent() < 92;
+        if (full_groups) op = MEM_LOAD;
+        dispatch.slot[k].valid = full_groups || percent() < 92;
         dispatch.slot[k].op = op;
         dispatch.slot[k].size = mem_size_e'($urandom_range(3, 0));
         dispatch.slot[k].is_unsigned = $urandom_range(1, 0);
@@ -793,7 +844,7 @@ module csl_lq_tb;
       end
     end
     if (redispatch_valid && redispatch_ready) begin
-      if (!flush_pending || lq_older(redispatch.lq_id, flush_point.lq_id)) begin
+      if (!flush_pending || lq_before(redispatch.lq_id, flush_point.lq_id)) begin
         flush_pending = 1;
         flush_point.lq_id = redispatch.lq_id;
         flush_point.sq_id = redispatch.sq_id;
@@ -821,6 +872,7 @@ module csl_lq_tb;
     end
 
     drive_idle();
+    drive_probe();
     drive_flush();
 
     // Move the check results along and kill those that a flush removes
@@ -828,7 +880,7 @@ module csl_lq_tb;
       check_c6[b]   = check_c5[b];
       check_c5[b]   = check_next[b];
       check_next[b] = '0;
-      if (check_c5[b].valid && flush_valid && !lq_older(check_c5[b].rsp.lq_id, flush.lq_id)) begin
+      if (check_c5[b].valid && lq_flushed(check_c5[b].rsp.lq_id)) begin
         check_c5[b].valid = 0;
       end
       check_rsp_valid[b] = check_c6[b].valid;
@@ -890,7 +942,12 @@ module csl_lq_tb;
     p_walk_error = 10;
     p_fill_error = 3;
     p_retry = 5;
+    p_probe = 0;
+    p_hold = 0;
+    p_tso_toggle = 0;
     address_lines = 4;
+    full_groups = 0;
+    tso = 0;
   endtask
 
   task automatic do_reset(int cycles);
@@ -1001,6 +1058,57 @@ module csl_lq_tb;
     p_cache_miss = 40;
     run_phase("full queue", 8000);
     drain("full queue");
+
+    // Flush to the tail of a full queue, which must keep every load
+    set_defaults();
+    full_groups = 1;
+    p_dispatch = 100;
+    p_issue = 0;
+    p_flush = 0;
+    p_check_fail = 0;
+    for (int c = 0; c < 4 * N && lq_count(lq_head, lq_tail) < N; c++) run_cycle();
+    if (lq_count(lq_head, lq_tail) != N)
+      $fatal(1, "lq tb: queue not full, %0d loads", lq_count(lq_head, lq_tail));
+    $display("lq tb: full queue of %0d loads flushed to its tail %h at cycle %0d", N, lq_tail,
+             cycle + 1);
+    flush_pending = 1;
+    flush_at = longint'(cycle) + 1;
+    flush_point.lq_id = lq_tail;
+    flush_point.sq_id = sq_tail;
+    repeat (4) run_cycle();
+    for (int i = 0; i < N; i++) begin
+      if (!l_valid[i]) $fatal(1, "lq tb: the flush to the tail removed load %0d", i);
+    end
+    full_groups = 0;
+    p_dispatch = 0;
+    p_issue = 70;
+    mark = completions;
+    drain("flush to the tail");
+    if (completions - mark < N)
+      $fatal(
+          1, "lq tb: %0d of %0d loads completed after the flush to the tail", completions - mark, N
+      );
+
+    // Probe records against performed loads, with barriers, in RVWMO and TSO
+    set_defaults();
+    p_probe = 20;
+    p_hold = 10;
+    address_lines = 1;
+    mark = squashes;
+    run_phase("probes, RVWMO", 6000);
+    require("probe squashes", mark, squashes);
+    drain("probes, RVWMO");
+
+    set_defaults();
+    p_probe = 20;
+    p_hold = 5;
+    p_tso_toggle = 3;
+    p_flush = 2;
+    address_lines = 2;
+    mark = squashes;
+    run_phase("probes, mode changes", 6000);
+    require("probe squashes", mark, squashes);
+    drain("probes, mode changes");
 
     // Mixed traffic with flushes
     set_defaults();
