@@ -34,6 +34,9 @@ TOP_TESTS = {
     "csl_ctl": "dv/tb/test_top.py::test_top[a-top_tests.register_bus]",
 }
 TOP_DEFAULT = "dv/tb/test_top.py::test_top[a-spike_tests.spike_memcpy]"
+# Units whose testbench takes minutes to build under Verilator run their
+# mutants in the four-state simulator, which builds it in seconds
+FOUR_STATE_UNITS = ("lq", "stb2")
 HEADER = (
     "# Deliberate test bugs for mutation testing, drawn by dv/mutants/mutants.py draw. "
     "Each is applied only to a copy of the tree."
@@ -298,6 +301,8 @@ def unit_of(path):
 def test_of(unit, path):
     if unit == "top":
         return TOP_COMMAND + TOP_TESTS.get(path.stem, TOP_DEFAULT)
+    if unit in FOUR_STATE_UNITS:
+        return f"tools/sim_unit.sh {unit} 1"
     return f"dv/unit/run_unit.sh {unit} 1"
 
 
