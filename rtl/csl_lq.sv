@@ -195,7 +195,6 @@ module csl_lq
   logic [Entries-1:0] violation;
   logic [Entries-1:0] squash;
   logic [Entries-1:0] retiring;
-  logic [Entries-1:0] cause_live;
   logic any_violation;
   logic [Entries-1:0] completion_sent;
   logic redispatch_take;
@@ -723,24 +722,23 @@ module csl_lq
   );
 
   // Redispatch, never for a load that retires in this cycle
-  assign cause_live = cause_eligible & ~retiring;
-
   csl_lq_redispatch #(
       .Entries(Entries)
   ) u_redispatch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cause_i      (cause_live),
-      .info_i       (redispatch_info),
-      .head_i       (head_q[LQ_IDX_W-1:0]),
-      .flush_valid_i(flush_valid_i),
-      .flush_lq_id_i(flush_i.lq_id),
-      .valid_o      (redispatch_valid_o),
-      .ready_i      (redispatch_ready_i),
-      .redispatch_o (redispatch_o),
-      .take_o       (redispatch_take),
-      .take_grant_o (redispatch_grant),
-      .take_id_o    (redispatch_take_id)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cause_i       (cause_eligible),
+      .info_i        (redispatch_info),
+      .head_i        (head_q[LQ_IDX_W-1:0]),
+      .commit_loads_i(commit_loads_i),
+      .flush_valid_i (flush_valid_i),
+      .flush_lq_id_i (flush_i.lq_id),
+      .valid_o       (redispatch_valid_o),
+      .ready_i       (redispatch_ready_i),
+      .redispatch_o  (redispatch_o),
+      .take_o        (redispatch_take),
+      .take_grant_o  (redispatch_grant),
+      .take_id_o     (redispatch_take_id)
   );
 
   // Track the last request until its flush

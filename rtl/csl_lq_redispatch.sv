@@ -10,6 +10,7 @@ module csl_lq_redispatch
     input  logic            [ Entries-1:0] cause_i,
     input  csl_redispatch_t [ Entries-1:0] info_i,
     input  logic            [LQ_IDX_W-1:0] head_i,
+    input  logic            [         2:0] commit_loads_i,
     input  logic                           flush_valid_i,
     input  lq_id_t                         flush_lq_id_i,
     output logic                           valid_o,
@@ -20,24 +21,65 @@ module csl_lq_redispatch
     output lq_id_t                         take_id_o
 );
 
-  logic                          any_cause;
-  logic            [Entries-1:0] grant;
-  csl_redispatch_t               pick;
-  logic                          dropped;
-  logic                          valid_q;
-  csl_redispatch_t               redispatch_q;
+  logic                                            any_cause;
+  logic            [     Entries-1:0]              grant;
+  logic            [     Entries-1:0]              head_onehot;
+  logic            [COMMIT_LOADS-1:0][Entries-1:0] near;
+  logic            [     Entries-1:0]              near_any;
+  logic            [COMMIT_LOADS-1:0]              near_cause;
+  logic                                            far_cause;
+  logic            [     Entries-1:0]              far_grant;
+  csl_redispatch_t                                 pick;
+  logic                                            dropped;
+  logic                                            valid_q;
+  csl_redispatch_t                                 redispatch_q;
 
-  // Pick the oldest cause
+  // Mark the entries that commit_i.loads can retire in this cycle, from the
+  // registered head
+  always_comb begin
+    head_onehot = '0;
+    head_onehot[head_i] = 1'b1;
+  end
+
+  for (genvar k = 0; k < COMMIT_LOADS; k++) begin : g_near
+    if (k == 0) begin : g_head
+      assign near[k] = head_onehot;
+    end else begin : g_rotate
+      assign near[k] = {near[k-1][Entries-2:0], near[k-1][Entries-1]};
+    end
+    assign near_cause[k] = |(cause_i & near[k]);
+  end
+
+  always_comb begin
+    near_any = '0;
+    for (int k = 0; k < COMMIT_LOADS; k++) near_any = near_any | near[k];
+  end
+
+  // Pick the oldest cause beyond the entries that can retire now. The retire
+  // count then only chooses among the four oldest entries, which keeps
+  // commit_i.loads off the search over the whole queue.
   csl_lq_pick #(
       .Entries(Entries)
   ) u_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(cause_i),
+      .request_i(cause_i & ~near_any),
       .head_i   (head_i),
-      .valid_o  (any_cause),
-      .grant_o  (grant)
+      .valid_o  (far_cause),
+      .grant_o  (far_grant)
   );
+
+  // Never request a load that retires in this cycle
+  always_comb begin
+    grant = far_grant;
+    any_cause = far_cause;
+    for (int k = COMMIT_LOADS - 1; k >= 0; k--) begin
+      if (near_cause[k] && (3'(k) >= commit_loads_i)) begin
+        grant = near[k];
+        any_cause = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     pick = '0;

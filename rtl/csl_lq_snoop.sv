@@ -191,9 +191,10 @@ module csl_lq_snoop
   ) | {Entries{|(open_line_q & from_head)}});
 
   // Squash performed loads of the line behind an open load or an open barrier.
-  // Leave out a load that retires in the squash cycle, because the core has
-  // taken its commit decision before the request can reach the port.
-  assign squash_o = {Entries{search_q}} & valid_i & hit_q & ~retire_i &
+  // A load that retires in the squash cycle is left out by the redispatch
+  // pick, because the core has taken its commit decision before the request
+  // can reach the port.
+  assign squash_o = {Entries{search_q}} & valid_i & hit_q &
       (hold_q | (strict_q & older_any) | (~strict_q & older_line));
 
   // Assertions
@@ -217,7 +218,7 @@ module csl_lq_snoop
             expected = 1'b1;
           end
         end
-        expected = valid_i[i] && hit_q[i] && !retire_i[i] && (hold_q[i] || expected);
+        expected = valid_i[i] && hit_q[i] && (hold_q[i] || expected);
         a_squash_matches :
         assert (squash_o[i] == expected)
         else $error("probe squash of LQ entry %0d is %0b, expected %0b", i, squash_o[i], expected);

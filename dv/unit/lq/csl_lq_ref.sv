@@ -72,7 +72,8 @@ module csl_lq_ref
     output int unsigned exceptions_o,
     output int unsigned flushes_o,
     output int unsigned wraps_o,
-    output int unsigned squashes_o
+    output int unsigned squashes_o,
+    output int unsigned squashes_retired_o
 );
 
   localparam int N = Cfg.lq_entries;
@@ -316,6 +317,7 @@ module csl_lq_ref
     flushes_o = 0;
     wraps_o = 0;
     squashes_o = 0;
+    squashes_retired_o = 0;
     cycle = 0;
     reset_model();
   end
@@ -569,6 +571,7 @@ module csl_lq_ref
     for (int i = 0; i < N; i++) begin
       squash_now[i] = m_squash[i] && m_valid[i] && !retiring(id_of(i));
       if (squash_now[i]) squashes_o++;
+      if (m_squash[i] && m_valid[i] && retiring(id_of(i))) squashes_retired_o++;
       m_squash[i] = 0;
     end
     if (probe_valid_i) record_probe();

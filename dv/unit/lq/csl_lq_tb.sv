@@ -101,6 +101,7 @@ module csl_lq_tb;
   int unsigned                             flushes;
   int unsigned                             wraps;
   int unsigned                             squashes;
+  int unsigned                             squashes_retired;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -208,7 +209,8 @@ module csl_lq_tb;
       .exceptions_o        (exceptions),
       .flushes_o           (flushes),
       .wraps_o             (wraps),
-      .squashes_o          (squashes)
+      .squashes_o          (squashes),
+      .squashes_retired_o  (squashes_retired)
   );
 
   initial clk = 1'b0;
@@ -1109,6 +1111,8 @@ module csl_lq_tb;
     run_phase("probes, mode changes", 6000);
     require("probe squashes", mark, squashes);
     drain("probes, mode changes");
+    $display("lq tb: %0d probe squashes left out because the load retired in the squash cycle",
+             squashes_retired);
 
     // Mixed traffic with flushes
     set_defaults();
