@@ -1443,8 +1443,8 @@ bank access, so the candidates are the loads whose non-cancelled return for
 X came in cycle *a* - 2 or earlier.
 
 The LQ records a bank access two cycles after it, which is why the probe is
-judged two cycles after its slot. No outcome of this later judgement can be
-seen at the ports, because the remote write is performed only after the
+judged two cycles after its slot. Judging it then lets no stale value
+retire, because the remote write is performed only after the
 acknowledgement in cycle *a* (rule 3 of the L2 contract). A fence, AMO or
 acquire that completes before cycle *a* - 1 is complete before the remote
 write, and a load retired by cycle *a* has completed, like every older load,
