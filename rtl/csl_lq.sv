@@ -117,7 +117,7 @@ module csl_lq
   endfunction
 
   function automatic logic flushes(lq_id_t id, logic valid, lq_id_t flush_lq_id);
-    return valid && !lq_older(id, flush_lq_id);
+    return valid && !lq_entry_older(id, flush_lq_id);
   endfunction
 
   // Queue pointers
@@ -195,7 +195,6 @@ module csl_lq
   logic [Entries-1:0] violation;
   logic [Entries-1:0] squash;
   logic [Entries-1:0] retiring;
-  logic [Entries-1:0] cause_live;
   logic any_violation;
   logic [Entries-1:0] completion_sent;
   logic redispatch_take;
@@ -266,9 +265,9 @@ module csl_lq
     logic kill;
     logic walk_hit;
 
-    assign kill = flush_valid_i && ((e3_i[b].uop.kind == UOP_STORE) ? !sq_older(
+    assign kill = flush_valid_i && ((e3_i[b].uop.kind == UOP_STORE) ? !sq_entry_older(
         e3_i[b].uop.sq_id, flush_i.sq_id
-    ) : !lq_older(
+    ) : !lq_entry_older(
         e3_i[b].uop.lq_id, flush_i.lq_id
     ));
     assign walk_hit = walk_done_valid_i && (walk_done_id_i == e3_i[b].tlb.walk_id);
@@ -626,7 +625,7 @@ module csl_lq
     end
 
     // Hold back an entry that the flush of this cycle removes
-    assign flushed = flush_valid_i && !lq_older(id, flush_i.lq_id);
+    assign flushed = flush_valid_i && !lq_entry_older(id, flush_i.lq_id);
 
     assign replay_valid_o[b] = valid && !flushed;
     assign replay_wake_o[b] = wake;
@@ -723,24 +722,23 @@ module csl_lq
   );
 
   // Redispatch, never for a load that retires in this cycle
-  assign cause_live = cause_eligible & ~retiring;
-
   csl_lq_redispatch #(
       .Entries(Entries)
   ) u_redispatch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cause_i      (cause_live),
-      .info_i       (redispatch_info),
-      .head_i       (head_q[LQ_IDX_W-1:0]),
-      .flush_valid_i(flush_valid_i),
-      .flush_lq_id_i(flush_i.lq_id),
-      .valid_o      (redispatch_valid_o),
-      .ready_i      (redispatch_ready_i),
-      .redispatch_o (redispatch_o),
-      .take_o       (redispatch_take),
-      .take_grant_o (redispatch_grant),
-      .take_id_o    (redispatch_take_id)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cause_i       (cause_eligible),
+      .info_i        (redispatch_info),
+      .head_i        (head_q[LQ_IDX_W-1:0]),
+      .commit_loads_i(commit_loads_i),
+      .flush_valid_i (flush_valid_i),
+      .flush_lq_id_i (flush_i.lq_id),
+      .valid_o       (redispatch_valid_o),
+      .ready_i       (redispatch_ready_i),
+      .redispatch_o  (redispatch_o),
+      .take_o        (redispatch_take),
+      .take_grant_o  (redispatch_grant),
+      .take_id_o     (redispatch_take_id)
   );
 
   // Track the last request until its flush
