@@ -96,7 +96,8 @@ module csl_lq_formal
       .flush_valid_i       (flush_valid_i),
       .flush_i             (flush_i),
       .ev_order_violation_o(ev_order_violation),
-      .ev_redispatch_o     (ev_redispatch)
+      .ev_redispatch_o     (ev_redispatch),
+      .bank_map_i          (MAP_FULL)
   );
 
   function automatic lq_id_t id_add(lq_id_t id, logic [2:0] amount);

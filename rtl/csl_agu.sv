@@ -26,6 +26,8 @@ module csl_agu
     input logic       flush_valid_i,
     input csl_flush_t flush_i,
 
+    input csl_bank_map_e bank_map_i,
+
     output logic [SLICES-1:0] ev_reroute_o
 );
 
@@ -45,11 +47,11 @@ module csl_agu
   typedef logic [WideCountW-1:0] wide_count_t;
 
   // Map the bank bits of an address to the slice that owns it
-  function automatic slice_t target_of(logic [1:0] bank_bits, logic slice_low);
+  function automatic slice_t target_of(logic [1:0] bank_bits, logic slice_low, logic two_banks);
     slice_t target;
     if (Cfg.variant == VARIANT_B) begin
       target = {bank_bits[0], slice_low};
-    end else if (Cfg.banks == 2) begin
+    end else if (two_banks) begin
       target = {1'b0, bank_bits[0]};
     end else begin
       target = bank_bits;
@@ -58,7 +60,8 @@ module csl_agu
   endfunction
 
   // Carry-free A+B=K check of the bank bits
-  function automatic logic bank_matches(logic [LowW-1:0] a, logic [LowW-1:0] b, slice_t slice);
+  function automatic logic bank_matches(logic [LowW-1:0] a, logic [LowW-1:0] b, slice_t slice,
+                                        logic two_banks);
     logic [BankLsb:0] low_sum;
     logic carry6;
     logic carry7;
@@ -71,7 +74,7 @@ module csl_agu
     if (Cfg.variant == VARIANT_B) begin
       k6 = slice[1];
       k7 = 1'b0;
-    end else if (Cfg.banks == 2) begin
+    end else if (two_banks) begin
       k6 = slice[0];
       k7 = 1'b0;
     end else begin
@@ -83,7 +86,7 @@ module csl_agu
     ok7 = (a[7] ^ b[7] ^ k7) == carry7;
     if (Cfg.variant == VARIANT_B) begin
       return ok6;
-    end else if (Cfg.banks == 2) begin
+    end else if (two_banks) begin
       return ok6 & ~slice[1];
     end
     return ok6 & ok7;
@@ -106,6 +109,11 @@ module csl_agu
     younger = is_store ? !sq_older(sq_id, flush.sq_id) : !lq_older(lq_id, flush.lq_id);
     return valid && younger;
   endfunction
+
+  // Banks of the map in force
+  logic two_banks;
+
+  assign two_banks = map_banks(Cfg, bank_map_i) == 2;
 
   // Slice state
   logic [SLICES-1:0] ready_q;
@@ -176,7 +184,9 @@ module csl_agu
                                        e1_issue_q[s].offset};
     assign sum[s] = e1_issue_q[s].base + operand[s];
     assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + operand[s][LowW-1:0];
-    assign abk_match[s] = bank_matches(e1_issue_q[s].base[LowW-1:0], operand[s][LowW-1:0], Slice);
+    assign abk_match[s] = bank_matches(
+        e1_issue_q[s].base[LowW-1:0], operand[s][LowW-1:0], Slice, two_banks
+    );
 
     // Decode the split from the low byte only
     assign granule_offset = low_sum[s][GranuleOffsetW-1:0];
@@ -186,9 +196,9 @@ module csl_agu
     assign next_bank_bits = low_sum[s][BankLsb+1:BankLsb] +
         2'(low_sum[s][BankLsb-1:GranuleOffsetW] == '1);
     assign part_target[s] = nfs_store[s] ? Slice : target_of(
-        low_sum[s][BankLsb+1:BankLsb], Slice[0]
+        low_sum[s][BankLsb+1:BankLsb], Slice[0], two_banks
     );
-    assign next_target[s] = nfs_store[s] ? Slice : target_of(next_bank_bits, Slice[0]);
+    assign next_target[s] = nfs_store[s] ? Slice : target_of(next_bank_bits, Slice[0], two_banks);
     assign direct[s] = nfs_store[s] || abk_match[s];
 
     // Form the part in granule lanes
@@ -243,10 +253,14 @@ module csl_agu
     assign issue_next_bits = issue_low[BankLsb+1:BankLsb] +
         2'(issue_low[BankLsb-1:GranuleOffsetW] == '1);
     assign issue_direct[s] = issue_nfs || bank_matches(
-        issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice
+        issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, two_banks
     );
-    assign issue_target[s] = issue_nfs ? Slice : target_of(issue_low[BankLsb+1:BankLsb], Slice[0]);
-    assign issue_next_target[s] = issue_nfs ? Slice : target_of(issue_next_bits, Slice[0]);
+    assign issue_target[s] = issue_nfs ? Slice : target_of(
+        issue_low[BankLsb+1:BankLsb], Slice[0], two_banks
+    );
+    assign issue_next_target[s] = issue_nfs ? Slice : target_of(
+        issue_next_bits, Slice[0], two_banks
+    );
 
     // Predict a second part held in E1 next cycle, and whether it leaves then
     assign stay[s] = busy_next[s] && !kill[s];
@@ -478,7 +492,7 @@ module csl_agu
 
     assign sum_bank_bits = sum[s][BankLsb+1:BankLsb];
     assign sum_match = (Cfg.variant == VARIANT_B) ? (sum_bank_bits[0] == Slice[1]) :
-        (Cfg.banks == 2) ? (sum_bank_bits[0] == Slice[0] && !Slice[1]) : (sum_bank_bits == Slice);
+        two_banks ? (sum_bank_bits[0] == Slice[0] && !Slice[1]) : (sum_bank_bits == Slice);
 
     // A+B=K equals the bank bits of the full sum
     assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_q[s] |-> abk_match[s] == sum_match)

@@ -88,10 +88,18 @@ module csl_amo
     // Completion
     output logic               complete_valid_o,
     input  logic               complete_ready_i,
-    output csl_complete_slot_t complete_o
+    output csl_complete_slot_t complete_o,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
-  localparam int unsigned AliasCount = (Cfg.banks == 4) ? 4 : 2;
+  // Address banks and aliases of the map in force
+  int unsigned map_count;
+  logic [ALIAS_W-1:0] last_alias;
+
+  assign map_count  = map_banks(Cfg, bank_map_i);
+  assign last_alias = (map_count == 4) ? ALIAS_W'(3) : ALIAS_W'(1);
 
   typedef enum logic [3:0] {
     EXEC_IDLE       = 4'd0,
@@ -284,7 +292,7 @@ module csl_amo
       EXEC_INVAL_WAIT: begin
         if (inval_done_i) begin
           alias_d = alias_q + ALIAS_W'(1);
-          state_d = (int'(alias_q) == AliasCount - 1) ? EXEC_AMO : EXEC_INVAL;
+          state_d = (alias_q == last_alias) ? EXEC_AMO : EXEC_INVAL;
         end
       end
       EXEC_AMO: begin
@@ -364,8 +372,8 @@ module csl_amo
       if (resv_set && !resv_clear) begin
         resv_valid_q <= 1'b1;
         resv_line_q  <= head_line;
-        resv_bank_q  <= bank_of(head.va, Cfg.banks);
-        resv_set_q   <= set_of(head.va, Cfg.banks);
+        resv_bank_q  <= bank_of(head.va, map_count);
+        resv_set_q   <= set_of(head.va, map_count);
       end else if (resv_set || resv_clear) begin
         resv_valid_q <= 1'b0;
       end

@@ -28,6 +28,9 @@ module csl_ctl
     output logic   drain_barrier_o,
     input  logic   drain_switch_acked_i,
 
+    // Bank map
+    output csl_bank_map_e bank_map_o,
+
     // Status
     input logic link_up_i,
     input logic stb2_empty_i,
@@ -74,7 +77,6 @@ module csl_ctl
 
   // Fixed register contents
   logic [REG_DATA_W-1:0] config_value;
-  logic [SLICES-1:0] active_banks;
 
   assign config_value = {
     8'(Cfg.drain_entries),
@@ -84,7 +86,6 @@ module csl_ctl
     3'b000,
     (Cfg.variant == VARIANT_B)
   };
-  assign active_banks = SLICES'((1 << Cfg.banks) - 1);
 
   // Accept one request and answer it in the next cycle
   logic ready_q;
@@ -231,6 +232,12 @@ module csl_ctl
 
   assign tso_o  = apply_q.tso;
   assign ssbd_o = apply_q.ssbd;
+
+  // Bank map in force
+  logic [SLICES-1:0] active_banks;
+
+  assign bank_map_o   = MAP_FULL;
+  assign active_banks = SLICES'((1 << Cfg.banks) - 1);
 
   // Count the set event bits of each cycle, one cycle late
   logic [Counters-1:0][IncrementW-1:0] increment;

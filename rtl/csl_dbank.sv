@@ -52,10 +52,11 @@ module csl_dbank
     output csl_e3_t      e3_o,
     output csl_e4_t      e4_o,
 
-    // Flush and STB1 purge
-    input logic       flush_valid_i,
-    input csl_flush_t flush_i,
-    input logic       stb1_purge_i
+    // Flush, STB1 purge and the bank map
+    input logic          flush_valid_i,
+    input csl_flush_t    flush_i,
+    input logic          stb1_purge_i,
+    input csl_bank_map_e bank_map_i
 );
 
   localparam int unsigned Sets = 1 << SET_W;
@@ -127,6 +128,11 @@ module csl_dbank
     endcase
     return value;
   endfunction
+
+  // Address banks of the map in force
+  int unsigned map_count;
+
+  assign map_count = map_banks(Cfg, bank_map_i);
 
   // Arbiter
   logic running;
@@ -296,7 +302,7 @@ module csl_dbank
       e2_op_d = OP_WB_WRITE;
     end else if (take_uop) begin
       e2_uop_d = uop;
-      e2_set_d = set_of(uop.va, Cfg.banks);
+      e2_set_d = set_of(uop.va, map_count);
       e2_op_d  = (flush_valid_i && flushed(uop.kind, uop.lq_id, uop.sq_id)) ? OP_IDLE : OP_UOP;
     end else if (grant_fill) begin
       e2_op_d  = OP_FILL_READ;
@@ -304,7 +310,7 @@ module csl_dbank
       e2_tag_d = fill_i.line[LINE_W-1:TagLsb];
     end else if (grant_probe) begin
       e2_op_d  = OP_PROBE;
-      e2_set_d = set_of_line(probe_i.line, probe_i.alias_bits, Cfg.banks);
+      e2_set_d = set_of_line(probe_i.line, probe_i.alias_bits, map_count);
       e2_tag_d = probe_i.line[LINE_W-1:TagLsb];
     end else if (grant_wb) begin
       e2_op_d  = job_look ? OP_WB_LOOK : OP_WB_READ;
@@ -365,6 +371,7 @@ module csl_dbank
   ) u_wb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .bank_map_i       (bank_map_i),
       .enable_i         (running),
       .store_valid_i    (wb_valid_i),
       .store_i          (wb_i),
@@ -393,7 +400,7 @@ module csl_dbank
       .look_hit_i       (tag_hit),
       .look_ok_o        (look_ok),
       .lookup_line_i    (tlb_rsp_i.pa[PA_W-1:LINE_OFFSET_W]),
-      .lookup_alias_i   (alias_of(e3_uop_q.va, Cfg.banks)),
+      .lookup_alias_i   (alias_of(e3_uop_q.va, map_count)),
       .lookup_granule_i (e3_uop_q.va[LINE_OFFSET_W-1:3]),
       .lookup_mask_o    (wb_mask),
       .lookup_data_o    (wb_data),
@@ -635,7 +642,7 @@ module csl_dbank
 `ifndef SYNTHESIS
   logic fill_set_ok;
   assign fill_set_ok = fill_i.set == set_of_line(
-      fill_i.line, fill_i.set[SET_W-1-:ALIAS_W], Cfg.banks
+      fill_i.line, fill_i.set[SET_W-1-:ALIAS_W], map_count
   );
 
   // Reserved pairs: nothing touches the set between read and write

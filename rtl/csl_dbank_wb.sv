@@ -14,6 +14,7 @@ module csl_dbank_wb
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input csl_bank_map_e bank_map_i,
     input logic enable_i,
 
     // Committed stores
@@ -62,19 +63,27 @@ module csl_dbank_wb
 );
 
   localparam int unsigned ReadSlots = Cfg.mshr_entries;
-  localparam int unsigned AliasCount = (Cfg.banks == 4) ? 4 : 2;
   localparam int unsigned CountW = $clog2(Entries + 1);
-  localparam logic [ALIAS_W-1:0] LastPhase = ALIAS_W'(AliasCount - 1);
 
   typedef logic [LINE_BYTES-1:0] line_mask_t;
   typedef logic [LINE_BYTES-1:0][7:0] line_data_t;
 
-  // Lines whose fills this bank writes
+  // Lines whose fills this bank writes, none for a bank outside the map
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic owns_line(logic [SLICE_W-1:0] line_low);
-    return (Cfg.banks == 4) ? (line_low == SLICE_W'(Bank)) : (line_low[0] == Bank[0]);
+  function automatic logic owns_line(logic [SLICE_W-1:0] line_low, int unsigned banks);
+    if (Bank >= banks) begin
+      return 1'b0;
+    end
+    return (banks == 4) ? (line_low == SLICE_W'(Bank)) : (line_low[0] == Bank[0]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Aliases of the map in force
+  int unsigned map_count;
+  logic [ALIAS_W-1:0] last_phase;
+
+  assign map_count  = map_banks(Cfg, bank_map_i);
+  assign last_phase = (map_count == 4) ? ALIAS_W'(3) : ALIAS_W'(1);
 
   // Entries
   logic [Entries-1:0] valid_q;
@@ -165,7 +174,7 @@ module csl_dbank_wb
   assign store_fire = store_valid_i && store_ready_o;
 
   // Decide whether a new entry waits for the fill of its line
-  assign sent_own = read_sent_valid_i && owns_line(read_sent_line_i[SLICE_W-1:0]);
+  assign sent_own = read_sent_valid_i && owns_line(read_sent_line_i[SLICE_W-1:0], map_count);
   assign store_sent = sent_own && (read_sent_line_i == store_line);
   always_comb begin
     read_pending = 1'b0;
@@ -231,9 +240,9 @@ module csl_dbank_wb
   assign job_purge = purge_q[job_idx_o];
   assign job_look_o = job_purge || (phase_q[job_idx_o] != '0);
   assign job_set_o = job_purge ? set_of_line(
-      line_q[job_idx_o], purge_alias_q[job_idx_o] ^ purge_phase_q[job_idx_o], Cfg.banks
+      line_q[job_idx_o], purge_alias_q[job_idx_o] ^ purge_phase_q[job_idx_o], map_count
   ) : set_of_line(
-      line_q[job_idx_o], alias_q[job_idx_o] ^ phase_q[job_idx_o], Cfg.banks
+      line_q[job_idx_o], alias_q[job_idx_o] ^ phase_q[job_idx_o], map_count
   );
   assign job_tag_o = line_q[job_idx_o][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
 
@@ -302,7 +311,7 @@ module csl_dbank_wb
 
     // End a purge at the copy or after the last alias, and retire an entry left without bytes
     if (look_valid_i && look_ok_o && purge_q[look_idx_i]) begin
-      if (look_hit_i || (purge_phase_q[look_idx_i] == LastPhase)) begin
+      if (look_hit_i || (purge_phase_q[look_idx_i] == last_phase)) begin
         purge_d[look_idx_i] = 1'b0;
         if (mask_q[look_idx_i] == '0) begin
           valid_d[look_idx_i] = 1'b0;
@@ -315,7 +324,7 @@ module csl_dbank_wb
 
     // Retire when a copy was invalidated or every alias was searched
     if (look_valid_i && look_ok_o && !purge_q[look_idx_i]) begin
-      if (look_hit_i || (phase_q[look_idx_i] == LastPhase)) begin
+      if (look_hit_i || (phase_q[look_idx_i] == last_phase)) begin
         valid_d[look_idx_i] = 1'b0;
         retire_look[look_idx_i] = 1'b1;
       end else begin

@@ -41,12 +41,14 @@ module csl_l2_port
     output logic       [SLICES-1:0] probe_valid_o,
     output csl_probe_t [SLICES-1:0] probe_o,
     input  logic       [SLICES-1:0] probe_ready_i,
-    input  logic       [SLICES-1:0] probe_done_i
+    input  logic       [SLICES-1:0] probe_done_i,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
   localparam int unsigned Banks = SLICES;
   localparam int unsigned BankW = SLICE_W;
-  localparam int unsigned BankBits = (Cfg.banks == 4) ? 2 : 1;
 
   typedef enum logic [1:0] {
     PROBE_IDLE = 2'd0,
@@ -55,8 +57,8 @@ module csl_l2_port
     PROBE_ACK  = 2'd3
   } probe_state_e;
 
-  function automatic logic [BankW-1:0] line_bank(logic [BankBits-1:0] low);
-    return BankW'(low);
+  function automatic logic [BankW-1:0] line_bank(logic [BankW-1:0] low, int unsigned banks);
+    return (banks == 4) ? low : {1'b0, low[0]};
   endfunction
 
   // Link state
@@ -161,7 +163,7 @@ module csl_l2_port
   assign probe_take = response_live && (l2_rsp_i.op == L2_PROBE) && probe_free;
 
   // Run one probe at a time and acknowledge it after its bank is done
-  assign probe_bank = line_bank(probe_line_q[BankBits-1:0]);
+  assign probe_bank = line_bank(probe_line_q[BankW-1:0], map_banks(Cfg, bank_map_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

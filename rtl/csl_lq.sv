@@ -76,7 +76,10 @@ module csl_lq
 
     // Events
     output logic ev_order_violation_o,
-    output logic ev_redispatch_o
+    output logic ev_redispatch_o,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
   localparam int unsigned Entries = Cfg.lq_entries;
@@ -471,7 +474,8 @@ module csl_lq
         .sq_id_o             (entry_sq_id[i]),
         .skip_stb1_o         (entry_skip_stb1[i]),
         .split_o             (entry_split[i]),
-        .value_o             (entry_value[i])
+        .value_o             (entry_value[i]),
+        .bank_map_i          (bank_map_i)
     );
 
     assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];

@@ -70,7 +70,10 @@ module csl_lq_entry
     output sq_id_t                                         sq_id_o,
     output logic                                           skip_stb1_o,
     output logic                                           split_o,
-    output granule_data_t                                  value_o
+    output granule_data_t                                  value_o,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
   localparam logic [LQ_IDX_W-1:0] EntryIndex = LQ_IDX_W'(Index);
@@ -407,8 +410,10 @@ module csl_lq_entry
       (state_q[0] inside {PART_DONE, PART_CHECK});
   assign performed_o[1] = valid_q && load_op_q && !halted_q && split_q &&
       (state_q[1] inside {PART_DONE, PART_CHECK});
-  assign bank_o[0] = bank_of(addr_q, Cfg.banks);
-  assign bank_o[1] = bank_of({addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000}, Cfg.banks);
+  assign bank_o[0] = bank_of(addr_q, map_banks(Cfg, bank_map_i));
+  assign bank_o[1] = bank_of(
+      {addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000}, map_banks(Cfg, bank_map_i)
+  );
   assign return_ready_o = valid_q && !halted_q && split_q && !return_sent_q &&
       (state_q[0] == PART_DONE) && (state_q[1] == PART_DONE);
 

@@ -225,6 +225,7 @@ module csl_lsu
   logic [Banks-1:0] ev_check_wait;
   logic ev_order_violation;
   logic ev_redispatch;
+  csl_bank_map_e bank_map;
 
   // Ordering violations for the store-set predictor
   logic [Banks-1:0] order_valid;
@@ -260,7 +261,8 @@ module csl_lsu
       .commit_loads_i   (commit_i.loads),
       .commit_stores_i  (commit_i.stores),
       .flush_valid_i    (flush_valid_i),
-      .flush_sq_id_i    (flush_i.sq_id)
+      .flush_sq_id_i    (flush_i.sq_id),
+      .bank_map_i       (bank_map)
   );
 
   // Address generation, bank check and reroute
@@ -280,6 +282,7 @@ module csl_lsu
       .reroute_pop_i  (reroute_pop),
       .flush_valid_i  (flush_valid_i),
       .flush_i        (flush_i),
+      .bank_map_i     (bank_map),
       .ev_reroute_o   (ev_reroute)
   );
 
@@ -349,7 +352,8 @@ module csl_lsu
         .e4_o             (e4[bank]),
         .flush_valid_i    (flush_valid_i),
         .flush_i          (flush_i),
-        .stb1_purge_i     (1'b0)
+        .stb1_purge_i     (1'b0),
+        .bank_map_i       (bank_map)
     );
 
     // Form the miss request from E3
@@ -357,7 +361,7 @@ module csl_lsu
         e3[bank].tlb.hit && !e3[bank].tlb.fault && !e3[bank].uop.agu_fault && !e3[bank].hit;
     assign miss_req[bank].lq_id = e3[bank].uop.lq_id;
     assign miss_req[bank].line = e3[bank].tlb.pa[PA_W-1:LINE_OFFSET_W];
-    assign miss_req[bank].alias_bits = alias_of(e3[bank].uop.va, Cfg.banks);
+    assign miss_req[bank].alias_bits = alias_of(e3[bank].uop.va, map_banks(Cfg, bank_map));
 
     // Drive the load data port in E4
     assign load_data_valid_o[bank] = e4[bank].valid && (e4[bank].uop.kind != UOP_STORE);
@@ -407,7 +411,8 @@ module csl_lsu
       .visible_sq_id_o   (visible_sq_id),
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
-      .flush_i           (flush_i)
+      .flush_i           (flush_i),
+      .bank_map_i        (bank_map)
   );
 
   // Search the LQ in the cycle the probe's bank is done
@@ -470,7 +475,8 @@ module csl_lsu
       .order_lq_id_o       (order_lq_id),
       .order_sq_id_o       (order_sq_id),
       .ev_order_violation_o(ev_order_violation),
-      .ev_redispatch_o     (ev_redispatch)
+      .ev_redispatch_o     (ev_redispatch),
+      .bank_map_i          (bank_map)
   );
 
   // Miss handling
@@ -501,7 +507,8 @@ module csl_lsu
       .fill_done_i       (fill_done),
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
-      .mshr_freed_o      (mshr_freed)
+      .mshr_freed_o      (mshr_freed),
+      .bank_map_i        (bank_map)
   );
 
   // Write-through drain
@@ -560,7 +567,8 @@ module csl_lsu
       .probe_valid_o (probe_valid),
       .probe_o       (probe),
       .probe_ready_i (probe_ready),
-      .probe_done_i  (probe_done)
+      .probe_done_i  (probe_done),
+      .bank_map_i    (bank_map)
   );
 
   // Atomics and fences
@@ -632,7 +640,8 @@ module csl_lsu
       .redispatch_o          (amo_redispatch),
       .complete_valid_o      (amo_complete_valid),
       .complete_ready_i      (amo_complete_ready),
-      .complete_o            (amo_complete)
+      .complete_o            (amo_complete),
+      .bank_map_i            (bank_map)
   );
 
   assign drain_write_ack = write_ack && !amo_write_ack_taken;
@@ -688,6 +697,7 @@ module csl_lsu
       .drain_point_o       (drain_point),
       .drain_barrier_o     (drain_barrier),
       .drain_switch_acked_i(drain_switch_acked),
+      .bank_map_o          (bank_map),
       .link_up_i           (link_up),
       .stb2_empty_i        (stb2_empty),
       .drain_acked_i       (drain_acked),

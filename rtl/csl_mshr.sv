@@ -39,14 +39,16 @@ module csl_mshr
     input  logic      [SLICES-1:0] fill_done_i,
     output logic      [SLICES-1:0] wake_valid_o,
     output csl_wake_t [SLICES-1:0] wake_o,
-    output logic                   mshr_freed_o
+    output logic                   mshr_freed_o,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
   localparam int unsigned Entries = Cfg.mshr_entries;
   localparam int unsigned Ports = SLICES;
   localparam int unsigned Banks = SLICES;
   localparam int unsigned BankW = SLICE_W;
-  localparam int unsigned BankBits = (Cfg.banks == 4) ? 2 : 1;
   localparam int unsigned RankW = $clog2(Ports + 1);
   localparam int unsigned FreeW = $clog2(Entries + 1);
   localparam int unsigned IndexW = (Entries > 1) ? $clog2(Entries) : 1;
@@ -67,9 +69,14 @@ module csl_mshr
     STAGE_WAKE = 2'd3
   } stage_state_e;
 
-  function automatic logic [BankW-1:0] line_bank(logic [BankBits-1:0] low);
-    return BankW'(low);
+  function automatic logic [BankW-1:0] line_bank(logic [BankW-1:0] low, int unsigned banks);
+    return (banks == 4) ? low : {1'b0, low[0]};
   endfunction
+
+  // Address banks of the map in force
+  int unsigned map_count;
+
+  assign map_count = map_banks(Cfg, bank_map_i);
 
   // MSHR table
   mshr_state_e [Entries-1:0] state_q;
@@ -291,7 +298,7 @@ module csl_mshr
 
   // Accept a fill when the staging of its bank is free
   assign fill_id = index_t'(fill_rsp_i.mshr_id);
-  assign fill_bank = line_bank(line_q[fill_id][BankBits-1:0]);
+  assign fill_bank = line_bank(line_q[fill_id][BankW-1:0], map_count);
 
   for (genvar b = 0; b < Banks; b++) begin : g_stage_free
     assign stage_free[b] = (stage_state_q[b] == STAGE_IDLE) || (stage_state_q[b] == STAGE_WAKE);
@@ -337,7 +344,7 @@ module csl_mshr
         stage_id_q[b] <= fill_id;
         stage_error_q[b] <= fill_rsp_i.error;
         stage_line_q[b] <= line_q[fill_id];
-        stage_set_q[b] <= set_of_line(line_q[fill_id], alias_q[fill_id], Cfg.banks);
+        stage_set_q[b] <= set_of_line(line_q[fill_id], alias_q[fill_id], map_count);
         stage_data_q[b] <= fill_rsp_i.data;
       end
     end

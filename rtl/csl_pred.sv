@@ -27,7 +27,10 @@ module csl_pred
     input logic   [2:0] commit_loads_i,
     input logic   [1:0] commit_stores_i,
     input logic         flush_valid_i,
-    input sq_id_t       flush_sq_id_i
+    input sq_id_t       flush_sq_id_i,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
   localparam int unsigned LqEntries = Cfg.lq_entries;
@@ -256,7 +259,9 @@ module csl_pred
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
       if (dispatch_fire_i && (slot_load[k] || slot_store[k])) begin
         predict_d.slot[k].valid = 1'b1;
-        if (BankBits == 2) begin
+        if (BankBits == 2 && map_banks(Cfg, bank_map_i) == 2) begin
+          predict_d.slot[k].bank = {1'b0, slot_bank[k][0]};
+        end else if (BankBits == 2) begin
           predict_d.slot[k].bank = SLICE_W'(slot_bank[k]);
         end else if (Cfg.variant == VARIANT_B) begin
           predict_d.slot[k].bank = {slot_bank[k][0], 1'b0};

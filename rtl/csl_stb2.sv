@@ -45,7 +45,10 @@ module csl_stb2
 
     // Recovery
     input logic       flush_valid_i,
-    input csl_flush_t flush_i
+    input csl_flush_t flush_i,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
   localparam int unsigned Depth = Cfg.stb2_entries;
@@ -96,15 +99,20 @@ module csl_stb2
   endfunction
 
   // Variant B writes both banks of the pair
-  function automatic logic [Banks-1:0] target_banks(va_t va);
+  function automatic logic [Banks-1:0] target_banks(va_t va, int unsigned banks);
     logic [Banks-1:0] targets;
     if (Cfg.variant == VARIANT_B) begin
       targets = va[6] ? Banks'(4'b1100) : Banks'(4'b0011);
     end else begin
-      targets = Banks'(1) << bank_of(va, Cfg.banks);
+      targets = Banks'(1) << bank_of(va, banks);
     end
     return targets;
   endfunction
+
+  // Address banks of the map in force
+  int unsigned map_count;
+
+  assign map_count = map_banks(Cfg, bank_map_i);
 
   // Pointers
   sq_id_t head_q;
@@ -357,7 +365,8 @@ module csl_stb2
       .replay_uop_o  (replay_uop_o),
       .replay_ready_i(replay_ready_i),
       .sent_o        (replay_load),
-      .sent_pick_o   (replay_pick)
+      .sent_pick_o   (replay_pick),
+      .bank_map_i    (bank_map_i)
   );
 
   // Write-out of committed stores
@@ -393,10 +402,10 @@ module csl_stb2
       entry = out_index[slot];
       record = part_q[entry][out_part[slot]];
       out_ready[slot] = valid_q[entry] && committed_q[entry];
-      out_targets[slot] = target_banks(record.va);
+      out_targets[slot] = target_banks(record.va, map_count);
       out_record[slot].sq_id = {wrap_q[entry], entry};
       out_record[slot].pa = record.pa;
-      out_record[slot].alias_bits = alias_of(record.va, Cfg.banks);
+      out_record[slot].alias_bits = alias_of(record.va, map_count);
       out_record[slot].mask = record.mask;
       out_record[slot].data = record.data;
       out_record[slot].barrier = 1'b0;

@@ -34,7 +34,10 @@ module csl_stb2_replay
 
     // Parts taken into a replay register
     output logic [SLICES-1:0]            sent_o,
-    output logic [SLICES-1:0][PickW-1:0] sent_pick_o
+    output logic [SLICES-1:0][PickW-1:0] sent_pick_o,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
   for (genvar bank = 0; bank < SLICES; bank++) begin : g_bank
@@ -50,7 +53,7 @@ module csl_stb2_replay
       for (int unsigned index = 0; index < Depth; index++) begin
         for (int unsigned piece = 0; piece < Parts; piece++) begin
           ready[index*Parts+piece] = due_i[index*Parts+piece] &&
-              (bank_of(va_i[index][piece], Cfg.banks) == SLICE_W'(bank));
+              (bank_of(va_i[index][piece], map_banks(Cfg, bank_map_i)) == SLICE_W'(bank));
         end
       end
     end
@@ -115,7 +118,7 @@ module csl_stb2_replay
 
     // Offer each store to its own bank
     assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> bank_of(
-        replay_uop_o[bank].va, Cfg.banks
+        replay_uop_o[bank].va, map_banks(Cfg, bank_map_i)
     ) == SLICE_W'(bank));
 
     // Offer only parts that are due

@@ -48,7 +48,8 @@ module tb_csl_agu;
       .reroute_pop_i  (reroute_pop),
       .flush_valid_i  (flush_valid),
       .flush_i        (flush),
-      .ev_reroute_o   (ev_reroute)
+      .ev_reroute_o   (ev_reroute),
+      .bank_map_i     (MAP_FULL)
   );
 
   always #5 clk = ~clk;

@@ -192,7 +192,8 @@ module tb_csl_amo;
       .redispatch_o          (redispatch),
       .complete_valid_o      (complete_valid),
       .complete_ready_i      (complete_ready),
-      .complete_o            (complete)
+      .complete_o            (complete),
+      .bank_map_i            (MAP_FULL)
   );
 
   always #5 clk = ~clk;

@@ -95,7 +95,8 @@ module csl_dbank_tb;
       .e4_o             (e4_o),
       .flush_valid_i    (flush_valid_i),
       .flush_i          (flush_i),
-      .stb1_purge_i     (stb1_purge_i)
+      .stb1_purge_i     (stb1_purge_i),
+      .bank_map_i       (MAP_FULL)
   );
 
   csl_dbank_ref model;

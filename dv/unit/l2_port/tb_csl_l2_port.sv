@@ -68,7 +68,8 @@ module tb_csl_l2_port;
       .probe_valid_o (probe_valid),
       .probe_o       (probe),
       .probe_ready_i (probe_ready),
-      .probe_done_i  (probe_done)
+      .probe_done_i  (probe_done),
+      .bank_map_i    (MAP_FULL)
   );
 
   always #5 clk = ~clk;

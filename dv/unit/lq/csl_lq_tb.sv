@@ -140,7 +140,8 @@ module csl_lq_tb;
       .flush_valid_i       (flush_valid),
       .flush_i             (flush),
       .ev_order_violation_o(ev_order_violation),
-      .ev_redispatch_o     (ev_redispatch)
+      .ev_redispatch_o     (ev_redispatch),
+      .bank_map_i          (MAP_FULL)
   );
 
   csl_lq_ref #(

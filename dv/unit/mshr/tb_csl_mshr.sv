@@ -90,7 +90,8 @@ module tb_csl_mshr;
       .fill_done_i       (fill_done),
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
-      .mshr_freed_o      (mshr_freed)
+      .mshr_freed_o      (mshr_freed),
+      .bank_map_i        (MAP_FULL)
   );
 
   always #5 clk = ~clk;

@@ -77,7 +77,8 @@ module csl_pred_tb;
       .commit_loads_i   (3'(in.commit_loads)),
       .commit_stores_i  (2'(in.commit_stores)),
       .flush_valid_i    (in.flush),
-      .flush_sq_id_i    (in.flush_sq_id)
+      .flush_sq_id_i    (in.flush_sq_id),
+      .bank_map_i       (MAP_FULL)
   );
 
   csl_pred #(
@@ -98,7 +99,8 @@ module csl_pred_tb;
       .commit_loads_i   (3'(in.commit_loads)),
       .commit_stores_i  (2'(in.commit_stores)),
       .flush_valid_i    (in.flush),
-      .flush_sq_id_i    (in.flush_sq_id)
+      .flush_sq_id_i    (in.flush_sq_id),
+      .bank_map_i       (MAP_FULL)
   );
 
   initial begin

@@ -84,7 +84,8 @@ module tb_stb2_env
       .visible_sq_id_o   (visible_sq_id),
       .empty_o           (empty),
       .flush_valid_i     (flush_valid),
-      .flush_i           (flush)
+      .flush_i           (flush),
+      .bank_map_i        (MAP_FULL)
   );
 
   // Model state
