@@ -26,7 +26,9 @@ module csl_agu
     input logic       flush_valid_i,
     input csl_flush_t flush_i,
 
-    input csl_bank_map_e bank_map_i,
+    input  csl_bank_map_e bank_map_i,
+    input  logic          issue_hold_i,
+    output logic          idle_o,
 
     output logic [SLICES-1:0] ev_reroute_o
 );
@@ -389,7 +391,17 @@ module csl_agu
   end
 
   // Readiness is registered, so it depends on no input of this cycle
-  assign issue_ready_o = ready_q & slot_allow_i;
+  assign issue_ready_o = ready_q & slot_allow_i & {SLICES{!issue_hold_i}};
+
+  // Report no µop held in E1 or in a reroute queue
+  always_comb begin
+    idle_o = !(|e1_valid_q);
+    for (int b = 0; b < SLICES; b++) begin
+      if (count_q[b] != '0) begin
+        idle_o = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -524,6 +536,10 @@ module csl_agu
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         e1_valid_o[s] && !nfs_store[s] |-> part_target[s] == Slice)
     else $error("slice %0d presented a part of bank %0d", s, part_target[s]);
+
+    // Accept nothing while issue is held
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_hold_i |-> !issue_ready_o[s])
+    else $error("slice %0d ready while issue is held", s);
   end
 `endif
 

@@ -28,8 +28,13 @@ module csl_ctl
     output logic   drain_barrier_o,
     input  logic   drain_switch_acked_i,
 
-    // Bank map
+    // Bank map and the fence sequence
     output csl_bank_map_e bank_map_o,
+    output logic          fence_active_o,
+    output logic          fence_freeze_o,
+    output logic          fence_clear_o,
+    input  logic          fence_quiet_i,
+    input  logic          fence_idle_i,
 
     // Status
     input logic link_up_i,
@@ -56,6 +61,7 @@ module csl_ctl
   localparam logic [REG_ADDR_W-1:0] AddrError = 12'h010;
   localparam logic [REG_ADDR_W-1:0] AddrCounterCtrl = 12'h014;
   localparam logic [REG_ADDR_W-1:0] AddrMode = 12'h018;
+  localparam logic [REG_ADDR_W-1:0] AddrBanks = 12'h01C;
   localparam logic [REG_ADDR_W-1:0] AddrCounterBase = 12'h100;
 
   localparam logic [REG_DATA_W-1:0] IdValue = 32'h4353_4C55;
@@ -233,11 +239,83 @@ module csl_ctl
   assign tso_o  = apply_q.tso;
   assign ssbd_o = apply_q.ssbd;
 
-  // Bank map in force
+  // Step the bank fence. The freeze waits for the bank stages to empty, so that
+  // the clear cycle and the map switch find nothing in flight.
+  typedef enum logic [1:0] {
+    FENCE_IDLE,
+    FENCE_QUIESCE,
+    FENCE_FREEZE,
+    FENCE_CLEAR
+  } fence_state_e;
+
+  fence_state_e fence_q;
+  fence_state_e fence_d;
+  csl_bank_map_e map_q;
+  csl_bank_map_e banks_request_q;
+  csl_bank_map_e banks_written;
+  logic banks_write;
+  logic fence_start;
   logic [SLICES-1:0] active_banks;
 
-  assign bank_map_o   = MAP_FULL;
-  assign active_banks = SLICES'((1 << Cfg.banks) - 1);
+  assign banks_write = accept && reg_req_i.write && (reg_req_i.addr == AddrBanks);
+  assign banks_written = csl_bank_map_e'(reg_req_i.wdata[0]);
+  assign fence_start = banks_write && (fence_q == FENCE_IDLE) && (banks_written != banks_request_q);
+
+  always_comb begin
+    fence_d = fence_q;
+    unique case (fence_q)
+      FENCE_QUIESCE: begin
+        if (fence_quiet_i) begin
+          fence_d = FENCE_FREEZE;
+        end
+      end
+      FENCE_FREEZE: begin
+        if (fence_idle_i) begin
+          fence_d = FENCE_CLEAR;
+        end
+      end
+      FENCE_CLEAR: begin
+        fence_d = FENCE_IDLE;
+      end
+      default: begin
+        if (fence_start) begin
+          fence_d = FENCE_QUIESCE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= FENCE_IDLE;
+      map_q <= MAP_FULL;
+      banks_request_q <= MAP_FULL;
+    end else begin
+      fence_q <= fence_d;
+      if (fence_start) begin
+        banks_request_q <= banks_written;
+      end
+      if (fence_q == FENCE_CLEAR) begin
+        map_q <= banks_request_q;
+      end
+    end
+  end
+
+  assign bank_map_o = map_q;
+  assign fence_active_o = fence_q != FENCE_IDLE;
+  assign fence_freeze_o = (fence_q == FENCE_FREEZE) || (fence_q == FENCE_CLEAR);
+  assign fence_clear_o = fence_q == FENCE_CLEAR;
+
+  // Show the active banks of the map in force
+  always_comb begin
+    if (map_q == MAP_FULL) begin
+      active_banks = SLICES'((1 << Cfg.banks) - 1);
+    end else if (Cfg.variant == VARIANT_B) begin
+      active_banks = SLICES'(4'b0101);
+    end else begin
+      active_banks = SLICES'(4'b0011);
+    end
+  end
 
   // Count the set event bits of each cycle, one cycle late
   logic [Counters-1:0][IncrementW-1:0] increment;
@@ -305,7 +383,8 @@ module csl_ctl
           rdata = {
             20'h0,
             active_banks,
-            2'b00,
+            1'b0,
+            fence_q != FENCE_IDLE,
             switch_q != SWITCH_IDLE,
             drain_acked_i,
             stb2_empty_i,
@@ -317,6 +396,10 @@ module csl_ctl
         end
         AddrMode: begin
           rdata = {30'h0, request_q};
+        end
+        AddrBanks: begin
+          rdata = {31'h0, banks_request_q};
+          error = reg_req_i.write && (fence_q != FENCE_IDLE);
         end
         AddrError: begin
           rdata = {31'h0, write_error_q};
@@ -363,6 +446,39 @@ module csl_ctl
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain_barrier_o |-> (switch_q == SWITCH_STORES));
+
+  // Keep issue closed for the whole fence and switch the map only in the clear cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(fence_start) |-> fence_active_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (map_q != $past(
+      map_q
+  )) |-> $past(
+      fence_q == FENCE_CLEAR
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_clear_o |-> $past(
+      fence_q == FENCE_FREEZE
+  ) && $past(
+      fence_idle_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) banks_write && fence_active_o |=> $stable(
+      banks_request_q
+  ));
+
+  // Finish every fence within its bound
+  localparam int unsigned FenceBound = 3000;
+  logic [$clog2(FenceBound+1)-1:0] fence_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_cycles_q <= '0;
+    end else if (fence_q == FENCE_IDLE) begin
+      fence_cycles_q <= '0;
+    end else if (fence_cycles_q != '1) begin
+      fence_cycles_q <= fence_cycles_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_cycles_q < FenceBound)
+  else $error("bank fence longer than %0d cycles", FenceBound);
 
   // Fit the configuration into its fields
   initial begin

@@ -56,7 +56,13 @@ module csl_dbank
     input logic          flush_valid_i,
     input csl_flush_t    flush_i,
     input logic          stb1_purge_i,
-    input csl_bank_map_e bank_map_i
+    input csl_bank_map_e bank_map_i,
+
+    // Bank fence
+    input  logic fence_freeze_i,
+    input  logic fence_clear_i,
+    output logic uop_idle_o,
+    output logic idle_o
 );
 
   localparam int unsigned Sets = 1 << SET_W;
@@ -251,7 +257,7 @@ module csl_dbank
       .fill_valid_i   (fill_request),
       .wake_valid_i   (wake_request),
       .probe_valid_i  (probe_request),
-      .wb_valid_i     (job_valid),
+      .wb_valid_i     (job_valid && !fence_freeze_i),
       .wb_two_slot_i  (!job_look),
       .wb_forced_i    (wb_forced),
       .reroute_valid_i(reroute_valid_i),
@@ -372,6 +378,7 @@ module csl_dbank
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .bank_map_i       (bank_map_i),
+      .drop_i           (fence_clear_i),
       .enable_i         (running),
       .store_valid_i    (wb_valid_i),
       .store_i          (wb_i),
@@ -606,7 +613,7 @@ module csl_dbank
       end else if (guard_q != '0) begin
         guard_q <= guard_q - GuardW'(1);
       end
-      valid_q <= valid_d;
+      valid_q <= fence_clear_i ? '0 : valid_d;
       plru_q  <= plru_d;
     end
   end
@@ -639,11 +646,17 @@ module csl_dbank
   assign fill_done_o = fill_done_q;
   assign probe_done_o = probe_done_q;
 
+  // Report the stages empty of µops and fills, and empty of everything
+  assign uop_idle_o = !(e2_op_q inside {OP_UOP, OP_FILL_READ, OP_FILL_WRITE}) &&
+      !(e3_op_q inside {OP_UOP, OP_FILL_READ, OP_FILL_WRITE});
+  assign idle_o = (e2_op_q == OP_IDLE) && (e3_op_q == OP_IDLE);
+
 `ifndef SYNTHESIS
   logic fill_set_ok;
-  assign fill_set_ok = fill_i.set == set_of_line(
-      fill_i.line, fill_i.set[SET_W-1-:ALIAS_W], map_count
-  );
+  logic [ALIAS_W-1:0] fill_alias;
+  assign fill_alias = (map_count == 4) ? fill_i.set[SET_W-1-:ALIAS_W] :
+      ALIAS_W'(fill_i.set[SET_W-1]);
+  assign fill_set_ok = fill_i.set == set_of_line(fill_i.line, fill_alias, map_count);
 
   // Reserved pairs: nothing touches the set between read and write
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -699,6 +712,10 @@ module csl_dbank
   else $error("STB1 bytes for a µop that is not a translated load");
   assert property (@(posedge clk_i) disable iff (!rst_ni) e3_o.hit && !tag_hit |-> all_stb1)
   else $error("hit without the line and without every byte from STB1");
+
+  // Clear the lines only with the stages empty
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_clear_i |-> idle_o)
+  else $error("bank cleared with an operation in flight");
 
   // Write-buffer writes only into the way that hit
   assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> $onehot(tag_match))

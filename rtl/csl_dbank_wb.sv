@@ -15,6 +15,7 @@ module csl_dbank_wb
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input csl_bank_map_e bank_map_i,
+    input logic drop_i,
     input logic enable_i,
 
     // Committed stores
@@ -411,6 +412,12 @@ module csl_dbank_wb
       stale_q <= '0;
       next_q <= '0;
       read_valid_q <= '0;
+    end else if (drop_i) begin
+      valid_q <= '0;
+      wait_q <= '0;
+      purge_q <= '0;
+      stale_q <= '0;
+      read_valid_q <= '0;
     end else begin
       valid_q <= valid_d;
       wait_q <= wait_d;
@@ -465,6 +472,10 @@ module csl_dbank_wb
         valid_q[i] && (mask_q[i] == '0) |-> purge_q[i])
     else $error("write buffer entry %0d holds no bytes and no purge", i);
   end
+
+  // Drop only with no store arriving and no READ outstanding
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |-> !store_valid_i && !(|read_valid_q))
+  else $error("write buffer dropped with a store or READ in flight");
 
   // Occupancy and acceptance
   assert property (@(posedge clk_i) disable iff (!rst_ni)

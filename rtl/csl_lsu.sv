@@ -227,6 +227,20 @@ module csl_lsu
   logic ev_redispatch;
   csl_bank_map_e bank_map;
 
+  // Bank fence
+  logic fence_active;
+  logic fence_freeze;
+  logic fence_clear;
+  logic fence_quiet;
+  logic fence_idle;
+  logic agu_idle;
+  logic mshr_idle;
+  logic [Banks-1:0] bank_uop_idle;
+  logic [Banks-1:0] bank_idle;
+  logic [Banks-1:0] probe_offer;
+  logic [Banks-1:0] wb_offer;
+  logic [Banks-1:0] wb_accept;
+
   // Ordering violations for the store-set predictor
   logic [Banks-1:0] order_valid;
   lq_id_t [Banks-1:0] order_lq_id;
@@ -283,6 +297,8 @@ module csl_lsu
       .flush_valid_i  (flush_valid_i),
       .flush_i        (flush_i),
       .bank_map_i     (bank_map),
+      .issue_hold_i   (fence_active),
+      .idle_o         (agu_idle),
       .ev_reroute_o   (ev_reroute)
   );
 
@@ -324,7 +340,7 @@ module csl_lsu
         .reroute_valid_i  (reroute_valid[bank]),
         .reroute_uop_i    (reroute_uop[bank]),
         .reroute_pop_o    (reroute_pop[bank]),
-        .lq_replay_valid_i(lq_replay_valid[bank]),
+        .lq_replay_valid_i(lq_replay_valid[bank] && !fence_active),
         .lq_replay_uop_i  (lq_replay_uop[bank]),
         .lq_replay_wake_i (lq_replay_wake[bank]),
         .lq_replay_ready_o(lq_replay_ready[bank]),
@@ -335,16 +351,16 @@ module csl_lsu
         .fill_i           (fill[bank]),
         .fill_ready_o     (fill_ready[bank]),
         .fill_done_o      (fill_done[bank]),
-        .probe_valid_i    (probe_valid[bank]),
+        .probe_valid_i    (probe_offer[bank]),
         .probe_i          (probe[bank]),
         .probe_ready_o    (probe_ready[bank]),
         .probe_done_o     (probe_done[bank]),
         .read_sent_valid_i(read_sent_valid),
         .read_sent_line_i (read_sent_line),
         .read_sent_alias_i(read_sent_alias),
-        .wb_valid_i       (wb_valid[bank]),
+        .wb_valid_i       (wb_offer[bank]),
         .wb_i             (wb_store[bank]),
-        .wb_ready_o       (wb_ready[bank]),
+        .wb_ready_o       (wb_accept[bank]),
         .e2_valid_o       (e2_valid[bank]),
         .e2_uop_o         (e2_uop[bank]),
         .tlb_rsp_i        (tlb_rsp[bank]),
@@ -352,9 +368,18 @@ module csl_lsu
         .e4_o             (e4[bank]),
         .flush_valid_i    (flush_valid_i),
         .flush_i          (flush_i),
-        .stb1_purge_i     (1'b0),
-        .bank_map_i       (bank_map)
+        .stb1_purge_i     (fence_clear),
+        .bank_map_i       (bank_map),
+        .fence_freeze_i   (fence_freeze),
+        .fence_clear_i    (fence_clear),
+        .uop_idle_o       (bank_uop_idle[bank]),
+        .idle_o           (bank_idle[bank])
     );
+
+    // Hold probes and the STB2 write-out while a fence freezes the banks
+    assign probe_offer[bank] = probe_valid[bank] && !fence_freeze;
+    assign wb_offer[bank] = wb_valid[bank] && !fence_freeze;
+    assign wb_ready[bank] = wb_accept[bank] && !fence_freeze;
 
     // Form the miss request from E3
     assign miss_valid[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_LOAD) &&
@@ -412,7 +437,8 @@ module csl_lsu
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
       .flush_i           (flush_i),
-      .bank_map_i        (bank_map)
+      .bank_map_i        (bank_map),
+      .replay_hold_i     (fence_active)
   );
 
   // Search the LQ in the cycle the probe's bank is done
@@ -508,7 +534,8 @@ module csl_lsu
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
       .mshr_freed_o      (mshr_freed),
-      .bank_map_i        (bank_map)
+      .bank_map_i        (bank_map),
+      .idle_o            (mshr_idle)
   );
 
   // Write-through drain
@@ -675,6 +702,10 @@ module csl_lsu
     end
   end
 
+  // Let a fence go on once nothing issued under the old map is in flight
+  assign fence_quiet = agu_idle && mshr_idle && (&bank_uop_idle) && !(|sq_replay_valid);
+  assign fence_idle  = &bank_idle;
+
   // Registers and counters
   csl_ctl #(
       .Cfg(Cfg)
@@ -698,6 +729,11 @@ module csl_lsu
       .drain_barrier_o     (drain_barrier),
       .drain_switch_acked_i(drain_switch_acked),
       .bank_map_o          (bank_map),
+      .fence_active_o      (fence_active),
+      .fence_freeze_o      (fence_freeze),
+      .fence_clear_o       (fence_clear),
+      .fence_quiet_i       (fence_quiet),
+      .fence_idle_i        (fence_idle),
       .link_up_i           (link_up),
       .stb2_empty_i        (stb2_empty),
       .drain_acked_i       (drain_acked),
@@ -711,5 +747,26 @@ module csl_lsu
       .ev_replay_i         (ev_replay),
       .ev_miss_i           (ev_miss)
   );
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // Keep issue closed for the whole fence
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_active |-> issue_ready_o == '0)
+  else $error("issue open during a bank fence");
+
+  // Give a bank slot only to a µop of that bank under the map in force, so none
+  // started under the old map reaches E2 after the switch. Stores predicted not
+  // to forward stay on their slice, and variant B spreads pairs over two banks.
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_map_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        e2_valid[bank] && (Cfg.variant == VARIANT_A) &&
+        !((e2_uop[bank].kind == UOP_STORE) && e2_uop[bank].nfs) |->
+        bank_of(
+        e2_uop[bank].va, map_banks(Cfg, bank_map)
+    ) == SLICE_W'(bank))
+    else $error("bank %0d took a µop of another bank", bank);
+  end
+`endif
 
 endmodule

@@ -41,8 +41,9 @@ module csl_mshr
     output csl_wake_t [SLICES-1:0] wake_o,
     output logic                   mshr_freed_o,
 
-    // Bank map in force
-    input csl_bank_map_e bank_map_i
+    // Bank map in force, and no miss or fill in flight
+    input  csl_bank_map_e bank_map_i,
+    output logic          idle_o
 );
 
   localparam int unsigned Entries = Cfg.mshr_entries;
@@ -410,6 +411,16 @@ module csl_mshr
   end
 
   assign mshr_freed_o = freed_late_q;
+
+  // Report every entry free and every fill stage empty
+  always_comb begin
+    idle_o = !(|busy);
+    for (int b = 0; b < Banks; b++) begin
+      if (stage_state_q[b] != STAGE_IDLE) begin
+        idle_o = 1'b0;
+      end
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS

@@ -47,8 +47,9 @@ module csl_stb2
     input logic       flush_valid_i,
     input csl_flush_t flush_i,
 
-    // Bank map in force
-    input csl_bank_map_e bank_map_i
+    // Bank map in force, and replays held for a bank fence
+    input csl_bank_map_e bank_map_i,
+    input logic          replay_hold_i
 );
 
   localparam int unsigned Depth = Cfg.stb2_entries;
@@ -366,7 +367,8 @@ module csl_stb2
       .replay_ready_i(replay_ready_i),
       .sent_o        (replay_load),
       .sent_pick_o   (replay_pick),
-      .bank_map_i    (bank_map_i)
+      .bank_map_i    (bank_map_i),
+      .hold_i        (replay_hold_i)
   );
 
   // Write-out of committed stores

@@ -36,8 +36,9 @@ module csl_stb2_replay
     output logic [SLICES-1:0]            sent_o,
     output logic [SLICES-1:0][PickW-1:0] sent_pick_o,
 
-    // Bank map in force
-    input csl_bank_map_e bank_map_i
+    // Bank map in force, and no new offer while held
+    input csl_bank_map_e bank_map_i,
+    input logic          hold_i
 );
 
   for (genvar bank = 0; bank < SLICES; bank++) begin : g_bank
@@ -71,7 +72,7 @@ module csl_stb2_replay
 
     assign entry = SQ_IDX_W'(pick >> 1);
     assign part = pick[0];
-    assign sent_o[bank] = found && (!replay_valid_o[bank] || replay_ready_i[bank]);
+    assign sent_o[bank] = found && !hold_i && (!replay_valid_o[bank] || replay_ready_i[bank]);
     assign sent_pick_o[bank] = pick;
 
     // Hold the offered replay until the bank takes it or a flush removes it

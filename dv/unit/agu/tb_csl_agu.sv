@@ -49,7 +49,9 @@ module tb_csl_agu;
       .flush_valid_i  (flush_valid),
       .flush_i        (flush),
       .ev_reroute_o   (ev_reroute),
-      .bank_map_i     (MAP_FULL)
+      .bank_map_i     (MAP_FULL),
+      .issue_hold_i   (1'b0),
+      .idle_o         ()
   );
 
   always #5 clk = ~clk;

@@ -36,6 +36,12 @@ module tb_ctl;
   logic [SLICES-1:0] ev_reroute;
   logic [SLICES-1:0] ev_replay;
   logic [SLICES-1:0] ev_miss;
+  csl_bank_map_e bank_map;
+  logic fence_active;
+  logic fence_freeze;
+  logic fence_clear;
+  logic fence_quiet;
+  logic fence_idle;
 
   csl_ctl #(
       .Cfg(Cfg)
@@ -58,6 +64,12 @@ module tb_ctl;
       .drain_point_o       (drain_point),
       .drain_barrier_o     (drain_barrier),
       .drain_switch_acked_i(drain_switch_acked),
+      .bank_map_o          (bank_map),
+      .fence_active_o      (fence_active),
+      .fence_freeze_o      (fence_freeze),
+      .fence_clear_o       (fence_clear),
+      .fence_quiet_i       (fence_quiet),
+      .fence_idle_i        (fence_idle),
       .link_up_i           (link_up),
       .stb2_empty_i        (stb2_empty),
       .drain_acked_i       (drain_acked),
@@ -300,6 +312,140 @@ module tb_ctl;
     end
   end
 
+  // Bank fence environment. The slices, MSHRs and replays report quiet a set
+  // number of cycles after issue closes, and the banks report idle a set number
+  // of cycles after the freeze. Outside those steps both inputs toggle at random.
+  typedef enum int {
+    REF_IDLE,
+    REF_QUIESCE,
+    REF_FREEZE,
+    REF_CLEAR
+  } ref_fence_e;
+
+  ref_fence_e ref_fence;
+  csl_bank_map_e ref_map;
+  csl_bank_map_e ref_request;
+  int quiet_delay;
+  int idle_delay;
+  int step_cycles;
+  longint fence_start;
+  int fence_longest;
+  int fences;
+  bit banks_error_expected;
+  int fence_checks;
+
+  always @(negedge clk) begin
+    if (ref_fence == REF_QUIESCE) begin
+      fence_quiet <= step_cycles >= quiet_delay;
+      fence_idle  <= 1'($urandom());
+    end else if (ref_fence == REF_FREEZE) begin
+      fence_quiet <= 1'b1;
+      fence_idle  <= step_cycles >= idle_delay;
+    end else begin
+      fence_quiet <= 1'($urandom());
+      fence_idle  <= 1'($urandom());
+    end
+  end
+
+  // Compare the sequence with the reference at each edge, then step the reference
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_fence   = REF_IDLE;
+      ref_map     = MAP_FULL;
+      ref_request = MAP_FULL;
+      step_cycles = 0;
+    end else begin
+      if (fence_active != (ref_fence != REF_IDLE)) begin
+        fail($sformatf("fence active %0d in reference step %s", fence_active, ref_fence.name()));
+      end
+      if (fence_freeze != (ref_fence inside {REF_FREEZE, REF_CLEAR})) begin
+        fail($sformatf("fence freeze %0d in reference step %s", fence_freeze, ref_fence.name()));
+      end
+      if (fence_clear != (ref_fence == REF_CLEAR)) begin
+        fail($sformatf("fence clear %0d in reference step %s", fence_clear, ref_fence.name()));
+      end
+      if (bank_map != ref_map) fail($sformatf("bank map %0d, expected %0d", bank_map, ref_map));
+      fence_checks++;
+
+      // A BANKS write is refused while a fence runs
+      if (req_valid && req_ready && req.write && req.addr == 12'h01C) begin
+        banks_error_expected = ref_fence != REF_IDLE;
+      end
+
+      step_cycles++;
+      unique case (ref_fence)
+        REF_QUIESCE: begin
+          if (fence_quiet) begin
+            ref_fence   = REF_FREEZE;
+            step_cycles = 0;
+          end
+        end
+        REF_FREEZE: begin
+          if (fence_idle) begin
+            ref_fence = REF_CLEAR;
+          end
+        end
+        REF_CLEAR: begin
+          ref_fence = REF_IDLE;
+          ref_map   = ref_request;
+          fences++;
+          if (int'(cycle - fence_start) > fence_longest) fence_longest = int'(cycle - fence_start);
+        end
+        default: begin
+          if (req_valid && req_ready && req.write && req.addr == 12'h01C) begin
+            if (csl_bank_map_e'(req.wdata[0]) != ref_request) begin
+              ref_fence   = REF_QUIESCE;
+              ref_request = csl_bank_map_e'(req.wdata[0]);
+              fence_start = cycle;
+              step_cycles = 0;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  function automatic logic [3:0] active_of(csl_bank_map_e map);
+    return (map == MAP_FULL) ? 4'hF : 4'h3;
+  endfunction
+
+  // Write BANKS and check the answer and the register afterwards
+  task automatic banks_write(input logic value);
+    logic [REG_DATA_W-1:0] rdata;
+    logic error;
+    access (12'h01C, 1'b1, {31'h0, value}, rdata, error);
+    if (error != banks_error_expected) begin
+      fail($sformatf(
+           "BANKS write of %0d answered error %0d, expected %0d", value, error, banks_error_expected
+           ));
+    end
+    expect_read(12'h01C, {31'h0, ref_request});
+  endtask
+
+  // Run fences with set delays, writing BANKS, and switching the mode if asked, while each one runs
+  task automatic fence_sequence(int count, int quiet_limit, bit mode_writes);
+    for (int round = 0; round < count; round++) begin
+      logic [REG_DATA_W-1:0] rdata;
+      logic error;
+      quiet_delay = $urandom_range(quiet_limit, 0);
+      idle_delay  = $urandom_range(4, 0);
+      if ($urandom_range(3, 0) == 0) begin
+        banks_write(ref_request);
+        if (ref_fence != REF_IDLE) fail("a write of the requested map started a fence");
+      end
+      banks_write(!ref_request);
+      if (mode_writes) switch_sequence(1, 0);
+      while (ref_fence != REF_IDLE) begin
+        access (12'h00C, 1'b0, '0, rdata, error);
+        if (error) fail("STATUS read answered an error");
+        if (ref_fence != REF_IDLE && rdata[6] != 1'b1) fail("STATUS.FENCING clear during a fence");
+        if ($urandom_range(2, 0) == 0) banks_write(1'($urandom()));
+      end
+      @(negedge clk);
+      expect_read(12'h00C, {20'h0, active_of(ref_map), 8'h00}, 32'h0000_0F40);
+    end
+  endtask
+
   // One bus access, checking the handshake and the response timing
   task automatic access (input logic [REG_ADDR_W-1:0] addr, input logic write,
                          input logic [REG_DATA_W-1:0] wdata, output logic [REG_DATA_W-1:0] rdata,
@@ -457,6 +603,11 @@ module tb_ctl;
     traffic_on = 1'b0;
     next_seq = 0;
     cycle = 0;
+    fences = 0;
+    fence_longest = 0;
+    fence_checks = 0;
+    quiet_delay = 0;
+    idle_delay = 0;
     flush_sq_id = '0;
     apply_reset();
 
@@ -480,7 +631,7 @@ module tb_ctl;
 
     // Unmapped addresses and writes to read-only registers
     $display("ctl: errors");
-    expect_error(12'h01C, 1'b0);
+    expect_error(12'h020, 1'b0);
     expect_error(12'h0FC, 1'b0);
     expect_error(12'h140, 1'b0);
     expect_error(12'h101, 1'b0);
@@ -567,6 +718,44 @@ module tb_ctl;
         latencies, latency_max, SwitchTarget);
     $display("ctl: %0d cycles checked for both rules", strong_checks);
     if (latencies < 40 || strong_checks == 0) fail("too few switches measured");
+
+    // Bank fences
+    $display("ctl: bank fences, directed");
+    quiet_delay = 40;
+    idle_delay  = 2;
+    expect_read(12'h01C, 32'h0);
+    expect_read(12'h00C, 32'h0000_0F00, 32'h0000_0F40);
+    banks_write(1'b0);
+    repeat (2) @(negedge clk);
+    if (fence_active) fail("a write of the value in force started a fence");
+    banks_write(1'b1);
+    expect_read(12'h00C, 32'h0000_0F40, 32'h0000_0F40);
+    banks_write(1'b0);
+    while (ref_fence != REF_IDLE) @(negedge clk);
+    @(negedge clk);
+    expect_read(12'h00C, 32'h0000_0300, 32'h0000_0F40);
+    expect_read(12'h01C, 32'h1);
+    $display("ctl: bank fences with random delays and writes");
+    fence_sequence(40, 300, 0);
+    $display("ctl: bank fences beside mode writes under store traffic");
+    traffic_on = 1'b1;
+    fence_sequence(20, 60, 1);
+    traffic_on = 1'b0;
+    $display("ctl: %0d fences, longest %0d cycles from the write, %0d cycles compared", fences,
+             fence_longest, fence_checks);
+    if (fences < 60) fail("too few fences completed");
+
+    // Reset in the middle of a fence
+    $display("ctl: reset during a fence");
+    quiet_delay = 1000;
+    if (ref_request != MAP_FULL) banks_write(1'b0);
+    while (ref_fence != REF_IDLE) @(negedge clk);
+    banks_write(1'b1);
+    repeat (5) @(negedge clk);
+    apply_reset();
+    expect_read(12'h01C, 32'h0);
+    expect_read(12'h00C, 32'h0000_0F00, 32'h0000_0F40);
+    if (fence_active || bank_map != MAP_FULL) fail("fence survived reset");
 
     // Reset in the middle of traffic
     $display("ctl: reset under traffic");

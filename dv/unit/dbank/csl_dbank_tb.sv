@@ -96,7 +96,11 @@ module csl_dbank_tb;
       .flush_valid_i    (flush_valid_i),
       .flush_i          (flush_i),
       .stb1_purge_i     (stb1_purge_i),
-      .bank_map_i       (MAP_FULL)
+      .bank_map_i       (MAP_FULL),
+      .fence_freeze_i   (1'b0),
+      .fence_clear_i    (1'b0),
+      .uop_idle_o       (),
+      .idle_o           ()
   );
 
   csl_dbank_ref model;

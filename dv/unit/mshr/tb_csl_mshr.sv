@@ -91,7 +91,8 @@ module tb_csl_mshr;
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
       .mshr_freed_o      (mshr_freed),
-      .bank_map_i        (MAP_FULL)
+      .bank_map_i        (MAP_FULL),
+      .idle_o            ()
   );
 
   always #5 clk = ~clk;

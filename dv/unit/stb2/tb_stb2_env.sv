@@ -85,7 +85,8 @@ module tb_stb2_env
       .empty_o           (empty),
       .flush_valid_i     (flush_valid),
       .flush_i           (flush),
-      .bank_map_i        (MAP_FULL)
+      .bank_map_i        (MAP_FULL),
+      .replay_hold_i     (1'b0)
   );
 
   // Model state
