@@ -64,7 +64,8 @@ Units
      - yes
    * - ``csl_ctl``
      - 1
-     - Register bus, status, counters, ordering-mode and SSBD switch
+     - Register bus, status, counters, ordering-mode and SSBD switch,
+       bank fence sequence and the bank map
      - yes
    * - ``csl_stb1``
      - 4
@@ -103,7 +104,7 @@ under any alias.
      - VA[7:6]
      - VA[13:8]
      - VA[13:12]
-   * - Two banks, 0 and 1 (after a bank fence, not in this release)
+   * - Two banks, 0 and 1 (after a bank fence)
      - VA[6]
      - VA[12:7]
      - VA[12]
@@ -507,9 +508,8 @@ Invalidation
    * - A flush
      - Every entry whose SQ id is not older than ``flush_i.sq_id``
        (``sq_older``, wrap bit included)
-   * - Purge of the whole STB1 (bank fence)
-     - Every entry, including one allocated in the same cycle. The input is
-       held low in this release
+   * - Purge of the whole STB1 (clear cycle of a bank fence)
+     - Every entry, including one allocated in the same cycle
    * - The allocating part fails to translate in E3
      - Its own entry
 
@@ -697,7 +697,9 @@ reroutes never count toward *n*. From E2 on it behaves as an issued load. Its
 data leaves two cycles later, and it completes four cycles after E2 when it
 passes. A split load's return slot follows the same bound from the cycle in
 which its last part passed. A store replay reaches E2 within the same bound
-from the cycle in which its walk ended.
+from the cycle in which its walk ended. The cycles of a bank fence, from the
+BANKS write to the end of the fence, are added to the bound, because
+replays are held for the whole fence.
 
 The bound has two parts. At the LQ or STB2 port, an offered replay loses at
 most four slots of its bank to sources other than those counted in *n*: two
@@ -829,6 +831,77 @@ every value written since, which is the stronger of the old and new rules.
 The TSO output drives the drain, the LQ search and the mode recorded at
 dispatch. The SSBD output is given to STB2 and the LQ as ``ssbd``.
 
+Bank fences
+-----------
+
+``csl_ctl`` holds the bank map in force (``bank_map``, a ``csl_bank_map_e``)
+in a register and sends it to every unit that maps an address to a bank, a
+set or an alias: the address unit, the banks and their write buffers, the
+MSHRs, the LQ entries, STB2 and its replay picker, the atomics unit, the L2
+port and the predictors. ``map_banks`` in ``csl_pkg`` turns the map into
+the bank count that ``bank_of``, ``set_of``, ``set_of_line`` and
+``alias_of`` take. The map changes only in the clear cycle of a fence,
+when nothing that was computed under the old map is in flight.
+
+A BANKS write that changes FENCED starts the sequence below. Each step is
+one state of ``csl_ctl``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Step
+     - Held
+     - Leaves when
+   * - Quiesce
+     - Every issue port (``issue_ready_o`` low), LQ replays at the bank
+       inputs, and new STB2 replay offers
+     - The address unit holds no µop in E1 or its reroute queues, no bank
+       has a µop or fill in E2 or E3, every MSHR and fill stage is free, and
+       no STB2 replay is offered (``fence_quiet``)
+   * - Freeze
+     - As above, and also probes into the banks, write-buffer updates and
+       the STB2 write-out into the drain and the write buffers
+     - Every bank has E2 and E3 empty (``fence_idle``)
+   * - Clear
+     - As above, for one cycle
+     - Always. The write buffers drop every entry, the valid bits of every
+       line of every bank are cleared at once, every STB1 is purged, and
+       the new map is registered
+
+Issue reopens and STATUS.FENCING clears in the cycle after the clear. µops
+accepted before the write, fills and probes in flight finish during the
+quiesce step under the old map. Misses cannot start during it, because only
+issue, replays and reroutes bring loads to E3, so the MSHRs empty for good.
+
+Committed stores go on leaving STB2 during the quiesce step, into the drain
+and the write buffer of their bank under the old map. Their write-buffer
+entries are dropped in the clear cycle, which is safe because every line is
+invalidated in the same cycle and a later miss waits for the drain before
+its READ. From the freeze on, no store leaves STB2, so no store can enter a
+write buffer under the old map after the entries are dropped. Stores that
+commit during the freeze stay in STB2 and leave after the clear, into the
+drain once and into the write buffer of their bank under the new map. STB2,
+the LQ and the drain keep their contents, and dispatch and commit go on
+through the whole fence.
+
+Loads that wait in the LQ keep their state. Their replay bank is computed
+from their address under the map in force, so they replay under the new map
+and miss, because no line is valid. Stores waiting for a walk replay under
+the new map too. A bank outside the new map (banks 2 and 3 of variant A)
+still runs its slice for stores issued there with ``nfs`` set, which need
+only the DTLB, and the address unit reroutes every other µop issued on its
+port.
+
+The cycle budget is set by the quiesce step. With all 16 MSHRs busy, each
+READ waits for the drain to write the stores of its line, the MSHRs send
+their READs one at a time, the L2 answers each after 20 cycles, and each
+fill takes two slots of its bank. With an L2 that accepts a request every
+cycle this comes to about two hundred cycles by estimate, and the freeze
+adds at most two cycles for a write-buffer update or probe already in E2.
+The specification's bound of 3,000 cycles leaves the rest for a slow L2
+channel. ``csl_ctl`` asserts the bound in every simulation.
+
 Atomics and fences
 ------------------
 
@@ -938,7 +1011,8 @@ Targets
        ``dv/tb/litmus_tests.py``)
    * - Bank fence with all MSHRs busy and a 20-cycle L2
      - within 3,000 cycles
-     - not measured in this release
+     - not measured yet (``make test`` checks the bound by assertion, and
+       ``fence_tests`` polls STATUS on lighter traffic)
 
 The measured figures are reported in the README with the run that produced
 them.

@@ -179,6 +179,58 @@ than ``flush_i.lq_id`` and every uncommitted STB2 entry not older than
 ``flush_i.sq_id``, and kills µops of those entries in every stage and queue.
 The core does not dispatch in a flush cycle.
 
+Bank map and fences
+-------------------
+
+``csl_ctl`` drives ``bank_map`` from a register, ``MAP_FULL`` after reset.
+Every unit that maps an address to a bank, set or alias takes it as
+``bank_map_i`` and passes ``map_banks(Cfg, bank_map_i)`` to the functions of
+``csl_pkg``, never ``Cfg.banks``. The value changes only at the end of the
+clear cycle of a fence, so a unit may compute a bank, set or alias in one
+cycle and use it in a later one as long as nothing of the kind is held
+across a fence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Signal
+     - Direction
+     - Contract
+   * - ``bank_map_i``
+     - every mapping unit
+     - The map in force. The address unit checks and reroutes with it, the
+       bank forms sets and aliases, the write buffer chooses the lines whose
+       READs it tracks, the MSHRs choose the bank and set of a fill, the LQ
+       and STB2 choose replay banks, STB2 chooses commit targets and
+       aliases, the L2 port chooses the bank of a probe, the atomics unit the
+       reservation set and the alias count, and the predictors clear the
+       upper bank bit under a two-bank map
+   * - ``fence_active``
+     - ctl to address unit, banks, STB2
+     - From the cycle after the BANKS write to the clear cycle. Every
+       ``issue_ready_o`` is low (``issue_hold_i``), LQ replay offers are
+       hidden from the banks, and STB2 loads no new replay offer
+       (``replay_hold_i``). An offer already held is still taken
+   * - ``fence_quiet``
+     - to ctl
+     - The address unit is idle (``idle_o``), no bank has a µop or fill in
+       E2 or E3 (``uop_idle_o``), the MSHRs are idle (``idle_o``) and no
+       STB2 replay is offered
+   * - ``fence_freeze``
+     - ctl to banks, top level
+     - Probes are hidden from the banks, write-buffer updates are not
+       requested, and ``wb_valid`` and ``wb_ready`` are held low between
+       STB2 and the banks, which also stops the drain write-out of STB2
+   * - ``fence_idle``
+     - to ctl
+     - Every bank has E2 and E3 empty (``idle_o``)
+   * - ``fence_clear``
+     - ctl to banks
+     - One cycle. The write buffer drops every entry and its READ
+       tracking, every valid bit of the bank is cleared, and STB1 is purged
+       (``stb1_purge_i``). The bank asserts that its stages are empty
+
 Atomics
 -------
 
