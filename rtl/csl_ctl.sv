@@ -465,7 +465,8 @@ module csl_ctl
 
   // Finish every fence within its bound
   localparam int unsigned FenceBound = 3000;
-  logic [$clog2(FenceBound+1)-1:0] fence_cycles_q;
+  localparam int unsigned FenceCountW = $clog2(FenceBound + 1);
+  logic [FenceCountW-1:0] fence_cycles_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,7 +478,7 @@ module csl_ctl
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_cycles_q < FenceBound)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_cycles_q < FenceCountW'(FenceBound))
   else $error("bank fence longer than %0d cycles", FenceBound);
 
   // Fit the configuration into its fields
