@@ -1405,7 +1405,11 @@ in flight are completed. The write buffers are then dropped (their stores
 are already in the drain), every line of every bank is invalidated, every
 STB1 entry is removed and the new map is put in force. Issue then reopens,
 STATUS.FENCING clears and STATUS bits 11:8 show the new active banks. Loads
-waiting in the LQ replay under the new map. Dispatch, commit, the drain,
+waiting in the LQ replay under the new map. Every issue port stays in use
+under either map. A µop accepted on a port other than its bank's, such as
+port 2 or 3 under the fenced map of variant A, is rerouted inside the LSU,
+and a µop offered before the write stays valid on its port and is accepted
+after issue reopens. Dispatch, commit, the drain,
 STB2 and the LQ go on during a fence, so no store is lost, duplicated or
 reordered. A fence completes within 3,000 cycles of cycle *t* with all 16
 MSHRs busy against a 20-cycle L2.
