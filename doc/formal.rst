@@ -15,7 +15,8 @@ You run every proof with::
 The target runs every task of every ``.sby`` file under ``formal/`` in turn,
 at one solver process a task, writes each log to
 ``build/formal/<file>-<task>.log`` and fails when any task fails, ends in an
-error or reaches its time limit (420 s). One task runs by itself with::
+error or reaches its time limit (420 s for the drain, 900 s for the LQ). One
+task runs by itself with::
 
    cd formal && sby -f lq.sby -d ../build/formal/lq-complete complete
 
@@ -37,8 +38,9 @@ entry written earlier. Every other field stays as in ``CslCfgFormal``
 Results
 -------
 
-Every figure below was measured by ``make formal`` on a machine shared with
-other jobs, so the times are wall-clock times under load. A bounded check
+Every figure below was measured by running each task with the command that
+``make formal`` uses, on a machine shared with other jobs (load average near
+45), so the times are wall-clock times under load. A bounded check
 (BMC) proves that no trace of at most the stated number of cycles from reset
 violates the property. It is not a proof for longer traces.
 
@@ -59,55 +61,58 @@ violates the property. It is not a proof for longer traces.
        per line
      - BMC, 8 cycles
      - pass
-     - 93 s
+     - 117 s
    * - the same (``drain rvwmo_fence``)
      - csl_drain
      - Stores on either side of a barrier reach the L2 in program order
      - BMC, 8 cycles
      - pass
-     - 86 s
+     - 114 s
    * - the same (``drain tso``)
      - csl_drain
      - In TSO, stores reach the L2 in global program order
      - BMC, 8 cycles
      - pass
-     - 82 s
+     - 132 s
    * - ``c_pair_written``, ``c_younger_landed`` (``drain cover``)
      - csl_drain
      - Reachability of the drain properties
      - cover, 8 cycles
      - both reached (steps 5 and 7)
-     - 47 s
+     - 64 s
    * - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
        (``lq complete``)
      - csl_lq
      - No forwarded value retires unchecked
-     - BMC, 12 cycles
+     - BMC, 10 cycles
      - pass
-     - 129 s
+     - 306 s
    * - ``p_flush_keeps_older`` (``lq flush``)
      - csl_lq
      - A flush keeps every load older than its LQ id
      - BMC, 12 cycles
-     - fails at step 5 (known failure)
-     - 27 s
+     - pass
+     - 333 s
    * - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
        (``lq replay``)
      - csl_lq
      - A replayed load reaches E2 within the stated bound
      - BMC, 12 cycles
      - pass
-     - 60 s
+     - 90 s
    * - ``c_split_complete``, ``c_late_grant`` (``lq cover``)
      - csl_lq
      - Reachability of the LQ properties
-     - cover, 12 cycles
-     - both reached (steps 10 and 7)
-     - 43 s
+     - cover, 15 cycles
+     - both reached (steps 12 and 7)
+     - 383 s
 
 The depth counts cycles from the reset cycle on, so a depth of 8 covers the
-reset cycle and seven cycles of traffic. ``make formal`` ran all eight tasks
-in 9.6 minutes and failed, on the known failure of ``lq flush`` alone.
+reset cycle and seven cycles of traffic. The STB2 check answers a load in
+cycle 6, three cycles after its E3 record, so a checked load completes later
+than in a harness that answers in cycle 4. The ``lq complete`` task is
+therefore bounded at 10 cycles, because its eleventh cycle did not finish
+within 900 s, and ``lq cover`` needs 13 cycles to reach a split completion.
 
 Store drain
 -----------
@@ -202,8 +207,11 @@ side of the LQ: it records every allocation, completion, commit and flush,
 keeps program order by distance from its own head pointer, and models the
 slices as free E3 records under the rules below. ``csl_lq_redispatch`` is
 replaced by free outputs, because Yosys cannot read its assertions (see Not
-proven). The redispatch request and the cause clearing are therefore
-unconstrained, which only adds behaviour.
+proven), and so is ``csl_lq_snoop``, whose probe search none of these
+properties concerns. The redispatch request, the cause clearing and the
+probe squashes are therefore unconstrained, which only adds behaviour. The probe inputs are held idle and
+SSBD is off, and STB2 gives a release decision for every translated load in
+cycle 4, as the Unit boundaries page states.
 
 .. list-table::
    :header-rows: 1
@@ -250,33 +258,20 @@ slices:
   (the atomics unit completes AMOs), and never in a flush cycle;
 * commit retires only completed loads from the head, never in a cycle with
   ``redispatch_valid_o`` high or with a flush;
-* a flush names a live load or the tail;
+* a flush names a live load or the tail, also when the queue is full;
 * a part reaches E3 once from issue and then once after each replay grant,
   a return only after its grant, a second part only for a split load, and
   one access of a load at most per cycle;
-* a check answer names the load of the previous cycle's E3 record;
+* a check answer comes in cycle 6 and names a load whose E3 record two
+  cycles earlier read the cache;
 * wake-ups, walk ends, ``mshr_freed_i``, ``visible_sq_id_i``, miss answers
   and ``replay_ready_i`` are free.
 
-Known failures
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Task
-     - Failure
-   * - ``lq flush``
-     - A flush to the tail of a full LQ removes the entry at the head. With
-       the queue full, the head and the tail have the same index and
-       opposite wrap bits, and ``lq_older`` then calls the head entry not
-       older than the tail. The short case is eight loads dispatched in two
-       groups, then a flush to LQ id 0x100: entry 0 is removed while
-       ``count_q`` stays at 8.
-
-Task ``lq replay`` passes at its depth although its environment allows the
-same flush.
+The flush task once failed at step 5: after eight loads in two groups, a
+flush to LQ id 0x100, the tail of the full queue, removed entry 0. The head
+and the tail of a full queue share an index with opposite wrap bits, and
+``lq_older`` called the head younger than the tail. The LQ now compares its
+entries with flush points through ``lq_entry_older``, and the task passes.
 
 Not proven
 ----------
@@ -298,6 +293,8 @@ Not proven
   cycles of E2.
 * The drain's behaviour across a change of ``tso_i`` is not proven, because
   each task fixes the mode.
+* ``csl_lq_snoop`` is not part of any proof. The LQ unit testbench checks
+  the probe search against its reference model.
 * ``csl_lq_redispatch`` is not part of any proof. Its assertions use
   ``$stable`` and ``$onehot0`` outside the ``SYNTHESIS`` guard that the other
   units use, and Yosys refuses them.

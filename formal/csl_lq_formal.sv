@@ -22,6 +22,7 @@ module csl_lq_formal
     input logic           [SLICES-1:0] check_rsp_valid_i,
     input csl_check_rsp_t [SLICES-1:0] check_rsp_i,
     input csl_e4_t        [SLICES-1:0] e4_i,
+    input logic           [SLICES-1:0] release_i,
 
     // Misses, walks, stores and bank slots
     input logic          [SLICES-1:0] miss_rsp_valid_i,
@@ -59,6 +60,10 @@ module csl_lq_formal
   csl_redispatch_t redispatch;
   logic ev_order_violation;
   logic ev_redispatch;
+  logic [SLICES-1:0] order_valid;
+  lq_id_t [SLICES-1:0] order_lq_id;
+  sq_id_t [SLICES-1:0] order_sq_id;
+  logic [SLICES-1:0] release_valid;
 
   csl_lq #(
       .Cfg(Cfg)
@@ -73,6 +78,9 @@ module csl_lq_formal
       .check_rsp_valid_i   (check_rsp_valid_i),
       .check_rsp_i         (check_rsp_i),
       .e4_i                (e4_i),
+      .ssbd_i              (1'b0),
+      .release_valid_i     (release_valid),
+      .release_i           (release_i),
       .load_ok_o           (load_ok),
       .miss_rsp_valid_i    (miss_rsp_valid_i),
       .miss_rsp_i          (miss_rsp_i),
@@ -84,6 +92,11 @@ module csl_lq_formal
       .walk_done_fault_i   (walk_done_fault_i),
       .walk_done_access_i  (walk_done_access_i),
       .visible_sq_id_i     (visible_sq_id_i),
+      .probe_valid_i       (1'b0),
+      .probe_line_i        ('0),
+      .tso_i               (1'b0),
+      .hold_valid_i        (1'b0),
+      .hold_lq_id_i        ('0),
       .replay_valid_o      (replay_valid),
       .replay_uop_o        (replay_uop),
       .replay_wake_o       (replay_wake),
@@ -95,6 +108,9 @@ module csl_lq_formal
       .commit_loads_i      (commit_loads_i),
       .flush_valid_i       (flush_valid_i),
       .flush_i             (flush_i),
+      .order_valid_o       (order_valid),
+      .order_lq_id_o       (order_lq_id),
+      .order_sq_id_o       (order_sq_id),
       .ev_order_violation_o(ev_order_violation),
       .ev_redispatch_o     (ev_redispatch)
   );
@@ -193,16 +209,67 @@ module csl_lq_formal
     e3_q <= e3_i;
   end
 
+  // STB2 gives a release decision for every translated load in cycle 4
+  for (genvar b = 0; b < SLICES; b++) begin : g_release
+    assign release_valid[b] = e3_valid_q[b] && (e3_q[b].uop.kind == UOP_LOAD) && e3_q[b].tlb.hit &&
+        !e3_q[b].tlb.fault && !e3_q[b].uop.agu_fault;
+  end
+
   logic   [SLICES-1:0] access_hit;
-  logic   [SLICES-1:0] access_passed;
+  logic   [SLICES-1:0] access_read;
   entry_t [SLICES-1:0] access_entry;
 
   for (genvar b = 0; b < SLICES; b++) begin : g_access
     assign access_entry[b] = entry_t'(e3_q[b].uop.lq_id[LQ_IDX_W-1:0]);
     assign access_hit[b] = e3_valid_q[b] && (e3_q[b].uop.kind == UOP_LOAD) &&
         live_q[access_entry[b]] && (id_q[access_entry[b]] == e3_q[b].uop.lq_id);
-    assign access_passed[b] = e3_q[b].tlb.hit && !e3_q[b].tlb.fault && !e3_q[b].uop.agu_fault &&
-        e3_q[b].hit && check_rsp_valid_i[b] && check_rsp_i[b].pass;
+    assign access_read[b] = e3_q[b].tlb.hit && !e3_q[b].tlb.fault && !e3_q[b].uop.agu_fault &&
+        e3_q[b].hit;
+  end
+
+  // Follow each access that read the cache to its check answer in cycle 6
+  logic   [SLICES-1:0][1:0] checked_q;
+  lq_id_t [SLICES-1:0][1:0] checked_id_q;
+  logic   [SLICES-1:0][1:0] checked_part_q;
+  logic   [SLICES-1:0]      check_passed;
+  entry_t [SLICES-1:0]      check_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checked_q <= '0;
+    end else begin
+      for (int b = 0; b < SLICES; b++) begin
+        checked_q[b][0] <= access_hit[b] && access_read[b];
+        checked_q[b][1] <= checked_q[b][0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < SLICES; b++) begin
+      checked_id_q[b][0]   <= e3_q[b].uop.lq_id;
+      checked_part_q[b][0] <= e3_q[b].uop.part;
+      checked_id_q[b][1]   <= checked_id_q[b][0];
+      checked_part_q[b][1] <= checked_part_q[b][0];
+    end
+  end
+
+  for (genvar b = 0; b < SLICES; b++) begin : g_checked
+    assign check_entry[b] = entry_t'(checked_id_q[b][1][LQ_IDX_W-1:0]);
+    assign check_passed[b] = checked_q[b][1] && check_rsp_valid_i[b] && check_rsp_i[b].pass &&
+        live_q[check_entry[b]] && (id_q[check_entry[b]] == checked_id_q[b][1]);
+  end
+
+  // A load that passes its check in cycle 6 completes in the same cycle
+  logic [Entries-1:0][LQ_PARTS-1:0] passed_now;
+
+  always_comb begin
+    passed_now = passed_q;
+    for (int b = 0; b < SLICES; b++) begin
+      if (check_passed[b]) begin
+        passed_now[check_entry[b]][checked_part_q[b][1]] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,7 +288,10 @@ module csl_lq_formal
     end else begin
       for (int b = 0; b < SLICES; b++) begin
         if (access_hit[b]) begin
-          passed_q[access_entry[b]][e3_q[b].uop.part] <= access_passed[b];
+          passed_q[access_entry[b]][e3_q[b].uop.part] <= 1'b0;
+        end
+        if (check_passed[b]) begin
+          passed_q[check_entry[b]][checked_part_q[b][1]] <= 1'b1;
         end
         if (replay_valid[b] && replay_ready_i[b]) begin
           if (replay_uop[b].kind == UOP_RETURN) begin
@@ -343,9 +413,9 @@ module csl_lq_formal
           (e3_i[c].uop.kind != UOP_STORE) && (e3_i[c].uop.lq_id == e3_i[b].uop.lq_id)));
     end
 
-    // Answer the check for the access of the previous cycle
-    assume property (@(posedge clk_i) !(check_rsp_valid_i[b] && e3_valid_q[b]) ||
-        (check_rsp_i[b].lq_id == e3_q[b].uop.lq_id));
+    // Answer the check in cycle 6 for an access that read the cache
+    assume property (@(posedge clk_i) !check_rsp_valid_i[b] || (checked_q[b][1] &&
+        (check_rsp_i[b].lq_id == checked_id_q[b][1])));
   end
 
   // Views of the entries for the replay bound
@@ -483,7 +553,7 @@ module csl_lq_formal
 
     p_complete_checked :
     assert property (@(posedge clk_i) !rst_ni || !complete[k].valid || complete[k].exception ||
-        (live_q[entry] && passed_q[entry][0] && (!split_q[entry] || passed_q[entry][1])));
+        (live_q[entry] && passed_now[entry][0] && (!split_q[entry] || passed_now[entry][1])));
 
     p_complete_once :
     assert property (@(posedge clk_i) !rst_ni || !complete[k].valid || !completed_q[entry]);
@@ -505,9 +575,15 @@ module csl_lq_formal
 
 `ifdef CHECK_COVER
   // Reach a checked split completion and a grant after a slot taken ahead
+  logic [SLICES-1:0] split_done;
+
+  for (genvar k = 0; k < SLICES; k++) begin : g_split_done
+    assign split_done[k] = complete[k].valid && !complete[k].exception &&
+        split_q[entry_t'(complete[k].rob_id[LQ_IDX_W-1:0])];
+  end
+
   c_split_complete :
-  cover property (@(posedge clk_i) rst_ni && complete[1].valid && !complete[1].exception &&
-      split_q[entry_t'(complete[1].rob_id[LQ_IDX_W-1:0])]);
+  cover property (@(posedge clk_i) rst_ni && (split_done != '0));
 
   c_late_grant :
   cover property (@(posedge clk_i) rst_ni && watch_q && watch_granted && (excused_q != '0));
@@ -536,7 +612,7 @@ module csl_lq_formal
     p_complete_checked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       complete[k].valid && !complete[k].exception |->
-      live_q[entry] && passed_q[entry][0] && (!split_q[entry] || passed_q[entry][1]));
+      live_q[entry] && passed_now[entry][0] && (!split_q[entry] || passed_now[entry][1]));
 
     p_complete_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,20 +8,23 @@ cover
 mode bmc
 cover: mode cover
 depth 12
-timeout 420
+complete: depth 10
+cover: depth 15
+timeout 900
 
 [engines]
 ~cover: abc bmc3
 cover: smtbmc yices
 
 [script]
-complete: read_slang -DFORMAL -DCHECK_COMPLETE --blackboxed-module csl_lq_redispatch --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
-cover: read_slang -DFORMAL -DCHECK_COVER --blackboxed-module csl_lq_redispatch --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
-flush: read_slang -DFORMAL -DCHECK_FLUSH --blackboxed-module csl_lq_redispatch --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
-replay: read_slang -DFORMAL -DCHECK_REPLAY --blackboxed-module csl_lq_redispatch --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+complete: read_slang -DFORMAL -DCHECK_COMPLETE --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+cover: read_slang -DFORMAL -DCHECK_COVER --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+flush: read_slang -DFORMAL -DCHECK_FLUSH --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+replay: read_slang -DFORMAL -DCHECK_REPLAY --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
 hierarchy -top csl_lq_formal
 flatten
 delete t:*csl_lq_redispatch*
+delete t:*csl_lq_snoop*
 setundef -anyseq -undriven
 prep -top csl_lq_formal
 
@@ -31,6 +34,7 @@ prep -top csl_lq_formal
 ../rtl/csl_lq_pick.sv
 ../rtl/csl_lq_replay.sv
 ../rtl/csl_lq_order.sv
+../rtl/csl_lq_snoop.sv
 ../rtl/csl_lq_complete.sv
 ../rtl/csl_lq_redispatch.sv
 ../rtl/csl_lq_entry.sv
