@@ -525,10 +525,13 @@ involved.
 dispatch. Its identifiers, size and sign must match its dispatch. A µop
 accepted in the cycle of a flush that removes its entry is discarded.
 
-An LR is issued like a load (``is_store`` = 0). An SC is issued like a
-store, with its data in ``store_data``. An AMO is issued with ``is_store`` =
-1 on the port of its bank, with its operand in the low ``size`` bytes of
-``store_data`` and ``nfs`` = 0. Fences are not issued. The identifiers of
+An LR is issued like a load (``is_store`` = 0), on the port of its bank or
+any other. An SC is issued with ``is_store`` = 1 and its data in
+``store_data``, and an AMO with ``is_store`` = 1 and its operand in the low
+``size`` bytes of ``store_data``. An SC or AMO may be issued on any port.
+The LSU treats it as a store with ``nfs`` set, whatever ``nfs`` and
+``pred_bank`` say, so it is never written into STB1 and is performed on the
+slice of the port that took it. Fences are not issued. The identifiers of
 each are those returned at its dispatch.
 
 Loads and stores of any alignment are performed without an exception. An
@@ -1531,14 +1534,16 @@ Reservation
 Successful SC
    From the cycle in which an SC decides to succeed until the L2 accepts its
    WRITE, ``probe_ack_o`` is withheld for any PROBE of the SC's line, and so
-   for every later PROBE as well. The remote write is therefore ordered
-   after the SC. Once the core commits the SC, its bytes enter the bank write
+   for every later PROBE as well. While an acknowledgement is withheld,
+   ``l2_rsp_ready_o`` is low for the next PROBE, so the responses behind it
+   wait. The remote write is therefore ordered after the SC. Once the core commits the SC, its bytes enter the bank write
    buffer and younger loads see them. A failed SC changes neither the L2 nor
    the cache, and a younger load of its bytes returns the older value.
 
 Loads around an AMO or SC
-   The invalidation of an AMO, and a successful SC when its WRITE is
-   accepted, search the LQ for loads of the line as a PROBE does. While the
+   The invalidation of an AMO, and a successful SC in the cycle its WRITE is
+   accepted or the next, search the LQ for loads of the line as a PROBE
+   does. While the
    AMO or SC is incomplete, every younger performed load of the line is
    squashed, so no younger load keeps a value from before the AMO or SC.
    Younger loads that read the line after the invalidation miss, and their
