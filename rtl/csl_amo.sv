@@ -29,6 +29,10 @@ module csl_amo
     input  csl_complete_slot_t [SLICES-1:0] store_complete_i,
     output logic               [SLICES-1:0] store_complete_taken_o,
     output logic               [SLICES-1:0] e3_amo_o,
+    input  logic               [SLICES-1:0] issue_store_i,
+    input  lq_id_t             [SLICES-1:0] issue_lq_id_i,
+    input  sq_id_t             [SLICES-1:0] issue_sq_id_i,
+    output logic               [SLICES-1:0] issue_atomic_o,
 
     // Go and flush
     input logic       go_i,
@@ -153,6 +157,11 @@ module csl_amo
   logic [XLEN-1:0] operand;
   logic [LINE_BYTES*8-1:0] old_line;
 
+  // Squash bound
+  logic queue_hold_valid;
+  lq_id_t queue_hold_lq_id;
+  logic sc_hold;
+
   csl_amo_queue #(
       .Cfg(Cfg)
   ) u_queue (
@@ -173,6 +182,10 @@ module csl_amo
       .store_complete_i      (store_complete_i),
       .store_complete_taken_o(store_complete_taken_o),
       .e3_amo_o              (e3_amo_o),
+      .issue_store_i         (issue_store_i),
+      .issue_lq_id_i         (issue_lq_id_i),
+      .issue_sq_id_i         (issue_sq_id_i),
+      .issue_atomic_o        (issue_atomic_o),
       .probe_ack_i           (probe_ack_i),
       .probe_ack_line_i      (probe_ack_line_i),
       .flush_valid_i         (flush_valid_i),
@@ -184,8 +197,8 @@ module csl_amo
       .exc_valid_o           (exc_valid),
       .exc_o                 (exc_slot),
       .exc_taken_i           (exc_taken),
-      .order_hold_valid_o    (order_hold_valid_o),
-      .order_hold_lq_id_o    (order_hold_lq_id_o)
+      .order_hold_valid_o    (queue_hold_valid),
+      .order_hold_lq_id_o    (queue_hold_lq_id)
   );
 
   // Derive the head conditions
@@ -385,6 +398,13 @@ module csl_amo
   assign inval_o.line = head_line;
   assign inval_o.alias_bits = alias_q;
   assign snoop_line_o = head_line;
+
+  // Hold younger loads from the success decision of an SC until it completes, so that its
+  // own LQ search squashes them. The head is the oldest record, so its bound comes first.
+  assign sc_hold = head_valid && (head.op == MEM_SC) &&
+      ((state_q == EXEC_WRITE) || ((state_q == EXEC_DONE) && (value_q == '0)));
+  assign order_hold_valid_o = sc_hold || queue_hold_valid;
+  assign order_hold_lq_id_o = sc_hold ? head.lq_id : queue_hold_lq_id;
   assign sc_done_sq_id_o = head.sq_id;
   assign sc_done_success_o = sc_success;
 

@@ -28,6 +28,12 @@ module csl_amo_queue
     output logic               [SLICES-1:0] store_complete_taken_o,
     output logic               [SLICES-1:0] e3_amo_o,
 
+    // Issued stores that are an SC or AMO
+    input  logic   [SLICES-1:0] issue_store_i,
+    input  lq_id_t [SLICES-1:0] issue_lq_id_i,
+    input  sq_id_t [SLICES-1:0] issue_sq_id_i,
+    output logic   [SLICES-1:0] issue_atomic_o,
+
     // Probe acknowledgements
     input logic  probe_ack_i,
     input line_t probe_ack_line_i,
@@ -335,6 +341,19 @@ module csl_amo_queue
   end
 
   // Claim the completions and E3 results that belong to records
+  always_comb begin
+    issue_atomic_o = '0;
+    for (int e = 0; e < Entries; e++) begin
+      for (int k = 0; k < SLICES; k++) begin
+        if (in_queue[e] && record_q[e].live && (record_q[e].op inside {MEM_SC, MEM_AMO}) &&
+            issue_store_i[k] && (issue_lq_id_i[k] == record_q[e].lq_id) &&
+            (issue_sq_id_i[k] == record_q[e].sq_id)) begin
+          issue_atomic_o[k] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     load_complete_taken_o = '0;
     store_complete_taken_o = '0;

@@ -30,6 +30,12 @@ module csl_l2_port
     output logic        write_ready_o,
     input  csl_l2_req_t write_i,
 
+    // AMO or SC WRITE from the atomics unit, ready when the L2 accepts it
+    input  logic        amo_valid_i,
+    output logic        amo_ready_o,
+    input  csl_l2_req_t amo_i,
+    output logic        amo_rsp_valid_o,
+
     // Responses to the units
     output logic        fill_valid_o,
     input  logic        fill_ready_i,
@@ -41,7 +47,16 @@ module csl_l2_port
     output logic       [SLICES-1:0] probe_valid_o,
     output csl_probe_t [SLICES-1:0] probe_o,
     input  logic       [SLICES-1:0] probe_ready_i,
-    input  logic       [SLICES-1:0] probe_done_i
+    input  logic       [SLICES-1:0] probe_done_i,
+    output line_t                   probe_ack_line_o,
+
+    // Own invalidations of the atomics unit and the hold of probe acknowledgements
+    input  logic       inval_valid_i,
+    output logic       inval_ready_o,
+    input  csl_probe_t inval_i,
+    output logic       inval_done_o,
+    input  logic       ack_hold_i,
+    input  line_t      ack_hold_line_i
 );
 
   localparam int unsigned Banks = SLICES;
@@ -71,6 +86,8 @@ module csl_l2_port
   logic prefer_write_q;
   logic grant_write;
   logic grant_read;
+  logic grant_amo;
+  logic amo_held_q;
 
   // Response demux and probe sequencer
   logic response_live;
@@ -80,6 +97,9 @@ module csl_l2_port
   line_t probe_line_q;
   logic [ALIAS_W-1:0] probe_alias_q;
   logic [BankW-1:0] probe_bank;
+  logic probe_own_q;
+  logic inval_take;
+  logic ack_held;
 
   // Raise link-active once link-ready has been seen low, so that the L2 cannot miss a short
   // reset, and send nothing before link-ready is seen high.
@@ -104,20 +124,28 @@ module csl_l2_port
   assign link_active_o = link_active_q;
   assign link_up_o = link_up_q;
 
-  // Alternate between READ and WRITE when both wait
-  assign grant_write = write_valid_i && (!read_valid_i || prefer_write_q);
-  assign grant_read = read_valid_i && !grant_write;
+  // Take the atomics request first, and alternate between READ and WRITE when both wait.
+  // The atomics unit sends only once its older stores are acknowledged, so no WRITE of an
+  // older store can be passed.
+  assign grant_amo = amo_valid_i && !amo_held_q;
+  assign grant_write = !grant_amo && write_valid_i && (!read_valid_i || prefer_write_q);
+  assign grant_read = !grant_amo && read_valid_i && !grant_write;
   assign request_take = link_up_q && (!request_valid_q || l2_req_ready_i);
   assign read_ready_o = request_take && grant_read;
   assign write_ready_o = request_take && grant_write;
+
+  // Answer the atomics unit only when the L2 takes its request from the register
+  assign amo_ready_o = request_valid_q && amo_held_q && l2_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_valid_q <= 1'b0;
       prefer_write_q  <= 1'b0;
+      amo_held_q      <= 1'b0;
     end else begin
       if (request_take) begin
-        request_valid_q <= grant_read || grant_write;
+        request_valid_q <= grant_amo || grant_read || grant_write;
+        amo_held_q <= grant_amo;
       end
       if (read_ready_o) begin
         prefer_write_q <= 1'b1;
@@ -128,7 +156,9 @@ module csl_l2_port
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_ready_o) begin
+    if (request_take && grant_amo) begin
+      request_q <= amo_i;
+    end else if (read_ready_o) begin
       request_q <= read_i;
     end else if (write_ready_o) begin
       request_q <= write_i;
@@ -140,7 +170,9 @@ module csl_l2_port
 
   // Route the response at the head by its kind
   assign response_live = l2_rsp_valid_i && link_up_q;
-  assign probe_free = (probe_state_q == PROBE_IDLE) || (probe_state_q == PROBE_ACK);
+  assign ack_held = (probe_state_q == PROBE_ACK) && !probe_own_q && ack_hold_i &&
+      (probe_line_q == ack_hold_line_i);
+  assign probe_free = (probe_state_q == PROBE_IDLE) || ((probe_state_q == PROBE_ACK) && !ack_held);
 
   // Decode the payload only under valid, so an idle channel never makes ready unknown
   always_comb begin
@@ -158,7 +190,12 @@ module csl_l2_port
   assign fill_o = l2_rsp_i;
   assign write_ack_o = response_live && (l2_rsp_i.op == L2_WRITE_ACK);
   assign write_error_o = write_ack_o && l2_rsp_i.error;
+  assign amo_rsp_valid_o = response_live && (l2_rsp_i.op == L2_AMO_RESP);
   assign probe_take = response_live && (l2_rsp_i.op == L2_PROBE) && probe_free;
+
+  // Slot an own invalidation in where no PROBE is taken
+  assign inval_ready_o = probe_free && !probe_take;
+  assign inval_take = inval_valid_i && inval_ready_o;
 
   // Run one probe at a time and acknowledge it after its bank is done
   assign probe_bank = line_bank(probe_line_q[BankBits-1:0]);
@@ -179,9 +216,21 @@ module csl_l2_port
           end
         end
         default: begin
-          probe_state_q <= probe_take ? PROBE_SEND : PROBE_IDLE;
+          if (ack_held) begin
+            probe_state_q <= PROBE_ACK;
+          end else begin
+            probe_state_q <= (probe_take || inval_take) ? PROBE_SEND : PROBE_IDLE;
+          end
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_own_q <= 1'b0;
+    end else if (probe_take || inval_take) begin
+      probe_own_q <= !probe_take;
     end
   end
 
@@ -189,6 +238,9 @@ module csl_l2_port
     if (probe_take) begin
       probe_line_q  <= l2_rsp_i.line;
       probe_alias_q <= l2_rsp_i.alias_bits;
+    end else if (inval_take) begin
+      probe_line_q  <= inval_i.line;
+      probe_alias_q <= inval_i.alias_bits;
     end
   end
 
@@ -198,7 +250,9 @@ module csl_l2_port
     assign probe_o[b].alias_bits = probe_alias_q;
   end
 
-  assign probe_ack_o = probe_state_q == PROBE_ACK;
+  assign probe_ack_o = (probe_state_q == PROBE_ACK) && !probe_own_q && !ack_held;
+  assign probe_ack_line_o = probe_line_q;
+  assign inval_done_o = (probe_state_q == PROBE_ACK) && probe_own_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -218,7 +272,17 @@ module csl_l2_port
 
   a_request_kind :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    l2_req_valid_o |-> (l2_req_o.op == L2_READ) || (l2_req_o.op == L2_WRITE));
+    l2_req_valid_o && !amo_held_q |-> (l2_req_o.op == L2_READ) || (l2_req_o.op == L2_WRITE));
+
+  a_amo_held :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    amo_valid_i && !amo_ready_o |=> amo_valid_i && $stable(
+      amo_i
+  ));
+
+  a_amo_kind :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    amo_valid_i |-> (amo_i.op == L2_AMO) || (amo_i.op == L2_WRITE));
 
   a_read_kind :
   assert property (@(posedge clk_i) disable iff (reset_active)
@@ -234,9 +298,11 @@ module csl_l2_port
       write_i
   ));
 
-  a_no_amo_response :
+  a_inval_held :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    response_live |-> l2_rsp_i.op != L2_AMO_RESP);
+    inval_valid_i && !inval_ready_o |=> inval_valid_i && $stable(
+      inval_i
+  ));
 
   // Responses count only once the link is up
   a_response_stable :

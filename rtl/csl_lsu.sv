@@ -189,23 +189,46 @@ module csl_lsu
   logic amo_order_hold_valid;
   lq_id_t amo_order_hold_lq_id;
 
-  // Paths of LR, SC and AMO that this build leaves unconnected
+  // LR, SC and AMO paths
+  logic [SLICES-1:0] issue_store;
+  lq_id_t [SLICES-1:0] issue_lq_id;
+  sq_id_t [SLICES-1:0] issue_sq_id;
+  logic [SLICES-1:0] issue_atomic;
+  issue_t [SLICES-1:0] agu_issue;
+  csl_e3_t [Banks-1:0] e3_unit;
   line_t amo_mshr_query_line;
+  logic amo_mshr_line_open;
   logic amo_read_block_valid;
   line_t amo_read_block_line;
+  logic mshr_read_held;
   logic amo_ack_hold;
   line_t amo_ack_hold_line;
+  logic amo_probe_ack;
+  line_t amo_probe_ack_line;
   logic amo_inval_valid;
+  logic amo_inval_ready;
   csl_probe_t amo_inval;
+  logic amo_inval_done;
   logic amo_snoop_valid;
   line_t amo_snoop_line;
+  logic sc_snoop_pending_q;
+  line_t sc_snoop_line_q;
+  logic probe_snoop;
   logic amo_l2_req_valid;
+  logic amo_l2_req_ready;
   csl_l2_req_t amo_l2_req;
+  logic amo_rsp_valid;
   logic amo_sc_done_valid;
   sq_id_t amo_sc_done_sq_id;
   logic amo_sc_done_success;
   logic amo_redispatch_valid;
   csl_redispatch_t amo_redispatch;
+  logic lq_redispatch_valid;
+  logic lq_redispatch_ready;
+  csl_redispatch_t lq_redispatch;
+  logic lq_ev_redispatch;
+  logic amo_redispatch_first;
+  logic amo_redispatch_ready;
 
   // Control
   logic tso_mode;
@@ -251,7 +274,7 @@ module csl_lsu
       .dispatch_i       (dispatch_i),
       .dispatch_rsp_i   (dispatch_rsp_o),
       .predict_o        (predict_o),
-      .e3_i             (e3),
+      .e3_i             (e3_unit),
       .check_rsp_valid_i(check_rsp_valid),
       .check_rsp_i      (check_rsp),
       .order_valid_i    (order_valid),
@@ -263,6 +286,20 @@ module csl_lsu
       .flush_sq_id_i    (flush_i.sq_id)
   );
 
+  // Issue an SC or AMO as a store kept out of STB1, on the slice that took it
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_issue
+    assign issue_store[slice] = issue_valid_i[slice] && issue_i[slice].is_store;
+    assign issue_lq_id[slice] = issue_i[slice].lq_id;
+    assign issue_sq_id[slice] = issue_i[slice].sq_id;
+
+    always_comb begin
+      agu_issue[slice] = issue_i[slice];
+      if (issue_atomic[slice]) begin
+        agu_issue[slice].nfs = 1'b1;
+      end
+    end
+  end
+
   // Address generation, bank check and reroute
   csl_agu #(
       .Cfg(Cfg)
@@ -271,7 +308,7 @@ module csl_lsu
       .rst_ni         (rst_ni),
       .issue_valid_i  (issue_valid_i),
       .issue_ready_o  (issue_ready_o),
-      .issue_i        (issue_i),
+      .issue_i        (agu_issue),
       .slot_allow_i   (slot_allow),
       .e1_valid_o     (e1_valid),
       .e1_uop_o       (e1_uop),
@@ -371,6 +408,14 @@ module csl_lsu
     assign ev_load[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_LOAD);
     assign ev_store[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_STORE);
     assign ev_check_wait[bank] = check_rsp_valid[bank] && check_rsp[bank].wait_store;
+
+    // Hide an AMO in E3 from STB2, the LQ and the predictors, which hold no entry for it
+    always_comb begin
+      e3_unit[bank] = e3[bank];
+      if (amo_e3_claim[bank]) begin
+        e3_unit[bank].valid = 1'b0;
+      end
+    end
   end
 
   // Second-level store buffer
@@ -383,7 +428,7 @@ module csl_lsu
       .dispatch_i        (dispatch_i),
       .dispatch_ready_o  (stb2_dispatch_ready),
       .dispatch_sq_id_o  (dispatch_sq_id),
-      .e3_i              (e3),
+      .e3_i              (e3_unit),
       .ssbd_i            (ssbd),
       .release_valid_o   (release_valid),
       .release_o         (release_data),
@@ -407,17 +452,43 @@ module csl_lsu
       .visible_sq_id_o   (visible_sq_id),
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
-      .flush_i           (flush_i)
+      .flush_i           (flush_i),
+      .sc_done_valid_i   (amo_sc_done_valid),
+      .sc_done_sq_id_i   (amo_sc_done_sq_id),
+      .sc_done_success_i (amo_sc_done_success)
   );
 
-  // Search the LQ in the cycle the probe's bank is done
+  // Search the LQ in the cycle the probe's bank is done. A probe or an AMO invalidation
+  // goes first, and the search of a successful SC then waits a cycle, which is safe
+  // because probes are at least three cycles apart.
   always_comb begin
+    probe_snoop = 1'b0;
     snoop_valid = 1'b0;
     snoop_line  = '0;
     for (int bank = 0; bank < Banks; bank++) begin
       if (probe_done[bank]) begin
+        probe_snoop = 1'b1;
         snoop_valid = 1'b1;
         snoop_line  = probe[bank].line;
+      end
+    end
+    if (!probe_snoop && sc_snoop_pending_q) begin
+      snoop_valid = 1'b1;
+      snoop_line  = sc_snoop_line_q;
+    end else if (!probe_snoop && amo_snoop_valid) begin
+      snoop_valid = 1'b1;
+      snoop_line  = amo_snoop_line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sc_snoop_pending_q <= 1'b0;
+      sc_snoop_line_q <= '0;
+    end else begin
+      sc_snoop_pending_q <= probe_snoop && (amo_snoop_valid || sc_snoop_pending_q);
+      if (amo_snoop_valid) begin
+        sc_snoop_line_q <= amo_snoop_line;
       end
     end
   end
@@ -432,7 +503,7 @@ module csl_lsu
       .dispatch_i          (dispatch_i),
       .dispatch_ready_o    (lq_dispatch_ready),
       .dispatch_lq_id_o    (dispatch_lq_id),
-      .e3_i                (e3),
+      .e3_i                (e3_unit),
       .e4_i                (e4),
       .ssbd_i              (ssbd),
       .release_valid_i     (release_valid),
@@ -460,9 +531,9 @@ module csl_lsu
       .replay_wake_o       (lq_replay_wake),
       .replay_ready_i      (lq_replay_ready),
       .complete_o          (lq_complete),
-      .redispatch_valid_o  (redispatch_valid_o),
-      .redispatch_ready_i  (redispatch_ready_i),
-      .redispatch_o        (redispatch_o),
+      .redispatch_valid_o  (lq_redispatch_valid),
+      .redispatch_ready_i  (lq_redispatch_ready),
+      .redispatch_o        (lq_redispatch),
       .commit_loads_i      (commit_i.loads),
       .flush_valid_i       (flush_valid_i),
       .flush_i             (flush_i),
@@ -470,8 +541,19 @@ module csl_lsu
       .order_lq_id_o       (order_lq_id),
       .order_sq_id_o       (order_sq_id),
       .ev_order_violation_o(ev_order_violation),
-      .ev_redispatch_o     (ev_redispatch)
+      .ev_redispatch_o     (lq_ev_redispatch)
   );
+
+  // Present the redispatch of an LR or AMO at the head first, since it is older than any
+  // load. When the LQ names the same LR, its request is kept for its skip_stb1 bit.
+  assign amo_redispatch_first = amo_redispatch_valid &&
+      !(lq_redispatch_valid && (lq_redispatch.lq_id == amo_redispatch.lq_id));
+  assign redispatch_valid_o = amo_redispatch_valid || lq_redispatch_valid;
+  assign redispatch_o = amo_redispatch_first ? amo_redispatch : lq_redispatch;
+  assign lq_redispatch_ready = redispatch_ready_i && !amo_redispatch_first;
+  assign amo_redispatch_ready = redispatch_ready_i && amo_redispatch_valid &&
+      (redispatch_o.lq_id == amo_redispatch.lq_id);
+  assign ev_redispatch = lq_ev_redispatch || (amo_redispatch_first && redispatch_ready_i);
 
   // Miss handling
   csl_mshr #(
@@ -485,7 +567,7 @@ module csl_lsu
       .miss_rsp_o        (miss_rsp),
       .read_query_valid_o(read_query_valid),
       .read_query_line_o (read_query_line),
-      .drain_holds_line_i(drain_holds_line),
+      .drain_holds_line_i(mshr_read_held),
       .read_valid_o      (read_valid),
       .read_ready_i      (read_ready),
       .read_o            (read_req),
@@ -501,8 +583,14 @@ module csl_lsu
       .fill_done_i       (fill_done),
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
-      .mshr_freed_o      (mshr_freed)
+      .mshr_freed_o      (mshr_freed),
+      .line_query_i      (amo_mshr_query_line),
+      .line_open_o       (amo_mshr_line_open)
   );
+
+  // Hold a READ of the line of an AMO until its AMO_RESP, as for stores in the drain
+  assign mshr_read_held = drain_holds_line ||
+      (amo_read_block_valid && (read_query_line == amo_read_block_line));
 
   // Write-through drain
   csl_drain #(
@@ -534,34 +622,47 @@ module csl_lsu
   csl_l2_port #(
       .Cfg(Cfg)
   ) u_l2_port (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .l2_req_valid_o(l2_req_valid_o),
-      .l2_req_ready_i(l2_req_ready_i),
-      .l2_req_o      (l2_req_o),
-      .l2_rsp_valid_i(l2_rsp_valid_i),
-      .l2_rsp_ready_o(l2_rsp_ready_o),
-      .l2_rsp_i      (l2_rsp_i),
-      .probe_ack_o   (probe_ack_o),
-      .link_active_o (link_active_o),
-      .link_ready_i  (link_ready_i),
-      .link_up_o     (link_up),
-      .read_valid_i  (read_valid),
-      .read_ready_o  (read_ready),
-      .read_i        (read_req),
-      .write_valid_i (write_valid),
-      .write_ready_o (write_ready),
-      .write_i       (write_req),
-      .fill_valid_o  (fill_rsp_valid),
-      .fill_ready_i  (fill_rsp_ready),
-      .fill_o        (fill_rsp),
-      .write_ack_o   (write_ack),
-      .write_error_o (write_ack_error),
-      .probe_valid_o (probe_valid),
-      .probe_o       (probe),
-      .probe_ready_i (probe_ready),
-      .probe_done_i  (probe_done)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .l2_req_valid_o  (l2_req_valid_o),
+      .l2_req_ready_i  (l2_req_ready_i),
+      .l2_req_o        (l2_req_o),
+      .l2_rsp_valid_i  (l2_rsp_valid_i),
+      .l2_rsp_ready_o  (l2_rsp_ready_o),
+      .l2_rsp_i        (l2_rsp_i),
+      .probe_ack_o     (probe_ack_o),
+      .link_active_o   (link_active_o),
+      .link_ready_i    (link_ready_i),
+      .link_up_o       (link_up),
+      .read_valid_i    (read_valid),
+      .read_ready_o    (read_ready),
+      .read_i          (read_req),
+      .write_valid_i   (write_valid),
+      .write_ready_o   (write_ready),
+      .write_i         (write_req),
+      .fill_valid_o    (fill_rsp_valid),
+      .fill_ready_i    (fill_rsp_ready),
+      .fill_o          (fill_rsp),
+      .write_ack_o     (write_ack),
+      .write_error_o   (write_ack_error),
+      .probe_valid_o   (probe_valid),
+      .probe_o         (probe),
+      .probe_ready_i   (probe_ready),
+      .probe_done_i    (probe_done),
+      .probe_ack_line_o(amo_probe_ack_line),
+      .amo_valid_i     (amo_l2_req_valid),
+      .amo_ready_o     (amo_l2_req_ready),
+      .amo_i           (amo_l2_req),
+      .amo_rsp_valid_o (amo_rsp_valid),
+      .inval_valid_i   (amo_inval_valid),
+      .inval_ready_o   (amo_inval_ready),
+      .inval_i         (amo_inval),
+      .inval_done_o    (amo_inval_done),
+      .ack_hold_i      (amo_ack_hold),
+      .ack_hold_line_i (amo_ack_hold_line)
   );
+
+  assign amo_probe_ack = probe_ack_o;
 
   // Atomics and fences
   for (genvar bank = 0; bank < Banks; bank++) begin : g_fill_seen
@@ -591,6 +692,10 @@ module csl_lsu
       .store_complete_i      (stb2_complete),
       .store_complete_taken_o(stb2_complete_taken),
       .e3_amo_o              (amo_e3_claim),
+      .issue_store_i         (issue_store),
+      .issue_lq_id_i         (issue_lq_id),
+      .issue_sq_id_i         (issue_sq_id),
+      .issue_atomic_o        (issue_atomic),
       .go_i                  (commit_i.go),
       .go_rob_id_i           (commit_i.go_rob_id),
       .flush_valid_i         (flush_valid_i),
@@ -602,33 +707,33 @@ module csl_lsu
       .barrier_valid_o       (amo_drain_barrier),
       .barrier_ready_i       (1'b1),
       .mshr_query_line_o     (amo_mshr_query_line),
-      .mshr_line_open_i      (1'b1),
+      .mshr_line_open_i      (amo_mshr_line_open),
       .read_block_valid_o    (amo_read_block_valid),
       .read_block_line_o     (amo_read_block_line),
-      .probe_ack_i           (1'b0),
-      .probe_ack_line_i      ('0),
+      .probe_ack_i           (amo_probe_ack),
+      .probe_ack_line_i      (amo_probe_ack_line),
       .ack_hold_o            (amo_ack_hold),
       .ack_hold_line_o       (amo_ack_hold_line),
       .fill_seen_i           (fill_seen),
       .fill_set_i            (fill_set),
       .inval_valid_o         (amo_inval_valid),
-      .inval_ready_i         (1'b0),
+      .inval_ready_i         (amo_inval_ready),
       .inval_o               (amo_inval),
-      .inval_done_i          (1'b0),
+      .inval_done_i          (amo_inval_done),
       .snoop_valid_o         (amo_snoop_valid),
       .snoop_line_o          (amo_snoop_line),
       .order_hold_valid_o    (amo_order_hold_valid),
       .order_hold_lq_id_o    (amo_order_hold_lq_id),
       .l2_req_valid_o        (amo_l2_req_valid),
-      .l2_req_ready_i        (1'b0),
+      .l2_req_ready_i        (amo_l2_req_ready),
       .l2_req_o              (amo_l2_req),
-      .amo_rsp_valid_i       (1'b0),
-      .amo_rsp_i             ('0),
+      .amo_rsp_valid_i       (amo_rsp_valid),
+      .amo_rsp_i             (l2_rsp_i),
       .sc_done_valid_o       (amo_sc_done_valid),
       .sc_done_sq_id_o       (amo_sc_done_sq_id),
       .sc_done_success_o     (amo_sc_done_success),
       .redispatch_valid_o    (amo_redispatch_valid),
-      .redispatch_ready_i    (1'b0),
+      .redispatch_ready_i    (amo_redispatch_ready),
       .redispatch_o          (amo_redispatch),
       .complete_valid_o      (amo_complete_valid),
       .complete_ready_i      (amo_complete_ready),
@@ -701,5 +806,119 @@ module csl_lsu
       .ev_replay_i         (ev_replay),
       .ev_miss_i           (ev_miss)
   );
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic reset_active;
+
+  assign reset_active = !rst_ni;
+
+  a_l2_req_held :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    l2_req_valid_o && !l2_req_ready_i |=> l2_req_valid_o && $stable(
+      l2_req_o
+  ));
+
+  a_ptw_req_held :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    ptw_req_valid_o && !ptw_req_ready_i |=> ptw_req_valid_o && $stable(
+      ptw_req_o
+  ));
+
+  // A waiting redispatch request may only be replaced by one for an older µop
+  a_redispatch_held :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    redispatch_valid_o && !redispatch_ready_i && !flush_valid_i |=> redispatch_valid_o && ($stable(
+      redispatch_o
+  ) || lq_older(
+      redispatch_o.lq_id, $past(redispatch_o.lq_id)
+  )));
+
+  a_no_l2_req_before_link :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    l2_req_valid_o |-> link_ready_i && link_active_o);
+
+  a_sc_snoop_once :
+  assert property (@(posedge clk_i) disable iff (reset_active) sc_snoop_pending_q |-> !probe_snoop);
+
+  // Count each dispatched µop until it completes or a flush removes it. A fence whose two
+  // boundaries equal the flush identifiers may be dropped later, so its ROB id can return.
+  localparam int unsigned RobIds = 1 << $bits(rob_id_t);
+
+  logic [RobIds-1:0] rob_open;
+  logic [RobIds-1:0] rob_kept;
+  mem_op_e rob_op[RobIds];
+  lq_id_t rob_lq_id[RobIds];
+  sq_id_t rob_sq_id[RobIds];
+
+  function automatic logic flush_removes(rob_id_t rob, csl_flush_t flush);
+    logic removes;
+    unique case (rob_op[rob])
+      MEM_LOAD, MEM_LR, MEM_AMO: removes = !lq_older(rob_lq_id[rob], flush.lq_id);
+      MEM_STORE, MEM_SC: removes = !sq_older(rob_sq_id[rob], flush.sq_id);
+      default:
+      removes = lq_older(flush.lq_id, rob_lq_id[rob]) || sq_older(flush.sq_id, rob_sq_id[rob]);
+    endcase
+    return removes;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_open <= '0;
+      rob_kept <= '0;
+    end else begin
+      automatic logic [RobIds-1:0] open_next = rob_open;
+      automatic logic [RobIds-1:0] kept_next = rob_kept;
+
+      for (int k = 0; k < 2 * SLICES; k++) begin
+        automatic
+        logic
+        done_valid = (k < SLICES) ? complete_o.load[k].valid : complete_o.other[k-SLICES].valid;
+        automatic
+        rob_id_t
+        done_rob = (k < SLICES) ? complete_o.load[k].rob_id : complete_o.other[k-SLICES].rob_id;
+        if (done_valid && !(flush_valid_i && rob_open[done_rob] && flush_removes(
+                done_rob, flush_i
+            ))) begin
+          a_completion_outstanding :
+          assert (open_next[done_rob])
+          else $error("completion of ROB id %0d, which is not outstanding", done_rob);
+          open_next[done_rob] = 1'b0;
+        end
+      end
+
+      if (flush_valid_i) begin
+        for (int unsigned rob = 0; rob < RobIds; rob++) begin
+          if (open_next[rob] && flush_removes(rob_id_t'(rob), flush_i)) begin
+            open_next[rob] = 1'b0;
+          end else if (open_next[rob] && !(rob_op[rob] inside {MEM_LOAD, MEM_LR, MEM_AMO,
+                                                                  MEM_STORE, MEM_SC}) &&
+                       (rob_lq_id[rob] == flush_i.lq_id) && (rob_sq_id[rob] == flush_i.sq_id)) begin
+            kept_next[rob] = 1'b1;
+          end
+        end
+      end
+
+      if (dispatch_fire) begin
+        for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+          if (dispatch_i.slot[k].valid) begin
+            automatic rob_id_t rob = dispatch_i.slot[k].rob_id;
+            a_dispatch_once :
+            assert (!open_next[rob] || kept_next[rob])
+            else $error("ROB id %0d dispatched again before it completed", rob);
+            open_next[rob] = 1'b1;
+            kept_next[rob] = 1'b0;
+            rob_op[rob] <= dispatch_i.slot[k].op;
+            rob_lq_id[rob] <= dispatch_rsp_o.slot[k].lq_id;
+            rob_sq_id[rob] <= dispatch_rsp_o.slot[k].sq_id;
+          end
+        end
+      end
+
+      rob_open <= open_next;
+      rob_kept <= kept_next;
+    end
+  end
+`endif
 
 endmodule

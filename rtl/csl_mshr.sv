@@ -39,7 +39,11 @@ module csl_mshr
     input  logic      [SLICES-1:0] fill_done_i,
     output logic      [SLICES-1:0] wake_valid_o,
     output csl_wake_t [SLICES-1:0] wake_o,
-    output logic                   mshr_freed_o
+    output logic                   mshr_freed_o,
+
+    // Line query of the atomics unit
+    input  line_t line_query_i,
+    output logic  line_open_o
 );
 
   localparam int unsigned Entries = Cfg.mshr_entries;
@@ -149,6 +153,17 @@ module csl_mshr
         end
       end
       remaining[free_pick[p]] = 1'b0;
+    end
+  end
+
+  // Count a miss of this cycle as open, since its entry is written at the edge
+  always_comb begin
+    line_open_o = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      line_open_o = line_open_o || (busy[i] && (line_q[i] == line_query_i));
+    end
+    for (int p = 0; p < Ports; p++) begin
+      line_open_o = line_open_o || (miss_valid_i[p] && (miss_req_i[p].line == line_query_i));
     end
   end
 

@@ -45,7 +45,12 @@ module csl_stb2
 
     // Recovery
     input logic       flush_valid_i,
-    input csl_flush_t flush_i
+    input csl_flush_t flush_i,
+
+    // SC outcome from the atomics unit
+    input logic   sc_done_valid_i,
+    input sq_id_t sc_done_sq_id_i,
+    input logic   sc_done_success_i
 );
 
   localparam int unsigned Depth = Cfg.stb2_entries;
@@ -369,7 +374,33 @@ module csl_stb2
   logic [COMMIT_STORES-1:0][Banks-1:0] out_targets;
   logic [COMMIT_STORES-1:0][Banks-1:0] out_others;
   logic [COMMIT_STORES-1:0] out_go;
+  logic [COMMIT_STORES-1:0] out_sc;
+  logic [COMMIT_STORES-1:0] out_offer;
+  logic out_drain_ready;
   csl_store_commit_t [COMMIT_STORES-1:0] out_record;
+
+  // Mark SC entries and their outcome. The atomics unit sends the WRITE of a successful SC
+  // itself, so an SC never enters the drain, and a failed one enters no write buffer either.
+  logic [Depth-1:0] sc_q;
+  logic [Depth-1:0] sc_success_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sc_q <= '0;
+      sc_success_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        if (dispatch_valid_i && !flush_valid_i && slot_store[slot]) begin
+          sc_q[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] <= dispatch_i.slot[slot].op == MEM_SC;
+          sc_success_q[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] <= 1'b0;
+        end
+      end
+      if (sc_done_valid_i && (wrap_q[sc_done_sq_id_i[SQ_IDX_W-1:0]] == sc_done_sq_id_i[SQ_ID_W-1]))
+      begin
+        sc_success_q[sc_done_sq_id_i[SQ_IDX_W-1:0]] <= sc_done_success_i;
+      end
+    end
+  end
 
   // Offer the head part and the part after it
   always_comb begin
@@ -393,7 +424,8 @@ module csl_stb2
       entry = out_index[slot];
       record = part_q[entry][out_part[slot]];
       out_ready[slot] = valid_q[entry] && committed_q[entry];
-      out_targets[slot] = target_banks(record.va);
+      out_sc[slot] = sc_q[entry];
+      out_targets[slot] = (sc_q[entry] && !sc_success_q[entry]) ? '0 : target_banks(record.va);
       out_record[slot].sq_id = {wrap_q[entry], entry};
       out_record[slot].pa = record.pa;
       out_record[slot].alias_bits = alias_of(record.va, Cfg.banks);
@@ -405,24 +437,27 @@ module csl_stb2
 
   // Leave only when the drain and every target write buffer accept. A
   // second part leaves only beside the first and never into the same bank.
+  // An SC leaves alone and needs no drain.
   always_comb begin
     for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
       out_others[slot] = ~out_targets[slot] | wb_ready_i;
     end
-    drain_valid_o[0] = out_ready[0] && (&out_others[0]);
-    drain_valid_o[1] = drain_valid_o[0] && out_ready[1] && (&out_others[1]) &&
-        ((out_targets[0] & out_targets[1]) == '0);
-    out_go = drain_valid_o & {COMMIT_STORES{drain_ready_i}};
+    out_offer[0] = out_ready[0] && (&out_others[0]);
+    out_offer[1] = out_offer[0] && !out_sc[0] && !out_sc[1] && out_ready[1] &&
+        (&out_others[1]) && ((out_targets[0] & out_targets[1]) == '0);
+    out_drain_ready = drain_ready_i || out_sc[0];
+    drain_valid_o = out_offer & ~out_sc;
+    out_go = out_offer & {COMMIT_STORES{out_drain_ready}};
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       logic [Banks-1:0] own;
       own = Banks'(1) << bank;
       wb_valid_o[bank] = 1'b0;
       wb_o[bank] = out_record[0];
       if (out_targets[0][bank]) begin
-        wb_valid_o[bank] = out_ready[0] && drain_ready_i && (&(out_others[0] | own));
+        wb_valid_o[bank] = out_ready[0] && out_drain_ready && (&(out_others[0] | own));
       end else if (out_targets[1][bank]) begin
-        wb_valid_o[bank] = out_go[0] && out_ready[1] && drain_ready_i &&
-            (&(out_others[1] | own)) && ((out_targets[0] & out_targets[1]) == '0);
+        wb_valid_o[bank] = out_go[0] && out_ready[1] && out_drain_ready && !out_sc[0] &&
+            !out_sc[1] && (&(out_others[1] | own)) && ((out_targets[0] & out_targets[1]) == '0);
         wb_o[bank] = out_record[1];
       end
     end

@@ -6,7 +6,5 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // Shared package constants and address helpers are used by some units only
 lint_off -rule UNUSEDPARAM -file "*csl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*csl_pkg.sv"
-// LR, SC and AMO paths of the atomics unit are not connected in this build
-lint_off -rule UNUSEDSIGNAL -file "*csl_lsu.sv" -match "*'amo_*"
 // The atomics unit reads only some fields of its records and of the slice and L2 structs
 lint_off -rule UNUSEDSIGNAL -file "*csl_amo*.sv" -match "Bits of *"

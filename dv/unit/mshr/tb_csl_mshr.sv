@@ -90,7 +90,9 @@ module tb_csl_mshr;
       .fill_done_i       (fill_done),
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
-      .mshr_freed_o      (mshr_freed)
+      .mshr_freed_o      (mshr_freed),
+      .line_query_i      ('0),
+      .line_open_o       ()
   );
 
   always #5 clk = ~clk;
