@@ -151,6 +151,10 @@ module tb_csl_amo;
       .store_complete_i      (store_complete),
       .store_complete_taken_o(store_complete_taken),
       .e3_amo_o              (e3_amo),
+      .issue_store_i         ('0),
+      .issue_lq_id_i         ('0),
+      .issue_sq_id_i         ('0),
+      .issue_atomic_o        (),
       .go_i                  (go),
       .go_rob_id_i           (go_rob_id),
       .flush_valid_i         (flush_valid),
@@ -569,6 +573,11 @@ module tb_csl_amo;
 
   // Expected bound of the squash hook
   function automatic bit expected_hold(output lq_id_t bound);
+    // A successful SC holds younger loads until it completes
+    if (fl.size() > 0 && fl[0].p.op == MEM_SC && fl[0].sc_result && !fl[0].completed) begin
+      bound = fl[0].lq;
+      return 1'b1;
+    end
     foreach (fl[i]) begin
       if (holds_order(fl[i].p) && !fl[i].completed) begin
         bound = (fl[i].p.op inside {MEM_LR, MEM_AMO}) ? lq_inc(fl[i].lq, Cfg.lq_entries) : fl[i].lq;

@@ -49,6 +49,9 @@ module tb_stb2_env
   sq_id_t visible_sq_id;
   logic empty;
   logic flush_valid;
+  logic sc_done_valid;
+  sq_id_t sc_done_sq_id;
+  logic sc_done_success;
   csl_flush_t flush;
 
   csl_stb2 #(
@@ -84,7 +87,10 @@ module tb_stb2_env
       .visible_sq_id_o   (visible_sq_id),
       .empty_o           (empty),
       .flush_valid_i     (flush_valid),
-      .flush_i           (flush)
+      .flush_i           (flush),
+      .sc_done_valid_i   (sc_done_valid),
+      .sc_done_sq_id_i   (sc_done_sq_id),
+      .sc_done_success_i (sc_done_success)
   );
 
   // Model state
@@ -261,6 +267,9 @@ module tb_stb2_env
     wb_ready = '0;
     flush_valid = 1'b0;
     flush = '0;
+    sc_done_valid = 1'b0;
+    sc_done_sq_id = '0;
+    sc_done_success = 1'b0;
   endfunction
 
   // Switch speculative store bypass now and then
@@ -356,7 +365,9 @@ module tb_stb2_env
       if (!stores.exists(seq)) break;
       if (!stores[seq].completed || stores[seq].has_fault()) break;
       if (stores[seq].complete_cycle >= now) break;
+      if (stores[seq].sc && count > 0) break;
       count++;
+      if (stores[seq].sc) break;
     end
     return count;
   endfunction
@@ -392,6 +403,15 @@ module tb_stb2_env
     commit_count = 0;
     if (chance(p_commit)) commit_count = $urandom_range(committable(), 0);
     commit_stores = COMMIT_STORES'(commit_count);
+
+    // Decide an SC as it commits, which is the latest the atomics unit can
+    for (int step = 0; step < commit_count; step++) begin
+      if (stores[commit_seq+step].sc) begin
+        sc_done_valid   = 1'b1;
+        sc_done_sq_id   = id_of(commit_seq + step);
+        sc_done_success = chance(50);
+      end
+    end
 
     // Flush on an exception at the commit point, or at random
     flush_seq = -1;
@@ -878,6 +898,7 @@ module tb_stb2_env
     bit go[COMMIT_STORES];
     logic [SLICES-1:0] targets[COMMIT_STORES];
     logic [SLICES-1:0] expect_wb;
+    bit sc_slot[COMMIT_STORES];
     int found;
 
     found = 0;
@@ -895,13 +916,20 @@ module tb_stb2_env
     for (int slot = 0; slot < COMMIT_STORES; slot++) begin
       go[slot] = 1'b0;
       targets[slot] = '0;
+      sc_slot[slot] = 1'b0;
       if (slot < found) begin
         tb_store store;
         store = stores[seq_of_slot[slot]];
         targets[slot] = SLICES'(1) << bank_of_va(store.va[part_of_slot[slot]]);
-        go[slot] = store.committed && drain_ready &&
+        if (store.sc && !store.sc_success) targets[slot] = '0;
+        sc_slot[slot] = store.sc;
+        go[slot] = store.committed && (drain_ready || store.sc) &&
             ((targets[slot] & ~wb_ready) == '0) && (slot == 0 || go[0]) &&
-            (slot == 0 || (targets[0] & targets[slot]) == '0);
+            (slot == 0 || (targets[0] & targets[slot]) == '0) &&
+            (slot == 0 || (!sc_slot[0] && !store.sc));
+        if (store.sc && drain_valid[slot]) begin
+          fail($sformatf("drain slot %0d offers SC %0d", slot, store.seq));
+        end
         if (drain_valid[slot] && (!store.committed || drain[slot] != record_of(
                 store, part_of_slot[slot]
             ))) begin
@@ -912,7 +940,7 @@ module tb_stb2_env
       end
       if (slot >= found && drain_valid[slot])
         fail($sformatf("drain slot %0d offers nothing", slot));
-      if ((drain_valid[slot] && drain_ready) != go[slot]) begin
+      if (!sc_slot[slot] && (drain_valid[slot] && drain_ready) != go[slot]) begin
         fail($sformatf(
              "drain slot %0d fire %0d, expected %0d",
              slot,
@@ -930,7 +958,7 @@ module tb_stb2_env
         int bank;
         store = stores[seq_of_slot[slot]];
         bank  = bank_of_va(store.va[part_of_slot[slot]]);
-        if (wb[bank] != record_of(store, part_of_slot[slot])) begin
+        if (targets[slot] != '0 && wb[bank] != record_of(store, part_of_slot[slot])) begin
           fail($sformatf("write buffer %0d carries the wrong record for store %0d", bank, store.seq
                ));
         end
@@ -1052,6 +1080,9 @@ module tb_stb2_env
         fail("commit of a store that has not completed");
       end
       stores[commit_seq].committed = 1'b1;
+      if (sc_done_valid && sc_done_sq_id == id_of(commit_seq)) begin
+        stores[commit_seq].sc_success = sc_done_success;
+      end
       commit_seq++;
       n_committed++;
     end
@@ -1092,6 +1123,7 @@ module tb_stb2_env
           store.lq_id = random_lq_id();
           store.nfs = chance(30);
           store.skip_stb1 = chance(10);
+          store.sc = dispatch.slot[slot].op == MEM_SC;
           shape_store(store, random_va());
           stores[tail_seq] = store;
           if (tail_seq > 0 && id_of(tail_seq) [SQ_IDX_W-1:0] == '0) n_wraps++;
@@ -1371,14 +1403,20 @@ module tb_stb2_env
       end_cycle();
     end
 
-    // Commit the last two stores and let them leave
+    // Commit the last two stores and let them leave, the SC alone first
     begin_cycle();
-    commit_stores = 2'd2;
+    commit_stores   = 2'd2;
+    sc_done_valid   = 1'b1;
+    sc_done_sq_id   = id_of(2);
+    sc_done_success = 1'b1;
     end_cycle();
-    begin_cycle();
-    drain_ready = 1'b1;
-    wb_ready = '1;
-    end_cycle();
+    for (int cycle = 0; cycle < 2; cycle++) begin
+      begin_cycle();
+      drain_ready = 1'b1;
+      wb_ready = '1;
+      end_cycle();
+    end
+    if (stores[2].left_cycle[0] != now - 1) fail("directed SC did not leave alone");
     if (fourth.left_cycle[0] != now) fail("directed store with PA bit 55 did not leave");
 
     // Load the same granule with and without PA bit 55

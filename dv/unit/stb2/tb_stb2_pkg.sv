@@ -20,6 +20,8 @@ package tb_stb2_pkg;
     lq_id_t lq_id;
     bit nfs;
     bit skip_stb1;
+    bit sc;
+    bit sc_success;
 
     // Stimulus of each part
     va_t va[2];
