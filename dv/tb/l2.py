@@ -439,7 +439,12 @@ class L2Model(Component):
         elif request.op == L2_AMO:
             self.stats["amos"] += 1
             old = self._perform_amo(request)
-            self._queue(Response(op=L2_AMO_RESP, line=request.line, data=old.to_bytes(8, "little") + bytes(56)), self.config.latency)
+            # The old value sits at the offset of the request, and the L1 copy is gone
+            size = 1 << request.amo_size
+            data = bytearray(LINE_BYTES)
+            data[request.amo_offset : request.amo_offset + size] = old.to_bytes(size, "little")
+            self.l1.pop(request.line, None)
+            self._queue(Response(op=L2_AMO_RESP, line=request.line, data=bytes(data)), self.config.latency)
         else:
             self.env.error(f"l2 request with unknown op {request.op}")
 
