@@ -77,7 +77,7 @@ Units
    * - ``csl_amo``
      - 1
      - LR/SC, AMOs at the L2, fences
-     - fences only
+     - yes
 
 The bank arrays are the only RAMs. Each bank uses nine 64 × 256-bit macros
 behind the single-port wrapper ``csl_ram_sp``. Eight hold the data (one per
@@ -802,10 +802,11 @@ dispatched, and the search uses TSO for an entry when that bit or the
 current mode says so. A switch from TSO to RVWMO therefore cannot remove
 protection from loads dispatched before it.
 
-A hook for atomics takes the load boundary of the oldest FENCE, AMO or
-acquire that has not completed, and squashes performed loads of the probed
-line that are younger than it. It is tied off in this release. An AMO's own
-L1 invalidation, and a successful SC, will search the LQ as a probe does.
+A hold from the atomics unit gives the load boundary of the oldest FENCE,
+AMO or acquire that has not completed, and the search squashes performed
+loads of the probed line that are younger than it. An AMO's own L1
+invalidation and a successful SC search the LQ in the same way (see Atomics
+and fences).
 
 Mode switches
 -------------
@@ -870,9 +871,62 @@ fence is kept and marked. A marked fence is dropped when its ROB id is
 dispatched again or when ``go`` names a later µop. A marked record that
 really was removed can only cause extra squashes.
 
-This build connects the fence path. The LR, SC and AMO paths of the unit are
-built and tested in its unit testbench, but their connections to the L2
-port, the MSHRs, STB2, the LQ and the probe sequencer are not made yet.
+Paths through the other units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top level connects the unit to the rest of the LSU as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Path
+     - How it is made
+   * - Issue
+     - An issued store whose two identifiers match an SC or AMO record is
+       passed to the address unit with ``nfs`` set, so it stays on its slice
+       and never enters STB1. This keeps SC data from being forwarded before
+       the SC decides, and keeps the AMO operand out of every buffer.
+   * - E3
+     - An AMO in E3 is hidden from STB2, the LQ and the predictors, which hold
+       no entry under its identifiers. Only the atomics unit reads it.
+   * - L2 requests
+     - ``csl_l2_port`` takes the AMO or the SC's WRITE ahead of READs and
+       WRITEs into its one request register. The unit is told of the
+       acceptance only when the L2 takes the request from the register,
+       because the probe hold of an SC must last until then.
+   * - AMO_RESP
+     - The port passes the response to the unit and takes it at once.
+   * - Own invalidation
+     - The port's probe sequencer runs the unit's invalidation of each alias
+       set as a probe without an acknowledgement. It takes the bank slot and
+       starts the LQ search like a PROBE, so the hold of the incomplete AMO
+       squashes every younger performed load of the line.
+   * - Probe hold
+     - While a successful SC waits for the L2 to take its WRITE, the probe
+       sequencer keeps a probe of the SC's line in its acknowledge state and
+       takes no further PROBE.
+   * - MSHR query and READ block
+     - ``csl_mshr`` reports whether an MSHR is open for the AMO's line,
+       counting a miss in E3 of the same cycle. From the invalidation until
+       the AMO_RESP, a READ of the line is held like a READ behind stores in
+       the drain. While it is held, the READs of other MSHRs wait behind it.
+   * - SC outcome
+     - STB2 marks SC entries at dispatch and records the decision. A committed
+       SC leaves STB2 alone, never into the drain, and a failed one enters no
+       write buffer.
+   * - SC search
+     - A successful SC searches the LQ in the cycle its WRITE is accepted. When a
+       probe search takes the LQ in that cycle, the SC's search follows one
+       cycle later. Probe searches are at least three cycles apart, and the
+       SC holds younger loads until it completes, so no load escapes.
+   * - Redispatch
+     - A request of the unit names the µop at the head, which is older than
+       any load the LQ could name, so it is presented first. When the LQ names
+       the same LR, the LQ's request is presented for its ``skip_stb1`` bit.
+   * - Completion
+     - The unit's completion, with the value of an LR or AMO or the result of
+       an SC, takes the first ``complete_o.other`` slot that STB2 leaves free.
 
 Translation
 -----------

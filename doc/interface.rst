@@ -403,8 +403,7 @@ prediction for slot *k* (see Predictions).
 An LR, SC or AMO must have size ``SIZE_W`` or ``SIZE_D``, and its
 ``is_unsigned`` is ignored. ``amo_op`` is read for an AMO only, and
 ``fence_pred`` and ``fence_succ`` for a FENCE only. See Atomics and fences
-under Memory model for how these operations execute, and Not in this release
-for what this build accepts.
+under Memory model for how these operations execute.
 
 Predictions
 -----------
@@ -989,7 +988,10 @@ not accepted. It sends no request while ``link_ready_i`` is low.
 At most one AMO is outstanding. The LSU sends an AMO only when no READ of its
 line is outstanding, and sends no READ of that line from then until the
 AMO_RESP arrives. The WRITE of a successful SC carries the SC's bytes only
-and is acknowledged like any other WRITE.
+and is acknowledged like any other WRITE. An AMO and the WRITE of an SC are
+sent only when every older store has its WRITE_ACK, and no younger store is
+sent before the AMO_RESP arrives or the WRITE of the SC is accepted, so the
+L2 accepts the LSU's WRITEs and AMOs in program order whatever their lines.
 
 Responses
 ~~~~~~~~~
@@ -1086,6 +1088,9 @@ The LSU keeps these rules on its side:
    that point (see the README's known issues).
 #. Lines are evicted silently. The L2's record may name a line that the L1
    no longer holds, and a probe for it is acknowledged like any other.
+#. Before it sends an AMO, the LSU invalidates its own copy of the line under
+   every alias. The L2 sends no PROBE for the AMO, and no ``probe_ack_o``
+   pulse is given for this invalidation.
 
 Link
 ~~~~
@@ -1770,12 +1775,6 @@ Not in this release
 
 The following are part of the architecture but not of this release. Their
 intended behaviour is given so that you can plan for it.
-
-LR, SC and AMO
-   They are specified under Atomics and fences, but this build does not
-   accept them yet, and the core must not dispatch them. FENCE and
-   FENCE.TSO are accepted and execute as specified, including the squash
-   of younger performed loads by a probe while a fence is incomplete.
 
 Variant B replication
    The replicated pairs of variant B with ``pair_issue``. Until the pairs

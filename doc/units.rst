@@ -186,7 +186,9 @@ Atomics
 and raises ``dispatch_ready_o`` only when it has a record for each of them.
 It reads ``e3_o`` of every slice and matches an LR by its LQ id and a
 ``UOP_LOAD`` kind, and an SC or AMO by both identifiers and a ``UOP_STORE``
-kind. The LQ completion of an LR and the STB2 completion of an SC are matched
+kind. The same match on the issue ports (``issue_atomic_o``) sets ``nfs`` on
+an issued SC or AMO before the address unit sees it, and the match in E3
+(``e3_amo_o``) hides an AMO from STB2, the LQ and the predictors. The LQ completion of an LR and the STB2 completion of an SC are matched
 by ROB id and removed from ``complete_o`` by the top level. The unit's own
 completions take the first ``complete_o.other`` slot that STB2 leaves free.
 
@@ -206,38 +208,47 @@ completions take the first ``complete_o.other`` slot that STB2 leaves free.
      - The WRITE_ACK of this cycle belongs to an SC. The drain does not
        count it
    * - ``mshr_query_line_o``, ``mshr_line_open_i``
-     - MSHRs
-     - The AMO at the head asks whether an MSHR is open for its line
+     - MSHRs (``line_query_i``, ``line_open_o``)
+     - The AMO at the head asks whether an MSHR is open for its line. A miss
+       in E3 in the same cycle counts as open
    * - ``read_block_valid_o``, ``read_block_line_o``
-     - MSHRs or L2 port
+     - MSHRs, through ``drain_holds_line_i``
      - No READ of the line may be sent while asserted
    * - ``ack_hold_o``, ``ack_hold_line_o``
      - L2 port
-     - No probe acknowledgement for the line while asserted
+     - No probe acknowledgement for the line while asserted. The held probe
+       keeps the sequencer, so no later PROBE is taken either
    * - ``probe_ack_i``, ``probe_ack_line_i``
-     - from L2 port
+     - from L2 port (``probe_ack_o``, ``probe_ack_line_o``)
      - A probe of the line is acknowledged in this cycle
    * - ``inval_valid_o``, ``inval_ready_i``, ``inval_done_i``
-     - probe path
-     - Invalidation of one alias set of the AMO's line, with the LQ search
-       of a probe and no acknowledgement to the L2
+     - L2 port probe sequencer
+     - Invalidation of one alias set of the AMO's line, with the bank slot
+       and the LQ search of a probe and no acknowledgement to the L2.
+       ``inval_done_i`` comes in the cycle an acknowledgement would
    * - ``snoop_valid_o``, ``snoop_line_o``
-     - LQ
-     - A successful SC searches the LQ for its line as a probe does
+     - LQ probe search
+     - A successful SC searches the LQ for its line as a probe does, in the
+       cycle of ``snoop_valid_o`` or, when a probe search takes the LQ then,
+       in the next
    * - ``order_hold_valid_o``, ``order_hold_lq_id_o``
      - LQ
      - Loads whose LQ id is not older than ``order_hold_lq_id_o`` follow an
-       incomplete fence, AMO or acquire
+       incomplete fence, AMO or acquire, or a successful SC between its
+       decision and its completion
    * - ``sc_done_valid_o``, ``sc_done_sq_id_o``, ``sc_done_success_o``
      - STB2
-     - A failed SC must leave STB2 without reaching the drain or the write
-       buffer, and a successful one reaches the write buffer only
+     - Given in the cycle the SC decides, before it can complete. A failed SC
+       leaves STB2 without reaching the drain or the write buffer, and a
+       successful one reaches the write buffer only. An SC leaves STB2 alone
    * - ``redispatch_valid_o``, ``redispatch_o``
-     - LQ
-     - Redispatch request for the LR or AMO at the head
-   * - ``l2_req_valid_o``, ``amo_rsp_valid_i``
-     - L2 port
-     - The AMO request or the WRITE of an SC, and the AMO_RESP
-
-Only ``barrier_valid_o``, ``write_ack_taken_o``, the fill observation and the
-completion merge are connected in this build.
+     - redispatch port, ahead of the LQ
+     - Redispatch request for the LR or AMO at the head. The LQ's request
+       stays in front when it names the same LR
+   * - ``l2_req_valid_o``, ``l2_req_ready_i``
+     - L2 port (``amo_valid_i``, ``amo_ready_o``)
+     - The AMO request or the WRITE of an SC. Ready means that the L2 has
+       taken it from the port's request register
+   * - ``amo_rsp_valid_i``
+     - L2 port (``amo_rsp_valid_o``)
+     - The AMO_RESP, taken in the same cycle
