@@ -87,9 +87,12 @@ row whose feature is not in this release says so.
      - High
      - An AMO is sent only when no MSHR is open for its line, and no READ for
        the line is sent until its AMO_RESP arrives.
-     - ``test_amo_after_miss``: a miss on a line, an AMO to another word of
-       it, then a load of the AMO's word
-     - planned, atomics not in this release
+     - ``amo_younger_loads`` in ``dv/tb/amo_smoke_tests.py``: a younger load
+       misses on the AMO's line and its READ is accepted before the AMO, then
+       a load of the AMO's word
+     - run: ``amo_younger_loads`` passes. The AMO is sent after the FILL of
+       the outstanding READ, and the next READ of the line follows its
+       AMO_RESP. The acceptance test on the stream core is not written
    * - 6
      - The LSU is reset alone while MSHR 0 has a READ outstanding and a probe
        is unacknowledged. After reset MSHR 0 is reused for another line and
@@ -223,5 +226,8 @@ row whose feature is not in this release says so.
      - The AMO's own L1 invalidation searches the LQ as a probe does and
        squashes younger performed loads of the line. A successful SC does
        the same.
-     - ``test_amo_squash``
-     - planned, atomics not in this release
+     - ``amo_younger_loads`` and ``amo_each_op`` in
+       ``dv/tb/amo_smoke_tests.py``: loads of an AMO's word issued before
+       the AMO
+     - run: both pass, and the younger loads that performed before the AMO
+       are squashed by its invalidation and return the value after it

@@ -559,6 +559,49 @@ reference model applies the write at that point of the program.
        bytes
      - Passes
 
+Atomics smoke tests
+-------------------
+
+The tests in ``dv/tb/amo_smoke_tests.py`` replace the stream core with a
+small in-order core. It dispatches one µop a cycle, issues each when the
+test allows, gives ``go`` to the atomic µop at the head, commits in order,
+traps on exceptions and answers every redispatch request with a flush. An
+SC or AMO is issued on a random free port. The expected values come from a
+program-order model of LR, SC and AMO, and the bytes the program touched are
+compared with L2 memory at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - amo_each_op
+     - Every AMO operation on words and doublewords, with and without
+       ``aq`` and ``rl``, each followed by a load of its address, then a
+       fence and loads of every address. Checks every old value and that 18
+       AMOs reached the L2
+   * - lr_sc_pairs
+     - LR and SC pairs that succeed, an SC without a reservation, an SC
+       after the reservation moved to another LR, an SC to another line, and
+       a misaligned LR, SC and AMO, which must trap
+   * - amo_younger_loads
+     - Younger loads of an AMO's line issued before the AMO, once long
+       enough before it that they have performed and once with their READ
+       still outstanding. The loads must return the value after the AMO,
+       and at least one must be squashed
+   * - sc_after_remote_write
+     - A remote write to the reserved line between LR and SC, which must
+       make the SC fail and leave memory without its bytes
+   * - lr_probe_before_go
+     - An LR that reads while an older load is held back, then loses its
+       line to a remote write before ``go``. It must be redispatched and the
+       following SC must succeed
+   * - sc_holds_probe_ack
+     - The L2 holds requests after the SC's ``go``, and a remote write then
+       probes the SC's line. The probe must be acknowledged only after the
+       L2 takes the SC's WRITE
+
 Corner cases
 ------------
 
@@ -591,8 +634,7 @@ cover point that records them.
      - Not reachable, because this release has no bank configuration
        register
    * - LR/SC across a mode switch
-     - Not reachable, because this release has neither LR/SC nor a mode
-       switch
+     - Reachable, with LR, SC and MODE writes accepted. No test yet
 
 Running
 -------
@@ -644,5 +686,6 @@ on the Interface and Design pages.
      - Both pass
    * - A younger load performs before an AMO to its address
      - An AMO followed by a load of its address issued first
-     - Planned, LR, SC and AMO are not accepted at dispatch in this release
+       (``amo_younger_loads`` and ``amo_each_op``)
+     - Both pass, with the younger loads squashed by the AMO's invalidation
 

@@ -17,6 +17,9 @@ from .structs import (
     DISPATCH_WIDTH,
     FLUSH,
     ISSUE,
+    L2_AMO,
+    L2_READ,
+    L2_REQ,
     LOAD_DATA,
     MEM_AMO,
     MEM_FENCE,
@@ -145,6 +148,7 @@ class Uop:
     tval: int = 0
     go_seen: bool = False
     redispatches: int = 0
+    issue_cycle: int | None = None
     issue_word: int = 0
 
 
@@ -340,6 +344,7 @@ class AtomicCore(Component):
             uop = self.ports[port]
             if uop is not None and (fired >> port) & 1:
                 uop.state = "issued"
+                uop.issue_cycle = cycle
                 self.ports[port] = None
                 self.env.progress()
 
@@ -451,6 +456,7 @@ class AtomicCore(Component):
             uop.state = "pending"
             uop.data = None
             uop.value = None
+            uop.issue_cycle = None
         self.ports = [None if uop is None or uop.state == "pending" else uop for uop in self.ports]
         if target.exception and self.expects[target.index].cause is not None and target is self.window[0]:
             # The trapped µop leaves the program
@@ -578,7 +584,7 @@ async def lr_sc_pairs(dut):
 
 @cocotb.test()
 async def amo_younger_loads(dut):
-    """Younger loads of the AMO's line read before the AMO and must end with the value after it."""
+    """Younger loads of an AMO's line read before the AMO and must end with the value after it."""
     target = word(8, 8)
     program = [
         Op("load", word(9, 0), 8),
@@ -588,23 +594,42 @@ async def amo_younger_loads(dut):
         Op("amo", word(10, 0), 4, 0x3, amo_op=AMO_OR),
         Op("load", word(10, 0), 4),
     ]
-    delays = {1: 40, 4: 3}
+    requests = []
 
     def rule(core, uop):
-        # Issue the younger loads first. The first AMO acts after they have performed, the
-        # second while the READ of its younger load is outstanding.
-        if uop.op.kind == "amo":
-            younger = [each for each in core.window if each.index > uop.index and each.op.kind == "load"]
-            issued = [each.dispatch_cycle for each in younger if each.state != "dispatched"]
-            if len(issued) < len(younger) or not younger:
-                return False
-            return core.env.cycle > max(issued) + delays[uop.index]
+        # The first AMO issues long after its younger loads have performed. The younger load of
+        # the second waits for that AMO's go, and the AMO issues three cycles after it, so the
+        # AMO finds the load's READ outstanding.
+        uops = core.uops
+        if uop.index == 1:
+            younger = [uops[2], uops[3]]
+            return all(each.issue_cycle is not None for each in younger) and core.env.cycle > max(
+                each.issue_cycle for each in younger
+            ) + 40
+        if uop.index == 5:
+            return uops[4].go_seen
+        if uop.index == 4:
+            return uops[5].issue_cycle is not None and core.env.cycle >= uops[5].issue_cycle + 3
         return True
 
+    def watch():
+        bus = harness.env.bus
+        if not harness.env.in_reset and bus.get("l2_req_valid_o") and bus.get("l2_req_ready_i"):
+            request = L2_REQ.unpack(bus.get("l2_req_o"))
+            requests.append((harness.env.cycle, request.op, request.line))
+
     harness = smoke(dut, SEED * 100 + 3, program, issue_rule=rule)
+    harness.env.cycle_hooks.append(watch)
     await finish_smoke(dut, harness, "amo_younger_loads")
     squashed = [entry for entry in harness.core.redispatched if entry[1] == "load"]
     assert squashed, "no younger load was squashed by an AMO"
+
+    # The READ of the second AMO's line went out before the AMO, whose line waited for the fill
+    line = word(10, 0) // 64
+    reads = [cycle for cycle, op, each in requests if op == L2_READ and each == line]
+    amos = [cycle for cycle, op, each in requests if op == L2_AMO and each == line]
+    harness.log.info("amo_younger_loads: READs of line %#x in cycles %s, AMO in cycle %s", line, reads, amos)
+    assert reads and amos and reads[0] < amos[0], "the second AMO did not meet an outstanding READ of its line"
 
 
 @cocotb.test()
@@ -661,6 +686,46 @@ async def lr_probe_before_go(dut):
     assert lr_redispatches, "the LR was not redispatched after the probe of its line"
 
 
+@cocotb.test()
+async def sc_holds_probe_ack(dut):
+    """A probe of the line of a successful SC is acknowledged only after the L2 takes the SC's WRITE."""
+    line = word(16, 0)
+    program = [Op("lr", line, 8), Op("sc", line, 8, 0x0BAD_F00D)]
+    events = []
+    state = {"go": None}
+
+    def on_core(event, uop):
+        if event == "go" and uop.op.kind == "sc":
+            state["go"] = harness.env.cycle
+            harness.l2.hold_requests = True
+
+    def on_l2(event, *args):
+        events.append((harness.env.cycle, event) + args)
+
+    def tick():
+        # Send the remote write once the SC has decided, and release the L2 well after its probe
+        go = state["go"]
+        if go is not None and harness.env.cycle == go + 12:
+            harness.l2.remote_write({line + 56: 0x3C})
+        if go is not None and harness.env.cycle == go + 80:
+            harness.l2.hold_requests = False
+
+    harness = smoke(dut, SEED * 100 + 6, program)
+    harness.core.listeners.append(on_core)
+    harness.l2.listeners.append(on_l2)
+    harness.env.cycle_hooks.append(tick)
+    harness.final.write_byte(line + 56, 0x3C)
+    await finish_smoke(dut, harness, "sc_holds_probe_ack")
+    target = line // 64
+    probes = [cycle for cycle, event, *rest in events if event == "probe" and rest[0] == target]
+    acks = [cycle for cycle, event, *rest in events if event == "probe_ack" and rest[0] == target]
+    writes = [cycle for cycle, event, *rest in events if event == "write" and rest[0] == target]
+    assert probes and acks and writes, f"probe {probes}, ack {acks}, write {writes} of the SC's line"
+    assert probes[0] < state["go"] + 80, "the probe did not arrive while the L2 held requests"
+    assert writes[0] <= acks[0], f"probe acknowledged in cycle {acks[0]} before the SC's WRITE in cycle {writes[0]}"
+    assert acks[0] > state["go"] + 80, f"probe acknowledged in cycle {acks[0]} while the L2 held the SC's WRITE"
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "amo_each_op",
@@ -668,6 +733,7 @@ TESTS = [
     "amo_younger_loads",
     "sc_after_remote_write",
     "lr_probe_before_go",
+    "sc_holds_probe_ack",
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues

@@ -57,6 +57,12 @@ Viñals, Llabería), sections 2.3 and 5.
   acknowledged.
 - FENCE and FENCE.TSO through the atomics unit, with drain barriers and the
   wait for acknowledgements of a FENCE with W before R.
+- LR, SC and AMO at the head of the ROB: LR through the load path with a
+  line reservation, SC with its WRITE sent by the atomics unit and the probe
+  acknowledgements of its line held until the L2 takes it, and AMOs
+  performed at the L2 after the unit has invalidated its own L1 copy and
+  searched the LQ. The old value of an AMO, the value of an LR and the
+  result of an SC come on `complete_o.other`.
 - The bank, store-set and non-forwarding store predictors on `predict_o`,
   trained at retire.
 - Four address slices with a 64-bit add, the carry-free A+B=K bank check,
@@ -70,10 +76,8 @@ Viñals, Llabería), sections 2.3 and 5.
 - A register block with ID, configuration, status, MODE, sticky error and
   eight 64-bit event counters (`include/csl_regs.h`).
 
-LR, SC and AMO are built in the atomics unit and pass its unit testbench,
-but this build refuses them at dispatch because their paths to the L2 port,
-MSHRs, STB2 and LQ are not connected. Bank fencing and the replicated pairs
-of variant B are not built (see Known issues).
+Bank fencing and the replicated pairs of variant B are not built (see Known
+issues).
 
 ## Building and testing
 
@@ -178,10 +182,16 @@ listed under `KNOWN_FAILURES` in their test module.
   share an index. The proofs are bounded only (the drain at 4 entries for 8
   cycles, the LQ at 8 entries for 12 cycles), STB2 has none, and
   `make formal` runs outside CI.
-- LR, SC and AMO are refused at dispatch: the atomics unit is built and
-  unit-tested, but its paths to the L2 port, MSHRs, STB2 and LQ are not
-  connected. Model counterexample M4 and the LR/SC part of M2 are therefore
-  not coded as top-level tests.
+- LR, SC and AMO are tested at the top level only by the smoke tests in
+  `dv/tb/amo_smoke_tests.py`, which run on an in-order core of their own.
+  Model counterexample M4 and the LR/SC part of M2 are not coded as
+  top-level tests, and the stream core of the testbench does not yet
+  dispatch atomics.
+- From an AMO's invalidation until its AMO_RESP, a READ of its line is held
+  in the MSHRs' READ selection, and the READs of other lines wait behind it.
+- The L2 port and atomics unit testbenches tie off the new paths (AMO
+  request, own invalidation, probe-acknowledgement hold and the issue
+  match), so those paths are checked at the top level only.
 - Bank fencing is not built, and the bank configuration register has no
   address.
 - Variant B is linted and elaborated, but its replicated pairs are not built
