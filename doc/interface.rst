@@ -1425,7 +1425,8 @@ A probe takes a slot of its bank, invalidates the line in the set of its
 alias and searches the LQ for loads of the line. It does so for every probe,
 whether or not the L1 holds the line. The probe's slot comes after the
 cycle in which the PROBE is taken from the response channel, and the probe
-is acknowledged on ``probe_ack_o`` exactly three cycles after its slot.
+is acknowledged on ``probe_ack_o`` exactly three cycles after its slot,
+unless a successful SC holds the acknowledgement (see Atomics and fences).
 
 A load part performs when it reads the bank, and a load has performed on
 line X when a part on X has performed. A load whose part on X performed in
@@ -1438,7 +1439,8 @@ one of these holds in the cycle of the probe's slot:
 * when TSO applies to the load, an older load has a part that has not
   performed.
 
-If the probe is acknowledged in cycle *a*, its slot is cycle *a* - 3, and
+If the probe is acknowledged in cycle *a* and no SC held it, its slot is
+cycle *a* - 3, and
 the loads examined are those whose bank access was in cycle *a* - 4 or
 earlier. A load that hits returns its data two cycles after its bank
 access, so these are the loads whose non-cancelled return for X came in

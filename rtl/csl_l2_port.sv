@@ -129,9 +129,9 @@ module csl_l2_port
   // older store can be passed.
   assign grant_amo = amo_valid_i && !amo_held_q;
   assign grant_write = !grant_amo && write_valid_i && (!read_valid_i || prefer_write_q);
-  assign grant_read = !grant_amo && read_valid_i && !grant_write;
+  assign grant_read = read_valid_i && !grant_write;
   assign request_take = link_up_q && (!request_valid_q || l2_req_ready_i);
-  assign read_ready_o = request_take && grant_read;
+  assign read_ready_o = request_take && grant_read && !grant_amo;
   assign write_ready_o = request_take && grant_write;
 
   // Answer the atomics unit only when the L2 takes its request from the register

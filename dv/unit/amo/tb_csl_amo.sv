@@ -88,6 +88,10 @@ module tb_csl_amo;
   csl_complete_slot_t [Slices-1:0] store_complete;
   logic [Slices-1:0] store_complete_taken;
   logic [Slices-1:0] e3_amo;
+  logic [Slices-1:0] issue_store;
+  lq_id_t [Slices-1:0] issue_lq_id;
+  sq_id_t [Slices-1:0] issue_sq_id;
+  logic [Slices-1:0] issue_atomic;
   logic go;
   rob_id_t go_rob_id;
   logic flush_valid;
@@ -151,10 +155,10 @@ module tb_csl_amo;
       .store_complete_i      (store_complete),
       .store_complete_taken_o(store_complete_taken),
       .e3_amo_o              (e3_amo),
-      .issue_store_i         ('0),
-      .issue_lq_id_i         ('0),
-      .issue_sq_id_i         ('0),
-      .issue_atomic_o        (),
+      .issue_store_i         (issue_store),
+      .issue_lq_id_i         (issue_lq_id),
+      .issue_sq_id_i         (issue_sq_id),
+      .issue_atomic_o        (issue_atomic),
       .go_i                  (go),
       .go_rob_id_i           (go_rob_id),
       .flush_valid_i         (flush_valid),
@@ -271,6 +275,7 @@ module tb_csl_amo;
   int n_ties;
   int n_amo;
   int n_order_checks;
+  int n_issue_matches;
   int errors;
 
   function automatic void fail(string what);
@@ -715,11 +720,11 @@ module tb_csl_amo;
              n_complete[MEM_SC], n_complete[MEM_AMO]);
     $display("amo: sc success %0d fail %0d, exceptions %0d, redispatches %0d", n_sc_success,
              n_sc_fail, n_exceptions, n_redispatch);
-    $display("amo: flushes %0d, kept fences %0d, squash bound checks %0d", n_flushes, n_ties,
-             n_order_checks);
+    $display("amo: flushes %0d, kept fences %0d, squash bound checks %0d, issue matches %0d",
+             n_flushes, n_ties, n_order_checks, n_issue_matches);
     if (errors != 0) $fatal(1, "atomics testbench found %0d errors", errors);
     if (n_sc_success == 0 || n_sc_fail == 0 || n_complete[MEM_AMO] == 0 || n_ties == 0 ||
-        n_redispatch == 0 || n_exceptions == 0) begin
+        n_redispatch == 0 || n_exceptions == 0 || n_issue_matches == 0) begin
       $fatal(1, "atomics testbench missed a case it must reach");
     end
     $display("TEST PASSED");
@@ -735,6 +740,26 @@ module tb_csl_amo;
     if (flush_valid) begin
       flush_from = find_rob(flush_rob);
       if (flush_from < 0) flush_from = fl.size();
+    end
+
+    // Issue match: a store with the identifiers of an SC or AMO in flight
+    for (int b = 0; b < Slices; b++) begin
+      bit expected = 1'b0;
+      foreach (fl[i]) begin
+        // A record leaves at its completion, except one that completes with an exception
+        if (fl[i].p.op inside {MEM_SC, MEM_AMO} && fl[i].lq == issue_lq_id[b] &&
+            fl[i].sq == issue_sq_id[b] &&
+            (!fl[i].completed || misaligned(
+                fl[i].p
+            ) || fl[i].p.fault)) begin
+          expected = issue_store[b];
+        end
+      end
+      if (issue_atomic[b] != expected) begin
+        fail($sformatf("issue match on slice %0d is %0b, expected %0b", b, issue_atomic[b], expected
+             ));
+      end
+      if (expected) n_issue_matches++;
     end
 
     // Squash hook against the program order, unless a kept fence makes the bound open
@@ -1130,6 +1155,18 @@ module tb_csl_amo;
       dispatch.slot[k].rob_id = group[k].rob;
       dispatch_lq_id[k] = group[k].lq;
       dispatch_sq_id[k] = group[k].sq;
+    end
+
+    // Issue identifiers, of µops in flight or at random
+    for (int b = 0; b < Slices; b++) begin
+      issue_store[b] = 1'($urandom_range(1));
+      issue_lq_id[b] = lq_id_t'($urandom);
+      issue_sq_id[b] = sq_id_t'($urandom);
+      if (fl.size() > 0 && $urandom_range(3) != 0) begin
+        automatic int pick = $urandom_range(fl.size() - 1);
+        issue_lq_id[b] = fl[pick].lq;
+        issue_sq_id[b] = fl[pick].sq;
+      end
     end
 
     // Slice results: E4 of last cycle's LR, then new E3 results

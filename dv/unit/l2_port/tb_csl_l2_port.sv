@@ -38,6 +38,17 @@ module tb_csl_l2_port;
   csl_probe_t [Banks-1:0] probe;
   logic [Banks-1:0] probe_ready;
   logic [Banks-1:0] probe_done;
+  line_t probe_ack_line;
+  logic amo_valid;
+  logic amo_ready;
+  csl_l2_req_t amo;
+  logic amo_rsp_valid;
+  logic inval_valid;
+  logic inval_ready;
+  csl_probe_t inval;
+  logic inval_done;
+  logic ack_hold;
+  line_t ack_hold_line;
 
   csl_l2_port #(
       .Cfg(Cfg)
@@ -69,17 +80,17 @@ module tb_csl_l2_port;
       .probe_o         (probe),
       .probe_ready_i   (probe_ready),
       .probe_done_i    (probe_done),
-      .probe_ack_line_o(),
-      .amo_valid_i     (1'b0),
-      .amo_ready_o     (),
-      .amo_i           ('0),
-      .amo_rsp_valid_o (),
-      .inval_valid_i   (1'b0),
-      .inval_ready_o   (),
-      .inval_i         ('0),
-      .inval_done_o    (),
-      .ack_hold_i      (1'b0),
-      .ack_hold_line_i ('0)
+      .probe_ack_line_o(probe_ack_line),
+      .amo_valid_i     (amo_valid),
+      .amo_ready_o     (amo_ready),
+      .amo_i           (amo),
+      .amo_rsp_valid_o (amo_rsp_valid),
+      .inval_valid_i   (inval_valid),
+      .inval_ready_o   (inval_ready),
+      .inval_i         (inval),
+      .inval_done_o    (inval_done),
+      .ack_hold_i      (ack_hold),
+      .ack_hold_line_i (ack_hold_line)
   );
 
   always #5 clk = ~clk;
@@ -90,6 +101,11 @@ module tb_csl_l2_port;
   longint write_sent;
   longint write_seen;
   csl_probe_t probes_owed[$];
+  bit probes_own[$];
+  bit amo_in_port;
+  bit amo_taken;
+  bit amo_accepted;
+  bit inval_taken;
   longint probe_taken_cycle[$];
   bit link_low_seen;
   bit link_was_active;
@@ -112,6 +128,13 @@ module tb_csl_l2_port;
   int count_fills;
   int count_acks;
   int count_probes;
+  int count_amos;
+  int count_amo_rsps;
+  int count_invals;
+  int count_held;
+  int amo_percent;
+  int inval_percent;
+  int hold_percent;
 
   function automatic void fail(string what);
     $display("FAIL cycle %0d: %s", cycle, what);
@@ -131,6 +154,10 @@ module tb_csl_l2_port;
       end
       expected_requests.delete();
       probes_owed.delete();
+      probes_own.delete();
+      amo_in_port  = 1'b0;
+      amo_accepted = 1'b0;
+      inval_taken  = 1'b0;
       probe_taken_cycle.delete();
       link_low_seen = 1'b0;
       link_was_active = 1'b0;
@@ -159,8 +186,20 @@ module tb_csl_l2_port;
         fail("transfer before the link is up");
       end
 
+      // The atomics request is answered only when the L2 takes it from the register
+      if (amo_ready && !(l2_req_valid && l2_req_ready && amo_in_port && l2_req == amo)) begin
+        fail("amo_ready_o without the L2 taking the atomics request");
+      end
+      if (l2_req_valid && l2_req_ready && amo_in_port && !amo_ready) begin
+        fail("atomics request taken by the L2 without amo_ready_o");
+      end
+      amo_accepted = amo_ready;
+      if (amo_ready) begin
+        count_amos++;
+      end
+
       // Requests leave in the order the port took them
-      if (l2_req_valid && l2_req_ready) begin
+      if (l2_req_valid && l2_req_ready && !amo_in_port) begin
         if (expected_requests.size() == 0) begin
           fail("request from nowhere");
         end
@@ -189,8 +228,17 @@ module tb_csl_l2_port;
         fail("one source granted twice while the other waited");
       end
       if (read_valid && write_valid && !read_ready && !write_ready && link_up &&
-          (!l2_req_valid || l2_req_ready)) begin
+          (!l2_req_valid || l2_req_ready) && !(amo_valid && !amo_in_port)) begin
         fail("no grant with both sources waiting and room");
+      end
+
+      // The atomics request goes into the register first, when it is not there already
+      amo_taken = amo_valid && !amo_in_port && link_up && (!l2_req_valid || l2_req_ready);
+      if (amo_taken && (read_ready || write_ready)) begin
+        fail("READ or WRITE granted ahead of the atomics request");
+      end
+      if (link_up && (!l2_req_valid || l2_req_ready)) begin
+        amo_in_port = amo_taken;
       end
       read_taken = read_valid && read_ready;
       write_taken = write_valid && write_ready;
@@ -228,20 +276,42 @@ module tb_csl_l2_port;
               p.line = l2_rsp.line;
               p.alias_bits = l2_rsp.alias_bits;
               probes_owed.push_back(p);
+              probes_own.push_back(1'b0);
               probe_taken_cycle.push_back(cycle);
               count_probes++;
             end
           end
-          default: fail("AMO_RESP sent by the testbench");
+          L2_AMO_RESP: begin
+            if (!amo_rsp_valid || !l2_rsp_ready) begin
+              fail("AMO_RESP not passed on");
+            end
+            count_amo_rsps++;
+          end
+          default: fail("unknown response");
         endcase
+        if (l2_rsp.op != L2_AMO_RESP && amo_rsp_valid) begin
+          fail("amo_rsp_valid_o without an AMO_RESP");
+        end
         if (l2_rsp.op != L2_FILL && fill_valid) begin
           fail("fill_valid_o without a FILL");
         end
         if (l2_rsp.op != L2_WRITE_ACK && write_ack) begin
           fail("write_ack_o without a WRITE_ACK");
         end
-      end else if (fill_valid || write_ack) begin
+      end else if (fill_valid || write_ack || amo_rsp_valid) begin
         fail("response passed on without a response");
+      end
+
+      // Own invalidations queue behind the probes taken before them
+      inval_taken = inval_valid && inval_ready;
+      if (inval_taken && l2_rsp_valid && l2_rsp.op == L2_PROBE && l2_rsp_ready) begin
+        fail("a PROBE and an own invalidation taken in one cycle");
+      end
+      if (inval_taken) begin
+        probes_owed.push_back(inval);
+        probes_own.push_back(1'b1);
+        probe_taken_cycle.push_back(cycle);
+        count_invals++;
       end
 
       // Probes reach the bank of their line and are acknowledged in order
@@ -261,12 +331,29 @@ module tb_csl_l2_port;
           bank_busy[b] = 1'b0;
         end
       end
-      if (probe_ack) begin
+      if (probe_ack && inval_done) begin
+        fail("probe ack and invalidation done in one cycle");
+      end
+      if (probe_ack || inval_done) begin
         if (probes_owed.size() == 0) begin
-          fail("probe ack without a probe");
+          fail("probe ack or invalidation done without a probe");
+        end
+        if (probe_ack && (probes_own[0] || probe_ack_line != probes_owed[0].line)) begin
+          fail("probe ack for an own invalidation or with the wrong line");
+        end
+        if (inval_done && !probes_own[0]) begin
+          fail("invalidation done for a PROBE");
+        end
+        if (probe_ack && ack_hold && ack_hold_line == probes_owed[0].line) begin
+          fail("probe of a held line acknowledged");
         end
         void'(probes_owed.pop_front());
+        void'(probes_own.pop_front());
         void'(probe_taken_cycle.pop_front());
+      end
+      if (probes_owed.size() != 0 && !probes_own[0] && ack_hold &&
+          ack_hold_line == probes_owed[0].line) begin
+        count_held++;
       end
       if (probe_taken_cycle.size() != 0 && cycle - probe_taken_cycle[0] > ProbeBound) begin
         fail("probe not acknowledged in time");
@@ -301,10 +388,11 @@ module tb_csl_l2_port;
       response_next.line = probe_lines[$urandom_range(3, 0)];
       response_next.alias_bits = ALIAS_W'($urandom);
       unique case ($urandom_range(
-          2, 0
+          3, 0
       ))
         0: response_next.op = L2_FILL;
         1: response_next.op = L2_WRITE_ACK;
+        2: response_next.op = (amo_percent != 0) ? L2_AMO_RESP : L2_PROBE;
         default: response_next.op = L2_PROBE;
       endcase
       l2_rsp <= response_next;
@@ -350,6 +438,38 @@ module tb_csl_l2_port;
         w.mask = {$urandom, $urandom};
         write <= w;
         write_valid <= $urandom_range(99, 0) < source_percent;
+      end
+    end
+  end
+
+  // Atomics unit: one request held until the L2 takes it, invalidations, and the hold
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      amo_valid <= 1'b0;
+      inval_valid <= 1'b0;
+      ack_hold <= 1'b0;
+    end else begin
+      if (!amo_valid || amo_accepted) begin
+        csl_l2_req_t a;
+        a = '0;
+        a.op = ($urandom_range(1) == 0) ? L2_AMO : L2_WRITE;
+        a.line = line_t'({$urandom, $urandom});
+        a.amo_operand = {$urandom, $urandom};
+        a.data = {16{$urandom}};
+        a.mask = {$urandom, $urandom};
+        amo <= a;
+        amo_valid <= $urandom_range(99, 0) < amo_percent;
+      end
+      if (!inval_valid || inval_taken) begin
+        csl_probe_t v;
+        v.line = probe_lines[$urandom_range(3, 0)];
+        v.alias_bits = ALIAS_W'($urandom);
+        inval <= v;
+        inval_valid <= $urandom_range(99, 0) < inval_percent;
+      end
+      if ($urandom_range(19, 0) == 0) begin
+        ack_hold <= $urandom_range(99, 0) < hold_percent;
+        ack_hold_line <= probe_lines[$urandom_range(3, 0)];
       end
     end
   end
@@ -401,6 +521,15 @@ module tb_csl_l2_port;
     phase("stalled L2", 2000, 10, 20, 30, 30, 90);
     phase("busy responses", 2000, 90, 90, 50, 20, 50);
 
+    $display("test atomics: requests, AMO_RESP, own invalidations and held acknowledgements");
+    amo_percent   = 30;
+    inval_percent = 20;
+    hold_percent  = 40;
+    phase("atomics", 4000, 70, 50, 70, 60, 60);
+    amo_percent   = 0;
+    inval_percent = 0;
+    hold_percent  = 0;
+
     $display("test reset: in mid-traffic, L2 slow to drop link-ready");
     link_delay = 12;
     reset_dut(3);
@@ -415,8 +544,11 @@ module tb_csl_l2_port;
     end
     $display("reads %0d, writes %0d, fills %0d, acks %0d, probes %0d", count_reads, count_writes,
              count_fills, count_acks, count_probes);
+    $display("atomics requests %0d, AMO_RESPs %0d, own invalidations %0d, held probe cycles %0d",
+             count_amos, count_amo_rsps, count_invals, count_held);
     if (count_reads == 0 || count_writes == 0 || count_fills == 0 || count_acks == 0 ||
-        count_probes == 0) begin
+        count_probes == 0 || count_amos == 0 || count_amo_rsps == 0 || count_invals == 0 ||
+        count_held == 0) begin
       fail("a kind of transfer was never exercised");
     end
     $display("TEST PASSED");
