@@ -1373,6 +1373,7 @@ module tb_stb2_env
   task automatic directed_high_pa(va_t base);
     localparam pa_t HighPa = pa_t'(1) << (PA_W - 1);
     tb_store fourth;
+    tb_store sc_store;
     va_t va;
     va_t other;
     int slot;
@@ -1404,6 +1405,7 @@ module tb_stb2_env
     end
 
     // Commit the last two stores and let them leave, the SC alone first
+    sc_store = stores[2];
     begin_cycle();
     commit_stores   = 2'd2;
     sc_done_valid   = 1'b1;
@@ -1416,7 +1418,7 @@ module tb_stb2_env
       wb_ready = '1;
       end_cycle();
     end
-    if (stores[2].left_cycle[0] != now - 1) fail("directed SC did not leave alone");
+    if (sc_store.left_cycle[0] != now - 1) fail("directed SC did not leave alone");
     if (fourth.left_cycle[0] != now) fail("directed store with PA bit 55 did not leave");
 
     // Load the same granule with and without PA bit 55

@@ -189,9 +189,6 @@ listed under `KNOWN_FAILURES` in their test module.
   dispatch atomics.
 - From an AMO's invalidation until its AMO_RESP, a READ of its line is held
   in the MSHRs' READ selection, and the READs of other lines wait behind it.
-- The L2 port and atomics unit testbenches tie off the new paths (AMO
-  request, own invalidation, probe-acknowledgement hold and the issue
-  match), so those paths are checked at the top level only.
 - Bank fencing is not built, and the bank configuration register has no
   address.
 - Variant B is linted and elaborated, but its replicated pairs are not built
