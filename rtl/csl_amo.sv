@@ -153,6 +153,8 @@ module csl_amo
   logic probe_on_head;
   logic lr_ready;
   logic exception_known;
+  logic address_known;
+  logic fill_on_head;
   logic sc_success;
   logic [XLEN-1:0] operand;
   logic [LINE_BYTES*8-1:0] old_line;
@@ -210,13 +212,16 @@ module csl_amo
   assign probe_on_head = probe_ack_i && (probe_ack_line_i == head_line);
   assign lr_ready = head.unit_done && head.lr_read;
   assign exception_known = head.misaligned || head.fault;
+  assign address_known = is_fence_op(
+      head.op
+  ) || ((head.op == MEM_AMO) ? head.va_seen : head.unit_done);
   assign sc_success = resv_valid_q && (resv_line_q == head_line) && !probe_on_head;
   assign operand = XLEN'(head.data >> {head.pa[2:0], 3'b000});
   assign old_line = amo_rsp_i.data >> {head.pa[LINE_OFFSET_W-1:0], 3'b000};
 
   // Start the head once go names it, and drop a kept fence that go passes over
   assign start = (state_q == EXEC_IDLE) && go_pending_q && head_valid && head.live &&
-      !head.exc_sent && (head.rob_id == go_rob_q) && !flush_valid_i;
+      !head.exc_sent && !exception_known && (head.rob_id == go_rob_q) && !flush_valid_i;
   assign drop_head = (state_q == EXEC_IDLE) && head_valid && !flush_valid_i &&
       (!head.live || (head.uncertain && go_pending_q && (head.rob_id != go_rob_q)));
 
@@ -318,12 +323,20 @@ module csl_amo
         end
       end
       EXEC_DONE: begin
-        if (complete_ready_i && !exc_valid) begin
+        if (complete_ready_i) begin
           state_d = EXEC_IDLE;
+        end else if ((head.op == MEM_LR) && probe_on_head) begin
+          state_d = EXEC_REDISPATCH;
         end
       end
       default: state_d = EXEC_IDLE;
     endcase
+
+    // Give up a µop whose exception became known after go, which then has no other effect
+    if (exception_known && ((state_q == EXEC_BARRIER) || (state_q == EXEC_ACKS) ||
+                            (state_q == EXEC_LR))) begin
+      state_d = EXEC_IDLE;
+    end
 
     // Abandon the head when a flush removes it
     if (head_removed) begin
@@ -331,7 +344,7 @@ module csl_amo
     end
   end
 
-  assign pop = drop_head || ((state_q == EXEC_DONE) && complete_ready_i && !exc_valid);
+  assign pop = drop_head || ((state_q == EXEC_DONE) && complete_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,7 +375,15 @@ module csl_amo
     end
   end
 
-  // Keep the reservation
+  // Keep the reservation. A new reservation replaces the old one even when the old line is
+  // probed or evicted in the same cycle.
+  assign fill_on_head = fill_seen_i[bank_of(
+      head.va, Cfg.banks
+  )] && (fill_set_i[bank_of(
+      head.va, Cfg.banks
+  )] == set_of(
+      head.va, Cfg.banks
+  ));
   assign resv_clear = (state_q == EXEC_DECIDE) ||
       (resv_valid_q && probe_ack_i && (probe_ack_line_i == resv_line_q)) ||
       (resv_valid_q && fill_seen_i[resv_bank_q] && (fill_set_i[resv_bank_q] == resv_set_q));
@@ -374,12 +395,12 @@ module csl_amo
       resv_bank_q  <= '0;
       resv_set_q   <= '0;
     end else begin
-      if (resv_set && !resv_clear) begin
-        resv_valid_q <= 1'b1;
+      if (resv_set) begin
+        resv_valid_q <= !fill_on_head;
         resv_line_q  <= head_line;
         resv_bank_q  <= bank_of(head.va, Cfg.banks);
         resv_set_q   <= set_of(head.va, Cfg.banks);
-      end else if (resv_set || resv_clear) begin
+      end else if (resv_clear) begin
         resv_valid_q <= 1'b0;
       end
     end
@@ -387,7 +408,8 @@ module csl_amo
 
   // Drive the unit outputs
   assign write_ack_taken_o = sc_ack_pending_q && write_ack_i;
-  assign barrier_valid_o = (state_q == EXEC_BARRIER) && older_left;
+  assign barrier_valid_o = (state_q == EXEC_BARRIER) && older_left && address_known &&
+      !exception_known;
   assign mshr_query_line_o = head_line;
   assign read_block_valid_o = (state_q == EXEC_INVAL) || (state_q == EXEC_INVAL_WAIT) ||
       (state_q == EXEC_AMO) || (state_q == EXEC_RESP);
@@ -437,12 +459,12 @@ module csl_amo
   assign redispatch_o.sq_id = head.sq_id;
   assign redispatch_o.skip_stb1 = 1'b0;
 
-  // Complete exceptions first, then the head
-  assign exc_taken = exc_valid && complete_ready_i;
+  // Complete the head first, so that its stated bound holds, then exceptions
+  assign exc_taken = exc_valid && complete_ready_i && (state_q != EXEC_DONE);
 
   always_comb begin
     complete_valid_o = exc_valid || (state_q == EXEC_DONE);
-    if (exc_valid) begin
+    if (state_q != EXEC_DONE) begin
       complete_o = exc_slot;
     end else begin
       complete_o = '0;
