@@ -854,9 +854,17 @@ no younger store can commit before the SC completes.
 An LR reads through the load path like any load, before or after ``go``. The
 unit remembers whether a probe of the line was acknowledged after that read.
 If so, the LR is redispatched when it reaches the head, because its value
-might be older than the reservation. The reservation is set when the LR
-completes, and is cleared by an acknowledged probe of the line, by a fill
-into its set, and by any SC. An SC decides in one cycle, which also clears
+might be older than the reservation. The unit sets the reservation when the
+LR decides to complete, and redispatches the LR instead if a probe of the
+line is acknowledged before the completion leaves. A new reservation
+replaces the old one even when the old line is probed in the same cycle.
+The reservation is cleared by an acknowledged probe of the line, by a fill
+into its set, and by any SC.
+
+Only the head record executes. Its barrier waits until its address is known,
+and a record whose exception is known neither starts nor places a barrier.
+The head's completion takes the ``complete_o.other`` slot ahead of the
+exception completions of younger records. An SC decides in one cycle, which also clears
 the reservation, and a successful SC holds the probe acknowledgements of its
 line from the next cycle until its WRITE is accepted.
 
