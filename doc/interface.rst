@@ -403,8 +403,7 @@ prediction for slot *k* (see Predictions).
 An LR, SC or AMO must have size ``SIZE_W`` or ``SIZE_D``, and its
 ``is_unsigned`` is ignored. ``amo_op`` is read for an AMO only, and
 ``fence_pred`` and ``fence_succ`` for a FENCE only. See Atomics and fences
-under Memory model for how these operations execute, and Not in this release
-for what this build accepts.
+under Memory model for how these operations execute.
 
 Predictions
 -----------
@@ -525,10 +524,13 @@ involved.
 dispatch. Its identifiers, size and sign must match its dispatch. A µop
 accepted in the cycle of a flush that removes its entry is discarded.
 
-An LR is issued like a load (``is_store`` = 0). An SC is issued like a
-store, with its data in ``store_data``. An AMO is issued with ``is_store`` =
-1 on the port of its bank, with its operand in the low ``size`` bytes of
-``store_data`` and ``nfs`` = 0. Fences are not issued. The identifiers of
+An LR is issued like a load (``is_store`` = 0), on the port of its bank or
+any other. An SC is issued with ``is_store`` = 1 and its data in
+``store_data``, and an AMO with ``is_store`` = 1 and its operand in the low
+``size`` bytes of ``store_data``. An SC or AMO may be issued on any port.
+The LSU treats it as a store with ``nfs`` set, whatever ``nfs`` and
+``pred_bank`` say, so it is never written into STB1 and is performed on the
+slice of the port that took it. Fences are not issued. The identifiers of
 each are those returned at its dispatch.
 
 Loads and stores of any alignment are performed without an exception. An
@@ -986,7 +988,10 @@ not accepted. It sends no request while ``link_ready_i`` is low.
 At most one AMO is outstanding. The LSU sends an AMO only when no READ of its
 line is outstanding, and sends no READ of that line from then until the
 AMO_RESP arrives. The WRITE of a successful SC carries the SC's bytes only
-and is acknowledged like any other WRITE.
+and is acknowledged like any other WRITE. An AMO and the WRITE of an SC are
+sent only when every older store has its WRITE_ACK, and no younger store is
+sent before the AMO_RESP arrives or the WRITE of the SC is accepted, so the
+L2 accepts the LSU's WRITEs and AMOs in program order whatever their lines.
 
 Responses
 ~~~~~~~~~
@@ -1083,6 +1088,9 @@ The LSU keeps these rules on its side:
    that point (see the README's known issues).
 #. Lines are evicted silently. The L2's record may name a line that the L1
    no longer holds, and a probe for it is acknowledged like any other.
+#. Before it sends an AMO, the LSU invalidates its own copy of the line under
+   every alias. The L2 sends no PROBE for the AMO, and no ``probe_ack_o``
+   pulse is given for this invalidation.
 
 Link
 ~~~~
@@ -1421,11 +1429,13 @@ A probe takes a slot of its bank, invalidates the line in the set of its
 alias and searches the LQ for loads of the line. It does so for every probe,
 whether or not the L1 holds the line. The probe's slot comes after the
 cycle in which the PROBE is taken from the response channel, and the probe
-is acknowledged on ``probe_ack_o`` exactly three cycles after its slot.
+is acknowledged on ``probe_ack_o`` exactly three cycles after its slot,
+unless a successful SC holds the acknowledgement (see Atomics and fences).
 
 A load part performs when it reads the bank, and a load has performed on
-line X when a part on X has performed. Let the probe be acknowledged in
-cycle *a*, so that its slot is cycle *a* - 3. The LQ judges the probe in
+line X when a part on X has performed. Let the probe's slot be cycle
+*a* - 3, so that the probe is acknowledged in cycle *a* unless an SC holds
+the acknowledgement. The LQ judges the probe in
 cycle *a* - 1 from the state of its loads in that cycle. A load is a
 candidate when it has a part on X that read the bank in cycle *a* - 4 or
 earlier, the check of that part has not failed or made it wait in cycle
@@ -1546,14 +1556,16 @@ Reservation
 Successful SC
    From the cycle in which an SC decides to succeed until the L2 accepts its
    WRITE, ``probe_ack_o`` is withheld for any PROBE of the SC's line, and so
-   for every later PROBE as well. The remote write is therefore ordered
-   after the SC. Once the core commits the SC, its bytes enter the bank write
+   for every later PROBE as well. While an acknowledgement is withheld,
+   ``l2_rsp_ready_o`` is low for the next PROBE, so the responses behind it
+   wait. The remote write is therefore ordered after the SC. Once the core commits the SC, its bytes enter the bank write
    buffer and younger loads see them. A failed SC changes neither the L2 nor
    the cache, and a younger load of its bytes returns the older value.
 
 Loads around an AMO or SC
-   The invalidation of an AMO, and a successful SC when its WRITE is
-   accepted, search the LQ for loads of the line as a PROBE does. While the
+   The invalidation of an AMO, and a successful SC in the cycle its WRITE is
+   accepted or the next, search the LQ for loads of the line as a PROBE
+   does. While the
    AMO or SC is incomplete, every younger performed load of the line is
    squashed, so no younger load keeps a value from before the AMO or SC.
    Younger loads that read the line after the invalidation miss, and their
@@ -1780,12 +1792,6 @@ Not in this release
 
 The following are part of the architecture but not of this release. Their
 intended behaviour is given so that you can plan for it.
-
-LR, SC and AMO
-   They are specified under Atomics and fences, but this build does not
-   accept them yet, and the core must not dispatch them. FENCE and
-   FENCE.TSO are accepted and execute as specified, including the squash
-   of younger performed loads by a probe while a fence is incomplete.
 
 Variant B replication
    The replicated pairs of variant B with ``pair_issue``. Until the pairs

@@ -29,6 +29,10 @@ module csl_amo
     input  csl_complete_slot_t [SLICES-1:0] store_complete_i,
     output logic               [SLICES-1:0] store_complete_taken_o,
     output logic               [SLICES-1:0] e3_amo_o,
+    input  logic               [SLICES-1:0] issue_store_i,
+    input  lq_id_t             [SLICES-1:0] issue_lq_id_i,
+    input  sq_id_t             [SLICES-1:0] issue_sq_id_i,
+    output logic               [SLICES-1:0] issue_atomic_o,
 
     // Go and flush
     input logic       go_i,
@@ -157,9 +161,16 @@ module csl_amo
   logic probe_on_head;
   logic lr_ready;
   logic exception_known;
+  logic address_known;
+  logic fill_on_head;
   logic sc_success;
   logic [XLEN-1:0] operand;
   logic [LINE_BYTES*8-1:0] old_line;
+
+  // Squash bound
+  logic queue_hold_valid;
+  lq_id_t queue_hold_lq_id;
+  logic sc_hold;
 
   csl_amo_queue #(
       .Cfg(Cfg)
@@ -181,6 +192,10 @@ module csl_amo
       .store_complete_i      (store_complete_i),
       .store_complete_taken_o(store_complete_taken_o),
       .e3_amo_o              (e3_amo_o),
+      .issue_store_i         (issue_store_i),
+      .issue_lq_id_i         (issue_lq_id_i),
+      .issue_sq_id_i         (issue_sq_id_i),
+      .issue_atomic_o        (issue_atomic_o),
       .probe_ack_i           (probe_ack_i),
       .probe_ack_line_i      (probe_ack_line_i),
       .flush_valid_i         (flush_valid_i),
@@ -192,8 +207,8 @@ module csl_amo
       .exc_valid_o           (exc_valid),
       .exc_o                 (exc_slot),
       .exc_taken_i           (exc_taken),
-      .order_hold_valid_o    (order_hold_valid_o),
-      .order_hold_lq_id_o    (order_hold_lq_id_o)
+      .order_hold_valid_o    (queue_hold_valid),
+      .order_hold_lq_id_o    (queue_hold_lq_id)
   );
 
   // Derive the head conditions
@@ -205,13 +220,16 @@ module csl_amo
   assign probe_on_head = probe_ack_i && (probe_ack_line_i == head_line);
   assign lr_ready = head.unit_done && head.lr_read;
   assign exception_known = head.misaligned || head.fault;
+  assign address_known = is_fence_op(
+      head.op
+  ) || ((head.op == MEM_AMO) ? head.va_seen : head.unit_done);
   assign sc_success = resv_valid_q && (resv_line_q == head_line) && !probe_on_head;
   assign operand = XLEN'(head.data >> {head.pa[2:0], 3'b000});
   assign old_line = amo_rsp_i.data >> {head.pa[LINE_OFFSET_W-1:0], 3'b000};
 
   // Start the head once go names it, and drop a kept fence that go passes over
   assign start = (state_q == EXEC_IDLE) && go_pending_q && head_valid && head.live &&
-      !head.exc_sent && (head.rob_id == go_rob_q) && !flush_valid_i;
+      !head.exc_sent && !exception_known && (head.rob_id == go_rob_q) && !flush_valid_i;
   assign drop_head = (state_q == EXEC_IDLE) && head_valid && !flush_valid_i &&
       (!head.live || (head.uncertain && go_pending_q && (head.rob_id != go_rob_q)));
 
@@ -313,12 +331,20 @@ module csl_amo
         end
       end
       EXEC_DONE: begin
-        if (complete_ready_i && !exc_valid) begin
+        if (complete_ready_i) begin
           state_d = EXEC_IDLE;
+        end else if ((head.op == MEM_LR) && probe_on_head) begin
+          state_d = EXEC_REDISPATCH;
         end
       end
       default: state_d = EXEC_IDLE;
     endcase
+
+    // Give up a µop whose exception became known after go, which then has no other effect
+    if (exception_known && ((state_q == EXEC_BARRIER) || (state_q == EXEC_ACKS) ||
+                            (state_q == EXEC_LR))) begin
+      state_d = EXEC_IDLE;
+    end
 
     // Abandon the head when a flush removes it
     if (head_removed) begin
@@ -326,7 +352,7 @@ module csl_amo
     end
   end
 
-  assign pop = drop_head || ((state_q == EXEC_DONE) && complete_ready_i && !exc_valid);
+  assign pop = drop_head || ((state_q == EXEC_DONE) && complete_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,7 +383,15 @@ module csl_amo
     end
   end
 
-  // Keep the reservation
+  // Keep the reservation. A new reservation replaces the old one even when the old line is
+  // probed or evicted in the same cycle.
+  assign fill_on_head = fill_seen_i[bank_of(
+      head.va, Cfg.banks
+  )] && (fill_set_i[bank_of(
+      head.va, Cfg.banks
+  )] == set_of(
+      head.va, Cfg.banks
+  ));
   assign resv_clear = (state_q == EXEC_DECIDE) ||
       (resv_valid_q && probe_ack_i && (probe_ack_line_i == resv_line_q)) ||
       (resv_valid_q && fill_seen_i[resv_bank_q] && (fill_set_i[resv_bank_q] == resv_set_q));
@@ -369,12 +403,12 @@ module csl_amo
       resv_bank_q  <= '0;
       resv_set_q   <= '0;
     end else begin
-      if (resv_set && !resv_clear) begin
-        resv_valid_q <= 1'b1;
+      if (resv_set) begin
+        resv_valid_q <= !fill_on_head;
         resv_line_q  <= head_line;
         resv_bank_q  <= bank_of(head.va, map_count);
         resv_set_q   <= set_of(head.va, map_count);
-      end else if (resv_set || resv_clear) begin
+      end else if (resv_clear) begin
         resv_valid_q <= 1'b0;
       end
     end
@@ -382,7 +416,8 @@ module csl_amo
 
   // Drive the unit outputs
   assign write_ack_taken_o = sc_ack_pending_q && write_ack_i;
-  assign barrier_valid_o = (state_q == EXEC_BARRIER) && older_left;
+  assign barrier_valid_o = (state_q == EXEC_BARRIER) && older_left && address_known &&
+      !exception_known;
   assign mshr_query_line_o = head_line;
   assign read_block_valid_o = (state_q == EXEC_INVAL) || (state_q == EXEC_INVAL_WAIT) ||
       (state_q == EXEC_AMO) || (state_q == EXEC_RESP);
@@ -393,6 +428,13 @@ module csl_amo
   assign inval_o.line = head_line;
   assign inval_o.alias_bits = alias_q;
   assign snoop_line_o = head_line;
+
+  // Hold younger loads from the success decision of an SC until it completes, so that its
+  // own LQ search squashes them. The head is the oldest record, so its bound comes first.
+  assign sc_hold = head_valid && (head.op == MEM_SC) &&
+      ((state_q == EXEC_WRITE) || ((state_q == EXEC_DONE) && (value_q == '0)));
+  assign order_hold_valid_o = sc_hold || queue_hold_valid;
+  assign order_hold_lq_id_o = sc_hold ? head.lq_id : queue_hold_lq_id;
   assign sc_done_sq_id_o = head.sq_id;
   assign sc_done_success_o = sc_success;
 
@@ -425,12 +467,12 @@ module csl_amo
   assign redispatch_o.sq_id = head.sq_id;
   assign redispatch_o.skip_stb1 = 1'b0;
 
-  // Complete exceptions first, then the head
-  assign exc_taken = exc_valid && complete_ready_i;
+  // Complete the head first, so that its stated bound holds, then exceptions
+  assign exc_taken = exc_valid && complete_ready_i && (state_q != EXEC_DONE);
 
   always_comb begin
     complete_valid_o = exc_valid || (state_q == EXEC_DONE);
-    if (exc_valid) begin
+    if (state_q != EXEC_DONE) begin
       complete_o = exc_slot;
     end else begin
       complete_o = '0;

@@ -92,7 +92,9 @@ module tb_csl_mshr;
       .wake_o            (wake),
       .mshr_freed_o      (mshr_freed),
       .bank_map_i        (MAP_FULL),
-      .idle_o            ()
+      .idle_o            (),
+      .line_query_i      ('0),
+      .line_open_o       ()
   );
 
   always #5 clk = ~clk;

@@ -49,6 +49,9 @@ module tb_stb2_env
   sq_id_t visible_sq_id;
   logic empty;
   logic flush_valid;
+  logic sc_done_valid;
+  sq_id_t sc_done_sq_id;
+  logic sc_done_success;
   csl_flush_t flush;
 
   csl_stb2 #(
@@ -86,7 +89,10 @@ module tb_stb2_env
       .flush_valid_i     (flush_valid),
       .flush_i           (flush),
       .bank_map_i        (MAP_FULL),
-      .replay_hold_i     (1'b0)
+      .replay_hold_i     (1'b0),
+      .sc_done_valid_i   (sc_done_valid),
+      .sc_done_sq_id_i   (sc_done_sq_id),
+      .sc_done_success_i (sc_done_success)
   );
 
   // Model state
@@ -266,6 +272,9 @@ module tb_stb2_env
     wb_ready = '0;
     flush_valid = 1'b0;
     flush = '0;
+    sc_done_valid = 1'b0;
+    sc_done_sq_id = '0;
+    sc_done_success = 1'b0;
   endfunction
 
   // Switch speculative store bypass now and then
@@ -361,7 +370,9 @@ module tb_stb2_env
       if (!stores.exists(seq)) break;
       if (!stores[seq].completed || stores[seq].has_fault()) break;
       if (stores[seq].complete_cycle >= now) break;
+      if (stores[seq].sc && count > 0) break;
       count++;
+      if (stores[seq].sc) break;
     end
     return count;
   endfunction
@@ -397,6 +408,15 @@ module tb_stb2_env
     commit_count = 0;
     if (chance(p_commit)) commit_count = $urandom_range(committable(), 0);
     commit_stores = COMMIT_STORES'(commit_count);
+
+    // Decide an SC as it commits, which is the latest the atomics unit can
+    for (int step = 0; step < commit_count; step++) begin
+      if (stores[commit_seq+step].sc) begin
+        sc_done_valid   = 1'b1;
+        sc_done_sq_id   = id_of(commit_seq + step);
+        sc_done_success = chance(50);
+      end
+    end
 
     // Flush on an exception at the commit point, or at random
     flush_seq = -1;
@@ -883,6 +903,7 @@ module tb_stb2_env
     bit go[COMMIT_STORES];
     logic [SLICES-1:0] targets[COMMIT_STORES];
     logic [SLICES-1:0] expect_wb;
+    bit sc_slot[COMMIT_STORES];
     int found;
 
     found = 0;
@@ -900,13 +921,20 @@ module tb_stb2_env
     for (int slot = 0; slot < COMMIT_STORES; slot++) begin
       go[slot] = 1'b0;
       targets[slot] = '0;
+      sc_slot[slot] = 1'b0;
       if (slot < found) begin
         tb_store store;
         store = stores[seq_of_slot[slot]];
         targets[slot] = SLICES'(1) << bank_of_va(store.va[part_of_slot[slot]]);
-        go[slot] = store.committed && drain_ready &&
+        if (store.sc && !store.sc_success) targets[slot] = '0;
+        sc_slot[slot] = store.sc;
+        go[slot] = store.committed && (drain_ready || store.sc) &&
             ((targets[slot] & ~wb_ready) == '0) && (slot == 0 || go[0]) &&
-            (slot == 0 || (targets[0] & targets[slot]) == '0);
+            (slot == 0 || (targets[0] & targets[slot]) == '0) &&
+            (slot == 0 || (!sc_slot[0] && !store.sc));
+        if (store.sc && drain_valid[slot]) begin
+          fail($sformatf("drain slot %0d offers SC %0d", slot, store.seq));
+        end
         if (drain_valid[slot] && (!store.committed || drain[slot] != record_of(
                 store, part_of_slot[slot]
             ))) begin
@@ -917,7 +945,7 @@ module tb_stb2_env
       end
       if (slot >= found && drain_valid[slot])
         fail($sformatf("drain slot %0d offers nothing", slot));
-      if ((drain_valid[slot] && drain_ready) != go[slot]) begin
+      if (!sc_slot[slot] && (drain_valid[slot] && drain_ready) != go[slot]) begin
         fail($sformatf(
              "drain slot %0d fire %0d, expected %0d",
              slot,
@@ -935,7 +963,7 @@ module tb_stb2_env
         int bank;
         store = stores[seq_of_slot[slot]];
         bank  = bank_of_va(store.va[part_of_slot[slot]]);
-        if (wb[bank] != record_of(store, part_of_slot[slot])) begin
+        if (targets[slot] != '0 && wb[bank] != record_of(store, part_of_slot[slot])) begin
           fail($sformatf("write buffer %0d carries the wrong record for store %0d", bank, store.seq
                ));
         end
@@ -1057,6 +1085,9 @@ module tb_stb2_env
         fail("commit of a store that has not completed");
       end
       stores[commit_seq].committed = 1'b1;
+      if (sc_done_valid && sc_done_sq_id == id_of(commit_seq)) begin
+        stores[commit_seq].sc_success = sc_done_success;
+      end
       commit_seq++;
       n_committed++;
     end
@@ -1097,6 +1128,7 @@ module tb_stb2_env
           store.lq_id = random_lq_id();
           store.nfs = chance(30);
           store.skip_stb1 = chance(10);
+          store.sc = dispatch.slot[slot].op == MEM_SC;
           shape_store(store, random_va());
           stores[tail_seq] = store;
           if (tail_seq > 0 && id_of(tail_seq) [SQ_IDX_W-1:0] == '0) n_wraps++;
@@ -1346,6 +1378,7 @@ module tb_stb2_env
   task automatic directed_high_pa(va_t base);
     localparam pa_t HighPa = pa_t'(1) << (PA_W - 1);
     tb_store fourth;
+    tb_store sc_store;
     va_t va;
     va_t other;
     int slot;
@@ -1376,14 +1409,21 @@ module tb_stb2_env
       end_cycle();
     end
 
-    // Commit the last two stores and let them leave
+    // Commit the last two stores and let them leave, the SC alone first
+    sc_store = stores[2];
     begin_cycle();
-    commit_stores = 2'd2;
+    commit_stores   = 2'd2;
+    sc_done_valid   = 1'b1;
+    sc_done_sq_id   = id_of(2);
+    sc_done_success = 1'b1;
     end_cycle();
-    begin_cycle();
-    drain_ready = 1'b1;
-    wb_ready = '1;
-    end_cycle();
+    for (int cycle = 0; cycle < 2; cycle++) begin
+      begin_cycle();
+      drain_ready = 1'b1;
+      wb_ready = '1;
+      end_cycle();
+    end
+    if (sc_store.left_cycle[0] != now - 1) fail("directed SC did not leave alone");
     if (fourth.left_cycle[0] != now) fail("directed store with PA bit 55 did not leave");
 
     // Load the same granule with and without PA bit 55
