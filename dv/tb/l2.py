@@ -428,7 +428,7 @@ class L2Model(Component):
             if self.scoreboard is not None:
                 self.scoreboard.check_write(request.line, data, request.mask)
             self.memory.write_masked(request.line, data, request.mask)
-            self.write_log.append((self.env.cycle, request.line, request.mask))
+            self.write_log.append((self.env.cycle, request.line, request.mask, data))
             error = False
             if self.ack_error_next > 0 or self.rng.random() < self.config.ack_error_rate:
                 error = True
@@ -490,6 +490,7 @@ class L2Model(Component):
             self._emit("fill", response.line, response.alias, response.error)
         elif response.op == L2_WRITE_ACK:
             self.stats["write_acks"] += 1
+            self._emit("write_ack", response.line, response.error)
         elif response.op == L2_PROBE:
             self.probes_out.append(response)
             self._emit("probe", response.line, response.alias)
