@@ -237,6 +237,19 @@ class CoreModel(Component):
             f"({rate:.3f} loads per cycle)"
         )
 
+    def set_banks(self, banks):
+        """Issue on the ports of another bank map from now on.
+
+        A µop already offered on a port stays there until it is accepted,
+        because a valid/ready sender may not withdraw an offer.
+        """
+        self.config.banks = banks
+        offered = {id(uop) for uop in self.ports if uop is not None}
+        for uop in self.window[: self.dispatch_ptr]:
+            if uop.state == DISPATCHED and not uop.any_port and id(uop) not in offered:
+                uop.port = bank_of(uop.op.va, banks)
+                uop.pred_bank = uop.port
+
     # Reset
     def reset(self):
         """Drop every µop in flight; the stream restarts at the oldest unretired op."""
@@ -603,7 +616,7 @@ class CoreModel(Component):
             bank = bank_of(uop.op.va, self.config.banks)
             uop.port = bank
             if self.rng.random() < self.config.mispredict:
-                uop.port = self.rng.choice([p for p in range(SLICES) if p != bank])
+                uop.port = self.rng.choice([p for p in range(self.config.banks) if p != bank])
                 self.stats["mispredicts"] += 1
             if self.port_filter is not None:
                 uop.port = self.port_filter(self, uop, uop.port)
