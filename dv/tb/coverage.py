@@ -40,9 +40,7 @@ FORWARD_CASES = [
 
 # Corner cases of the requirements that this release cannot reach from its ports
 UNREACHABLE = [
-    "invalidation of a performed, unretired load during a switch to TSO (no mode-switch register)",
-    "bank fence with a fill in flight (no bank configuration register)",
-    "LR/SC across a mode switch (no LR/SC and no mode switch)",
+    "LR/SC across a mode switch (LR and SC are refused at dispatch)",
 ]
 
 
@@ -119,7 +117,27 @@ LITMUS_SHAPES = [
     litmus.two_plus_two_w(fenced=True),
     litmus.iriw(fenced=True),
 ]
-SWITCH_EVENTS = ["to_tso", "to_rvwmo", "ssbd_on", "ssbd_off", "switch_with_stores_pending", "invalidation_during_switch_to_tso"]
+SWITCH_EVENTS = [
+    "to_tso",
+    "to_rvwmo",
+    "ssbd_on",
+    "ssbd_off",
+    "switch_with_stores_pending",
+    "invalidation_during_switch_to_tso",
+    "switch_in_fenced_map",
+]
+FENCE_EVENTS = [
+    "to_two_banks",
+    "to_four_banks",
+    "fill_in_flight",
+    "all_mshrs_busy",
+    "issue_offered_at_fence",
+    "fill_during_fence",
+    "probe_during_fence",
+    "fence_during_switch",
+    "write_while_fencing",
+    "write_while_fencing_refused",
+]
 
 
 def outcome_text(outcome):
@@ -152,6 +170,11 @@ def sample_litmus(test, mode, role, outcome):
 
 @CoverPoint("top.switch.event", xf=lambda name: name, bins=SWITCH_EVENTS)
 def sample_switch(name):
+    pass
+
+
+@CoverPoint("top.fence.event", xf=lambda name: name, bins=FENCE_EVENTS)
+def sample_fence(name):
     pass
 
 
