@@ -14,19 +14,11 @@ from ..model.refmodel import LOAD, STORE, MemOp
 from . import coverage, streams
 from .core import PENDING, CoreConfig
 from .l2 import L2Config, RemoteStep, RemoteThread
+from .reconfig import MODE_ADDRESS, MODE_TSO, STATUS_TSO, Reconfigurer, check_write_log
 from .top_tests import STATUS, STATUS_DRAINED, cycles, make, register, start, until
 
 SEED = int(os.environ.get("CSL_SEED", "1"))
-
-STATUS_TSO = 1 << 0
-STATUS_SSBD = 1 << 1
-
-# Ordering-mode and SSBD register (MODE)
-MODE_ADDRESS = 0x018
-MODE_TSO = 1 << 0
-MODE_SSBD = 1 << 1
-
-SWITCH_TARGET = 32
+VARIANT = os.environ.get("CSL_VARIANT", "a")
 
 # Shapes, and the threads of each that this hart may run
 SHAPES = {
@@ -67,12 +59,11 @@ TESTS = [
     "mode_switch_during_litmus",
     "tso_switch_invalidation",
     "switch_time",
+    "bank_fence_during_litmus",
 ]
 
 KNOWN_FAILURES = {
-    "tso_switch_invalidation": "the test holds the older load of every round from the start, so the first switch "
-    "waits for stores dispatched behind the second round's held load, which cannot commit until that round "
-    "releases it, and the watchdog fires",
+    "bank_fence_during_litmus": "bank fencing is not built, so the BANKS write is refused",
 }
 
 VERDICTS = {name: litmus.Verdicts(test) for name, (test, _) in SHAPES.items()}
@@ -496,120 +487,11 @@ async def corr_hammer_tso(dut):
     await corr_hammer(dut, "corr_hammer_tso", TSO)
 
 
-# Mode and SSBD switches
+# Mode switches and bank fences under litmus traffic
 
 
-class Switch:
-    """One write of the mode register and what the ports showed of it."""
-
-    def __init__(self, harness, tso, ssbd):
-        self.tso = tso
-        self.ssbd = ssbd
-        self.accepted = None
-        self.older_stores = []
-        self.written_at = None
-        self.writes_needed = None
-        self.acked = None
-        self.shown = None
-
-    @property
-    def time(self):
-        return self.shown - max(self.accepted, self.acked)
-
-
-class Switcher:
-    """Writes the mode register, follows the older stores to their acknowledgement and polls STATUS."""
-
-    def __init__(self, harness):
-        self.harness = harness
-        self.switches = []
-        self.tso = False
-        self.ssbd = False
-        harness.env.cycle_hooks.append(self.tick)
-
-    def stores_in_flight(self):
-        core = self.harness.core
-        return [uop for uop in core.window if uop.state != PENDING and uop.op.is_store and not uop.is_fence]
-
-    async def switch(self, tso, ssbd):
-        harness = self.harness
-        record = Switch(harness, tso, ssbd)
-        access = harness.registers.write(MODE_ADDRESS, (MODE_TSO if tso else 0) | (MODE_SSBD if ssbd else 0))
-        await until(harness, lambda: access.issued is not None, 2000, "mode write")
-        record.accepted = access.issued
-        record.older_stores = self.stores_in_flight()
-        unwritten = set(harness.scoreboard.unwritten())
-        for uop in harness.core.retired_stores.values():
-            if set(harness.core.outcomes[uop.seq].pas) & unwritten:
-                record.older_stores.append(uop)
-        if tso != self.tso:
-            coverage.sample_switch("to_tso" if tso else "to_rvwmo")
-        if ssbd != self.ssbd:
-            coverage.sample_switch("ssbd_on" if ssbd else "ssbd_off")
-        if harness.scoreboard.unwritten() or self.stores_in_flight():
-            coverage.sample_switch("switch_with_stores_pending")
-        self.tso, self.ssbd = tso, ssbd
-        self.switches.append(record)
-        await until(harness, lambda: access.done, 2000, "mode write response")
-        if access.error:
-            raise AssertionError(f"the mode write at cycle {record.accepted} was refused")
-
-        # Poll STATUS as fast as the bus allows
-        want = (STATUS_TSO if tso else 0) | (STATUS_SSBD if ssbd else 0)
-        while True:
-            status = await register(harness, STATUS)
-            if status.rdata & (STATUS_TSO | STATUS_SSBD) == want:
-                record.shown = status.issued
-                break
-            if harness.env.cycle - record.accepted > 20000:
-                raise AssertionError(f"STATUS shows {status.rdata:#x} 20000 cycles after the mode write, {want:#x} expected")
-        await until(harness, lambda: record.acked is not None, 20000, "acknowledgement of the older stores")
-        harness.log.info(
-            "switch to %s, SSBD %s: written at %d, older stores acknowledged at %d, STATUS at %d, switch time %d cycles",
-            "TSO" if tso else "RVWMO",
-            "on" if ssbd else "off",
-            record.accepted,
-            record.acked,
-            record.shown,
-            record.time,
-        )
-        return record
-
-    def tick(self):
-        harness = self.harness
-        unwritten = set(harness.scoreboard.unwritten())
-        for record in self.switches:
-            if record.acked is not None:
-                continue
-            if record.writes_needed is None:
-                committed = all(uop.seq in harness.core.retired_stores for uop in record.older_stores)
-                pas = {pa for uop in record.older_stores for pa in harness.core.outcomes[uop.seq].pas}
-                if committed and not pas & unwritten:
-                    record.writes_needed = harness.l2.stats["writes"]
-            if record.writes_needed is not None and harness.l2.stats["write_acks"] >= record.writes_needed:
-                record.acked = harness.env.cycle
-
-    def mode_at(self, cycle):
-        """The mode selected at a dispatch cycle."""
-        tso = False
-        for record in self.switches:
-            if record.accepted <= cycle:
-                tso = record.tso
-        return tso
-
-
-def report_switch_times(harness, switches):
-    times = [record.time for record in switches]
-    harness.log.info("switch times over %d switches: max %d, mean %.1f cycles, target %d", len(times), max(times), sum(times) / len(times), SWITCH_TARGET)
-    late = [record for record in switches if record.time > SWITCH_TARGET]
-    if late:
-        raise AssertionError(f"{len(late)} switches took longer than {SWITCH_TARGET} cycles, the longest {max(times)}")
-
-
-@cocotb.test()
-async def mode_switch_during_litmus(dut):
-    """Mode switches and SSBD toggles at random points of a mixed litmus run."""
-    name = "mode_switch_during_litmus"
+async def reconfigured_litmus(dut, name, fences):
+    """Mixed litmus instances while MODE, and BANKS if asked, are written at random points."""
     rng = random.Random(seed_of(name))
     run = LitmusRun(rng, ["mp", "sb", "lb", "corr", "two_plus_two_w", "iriw"], 200)
     l2, core = bench_configs(rng)
@@ -619,65 +501,84 @@ async def mode_switch_during_litmus(dut):
             harness.memory.write(pa, instance.sizes[loc], 0)
     observer = Observer(harness, run)
     dispatched = {}
-    harness.core.listeners.append(
-        lambda event, uop, detail: dispatched.__setitem__(uop.seq, max(e[1] for e in uop.history if e[0] == "dispatch"))
-        if event == "commit" and uop.seq is not None
-        else None
-    )
-    switcher = Switcher(harness)
+
+    def on_core(event, uop, detail):
+        if event == "commit" and uop.seq is not None:
+            dispatched[uop.seq] = uop.dispatch_cycle
+
+    harness.core.listeners.append(on_core)
+    reconf = Reconfigurer(harness, VARIANT)
     await start(dut, harness)
     await enter_mode(harness, RVWMO)
-    while not observer.done():
-        await cycles(harness, rng.randint(30, 300))
-        tso, ssbd = switcher.tso, switcher.ssbd
-        if rng.random() < 0.6:
-            tso = not tso
-        else:
-            ssbd = not ssbd
-        await switcher.switch(tso, ssbd)
-    await until(harness, observer.done, 400000, "end of the litmus run")
+    harness.log.info("%s: %d instances, %d hart ops, L2 latency %d, seed %d", name, len(run.instances), len(run.program), l2.latency, SEED)
+    reconf.start(rng, observer.done, gaps=(30, 300), fences=fences)
+    await until(harness, lambda: observer.done() or not reconf.running(), 400000, "end of the litmus run")
+    await reconf.stop()
     await drained(harness)
 
-    # An instance is held to TSO only when every hart access was dispatched under TSO
+    # An instance is held to TSO only when every hart access was dispatched after a TSO write
     def mode_of(instance):
         seqs = [seq for seq, owner in run.owner.items() if owner is instance]
-        return TSO if all(switcher.mode_at(dispatched[seq]) for seq in seqs) else RVWMO
+        return TSO if all(reconf.mode_at(dispatched[seq]) for seq in seqs) else RVWMO
 
-    failures = judge(harness, run, mode_of, name)
-    harness.log.info("%s: %s", name, harness.summary())
+    failures = observer.unreadable + judge(harness, run, mode_of, name)
+    failures += check_write_log(harness)
+    harness.log.info("%s: %d MODE writes, %d BANKS writes, %s", name, len(reconf.switches), len(reconf.fences), harness.summary())
     coverage.export(name)
     if failures:
-        raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))
-    report_switch_times(harness, switcher.switches)
+        raise AssertionError(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+    reconf.finish()
+
+
+@cocotb.test()
+async def mode_switch_during_litmus(dut):
+    await reconfigured_litmus(dut, "mode_switch_during_litmus", fences=False)
+
+
+@cocotb.test()
+async def bank_fence_during_litmus(dut):
+    await reconfigured_litmus(dut, "bank_fence_during_litmus", fences=True)
 
 
 @cocotb.test()
 async def switch_time(dut):
-    """Switches after bursts of stores, with only loads dispatched until STATUS shows the new mode."""
+    """Twelve switches of mode and SSBD while a load and store stream runs."""
     name = "switch_time"
     rng = random.Random(seed_of(name))
     lines = streams.line_pool(rng, 24, span_pages=4)
-    program = streams.random_ops(rng, 400, lines, store_fraction=0.6, misaligned=0.0)
+    program = streams.random_ops(rng, 2400, lines, store_fraction=0.6, misaligned=0.0)
     l2, core = bench_configs(rng)
     core.check_values = True
     harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2)
-    switcher = Switcher(harness)
+    reconf = Reconfigurer(harness, VARIANT)
     await start(dut, harness)
     await enter_mode(harness, RVWMO)
     settings = [(True, False), (False, False), (True, True), (True, False), (False, True), (False, False)]
     for tso, ssbd in settings * 2:
-        await cycles(harness, rng.randint(20, 200))
-        await switcher.switch(tso, ssbd)
+        await cycles(harness, rng.randint(20, 100))
+        await reconf.switch(tso, ssbd)
+    if harness.core.done():
+        raise AssertionError("the stream retired before the last switch, so that switch ran without traffic")
     await until(harness, harness.core.done, 200000, "retirement of the program")
     await drained(harness)
     harness.check_memory()
     coverage.export(name)
-    report_switch_times(harness, switcher.switches)
+    reconf.finish()
 
 
 @cocotb.test()
 async def tso_switch_invalidation(dut):
-    """A probe hits a performed, unretired load while a switch to TSO waits for older stores."""
+    """A probe hits a performed, unretired load while a switch to TSO waits for older stores.
+
+    Each round runs the MP reader r0=y; r1=x with the load of y held back and
+    a few stores between the two loads, which therefore cannot commit. A
+    squash of the younger load leaves them in place. Once the younger
+    load of x has data, TSO is selected, and its switch waits for those
+    stores. The remote writer then writes x and y, and only then is the load
+    of y released. Outcome r0=1 r1=0 is forbidden under TSO. The core gets
+    each round's µops only once the previous round has switched back to
+    RVWMO, so no switch waits for stores behind a later round's held load.
+    """
     name = "tso_switch_invalidation"
     rng = random.Random(seed_of(name))
     rounds = 24
@@ -687,67 +588,107 @@ async def tso_switch_invalidation(dut):
     program = []
     plan = []
     for round_index in range(rounds):
-        x = base + 0x1000 * round_index + 8 * rng.randrange(8)
+        page = base + 0x1000 * round_index
+        x = page + 8 * rng.randrange(8)
         y = x + 64 * rng.randint(1, 8)
-        for _ in range(rng.randint(2, 6)):
-            program.append(MemOp(STORE, base + 0x1000 * round_index + 0x800 + 64 * rng.randrange(8), 8, rng.getrandbits(64)))
-        warm = len(program)
+        first = len(program)
         program.append(MemOp(LOAD, x, 8, is_unsigned=True))
         older = len(program)
         program.append(MemOp(LOAD, y, 8, is_unsigned=True))
+        stores = []
+        for _ in range(rng.randint(2, 6)):
+            stores.append(len(program))
+            program.append(MemOp(STORE, page + 0x800 + 64 * rng.randrange(8), 8, rng.getrandbits(64)))
         younger = len(program)
         program.append(MemOp(LOAD, x, 8, is_unsigned=True))
-        plan.append((x, y, warm, older, younger))
+        plan.append((x, y, first, older, younger, stores, len(program)))
     l2, core = bench_configs(rng)
     l2.latency = 30
     harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2)
+    entries = harness.core.stream
+    harness.core.stream = []
     for x, y, *_ in plan:
         harness.memory.write(x, 8, 0)
         harness.memory.write(y, 8, 0)
     held = {entry[3] for entry in plan}
     released = set()
     harness.core.issue_filter = lambda core, uop: uop.seq not in held or uop.seq in released
-    switcher = Switcher(harness)
+    reconf = Reconfigurer(harness, VARIANT)
     values = {}
     harness.core.listeners.append(
         lambda event, uop, detail: values.__setitem__(uop.seq, decode(uop.data, 8)) if event == "commit" and uop.is_load else None
     )
 
-    def performed(seq):
-        uop = harness.core._find_seq(seq)
-        return uop is not None and uop.data is not None
+    def find(seq):
+        return harness.core._find_seq(seq)
 
     await start(dut, harness)
     await enter_mode(harness, RVWMO)
     histogram = collections.Counter()
     failures = []
-    for x, y, warm, older, younger in plan:
-        # Let the younger load perform, then start the switch and the remote writes together
-        await until(harness, lambda: performed(younger), 20000, "younger load data")
-        count = len(switcher.switches)
-        task = cocotb.start_soon(switcher.switch(True, False))
-        await until(harness, lambda: len(switcher.switches) > count or task.done(), 2000, "mode write")
+    reached = 0
+    squashed = 0
+    for x, y, first, older, younger, stores, end in plan:
+        harness.core.stream.extend(entries[first:end])
+
+        # Start the switch once the younger load has data and the round's stores are dispatched
+        def ready():
+            load = find(younger)
+            return load is not None and load.data is not None and all(find(seq) is not None and find(seq).state != PENDING for seq in stores)
+
+        await until(harness, ready, 20000, "younger load data")
+        count = len(reconf.switches)
+        task = cocotb.start_soon(reconf.switch(True, False))
+        await until(harness, lambda: len(reconf.switches) > count or task.done(), 4000, "MODE write")
         if task.done():
             task.result()
-        record = switcher.switches[-1]
+        record = reconf.switches[-1]
+
+        # Write x, then y, while the switch waits for the stores behind the held load
         steps = [RemoteStep("W", x, 8, pattern(1, 8)), RemoteStep("W", y, 8, pattern(1, 8))]
         writer = harness.l2.add_thread(RemoteThread(steps, harness.env.cycle))
         await until(harness, lambda: writer.done, 20000, "remote writes")
+        probed = writer.performed[0][0]
+        load = find(younger)
+        had_data = any(event[0] == "data" and event[1] < probed for event in load.history)
+        pending = record.shown is None or record.last_old is not None and record.last_old >= probed
+        pending = pending and load.commit_cycle is None
+        if had_data and pending:
+            reached += 1
+            coverage.sample_switch("invalidation_during_switch_to_tso")
+        harness.log.info(
+            "round x=%#x: MODE write at cycle %d, x probed at cycle %d, STATUS shows TSO at %s, younger load data at %s",
+            x,
+            record.accepted,
+            probed,
+            record.shown,
+            [event[1] for event in load.history if event[0] == "data"],
+        )
+        if any(event[0] == "redispatch" and event[1] >= probed - 8 for event in load.history):
+            squashed += 1
         released.add(older)
         await task
-        if writer.performed[0][0] <= max(record.shown, record.acked):
-            coverage.sample_switch("invalidation_during_switch_to_tso")
         await until(harness, lambda: younger in values, 20000, "retirement of both loads")
         outcome = test.outcome({"r0": values[older], "r1": values[younger]})
         histogram[outcome] += 1
         verdict = verdicts.check(outcome, TSO)
         if verdict is not None:
             failures.append(f"round with x={x:#x} y={y:#x}: {format_outcome(outcome)} is {verdict}")
-        await switcher.switch(False, False)
+        await reconf.switch(False, False)
     for outcome, count in sorted(histogram.items()):
         harness.log.info("    %-20s %5d", format_outcome(outcome), count)
+    harness.log.info(
+        "%s: %d of %d rounds probed x while the younger load had data and the switch to TSO was pending, "
+        "%d of them redispatched the younger load",
+        name,
+        reached,
+        rounds,
+        squashed,
+    )
     await drained(harness)
     coverage.export(name)
     if failures:
         raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))
-    report_switch_times(harness, switcher.switches)
+    reconf.finish()
+    if reached < rounds // 2:
+        raise AssertionError(f"only {reached} of {rounds} rounds probed a performed load during a switch to TSO")
