@@ -1,5 +1,6 @@
 # Spike programs and generated streams on the top level
 
+import os
 import pathlib
 import random
 
@@ -10,10 +11,15 @@ from ..spike import flow, generate
 from . import streams
 from .core import CoreConfig
 from .l2 import L2Config
-from .top_tests import make, run_program
+from .reconfig import Reconfigurer
+from .top_tests import drain, finish, make, run_program, start, until
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 PROGRAMS = flow.program_names()
+VARIANT = os.environ.get("CSL_VARIANT", "a")
+
+# Programs that also run with MODE writes, and with MODE and BANKS writes, at random points
+RECONFIGURED = ["list", "misaligned"]
 WRONG_PATH_RATE = 0.02
 
 # Loads of in-flight stores that a program with store-to-load reuse must produce
@@ -48,10 +54,14 @@ def report_forwarding(harness, name, minimum):
         raise AssertionError(f"{name}: only {len(needed)} loads read an in-flight store, at least {minimum} expected")
 
 
-async def program_case(dut, name):
-    """Run one Spike program and compare its loads and the final memory with Spike."""
+async def program_case(dut, name, changes=None):
+    """Run one Spike program and compare its loads and the final memory with Spike.
+
+    changes is None, "modes" for MODE writes at random points, or "fences" for
+    MODE and BANKS writes.
+    """
     stream = flow.load_stream(name)
-    seed = 100 + PROGRAMS.index(name)
+    seed = 100 + PROGRAMS.index(name) + (0 if changes is None else 50 if changes == "modes" else 90)
     rng = random.Random(seed)
     ops = stream.ops
     lines = sorted({op.va & ~(streams.LINE - 1) for op in ops})
@@ -68,8 +78,22 @@ async def program_case(dut, name):
                 f"Spike {stream.values[index]:#x}"
             )
 
-    await run_program(dut, harness, f"spike_{name}")
-    report_forwarding(harness, name, FORWARDING_MINIMUM.get(name, 0))
+    title = f"spike_{name}" if changes is None else f"spike_{name}_{'switching' if changes == 'modes' else 'fencing'}"
+    if changes is None:
+        await run_program(dut, harness, title)
+        report_forwarding(harness, name, FORWARDING_MINIMUM.get(name, 0))
+    else:
+        reconf = Reconfigurer(harness, VARIANT)
+        await start(dut, harness)
+        reconf.start(rng, harness.core.done, gaps=(30, 250), fences=changes == "fences")
+        await until(harness, lambda: harness.core.done() or not reconf.running(), 400000, "retirement of the program")
+        await reconf.stop()
+        harness.log.info("%s: %d MODE writes and %d BANKS writes", title, len(reconf.switches), len(reconf.fences))
+        if not reconf.switches or changes == "fences" and len({record.fenced for record in reconf.fences}) < 2:
+            raise AssertionError(f"{title}: the program retired before a change of each kind")
+        await drain(harness)
+        reconf.finish()
+        finish(harness, title)
 
     # Compare the L2 memory with Spike's final memory
     wrong = [(a, v, harness.memory.read_byte(a)) for a, v in stream.final_bytes() if harness.memory.read_byte(a) != v]
@@ -97,11 +121,25 @@ def named_test(name, body, argument):
     return cocotb.test()(case)
 
 
+def changed_test(name, program, changes):
+    async def case(dut):
+        await program_case(dut, program, changes)
+
+    case.__name__ = case.__qualname__ = name
+    return cocotb.test()(case)
+
+
 # Register one cocotb test per program and per generated seed
 CASES = [f"spike_{name}" for name in PROGRAMS] + [f"generated_{seed}" for seed in generate.SEEDS]
 for _name in PROGRAMS:
     globals()[f"spike_{_name}"] = named_test(f"spike_{_name}", program_case, _name)
 for _seed in generate.SEEDS:
     globals()[f"generated_{_seed}"] = named_test(f"generated_{_seed}", generated_case, _seed)
+for _name in RECONFIGURED:
+    globals()[f"spike_{_name}_switching"] = changed_test(f"spike_{_name}_switching", _name, "modes")
+    globals()[f"spike_{_name}_fencing"] = changed_test(f"spike_{_name}_fencing", _name, "fences")
 
-TESTS = CASES
+SWITCHING = [f"spike_{name}_switching" for name in RECONFIGURED]
+FENCING = [f"spike_{name}_fencing" for name in RECONFIGURED]
+TESTS = CASES + SWITCHING + FENCING
+KNOWN_FAILURES = {name: "bank fencing is not built, so the BANKS write is refused" for name in FENCING}
