@@ -451,45 +451,132 @@ started in RVWMO.
        3,000 cycles
    * - mode_switch_during_litmus
      - all shapes
-     - 200 mixed instances while the mode register is written at random
-       points, toggling TSO or SSBD. An instance is held to TSO when every
-       one of its hart accesses was last dispatched while TSO was selected,
-       and to RVWMO otherwise
+     - 200 mixed instances while MODE is written at random points, toggling
+       TSO or SSBD. An instance is held to TSO when every one of its hart
+       accesses was last dispatched after a write that selected TSO, and to
+       RVWMO otherwise
    * - tso_switch_invalidation
      - reader
-     - MP reader ``r0=y; r1=x`` with x cached and the load of y held back.
-       Once the load of x has data, TSO is selected while older stores are
-       still in the drain, and the remote writer writes x and then y. The
-       load of y is then released. Outcome ``r0=1 r1=0`` is forbidden
+     - 24 rounds of the MP reader ``r0=y; r1=x`` with the load of y held
+       back and two to six stores between the loads, so that the stores
+       cannot commit. Once the younger load of x has data, TSO is selected,
+       and its switch waits for those stores. The remote writer then writes
+       x and y, and only then is the load of y released. Outcome
+       ``r0=1 r1=0`` is forbidden, and at least half of the rounds must
+       probe x while the younger load has data and STATUS still shows the
+       switch pending. The core receives each round's µops only after the
+       previous round has switched back to RVWMO, so no switch waits for a
+       store behind a later round's held load
    * - switch_time
      - random stream
-     - Twelve switches of mode and SSBD during a load and store stream,
-       whose load values and final memory are checked
+     - Twelve switches of mode and SSBD during a 2,400-access load and
+       store stream, whose load values and final memory are checked
+   * - bank_fence_during_litmus
+     - all shapes
+     - As mode_switch_during_litmus, with BANKS also written at random
+       points, fencing to two banks and back
 
-The switch time is measured at the ports for every switch. It runs from the
-later of the mode write's acceptance and the WRITE_ACK that acknowledges the
-last store dispatched before that acceptance, to the first STATUS read that
-shows the new mode and SSBD setting. STATUS is read every other cycle, so
-the figure is at most one cycle late. The target is 32 cycles, and a longer
-switch fails the test.
+Switch time
+~~~~~~~~~~~
 
-.. list-table:: Litmus tests that fail on this release
+Every MODE write in these tests and in the reconfiguration tests below is
+measured at the ports. The stores older than the switch are the committed
+stores whose last dispatch was in the cycle of the write or earlier. A store
+removed by a flush and dispatched again later is younger, as the rule for
+flushes on the Interface page requires. The testbench finds the WRITE that
+carried each store from the write log, which it matches with the committed
+stores of each line as described under Reconfiguration tests, and takes that
+WRITE's acknowledgement, since acknowledgements come in order. When equal
+stores leave the match open, it keeps the earliest WRITE that may carry the
+store and the first that certainly does, and the checks below use whichever
+of the two makes a failure certain.
+
+*d* is the later of the write's cycle and the last such WRITE_ACK. STATUS
+is read every other cycle until it shows the new TSO and SSBD values with
+SWITCHING clear. The test fails when a read shows the new values in cycle
+*d* or earlier, when a read in cycle *d* + 32 or later has not shown the
+end, and when a read between the write and the end shows the old values
+without SWITCHING. The figure printed for each switch is the first read
+that shows the end, minus *d*.
+
+Reconfiguration tests
+---------------------
+
+The bank fence tests are in ``dv/tb/reconf_tests.py``. Every fence is
+checked at the ports: the BANKS write must be accepted without error,
+``issue_ready_o`` must be low in every cycle from the one after the write
+to the last STATUS read that shows FENCING, STATUS bits 11:8 must show the
+new active banks (0x3 for variant A, 0x5 for variant B, 0xF for the full
+map) and BANKS must read back the value written. From the write on, the
+core offers new µops on the ports of the new map (VA[6] in the fenced map).
+A µop already offered on port 2 or 3 stays offered, because a valid/ready
+sender may not withdraw it. Load values, faults and the final memory are
+compared with the reference model as in every test, and the L2 write log
+is matched with the committed stores: every WRITE of a line must carry the
+merged bytes of the next run of that line's stores in program order, and
+every store must be carried exactly once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and pass condition
+   * - fence_with_fill_in_flight
+     - 1,600 random accesses to 48 lines. Six times, the L2 holds back the
+       next FILLs, BANKS is written while one is held, and the FILLs are
+       released 20 to 60 cycles later. FENCING must stay set until the last
+       held FILL has been taken
+   * - fence_time
+     - Eight bursts of loads to 48 fresh lines with stores and loads of
+       some of them, against a 20-cycle L2 that accepts a request every
+       cycle. Each burst fences in the other direction once 16 READs are
+       outstanding at the L2. Prints the worst fence time in each
+       direction and fails above 3,000 cycles or without a fence in each
+       direction with all 16 MSHRs busy
+   * - fence_write_refused
+     - Four fences during bursts of misses. Before each, a write of the map
+       in force must be answered without error and leave FENCING clear.
+       During each, a second BANKS write while FENCING is set must be
+       refused with ``error`` = 1 and leave BANKS and the map as the first
+       write set them
+   * - fence_under_traffic
+     - 2,500 random accesses to 40 lines with a remote agent writing bytes
+       the hart never touches, while MODE and BANKS are written at random
+       points. Needs a fence in each direction
+
+The Spike programs list and misaligned also run with MODE writes at random
+points (``spike_<program>_switching`` in
+``dv/tb/spike_tests.py``) and with MODE and BANKS writes
+(``spike_<program>_fencing``). Every load must return Spike's value and the
+final memory must match Spike's.
+
+The fence time is measured from the cycle in which the BANKS write is
+accepted to the first STATUS read that shows FENCING clear. A test fails
+when a STATUS read in cycle *t* + 3,000 or later still shows FENCING.
+
+.. list-table:: Reconfiguration tests that fail on this release
    :header-rows: 1
    :widths: 35 65
 
    * - Test
      - Reason
-   * - tso_switch_invalidation
-     - A testbench fault: the test holds the older load of every round from
-       the start, so the first switch waits for stores dispatched behind the
-       second round's held load, and the watchdog fires
+   * - fence_with_fill_in_flight, fence_time, fence_write_refused,
+       fence_under_traffic, bank_fence_during_litmus,
+       spike_<program>_fencing
+     - Bank fencing is not built, so the BANKS write is refused with an
+       error
 
 The cover points ``top.litmus.<shape>.<mode>`` have one bin for each outcome
 that the model allows for that shape and mode, and ``top.litmus.hart_thread``
 one bin for each thread the hart can run. ``top.switch.event`` records
 switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
-pending, and a probe that invalidates a performed, unretired load during a
-switch to TSO.
+pending, a switch in the fenced map, and a probe that invalidates a
+performed, unretired load during a switch to TSO. ``top.fence.event``
+records fences to two and to four banks, a fence written with a READ in
+flight and with 16 READs in flight, a µop offered at the fence, a FILL and
+a probe taken during a fence, a fence written while a switch is pending,
+and a second BANKS write during a fence, refused.
 
 Directed tests
 --------------
@@ -584,15 +671,13 @@ cover point that records them.
        ``reroute_at_redispatch_flush`` of top.forward.case
    * - An invalidation hitting a performed, unretired load during a switch
        to TSO
-     - Aimed at by tso_switch_invalidation, bin
-       ``invalidation_during_switch_to_tso`` of top.switch.event. Not
-       reached, because this release has no ordering-mode register
+     - tso_switch_invalidation, bin ``invalidation_during_switch_to_tso``
+       of top.switch.event
    * - A bank fence with a fill in flight
-     - Not reachable, because this release has no bank configuration
-       register
+     - fence_with_fill_in_flight, bin ``fill_in_flight`` of
+       top.fence.event. Not reached while bank fencing is not built
    * - LR/SC across a mode switch
-     - Not reachable, because this release has neither LR/SC nor a mode
-       switch
+     - Not reachable, because this release refuses LR and SC at dispatch
 
 Running
 -------
