@@ -64,8 +64,6 @@ async def fence_with_fill_in_flight(dut):
     reconf = Reconfigurer(harness, VARIANT)
     hold = {"on": False}
     harness.l2.hold_response = lambda response: hold["on"] and response.op == L2_FILL
-    sent = []
-    harness.l2.listeners.append(lambda event, *args: sent.append(harness.env.cycle) if event == "fill" else None)
     await start(dut, harness)
     await reconf.read_state()
 
@@ -87,27 +85,30 @@ async def fence_with_fill_in_flight(dut):
         if task.done():
             task.result()
         record = reconf.fences[-1]
-        held = sum(1 for r in harness.l2.responses if r.blocked)
+
+        # Note when each FILL held at the write is taken
+        taken = []
+        held = [response for response in harness.l2.responses if response.blocked]
+        for response in held:
+            response.on_sent = lambda response: taken.append(harness.env.cycle)
         await cycles(harness, rng.randint(20, 60))
         hold["on"] = False
         released = harness.env.cycle
         harness.l2.release_responses()
         await task
-        last_fill = max(cycle for cycle in sent if cycle >= released) if any(cycle >= released for cycle in sent) else None
+        await until(harness, lambda: len(taken) == len(held), 4000, "the held FILLs")
         harness.log.info(
-            "fence %d: %d FILLs held from before the write at cycle %d, released at %d, last sent at %s, FENCING clear at %d",
+            "fence %d: %d FILLs held at the write at cycle %d, released at %d, the last taken at %d, FENCING clear at %d",
             index,
-            held,
+            len(held),
             record.accepted,
             released,
-            last_fill,
+            max(taken),
             record.done,
         )
-        if last_fill is None:
-            reconf.failures.append(f"fence at cycle {record.accepted}: the held FILLs were never sent")
-        elif record.done <= last_fill:
+        if record.done <= max(taken):
             reconf.failures.append(
-                f"fence at cycle {record.accepted} ended (STATUS at cycle {record.done}) before the held FILL sent at cycle {last_fill}"
+                f"fence at cycle {record.accepted} ended (STATUS at cycle {record.done}) before the held FILL taken at cycle {max(taken)}"
             )
     if len(reconf.fences) < 4:
         raise AssertionError(f"only {len(reconf.fences)} fences with a held FILL before the program retired")
