@@ -125,6 +125,7 @@ SWITCH_EVENTS = [
     "switch_with_stores_pending",
     "invalidation_during_switch_to_tso",
     "switch_in_fenced_map",
+    "write_while_pending",
 ]
 FENCE_EVENTS = [
     "to_two_banks",
