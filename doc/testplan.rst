@@ -544,6 +544,13 @@ every store must be carried exactly once.
      - 2,500 random accesses to 40 lines with a remote agent writing bytes
        the hart never touches, while MODE and BANKS are written at random
        points. Needs a fence in each direction
+   * - switch_while_pending
+     - Eight pairs of MODE writes during a 2,000-access stream. The L2
+       holds every WRITE_ACK from before the first write of a pair until
+       after the second, so the first switch is still pending when the
+       second write moves the point. STATUS must show SWITCHING from the
+       first write until the second switch ends, must never show the end
+       of the first, and the second is timed as above
 
 The Spike programs list and misaligned also run with MODE writes at random
 points (``spike_<program>_switching`` in
@@ -571,8 +578,9 @@ The cover points ``top.litmus.<shape>.<mode>`` have one bin for each outcome
 that the model allows for that shape and mode, and ``top.litmus.hart_thread``
 one bin for each thread the hart can run. ``top.switch.event`` records
 switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
-pending, a switch in the fenced map, and a probe that invalidates a
-performed, unretired load during a switch to TSO. ``top.fence.event``
+pending, a switch in the fenced map, a MODE write while a switch is
+pending, and a probe that invalidates a performed, unretired load during a
+switch to TSO. ``top.fence.event``
 records fences to two and to four banks, a fence written with a READ in
 flight and with 16 READs in flight, a µop offered at the fence, a FILL and
 a probe taken during a fence, a fence written while a switch is pending,

@@ -10,22 +10,23 @@ from . import coverage, streams
 from .core import CoreConfig
 from .l2 import L2Config
 from .reconfig import BANKS_ADDRESS, BANKS_FENCED, FENCE_TARGET, STATUS_FENCING, Reconfigurer, check_write_log
-from .structs import L2_FILL
+from .structs import L2_FILL, L2_WRITE_ACK
 from .top_tests import STATUS, RemoteAgent, cycles, drain, finish, make, register, start, until
 
 SEED = int(os.environ.get("CSL_SEED", "1"))
 VARIANT = os.environ.get("CSL_VARIANT", "a")
 MSHRS = 16
 
-TESTS = [
+FENCE_TESTS = [
     "fence_with_fill_in_flight",
     "fence_time",
     "fence_write_refused",
     "fence_under_traffic",
 ]
+TESTS = FENCE_TESTS + ["switch_while_pending"]
 
 NOT_BUILT = "bank fencing is not built, so the BANKS write is refused with an error"
-KNOWN_FAILURES = {name: NOT_BUILT for name in TESTS}
+KNOWN_FAILURES = {name: NOT_BUILT for name in FENCE_TESTS}
 
 
 def reads_in_flight(harness):
@@ -220,4 +221,45 @@ async def fence_under_traffic(dut):
     if directions != {True, False}:
         raise AssertionError(f"the stream saw {len(reconf.fences)} fences, not one in each direction")
     coverage.sample_stats(harness)
+    await judge(harness, reconf, name)
+
+
+@cocotb.test()
+async def switch_while_pending(dut):
+    """A second MODE write while the L2 holds the WRITE_ACKs that the first switch waits for."""
+    name = "switch_while_pending"
+    rng = random.Random(SEED * 7919 + 5)
+    lines = streams.line_pool(rng, 24, span_pages=4)
+    program = streams.random_ops(rng, 2000, lines, store_fraction=0.5, misaligned=0.2)
+    harness = make(dut, rng.getrandbits(32), program, l2=L2Config(latency=20, request_ready=0.8))
+    reconf = Reconfigurer(harness, VARIANT)
+    hold = {"on": False}
+    harness.l2.hold_response = lambda response: hold["on"] and response.op == L2_WRITE_ACK
+    await start(dut, harness)
+    await reconf.read_state()
+    pairs = 0
+    while pairs < 8 and not harness.core.done():
+        await cycles(harness, rng.randint(20, 150))
+
+        # Hold the acknowledgements so that the first switch stays pending
+        hold["on"] = True
+        await until(harness, lambda: any(r.blocked for r in harness.l2.responses) or harness.core.done(), 4000, "a held WRITE_ACK")
+        if harness.core.done():
+            break
+        first = await reconf.write_mode(not reconf.tso, reconf.ssbd)
+        await reconf.follow(first, reads=rng.randint(1, 10))
+        if first.shown is not None:
+            raise AssertionError(f"the switch at cycle {first.accepted} ended while the L2 held its WRITE_ACKs")
+        if rng.random() < 0.5:
+            second = await reconf.write_mode(reconf.tso, not reconf.ssbd)
+        else:
+            second = await reconf.write_mode(not reconf.tso, reconf.ssbd)
+        await reconf.follow(second, reads=rng.randint(1, 10))
+        hold["on"] = False
+        harness.l2.release_responses()
+        await reconf.follow(second)
+        pairs += 1
+    harness.log.info("%s: %d MODE writes while a switch was pending", name, pairs)
+    if pairs < 8:
+        raise AssertionError(f"only {pairs} MODE writes while a switch was pending before the program retired")
     await judge(harness, reconf, name)

@@ -74,6 +74,7 @@ class Switch:
         self.earliest = None
         self.latest = None
         self.stores = 0
+        self.superseded = False
 
     def time(self):
         return self.shown - self.latest
@@ -144,6 +145,13 @@ class Reconfigurer:
 
     # Mode switches
     async def switch(self, tso, ssbd):
+        """Write MODE and follow the switch to its end."""
+        record = await self.write_mode(tso, ssbd)
+        await self.follow(record)
+        return record
+
+    async def write_mode(self, tso, ssbd):
+        """Write MODE; a switch still pending is taken over by this one."""
         harness = self.harness
         if self.tso is None:
             await self.read_state()
@@ -153,6 +161,9 @@ class Reconfigurer:
         if access.error:
             raise AssertionError(f"the MODE write at cycle {access.issued} was refused")
         record.accepted = access.issued
+        if self.switches and self.switches[-1].shown is None:
+            self.switches[-1].superseded = True
+            coverage.sample_switch("write_while_pending")
         self.switches.append(record)
         if tso != self.tso:
             coverage.sample_switch("to_tso" if tso else "to_rvwmo")
@@ -163,14 +174,20 @@ class Reconfigurer:
         if self.fenced:
             coverage.sample_switch("switch_in_fenced_map")
         self.tso, self.ssbd = tso, ssbd
+        return record
 
-        # Poll STATUS until it shows the new values with SWITCHING clear
+    async def follow(self, record, reads=None):
+        """Poll STATUS until it shows the switch's values with SWITCHING clear, or for reads reads."""
+        harness = self.harness
+        tso, ssbd = record.tso, record.ssbd
         want = (STATUS_TSO if tso else 0) | (STATUS_SSBD if ssbd else 0)
-        while True:
+        while reads is None or reads > 0:
+            if reads is not None:
+                reads -= 1
             status = await register(harness, STATUS)
             shown = status.rdata & (STATUS_TSO | STATUS_SSBD)
             switching = bool(status.rdata & STATUS_SWITCHING)
-            if shown == want and not switching:
+            if not switching and shown == want:
                 record.shown = status.issued
                 break
             record.last_old = status.issued
@@ -181,19 +198,16 @@ class Reconfigurer:
                 )
             if harness.env.cycle - record.accepted > 40000:
                 raise AssertionError(f"STATUS shows {status.rdata:#x} 40000 cycles after the MODE write, {want:#x} expected")
-        harness.log.info(
-            "MODE write at cycle %d: TSO %d SSBD %d shown at cycle %d",
-            record.accepted,
-            int(tso),
-            int(ssbd),
-            record.shown,
-        )
+        if record.shown is not None:
+            harness.log.info("MODE write at cycle %d: TSO %d SSBD %d shown at cycle %d", record.accepted, int(tso), int(ssbd), record.shown)
         return record
 
     def judge_switches(self):
         """Place each switch against the WRITE_ACK of its last older store, once every store has committed."""
         acks = self.acks
         for record in self.switches:
+            if record.superseded:
+                continue
             older = acks.older_than(record.accepted)
             record.stores = len(older)
             carried = [acks.carrying(seq) for seq in older]
@@ -224,7 +238,7 @@ class Reconfigurer:
         self.judge_switches()
         log = self.harness.log
         for record in self.switches:
-            if record.latest is None:
+            if record.latest is None or record.superseded:
                 continue
             note = "" if record.earliest == record.latest else f", WRITE_ACK between cycles {record.earliest} and {record.latest}"
             log.info(
@@ -238,7 +252,7 @@ class Reconfigurer:
                 record.shown,
                 record.time(),
             )
-        times = [record.time() for record in self.switches if record.latest is not None]
+        times = [record.time() for record in self.switches if record.latest is not None and not record.superseded]
         if times:
             log.info(
                 "switch time over %d switches: max %d, mean %.1f cycles after the last older WRITE_ACK, target %d",
