@@ -126,6 +126,7 @@ SWITCH_EVENTS = [
     "invalidation_during_switch_to_tso",
     "switch_in_fenced_map",
     "write_while_pending",
+    "point_moved_by_flush",
 ]
 FENCE_EVENTS = [
     "to_two_banks",
