@@ -579,8 +579,8 @@ that the model allows for that shape and mode, and ``top.litmus.hart_thread``
 one bin for each thread the hart can run. ``top.switch.event`` records
 switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
 pending, a switch in the fenced map, a MODE write while a switch is
-pending, and a probe that invalidates a performed, unretired load during a
-switch to TSO. ``top.fence.event``
+pending, a switch whose point a flush moved back, and a probe that
+invalidates a performed, unretired load during a switch to TSO. ``top.fence.event``
 records fences to two and to four banks, a fence written with a READ in
 flight and with 16 READs in flight, a µop offered at the fence, a FILL and
 a probe taken during a fence, a fence written while a switch is pending,

@@ -524,6 +524,7 @@ async def reconfigured_litmus(dut, name, fences):
     failures = observer.unreadable + judge(harness, run, mode_of, name)
     failures += check_write_log(harness)
     harness.log.info("%s: %d MODE writes, %d BANKS writes, %s", name, len(reconf.switches), len(reconf.fences), harness.summary())
+    reconf.report()
     coverage.export(name)
     if failures:
         raise AssertionError(f"{len(failures)} failures: " + "; ".join(failures[:6]))
@@ -562,6 +563,7 @@ async def switch_time(dut):
     await until(harness, harness.core.done, 200000, "retirement of the program")
     await drained(harness)
     harness.check_memory()
+    reconf.report()
     coverage.export(name)
     reconf.finish()
 
@@ -686,6 +688,7 @@ async def tso_switch_invalidation(dut):
         squashed,
     )
     await drained(harness)
+    reconf.report()
     coverage.export(name)
     if failures:
         raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))

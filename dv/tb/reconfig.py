@@ -31,6 +31,7 @@ class StoreAcks:
     def __init__(self, harness):
         self.harness = harness
         self.dispatched = {}
+        self.first_dispatched = {}
         self.ack_cycles = []
         self.carried = None
         self.failures = []
@@ -40,6 +41,7 @@ class StoreAcks:
     def on_core(self, event, uop, detail):
         if event == "commit" and uop.seq is not None and not uop.is_fence and uop.op.is_store:
             self.dispatched[uop.seq] = uop.dispatch_cycle
+            self.first_dispatched[uop.seq] = min(event[1] for event in uop.history if event[0] == "dispatch")
 
     def on_l2(self, event, *args):
         if event == "write_ack":
@@ -118,6 +120,7 @@ class Reconfigurer:
         self.watch_issue = False
         self.task = None
         self.stopping = False
+        self.reported = False
         harness.env.cycle_hooks.append(self.tick)
 
     def tick(self):
@@ -210,6 +213,8 @@ class Reconfigurer:
                 continue
             older = acks.older_than(record.accepted)
             record.stores = len(older)
+            if any(acks.first_dispatched[seq] <= record.accepted < cycle for seq, cycle in acks.dispatched.items()):
+                coverage.sample_switch("point_moved_by_flush")
             carried = [acks.carrying(seq) for seq in older]
             earliest = [acks.ack_of(first) for first, _ in carried]
             latest = [acks.ack_of(last) for _, last in carried]
@@ -408,10 +413,17 @@ class Reconfigurer:
         if self.task is not None:
             await self.task
 
-    def finish(self):
-        """Judge every switch and fence; call once every store has been acknowledged."""
+    def report(self):
+        """Judge and print every switch and fence once; call when every store has been acknowledged."""
+        if self.reported:
+            return
+        self.reported = True
         self.report_switches()
         self.report_fences()
+
+    def finish(self):
+        """Report, then fail on any reconfiguration failure."""
+        self.report()
         for text in self.failures[:8]:
             self.harness.log.error(text)
         if self.failures:

@@ -30,6 +30,7 @@ def judged(stores, acks, switches):
     harness = bench()
     reconf = Reconfigurer(harness)
     reconf.acks.dispatched = {seq: cycle for seq, (cycle, _) in stores.items()}
+    reconf.acks.first_dispatched = dict(reconf.acks.dispatched)
     reconf.acks.carried = {seq: (write, write) for seq, (_, write) in stores.items()}
     reconf.acks.ack_cycles = acks
     reconf.switches = switches
