@@ -127,6 +127,7 @@ SWITCH_EVENTS = [
     "switch_in_fenced_map",
     "write_while_pending",
     "point_moved_by_flush",
+    "probe_after_switch_to_rvwmo",
 ]
 FENCE_EVENTS = [
     "to_two_banks",
