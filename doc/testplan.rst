@@ -475,6 +475,16 @@ started in RVWMO.
      - all shapes
      - As mode_switch_during_litmus, with BANKS also written at random
        points, fencing to two banks and back
+   * - rvwmo_switch_keeps_tso
+     - reader
+     - 16 rounds of the MP reader ``r0=y; r1=x`` under TSO. The load of y
+       misses and its READ is held at the L2 port, so it is translated but
+       not performed, while the younger load of x hits. RVWMO is selected
+       and its switch ends, then the remote writer writes x and y, and only
+       then does the L2 take the READ. Both loads were dispatched under TSO,
+       so ``r0=1 r1=0`` is forbidden, which RVWMO alone would allow here.
+       At least half of the rounds must probe x after the switch has ended,
+       with the younger load performed and the older one not
 
 Switch time
 ~~~~~~~~~~~
@@ -579,8 +589,9 @@ that the model allows for that shape and mode, and ``top.litmus.hart_thread``
 one bin for each thread the hart can run. ``top.switch.event`` records
 switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
 pending, a switch in the fenced map, a MODE write while a switch is
-pending, a switch whose point a flush moved back, and a probe that
-invalidates a performed, unretired load during a switch to TSO. ``top.fence.event``
+pending, a switch whose point a flush moved back, a probe that
+invalidates a performed, unretired load during a switch to TSO, and a probe
+of a load dispatched under TSO after a switch to RVWMO has ended. ``top.fence.event``
 records fences to two and to four banks, a fence written with a READ in
 flight and with 16 READs in flight, a µop offered at the fence, a FILL and
 a probe taken during a fence, a fence written while a switch is pending,
@@ -730,8 +741,9 @@ on the Interface and Design pages.
      - The L2 model probes before every remote write; ``remote_writes_and_probes``
      - The L2 model follows the rule, and ``corr_hammer_rvwmo`` passes with squashes
    * - A switch from TSO to RVWMO drops TSO protection of older loads
-     - A probe during a mode switch with an older load waiting for a walk
-     - Planned; ``mode_switch_during_litmus`` switches under traffic but does not aim at this case
+     - ``rvwmo_switch_keeps_tso``: a probe after a switch to RVWMO, with an
+       older load translated and waiting for its READ
+     - Passes (16 of 16 rounds reach the case)
    * - A walk outstanding at SFENCE.VMA installs the old translation
      - Stale-walk case of ``dv/unit/dtlb`` and ``sfence_stale_walk``
      - Both pass

@@ -14,6 +14,7 @@ from ..model.refmodel import LOAD, STORE, MemOp
 from . import coverage, streams
 from .core import PENDING, CoreConfig
 from .l2 import L2Config, RemoteStep, RemoteThread
+from .structs import L2_READ, L2_REQ
 from .reconfig import MODE_ADDRESS, MODE_TSO, STATUS_TSO, Reconfigurer, check_write_log
 from .top_tests import STATUS, STATUS_DRAINED, cycles, make, register, start, until
 
@@ -60,6 +61,7 @@ TESTS = [
     "tso_switch_invalidation",
     "switch_time",
     "bank_fence_during_litmus",
+    "rvwmo_switch_keeps_tso",
 ]
 
 KNOWN_FAILURES = {
@@ -695,3 +697,115 @@ async def tso_switch_invalidation(dut):
     reconf.finish()
     if reached < rounds // 2:
         raise AssertionError(f"only {reached} of {rounds} rounds probed a performed load during a switch to TSO")
+
+
+@cocotb.test()
+async def rvwmo_switch_keeps_tso(dut):
+    """A switch to RVWMO leaves TSO on the loads dispatched before it.
+
+    Each round runs the MP reader r0=y; r1=x under TSO. The load of y misses
+    and its READ is held at the L2 port, so it is translated but not
+    performed, while the younger load of x hits. RVWMO is then selected and
+    its switch ends. The remote writer writes x and then y, and only then
+    does the L2 take the READ. Under RVWMO alone a probe of x would spare the
+    younger load, because the older one waits on another line, but both
+    loads were dispatched under TSO, so outcome r0=1 r1=0 stays forbidden.
+    """
+    name = "rvwmo_switch_keeps_tso"
+    rng = random.Random(seed_of(name))
+    rounds = 16
+    test = litmus.mp()
+    verdicts = VERDICTS["mp"]
+    base = streams.DATA_BASE + 0x48_0000
+    program = []
+    plan = []
+    for round_index in range(rounds):
+        page = base + 0x1000 * round_index
+        x = page + 8 * rng.randrange(8)
+        y = x + 64 * rng.randint(1, 8)
+        first = len(program)
+        program.append(MemOp(LOAD, x, 8, is_unsigned=True))
+        older = len(program)
+        program.append(MemOp(LOAD, y, 8, is_unsigned=True))
+        younger = len(program)
+        program.append(MemOp(LOAD, x, 8, is_unsigned=True))
+        plan.append((x, y, first, older, younger, len(program)))
+    l2, core = bench_configs(rng)
+    l2.latency = 20
+    harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2)
+    entries = harness.core.stream
+    harness.core.stream = []
+    for x, y, *_ in plan:
+        harness.memory.write(x, 8, 0)
+        harness.memory.write(y, 8, 0)
+    held = {entry[3] for entry in plan} | {entry[4] for entry in plan}
+    released = set()
+    harness.core.issue_filter = lambda core, uop: uop.seq not in held or uop.seq in released
+    reconf = Reconfigurer(harness, VARIANT)
+    values = {}
+    harness.core.listeners.append(
+        lambda event, uop, detail: values.__setitem__(uop.seq, decode(uop.data, 8)) if event == "commit" and uop.is_load else None
+    )
+
+    def find(seq):
+        return harness.core._find_seq(seq)
+
+    def read_waiting(line):
+        bus = harness.env.bus
+        if not bus.get("l2_req_valid_o"):
+            return False
+        request = L2_REQ.unpack(bus.get("l2_req_o"))
+        return request.op == L2_READ and request.line == line
+
+    await start(dut, harness)
+    await enter_mode(harness, TSO)
+    await reconf.read_state()
+    histogram = collections.Counter()
+    failures = []
+    reached = 0
+    for x, y, first, older, younger, end in plan:
+        harness.core.stream.extend(entries[first:end])
+        await until(harness, lambda: first in values, 20000, "the warm-up load")
+
+        # Hold the L2 requests, let both loads go and wait for the READ of y
+        harness.l2.hold_requests = True
+        released.update((older, younger))
+        await until(harness, lambda: read_waiting(y // 64) and find(younger).data is not None, 20000, "the READ of y and the data of x")
+        record = await reconf.switch(False, False)
+
+        # Write x, then y, before the L2 takes the READ
+        steps = [RemoteStep("W", x, 8, pattern(1, 8)), RemoteStep("W", y, 8, pattern(1, 8))]
+        writer = harness.l2.add_thread(RemoteThread(steps, harness.env.cycle))
+        await until(harness, lambda: writer.done, 20000, "remote writes")
+        probed = writer.performed[0][0]
+        load = find(younger)
+        older_load = find(older)
+        had_data = any(event[0] == "data" and event[1] < probed for event in load.history)
+        older_open = not any(event[0] == "data" and event[1] < probed for event in older_load.history)
+        if had_data and older_open and record.shown < probed:
+            reached += 1
+            coverage.sample_switch("probe_after_switch_to_rvwmo")
+        harness.l2.hold_requests = False
+        await until(harness, lambda: younger in values, 20000, "retirement of both loads")
+        outcome = test.outcome({"r0": values[older], "r1": values[younger]})
+        histogram[outcome] += 1
+        verdict = verdicts.check(outcome, TSO)
+        if verdict is not None:
+            failures.append(f"round with x={x:#x} y={y:#x}: {format_outcome(outcome)} is {verdict}")
+        await reconf.switch(True, False)
+    for outcome, count in sorted(histogram.items()):
+        harness.log.info("    %-20s %5d", format_outcome(outcome), count)
+    harness.log.info(
+        "%s: %d of %d rounds probed x after the switch to RVWMO ended, with the younger load performed and the older one not",
+        name,
+        reached,
+        rounds,
+    )
+    await drained(harness)
+    reconf.report()
+    coverage.export(name)
+    if failures:
+        raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))
+    reconf.finish()
+    if reached < rounds // 2:
+        raise AssertionError(f"only {reached} of {rounds} rounds probed a performed load after a switch to RVWMO")
