@@ -138,7 +138,7 @@ async def fence_time(dut):
     await start(dut, harness)
     await reconf.read_state()
 
-    for burst, (first, end) in enumerate(spans):
+    for first, end in spans:
         harness.core.stream.extend(entries[first:end])
         await reconf.fence(not reconf.fenced, trigger=lambda: reads_in_flight(harness) >= MSHRS)
         await until(harness, lambda: harness.core.retired >= end, 20000, "retirement of the burst")
@@ -159,6 +159,8 @@ async def fence_time(dut):
             )
     if not busy[True] or not busy[False]:
         raise AssertionError(f"fences with all {MSHRS} MSHRs busy: {busy[True]} to two banks, {busy[False]} to four")
+    worst = max(times[True] + times[False])
+    harness.log.info("fence time with all %d MSHRs busy against a 20-cycle L2: worst %d cycles, target %d", MSHRS, worst, FENCE_TARGET)
     await judge(harness, reconf, name)
 
 
