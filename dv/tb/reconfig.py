@@ -184,26 +184,34 @@ class Reconfigurer:
         harness = self.harness
         tso, ssbd = record.tso, record.ssbd
         want = (STATUS_TSO if tso else 0) | (STATUS_SSBD if ssbd else 0)
-        while reads is None or reads > 0:
+        while record.shown is None and (reads is None or reads > 0):
             if reads is not None:
                 reads -= 1
             status = await register(harness, STATUS)
-            shown = status.rdata & (STATUS_TSO | STATUS_SSBD)
-            switching = bool(status.rdata & STATUS_SWITCHING)
-            if not switching and shown == want:
-                record.shown = status.issued
-                break
-            record.last_old = status.issued
-            if not switching:
-                self.failures.append(
-                    f"STATUS {status.rdata:#x} at cycle {status.issued} shows neither the new mode nor SWITCHING "
-                    f"after the MODE write at cycle {record.accepted}"
-                )
+            self.observe_switch(status)
             if harness.env.cycle - record.accepted > 40000:
                 raise AssertionError(f"STATUS shows {status.rdata:#x} 40000 cycles after the MODE write, {want:#x} expected")
         if record.shown is not None:
             harness.log.info("MODE write at cycle %d: TSO %d SSBD %d shown at cycle %d", record.accepted, int(tso), int(ssbd), record.shown)
         return record
+
+    def observe_switch(self, status):
+        """Note what a STATUS read shows of the switch under way, if any."""
+        if not self.switches or self.switches[-1].shown is not None:
+            return
+        record = self.switches[-1]
+        want = (STATUS_TSO if record.tso else 0) | (STATUS_SSBD if record.ssbd else 0)
+        shown = status.rdata & (STATUS_TSO | STATUS_SSBD)
+        switching = bool(status.rdata & STATUS_SWITCHING)
+        if not switching and shown == want:
+            record.shown = status.issued
+            return
+        record.last_old = status.issued
+        if not switching:
+            self.failures.append(
+                f"STATUS {status.rdata:#x} at cycle {status.issued} shows neither the new mode nor SWITCHING "
+                f"after the MODE write at cycle {record.accepted}"
+            )
 
     def judge_switches(self):
         """Place each switch against the WRITE_ACK of its last older store, once every store has committed."""
@@ -312,6 +320,7 @@ class Reconfigurer:
                 record.refused_write = again
                 coverage.sample_fence("write_while_fencing")
             status = await register(harness, STATUS)
+            self.observe_switch(status)
             if not status.rdata & STATUS_FENCING:
                 record.done = status.issued
                 break
@@ -392,7 +401,13 @@ class Reconfigurer:
                 if until_done() or self.stopping:
                     break
                 if fences and (not modes or rng.random() < 0.35):
-                    await self.fence(not self.fenced)
+                    if modes and rng.random() < 0.3:
+                        # Fence while a switch is pending
+                        record = await self.write_mode(not self.tso, self.ssbd)
+                        await self.fence(not self.fenced)
+                        await self.follow(record)
+                    else:
+                        await self.fence(not self.fenced)
                 elif rng.random() < 0.6:
                     await self.switch(not self.tso, self.ssbd)
                 else:
