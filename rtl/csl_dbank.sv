@@ -52,10 +52,17 @@ module csl_dbank
     output csl_e3_t      e3_o,
     output csl_e4_t      e4_o,
 
-    // Flush and STB1 purge
-    input logic       flush_valid_i,
-    input csl_flush_t flush_i,
-    input logic       stb1_purge_i
+    // Flush, STB1 purge and the bank map
+    input logic          flush_valid_i,
+    input csl_flush_t    flush_i,
+    input logic          stb1_purge_i,
+    input csl_bank_map_e bank_map_i,
+
+    // Bank fence
+    input  logic fence_freeze_i,
+    input  logic fence_clear_i,
+    output logic uop_idle_o,
+    output logic idle_o
 );
 
   localparam int unsigned Sets = 1 << SET_W;
@@ -127,6 +134,11 @@ module csl_dbank
     endcase
     return value;
   endfunction
+
+  // Address banks of the map in force
+  int unsigned map_count;
+
+  assign map_count = map_banks(Cfg, bank_map_i);
 
   // Arbiter
   logic running;
@@ -245,7 +257,7 @@ module csl_dbank
       .fill_valid_i   (fill_request),
       .wake_valid_i   (wake_request),
       .probe_valid_i  (probe_request),
-      .wb_valid_i     (job_valid),
+      .wb_valid_i     (job_valid && !fence_freeze_i),
       .wb_two_slot_i  (!job_look),
       .wb_forced_i    (wb_forced),
       .reroute_valid_i(reroute_valid_i),
@@ -296,7 +308,7 @@ module csl_dbank
       e2_op_d = OP_WB_WRITE;
     end else if (take_uop) begin
       e2_uop_d = uop;
-      e2_set_d = set_of(uop.va, Cfg.banks);
+      e2_set_d = set_of(uop.va, map_count);
       e2_op_d  = (flush_valid_i && flushed(uop.kind, uop.lq_id, uop.sq_id)) ? OP_IDLE : OP_UOP;
     end else if (grant_fill) begin
       e2_op_d  = OP_FILL_READ;
@@ -304,7 +316,7 @@ module csl_dbank
       e2_tag_d = fill_i.line[LINE_W-1:TagLsb];
     end else if (grant_probe) begin
       e2_op_d  = OP_PROBE;
-      e2_set_d = set_of_line(probe_i.line, probe_i.alias_bits, Cfg.banks);
+      e2_set_d = set_of_line(probe_i.line, probe_i.alias_bits, map_count);
       e2_tag_d = probe_i.line[LINE_W-1:TagLsb];
     end else if (grant_wb) begin
       e2_op_d  = job_look ? OP_WB_LOOK : OP_WB_READ;
@@ -365,6 +377,8 @@ module csl_dbank
   ) u_wb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .bank_map_i       (bank_map_i),
+      .drop_i           (fence_clear_i),
       .enable_i         (running),
       .store_valid_i    (wb_valid_i),
       .store_i          (wb_i),
@@ -393,7 +407,7 @@ module csl_dbank
       .look_hit_i       (tag_hit),
       .look_ok_o        (look_ok),
       .lookup_line_i    (tlb_rsp_i.pa[PA_W-1:LINE_OFFSET_W]),
-      .lookup_alias_i   (alias_of(e3_uop_q.va, Cfg.banks)),
+      .lookup_alias_i   (alias_of(e3_uop_q.va, map_count)),
       .lookup_granule_i (e3_uop_q.va[LINE_OFFSET_W-1:3]),
       .lookup_mask_o    (wb_mask),
       .lookup_data_o    (wb_data),
@@ -599,7 +613,7 @@ module csl_dbank
       end else if (guard_q != '0) begin
         guard_q <= guard_q - GuardW'(1);
       end
-      valid_q <= valid_d;
+      valid_q <= fence_clear_i ? '0 : valid_d;
       plru_q  <= plru_d;
     end
   end
@@ -632,11 +646,17 @@ module csl_dbank
   assign fill_done_o = fill_done_q;
   assign probe_done_o = probe_done_q;
 
+  // Report the stages empty of µops and fills, and empty of everything
+  assign uop_idle_o = !(e2_op_q inside {OP_UOP, OP_FILL_READ, OP_FILL_WRITE}) &&
+      !(e3_op_q inside {OP_UOP, OP_FILL_READ, OP_FILL_WRITE});
+  assign idle_o = (e2_op_q == OP_IDLE) && (e3_op_q == OP_IDLE);
+
 `ifndef SYNTHESIS
   logic fill_set_ok;
-  assign fill_set_ok = fill_i.set == set_of_line(
-      fill_i.line, fill_i.set[SET_W-1-:ALIAS_W], Cfg.banks
-  );
+  logic [ALIAS_W-1:0] fill_alias;
+  assign fill_alias = (map_count == 4) ? fill_i.set[SET_W-1-:ALIAS_W] :
+      ALIAS_W'(fill_i.set[SET_W-1]);
+  assign fill_set_ok = fill_i.set == set_of_line(fill_i.line, fill_alias, map_count);
 
   // Reserved pairs: nothing touches the set between read and write
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -692,6 +712,10 @@ module csl_dbank
   else $error("STB1 bytes for a µop that is not a translated load");
   assert property (@(posedge clk_i) disable iff (!rst_ni) e3_o.hit && !tag_hit |-> all_stb1)
   else $error("hit without the line and without every byte from STB1");
+
+  // Clear the lines only with the stages empty
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_clear_i |-> idle_o)
+  else $error("bank cleared with an operation in flight");
 
   // Write-buffer writes only into the way that hit
   assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> $onehot(tag_match))

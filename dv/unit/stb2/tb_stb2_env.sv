@@ -84,7 +84,9 @@ module tb_stb2_env
       .visible_sq_id_o   (visible_sq_id),
       .empty_o           (empty),
       .flush_valid_i     (flush_valid),
-      .flush_i           (flush)
+      .flush_i           (flush),
+      .bank_map_i        (MAP_FULL),
+      .replay_hold_i     (1'b0)
   );
 
   // Model state
