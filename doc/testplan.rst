@@ -578,11 +578,10 @@ when a STATUS read in cycle *t* + 3,000 or later still shows FENCING.
 
    * - Test
      - Reason
-   * - fence_with_fill_in_flight, fence_time, fence_write_refused,
-       fence_under_traffic, bank_fence_during_litmus,
-       spike_<program>_fencing
-     - Bank fencing is not built, so the BANKS write is refused with an
-       error
+   * - fence_under_traffic
+     - The probe handshake assertion ``a_probe_stable`` of ``csl_l2_port``
+       fires in the last cycle of a fence to the two-bank map while probes
+       arrive. The test's own checks pass
 
 The cover points ``top.litmus.<shape>.<mode>`` have one bin for each outcome
 that the model allows for that shape and mode, and ``top.litmus.hart_thread``
@@ -694,7 +693,7 @@ cover point that records them.
        of top.switch.event
    * - A bank fence with a fill in flight
      - fence_with_fill_in_flight, bin ``fill_in_flight`` of
-       top.fence.event. Not reached while bank fencing is not built
+       top.fence.event
    * - LR/SC across a mode switch
      - Not reachable, because this release refuses LR and SC at dispatch
 

@@ -64,9 +64,7 @@ TESTS = [
     "rvwmo_switch_keeps_tso",
 ]
 
-KNOWN_FAILURES = {
-    "bank_fence_during_litmus": "bank fencing is not built, so the BANKS write is refused",
-}
+KNOWN_FAILURES = {}
 
 VERDICTS = {name: litmus.Verdicts(test) for name, (test, _) in SHAPES.items()}
 

@@ -25,8 +25,10 @@ FENCE_TESTS = [
 ]
 TESTS = FENCE_TESTS + ["switch_while_pending"]
 
-NOT_BUILT = "bank fencing is not built, so the BANKS write is refused with an error"
-KNOWN_FAILURES = {name: NOT_BUILT for name in FENCE_TESTS}
+KNOWN_FAILURES = {
+    "fence_under_traffic": "the probe handshake assertion a_probe_stable in csl_l2_port fires in the last cycle of "
+    "a fence to the two-bank map while probes arrive",
+}
 
 
 def reads_in_flight(harness):

@@ -446,17 +446,22 @@ class Reconfigurer:
 
 
 def line_runs(harness):
-    """For each line, the committed stores that write it in program order, as (seq, mask, bytes)."""
+    """For each line, the parts of the committed stores that write it in program order, as (seq, mask, bytes).
+
+    A store that crosses an aligned 8-byte granule is two parts, and the
+    drain may write them in two WRITEs even inside one line.
+    """
     core = harness.core
     parts = {}
     for seq in sorted(core.retired_stores):
         uop = core.retired_stores[seq]
         for index, pa in enumerate(core.outcomes[seq].pas):
             line, offset = divmod(pa, LINE_BYTES)
-            mask, data = parts.setdefault(line, {}).get(seq, (0, {}))
+            key = (seq, offset // 8)
+            mask, data = parts.setdefault(line, {}).get(key, (0, {}))
             data[offset] = (uop.op.data >> (8 * index)) & 0xFF
-            parts[line][seq] = (mask | 1 << offset, data)
-    return {line: [(seq, *parts[line][seq]) for seq in sorted(parts[line])] for line in parts}
+            parts[line][key] = (mask | 1 << offset, data)
+    return {line: [(key[0], *parts[line][key]) for key in sorted(parts[line])] for line in parts}
 
 
 def run_ends(stores, start, mask, data):
@@ -475,13 +480,24 @@ def run_ends(stores, start, mask, data):
     return ends
 
 
+def describe_line(harness, line, stores, items):
+    """The stores and WRITEs of one line, for a failure message."""
+    core = harness.core
+    parts = []
+    for seq, mask, data in stores:
+        uop = core.retired_stores[seq]
+        parts.append(f"store #{seq} mask {mask:#x} committed at {getattr(uop, 'commit_cycle', None)}")
+    writes = [f"WRITE at {cycle} mask {mask:#x}" for _, cycle, mask, _ in items]
+    return ", ".join(parts) + "; " + ", ".join(writes)
+
+
 def match_write_log(harness):
     """Match the L2's WRITEs of each line with the committed stores of that line.
 
-    Each WRITE of a line must carry a run of the line's committed stores that
-    follows the run of the previous WRITE, in program order, with the merged
-    bytes of that run, and every store must be carried exactly once. A lost,
-    repeated or reordered store therefore fails. Equal stores can leave the
+    Each WRITE of a line must carry a run of the line's committed store parts
+    that follows the run of the previous WRITE, in program order, with the
+    merged bytes of that run, and every part must be carried exactly once. A
+    lost, repeated or reordered store therefore fails. Equal stores can leave the
     split open, so every split that fits and ends with every store carried is
     kept. Returns the failures and, for each store, the first WRITE (counted
     from 1 in acceptance order) that may carry it and the first that
@@ -503,7 +519,11 @@ def match_write_log(harness):
             for start in states[-1]:
                 after |= run_ends(stores, start, mask, data)
             if not after:
-                failures.append(f"WRITE of line {line:#x} at cycle {cycle} (mask {mask:#018x}) carries no run of its committed stores")
+                failures.append(
+                    f"WRITE of line {line:#x} at cycle {cycle} (mask {mask:#018x}) carries no run of its committed stores "
+                    f"after {sorted(states[-1])} of them; "
+                    + describe_line(harness, line, stores, items)
+                )
                 break
             states.append(after)
         else:

@@ -142,4 +142,3 @@ for _name in RECONFIGURED:
 SWITCHING = [f"spike_{name}_switching" for name in RECONFIGURED]
 FENCING = [f"spike_{name}_fencing" for name in RECONFIGURED]
 TESTS = CASES + SWITCHING + FENCING
-KNOWN_FAILURES = {name: "bank fencing is not built, so the BANKS write is refused" for name in FENCING}

@@ -117,3 +117,17 @@ def test_carrying_write_of_each_store():
     failures, carried = match_write_log(harness)
     assert failures == []
     assert carried == {0: (1, 1), 1: (1, 1), 2: (2, 2)}
+
+
+def test_split_store_parts_may_leave_in_two_writes():
+    stores = [(0, 2, 0x4444), (5, 4, 0x55555555), (16, 4, 0x66666666)]
+    harness = bench()
+    for seq, (offset, size, data) in enumerate(stores):
+        harness.core.retired_stores[seq] = SimpleNamespace(op=MemOp(STORE, LINE + offset, size, data))
+        harness.core.outcomes[seq] = SimpleNamespace(pas=[LINE + offset + index for index in range(size)])
+    first = bytes([0x44, 0x44, 0, 0, 0, 0x55, 0x55, 0x55]) + bytes(56)
+    second = bytes(8) + bytes([0x55]) + bytes(7) + bytes([0x66] * 4) + bytes(44)
+    harness.l2.write_log = [(0, LINE // 64, 0xE3, first), (1, LINE // 64, 0xF0100, second)]
+    failures, carried = match_write_log(harness)
+    assert failures == []
+    assert carried == {0: (1, 1), 1: (2, 2), 2: (2, 2)}
