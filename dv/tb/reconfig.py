@@ -351,10 +351,13 @@ class Reconfigurer:
         if banks.rdata != (BANKS_FENCED if fenced else 0):
             self.failures.append(f"BANKS reads {banks.rdata:#x} after the fence at cycle {record.accepted}")
         last = record.last_fencing if record.last_fencing is not None else record.accepted
+        offered = 0
         for cycle in range(record.accepted + 1, last + 1):
-            ready, valid = self.issue_seen.get(cycle, (None, None))
-            if ready is None:
-                continue
+            if cycle not in self.issue_seen:
+                self.failures.append(f"issue ports not sampled in cycle {cycle}, during the fence written at cycle {record.accepted}")
+                break
+            ready, valid = self.issue_seen[cycle]
+            offered += bool(valid)
             if ready:
                 self.failures.append(
                     f"issue_ready_o is {ready:#x} in cycle {cycle}, during the fence written at cycle {record.accepted}"
@@ -362,12 +365,16 @@ class Reconfigurer:
                 )
                 break
         harness.log.info(
-            "BANKS write at cycle %d to the %s map: %d READs in flight, FENCING clear at cycle %d, %d cycles",
+            "BANKS write at cycle %d to the %s map: %d READs in flight, FENCING clear at cycle %d, %d cycles; "
+            "issue_ready_o low in cycles %d to %d, with µops offered in %d of them",
             record.accepted,
             "two-bank" if fenced else "four-bank",
             record.reads_in_flight,
             record.done,
             record.time(),
+            record.accepted + 1,
+            last,
+            offered,
         )
         return record
 
