@@ -240,27 +240,32 @@ module csl_lq_tb;
   int              address_lines;
   bit              full_groups;
 
+  // Group offered by a directed case instead of a random one
+  bit              directed_valid;
+  csl_dispatch_t   directed_group;
+  va_t             directed_addr      [DISPATCH_WIDTH];
+
   // Core view of loads, by LQ index
-  bit              l_valid            [      N];
-  lq_id_t          l_id               [      N];
-  rob_id_t         l_rob              [      N];
-  mem_size_e       l_size             [      N];
-  bit              l_uns              [      N];
-  va_t             l_addr             [      N];
-  sq_id_t          l_sq               [      N];
-  bit              l_amo              [      N];
-  bit              l_skip             [      N];
-  bit              l_issued           [      N] [2];
-  bit              l_done             [      N];
+  bit              l_valid            [             N];
+  lq_id_t          l_id               [             N];
+  rob_id_t         l_rob              [             N];
+  mem_size_e       l_size             [             N];
+  bit              l_uns              [             N];
+  va_t             l_addr             [             N];
+  sq_id_t          l_sq               [             N];
+  bit              l_amo              [             N];
+  bit              l_skip             [             N];
+  bit              l_issued           [             N] [2];
+  bit              l_done             [             N];
 
   // Core view of stores, by SQ index
-  bit              s_valid            [SqDepth];
-  sq_id_t          s_id               [SqDepth];
-  lq_id_t          s_lq               [SqDepth];
-  va_t             s_addr             [SqDepth];
-  mem_size_e       s_size             [SqDepth];
-  bit              s_issued           [SqDepth];
-  longint          s_exec_at          [SqDepth];
+  bit              s_valid            [       SqDepth];
+  sq_id_t          s_id               [       SqDepth];
+  lq_id_t          s_lq               [       SqDepth];
+  va_t             s_addr             [       SqDepth];
+  mem_size_e       s_size             [       SqDepth];
+  bit              s_issued           [       SqDepth];
+  longint          s_exec_at          [       SqDepth];
 
   lq_id_t          lq_head;
   lq_id_t          lq_tail;
@@ -270,10 +275,10 @@ module csl_lq_tb;
   bit              group_held;
 
   // Bank pipelines
-  stage_t          arb                [ SLICES];
-  stage_t          stage_e2           [ SLICES];
-  stage_t          stage_e3           [ SLICES];
-  stage_t          stage_e4           [ SLICES];
+  stage_t          arb                [        SLICES];
+  stage_t          stage_e2           [        SLICES];
+  stage_t          stage_e3           [        SLICES];
+  stage_t          stage_e4           [        SLICES];
 
   // STB2 check results on their way to cycle 6
   typedef struct packed {
@@ -713,6 +718,15 @@ module csl_lq_tb;
   // Core dispatch of a group, held until accepted
   task automatic drive_dispatch();
     if (flush_valid) return;
+    if (directed_valid) begin
+      dispatch = directed_group;
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        note_addr[k]  = directed_addr[k];
+        note_valid[k] = directed_group.slot[k].valid && (directed_group.slot[k].op == MEM_LOAD);
+      end
+      dispatch_valid = 1;
+      return;
+    end
     if (!group_held) begin
       if (percent() >= p_dispatch) return;
       dispatch   = '0;
@@ -779,6 +793,7 @@ module csl_lq_tb;
     end
     sq_tail = sq;
     group_held = 0;
+    directed_valid = 0;
   endtask
 
   // Bank arbitration: replay grant, else a new part or store
@@ -981,6 +996,22 @@ module csl_lq_tb;
     $display("lq tb:   %0d %s", last - first, what);
   endtask
 
+  // Offer one group of 8-byte accesses to one address and wait until it is taken
+  task automatic offer_group(mem_op_e op, int count, va_t addr);
+    directed_group = '0;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      directed_group.slot[k].valid = k < count;
+      directed_group.slot[k].op = op;
+      directed_group.slot[k].size = SIZE_D;
+      directed_group.slot[k].rob_id = rob_next;
+      rob_next = rob_next + 1;
+      directed_addr[k] = addr;
+    end
+    directed_valid = 1;
+    for (int c = 0; c < 20 && directed_valid; c++) run_cycle();
+    if (directed_valid) $fatal(1, "lq tb: directed group not accepted");
+  endtask
+
   // Let the queue drain with no new work
   task automatic drain(string name);
     int saved_dispatch;
@@ -1092,6 +1123,61 @@ module csl_lq_tb;
       );
 
     // Probe records against performed loads, with barriers, in RVWMO and TSO
+    // Flush to the tail of a full STB2 in the cycle in which its oldest store
+    // is in E3. The store's search must still find the younger load it
+    // overlaps, which performed before.
+    set_defaults();
+    p_dispatch = 0;
+    p_flush = 0;
+    p_check_fail = 0;
+    p_check_wait = 0;
+    p_cache_miss = 0;
+    p_tlb_miss = 0;
+    p_tlb_fault = 0;
+    for (int c = 0; c < 4000 && sq_commit != sq_tail; c++) run_cycle();
+    if (sq_commit != sq_tail) $fatal(1, "lq tb: stores left before the full STB2 case");
+    p_issue = 0;
+    begin
+      va_t addr;
+      int  store;
+      int  load;
+      int  bank;
+      addr  = 64'h0000_0000_1000_0008;
+      bank  = int'(bank_of(addr, Cfg.banks));
+      store = int'(sq_tail[SQ_IDX_W-1:0]);
+      offer_group(MEM_STORE, 1, addr);
+      offer_group(MEM_LOAD, 1, addr);
+      load = int'(lq_add(lq_tail, N - 1) & lq_id_t'(LQ_IDX_W'('1)));
+      arb[bank] = '0;
+      arb[bank].valid = 1;
+      arb[bank].uop = load_part(load, 0);
+      l_issued[load][0] = 1;
+      repeat (8) run_cycle();
+      for (int g = 0; g < (SqDepth - 1 + 3) / 4; g++) begin
+        offer_group(MEM_STORE, (g < (SqDepth - 1) / 4) ? 4 : (SqDepth - 1) % 4, addr + 64'h100);
+      end
+      if (sq_count(sq_commit, sq_tail) != SqDepth || int'(sq_commit[SQ_IDX_W-1:0]) != store)
+        $fatal(
+            1, "lq tb: STB2 holds %0d stores, expected %0d", sq_count(sq_commit, sq_tail), SqDepth
+        );
+      mark = violations;
+      arb[bank] = '0;
+      arb[bank].valid = 1;
+      arb[bank].uop = store_uop(store);
+      s_issued[store] = 1;
+      s_exec_at[store] = longint'(cycle) + 2;
+      $display("lq tb: full STB2 flushed to its tail %h while store %h is in E3 at cycle %0d",
+               sq_tail, s_id[store], cycle + 2);
+      flush_pending = 1;
+      flush_at = longint'(cycle) + 2;
+      flush_point.lq_id = lq_tail;
+      flush_point.sq_id = sq_tail;
+      repeat (8) run_cycle();
+      require("ordering violations of the store at the head of the full STB2", mark, violations);
+    end
+    p_issue = 70;
+    drain("flush to the tail of a full STB2");
+
     set_defaults();
     p_probe = 20;
     p_hold = 10;
