@@ -108,7 +108,7 @@ module csl_agu
   function automatic logic flushed(logic is_store, lq_id_t lq_id, sq_id_t sq_id, logic valid,
                                    csl_flush_t flush);
     logic younger;
-    younger = is_store ? !sq_older(sq_id, flush.sq_id) : !lq_older(lq_id, flush.lq_id);
+    younger = is_store ? !sq_entry_older(sq_id, flush.sq_id) : !lq_entry_older(lq_id, flush.lq_id);
     return valid && younger;
   endfunction
 

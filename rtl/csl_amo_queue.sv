@@ -112,8 +112,8 @@ module csl_amo_queue
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       unique case (record_q[e].op)
-        MEM_LR, MEM_AMO: removed[e] = !lq_older(record_q[e].lq_id, flush_i.lq_id);
-        MEM_SC: removed[e] = !sq_older(record_q[e].sq_id, flush_i.sq_id);
+        MEM_LR, MEM_AMO: removed[e] = !lq_entry_older(record_q[e].lq_id, flush_i.lq_id);
+        MEM_SC: removed[e] = !sq_entry_older(record_q[e].sq_id, flush_i.sq_id);
         default:
         removed[e] = lq_older(flush_i.lq_id, record_q[e].lq_id) ||
             sq_older(flush_i.sq_id, record_q[e].sq_id);

@@ -96,9 +96,9 @@ module csl_dbank
   // µops removed by a flush
   function automatic logic flushed(uop_kind_e kind, lq_id_t lq_id, sq_id_t sq_id);
     if (kind == UOP_STORE) begin
-      return !sq_older(sq_id, flush_i.sq_id);
+      return !sq_entry_older(sq_id, flush_i.sq_id);
     end
-    return !lq_older(lq_id, flush_i.lq_id);
+    return !lq_entry_older(lq_id, flush_i.lq_id);
   endfunction
 
   // Tree pseudo-LRU over four ways

@@ -918,8 +918,8 @@ module csl_lsu
   function automatic logic flush_removes(rob_id_t rob, csl_flush_t flush);
     logic removes;
     unique case (rob_op[rob])
-      MEM_LOAD, MEM_LR, MEM_AMO: removes = !lq_older(rob_lq_id[rob], flush.lq_id);
-      MEM_STORE, MEM_SC: removes = !sq_older(rob_sq_id[rob], flush.sq_id);
+      MEM_LOAD, MEM_LR, MEM_AMO: removes = !lq_entry_older(rob_lq_id[rob], flush.lq_id);
+      MEM_STORE, MEM_SC: removes = !sq_entry_older(rob_sq_id[rob], flush.sq_id);
       default:
       removes = lq_older(flush.lq_id, rob_lq_id[rob]) || sq_older(flush.sq_id, rob_sq_id[rob]);
     endcase

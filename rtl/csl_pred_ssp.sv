@@ -129,7 +129,7 @@ module csl_pred_ssp
   always_comb begin
     lfst_d = lfst;
     for (int e = 0; e < Sets; e++) begin
-      if (flush_valid_i && !sq_older(lfst[e].sq_id, flush_sq_id_i)) begin
+      if (flush_valid_i && !sq_entry_older(lfst[e].sq_id, flush_sq_id_i)) begin
         lfst_d[e].valid = 1'b0;
       end
       for (int c = 0; c < COMMIT_STORES; c++) begin

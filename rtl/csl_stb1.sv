@@ -71,7 +71,7 @@ module csl_stb1
 
   // Invalidation of a stored part
   function automatic logic killed(sq_id_t sq_id);
-    return purge_all_i || (flush_valid_i && !sq_older(sq_id, flush_sq_id_i)) ||
+    return purge_all_i || (flush_valid_i && !sq_entry_older(sq_id, flush_sq_id_i)) ||
         (leave_valid_i && (sq_id == leave_sq_id_i));
   endfunction
 
