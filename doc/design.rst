@@ -871,7 +871,9 @@ one state of ``csl_ctl``.
 
 Issue reopens and STATUS.FENCING clears in the cycle after the clear. µops
 accepted before the write, fills and probes in flight finish during the
-quiesce step under the old map. Misses cannot start during it, because only
+quiesce step under the old map. A probe that waits for its slot during the
+freeze goes, after the clear, to the bank of its line under the new map,
+where it finds no valid line and searches the LQ as usual. Misses cannot start during it, because only
 issue, replays and reroutes bring loads to E3, so the MSHRs empty for good.
 
 Committed stores go on leaving STB2 during the quiesce step, into the drain

@@ -250,11 +250,14 @@ module csl_l2_port
   a_link_ready_held :
   assert property (@(posedge clk_i) disable iff (reset_active) link_up_q |-> link_ready_i);
 
+  // A bank fence may move a waiting probe to the bank of its line under the new map
   a_probe_stable :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    (probe_valid_o & ~probe_ready_i) != '0 |=> $stable(
+    (probe_valid_o & ~probe_ready_i) != '0 |=> ($stable(
       probe_valid_o
-  ) && $stable(
+  ) || (bank_map_i != $past(
+      bank_map_i
+  ))) && $stable(
       probe_o
   ));
 

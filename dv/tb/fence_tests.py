@@ -4,9 +4,10 @@ import random
 
 import cocotb
 
+from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
 from . import streams
 from .l2 import L2Config
-from .top_tests import STATUS, cycles, drain, finish, make, register, start, until
+from .top_tests import STATUS, RemoteAgent, cycles, drain, finish, make, register, start, sv48_ops, until
 
 BANKS = 0x01C
 STATUS_FENCING = 1 << 6
@@ -110,13 +111,7 @@ async def fences_during_random_stream(dut):
     harness = make(dut, 32, program, l2=L2Config(request_ready=0.7, fill_jitter=6))
     await start(dut, harness)
     fencer = Fencer(harness)
-    while not harness.core.done():
-        await cycles(harness, rng.randint(50, 400))
-        if harness.core.done():
-            break
-        await fencer.fence(1 - fencer.fenced)
-    if fencer.fenced:
-        await fencer.fence(0)
+    await fence_until_done(harness, fencer, rng, 50, 400)
     await drain(harness)
     fencer.report()
     if len(fencer.times) < 4:
@@ -124,10 +119,65 @@ async def fences_during_random_stream(dut):
     finish(harness, "fences_during_random_stream")
 
 
+async def fence_until_done(harness, fencer, rng, low, high):
+    """Toggle the map at random intervals until the program has retired, and end in the full map."""
+    while not harness.core.done():
+        await cycles(harness, rng.randint(low, high))
+        if harness.core.done():
+            break
+        await fencer.fence(1 - fencer.fenced)
+    if fencer.fenced:
+        await fencer.fence(0)
+
+
+@cocotb.test()
+async def fences_with_remote_writes(dut):
+    rng = random.Random(33)
+    lines = streams.line_pool(rng, 10, span_pages=2)
+    program = streams.random_ops(rng, 2000, lines, misaligned=0.2, limit=48)
+    harness = make(dut, 33, program, l2=L2Config(fill_jitter=4))
+    agent = RemoteAgent(harness, lines, list(range(56, 64)), 0.05)
+    await start(dut, harness)
+    fencer = Fencer(harness)
+    await fence_until_done(harness, fencer, rng, 40, 250)
+    agent.active = False
+    await until(harness, lambda: agent.outstanding == 0, 5000, "remote writes")
+    await drain(harness)
+    harness.log.info("remote writes: %d, probes: %d", agent.done, harness.l2.stats.get("probes", 0))
+    fencer.report()
+    if agent.done <= 20 or len(fencer.times) < 4:
+        raise AssertionError(f"{agent.done} remote writes and {len(fencer.times)} fences, too few")
+    finish(harness, "fences_with_remote_writes")
+
+
+@cocotb.test()
+async def fences_with_aliases(dut):
+    """Three virtual pages share one physical page, so the alias of a line changes with the map."""
+    rng = random.Random(34)
+    tables = PageTables()
+    flags = PTE_R | PTE_W | PTE_A | PTE_D
+    tables.map(1, 0x0001_0000, 0x8030_0000, PAGE_4K, flags)
+    tables.map(1, 0x0001_3000, 0x8030_0000, PAGE_4K, flags)
+    tables.map(1, 0x0001_5000, 0x8030_0000, PAGE_4K, flags)
+    program = sv48_ops(rng, 1200, [(0x0001_0000, 0x200), (0x0001_3000, 0x200), (0x0001_5000, 0x200)])
+    harness = make(dut, 34, program, xlate=Xlate(sv48=True, asid=1, priv=PRIV_S), tables=tables)
+    await start(dut, harness)
+    fencer = Fencer(harness)
+    await fence_until_done(harness, fencer, rng, 40, 250)
+    await drain(harness)
+    harness.log.info("alias probes: %d", harness.l2.stats["alias_probes"])
+    fencer.report()
+    if harness.l2.stats["alias_probes"] == 0 or len(fencer.times) < 4:
+        raise AssertionError(f"{harness.l2.stats['alias_probes']} alias probes and {len(fencer.times)} fences, too few")
+    finish(harness, "fences_with_aliases")
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "fence_round_trip",
     "fences_during_random_stream",
+    "fences_with_remote_writes",
+    "fences_with_aliases",
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
