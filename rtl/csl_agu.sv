@@ -49,11 +49,11 @@ module csl_agu
   typedef logic [WideCountW-1:0] wide_count_t;
 
   // Map the bank bits of an address to the slice that owns it
-  function automatic slice_t target_of(logic [1:0] bank_bits, logic slice_low, logic two_banks);
+  function automatic slice_t target_of(logic [1:0] bank_bits, logic slice_low, logic narrow);
     slice_t target;
     if (Cfg.variant == VARIANT_B) begin
-      target = {bank_bits[0], slice_low};
-    end else if (two_banks) begin
+      target = {bank_bits[0], slice_low & ~narrow};
+    end else if (narrow) begin
       target = {1'b0, bank_bits[0]};
     end else begin
       target = bank_bits;
@@ -63,7 +63,7 @@ module csl_agu
 
   // Carry-free A+B=K check of the bank bits
   function automatic logic bank_matches(logic [LowW-1:0] a, logic [LowW-1:0] b, slice_t slice,
-                                        logic two_banks);
+                                        logic narrow);
     logic [BankLsb:0] low_sum;
     logic carry6;
     logic carry7;
@@ -76,7 +76,7 @@ module csl_agu
     if (Cfg.variant == VARIANT_B) begin
       k6 = slice[1];
       k7 = 1'b0;
-    end else if (two_banks) begin
+    end else if (narrow) begin
       k6 = slice[0];
       k7 = 1'b0;
     end else begin
@@ -87,8 +87,8 @@ module csl_agu
     carry7 = (a[6] & b[6]) | ((a[6] ^ b[6]) & ~k6);
     ok7 = (a[7] ^ b[7] ^ k7) == carry7;
     if (Cfg.variant == VARIANT_B) begin
-      return ok6;
-    end else if (two_banks) begin
+      return ok6 & ~(narrow & slice[0]);
+    end else if (narrow) begin
       return ok6 & ~slice[1];
     end
     return ok6 & ok7;
@@ -112,10 +112,10 @@ module csl_agu
     return valid && younger;
   endfunction
 
-  // Banks of the map in force
-  logic two_banks;
+  // Two banks, or one bank a pair in variant B
+  logic narrow;
 
-  assign two_banks = map_banks(Cfg, bank_map_i) == 2;
+  assign narrow = (bank_map_i == MAP_FENCED) || (Cfg.banks == 2);
 
   // Slice state
   logic [SLICES-1:0] ready_q;
@@ -187,7 +187,7 @@ module csl_agu
     assign sum[s] = e1_issue_q[s].base + operand[s];
     assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + operand[s][LowW-1:0];
     assign abk_match[s] = bank_matches(
-        e1_issue_q[s].base[LowW-1:0], operand[s][LowW-1:0], Slice, two_banks
+        e1_issue_q[s].base[LowW-1:0], operand[s][LowW-1:0], Slice, narrow
     );
 
     // Decode the split from the low byte only
@@ -198,9 +198,9 @@ module csl_agu
     assign next_bank_bits = low_sum[s][BankLsb+1:BankLsb] +
         2'(low_sum[s][BankLsb-1:GranuleOffsetW] == '1);
     assign part_target[s] = nfs_store[s] ? Slice : target_of(
-        low_sum[s][BankLsb+1:BankLsb], Slice[0], two_banks
+        low_sum[s][BankLsb+1:BankLsb], Slice[0], narrow
     );
-    assign next_target[s] = nfs_store[s] ? Slice : target_of(next_bank_bits, Slice[0], two_banks);
+    assign next_target[s] = nfs_store[s] ? Slice : target_of(next_bank_bits, Slice[0], narrow);
     assign direct[s] = nfs_store[s] || abk_match[s];
 
     // Form the part in granule lanes
@@ -255,14 +255,12 @@ module csl_agu
     assign issue_next_bits = issue_low[BankLsb+1:BankLsb] +
         2'(issue_low[BankLsb-1:GranuleOffsetW] == '1);
     assign issue_direct[s] = issue_nfs || bank_matches(
-        issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, two_banks
+        issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, narrow
     );
     assign issue_target[s] = issue_nfs ? Slice : target_of(
-        issue_low[BankLsb+1:BankLsb], Slice[0], two_banks
+        issue_low[BankLsb+1:BankLsb], Slice[0], narrow
     );
-    assign issue_next_target[s] = issue_nfs ? Slice : target_of(
-        issue_next_bits, Slice[0], two_banks
-    );
+    assign issue_next_target[s] = issue_nfs ? Slice : target_of(issue_next_bits, Slice[0], narrow);
 
     // Predict a second part held in E1 next cycle, and whether it leaves then
     assign stay[s] = busy_next[s] && !kill[s];
@@ -503,8 +501,9 @@ module csl_agu
     logic sum_match;
 
     assign sum_bank_bits = sum[s][BankLsb+1:BankLsb];
-    assign sum_match = (Cfg.variant == VARIANT_B) ? (sum_bank_bits[0] == Slice[1]) :
-        two_banks ? (sum_bank_bits[0] == Slice[0] && !Slice[1]) : (sum_bank_bits == Slice);
+    assign sum_match = (Cfg.variant == VARIANT_B) ?
+        (sum_bank_bits[0] == Slice[1]) && !(narrow && Slice[0]) :
+        narrow ? (sum_bank_bits[0] == Slice[0] && !Slice[1]) : (sum_bank_bits == Slice);
 
     // A+B=K equals the bank bits of the full sum
     assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_q[s] |-> abk_match[s] == sum_match)
