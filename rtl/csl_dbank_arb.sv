@@ -122,11 +122,13 @@ module csl_dbank_arb #(
     end
   end
 
-  // Withhold issue while another source waits for a slot
+  // Withhold issue while another source waits for a slot. A granted wake-up
+  // counts as waiting, because an LQ replay may be queued behind the woken
+  // loads and would otherwise lose the slots promised during the wake-ups.
   assign idle = !e1_valid_i && !fill_valid_i && !wake_valid_i && !probe_valid_i &&
       !reroute_valid_i && !lq_valid_i && !sq_valid_i;
   assign wb_want_d = wb_valid_i && !grant_wb_o && (wb_want_q || idle);
-  assign waiting = (fill_valid_i && !grant_fill_o) || (wake_valid_i && !grant_wake_o) ||
+  assign waiting = (fill_valid_i && !grant_fill_o) || wake_valid_i ||
       (probe_valid_i && !grant_probe_o) || (reroute_valid_i && !grant_reroute_o) ||
       (lq_valid_i && !grant_lq_o) || (sq_valid_i && !grant_sq_o) ||
       (wb_valid_i && !grant_wb_o && wb_forced_i) || wb_want_d;

@@ -181,10 +181,4 @@ TESTS = [
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "fences_during_random_stream": (
-        "the bank arbiter's LQ replay bound assertion fires once at cycle 6189 (seed 2): while loads woken by "
-        "fills take the LQ port, issue readiness is not withheld, so the waiting unwoken replay loses five slots "
-        "to promised issues"
-    ),
-}
+KNOWN_FAILURES = {}
