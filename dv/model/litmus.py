@@ -10,6 +10,7 @@ MODELS = (RVWMO, TSO)
 READ = "R"
 WRITE = "W"
 FENCE = "F"
+AMO = "A"
 
 # Fence sets as on the dispatch port
 FENCE_W = 1
@@ -25,6 +26,9 @@ class Op:
     reg: str = ""
     pred: int = 0
     succ: int = 0
+    aq: bool = False
+    rl: bool = False
+    amo: bool = False
 
 
 def W(loc, value):
@@ -39,12 +43,18 @@ def F(pred=FENCE_RW, succ=FENCE_RW):
     return Op(FENCE, pred=pred, succ=succ)
 
 
+def A(loc, value, reg, aq=False, rl=False):
+    """An AMO swap: reads loc into reg and writes value, atomically."""
+    return Op(AMO, loc=loc, value=value, reg=reg, aq=aq, rl=rl)
+
+
 @dataclass
 class Litmus:
-    """Threads of plain loads, stores and fences over locations that start at 0.
+    """Threads of loads, stores, AMO swaps and fences over locations that start at 0.
 
     Every write of one location must store its own nonzero value, so that a
-    read value names the write it came from. The outcome of an execution is
+    read value names the write it came from. An AMO counts as a read and a
+    write. The outcome of an execution is
     the value of every register and the final value of each location in
     finals.
     """
@@ -60,20 +70,20 @@ class Litmus:
         registers = set()
         for thread in self.threads:
             for op in thread:
-                if op.kind in (READ, WRITE) and op.loc not in locations:
+                if op.kind in (READ, WRITE, AMO) and op.loc not in locations:
                     locations.append(op.loc)
-                if op.kind == WRITE:
+                if op.kind in (WRITE, AMO):
                     assert op.value != 0, f"{self.name}: a write of {op.loc} stores the initial value"
                     assert (op.loc, op.value) not in seen, f"{self.name}: two writes of {op.value} to {op.loc}"
                     seen[(op.loc, op.value)] = op
-                if op.kind == READ:
+                if op.kind in (READ, AMO):
                     assert op.reg not in registers, f"{self.name}: register {op.reg} read twice"
                     registers.add(op.reg)
         self.locations = tuple(locations)
 
     @property
     def registers(self):
-        return [op.reg for thread in self.threads for op in thread if op.kind == READ]
+        return [op.reg for thread in self.threads for op in thread if op.kind in (READ, AMO)]
 
     def outcome(self, registers, finals=None):
         """Make an outcome key from register values and final values."""
@@ -96,13 +106,30 @@ class Event:
 
 
 def _events(test):
+    """Events in program order; an AMO becomes a read and a write at adjacent positions."""
     events = []
     for loc in test.locations:
         events.append(Event(len(events), -1, 0, Op(WRITE, loc=loc, value=0)))
     for thread_index, thread in enumerate(test.threads):
         for position, op in enumerate(thread):
-            events.append(Event(len(events), thread_index, position, op))
+            if op.kind == AMO:
+                read = Op(READ, loc=op.loc, reg=op.reg, aq=op.aq, rl=op.rl, amo=True)
+                write = Op(WRITE, loc=op.loc, value=op.value, aq=op.aq, rl=op.rl, amo=True)
+                events.append(Event(len(events), thread_index, 2 * position, read))
+                events.append(Event(len(events), thread_index, 2 * position + 1, write))
+            else:
+                events.append(Event(len(events), thread_index, 2 * position, op))
     return events
+
+
+def _amo_pairs(events):
+    """(read, write) of every AMO."""
+    return [
+        (a, b)
+        for a in events
+        for b in events
+        if a.op.amo and b.op.amo and a.thread == b.thread and b.position == a.position + 1 and a.op.kind == READ
+    ]
 
 
 def _acyclic(nodes, edges):
@@ -165,6 +192,21 @@ def _preserved(events, model, rf):
         if _fenced(a, b, fences):
             pairs.append((a, b))
             continue
+
+        # Annotations and AMOs: acquire orders what follows, release what precedes,
+        # and an AMO keeps its read before its write; TSO treats every AMO as aq and rl
+        if a.op.aq or b.op.rl or (a.op.amo and b.op.amo and b.position == a.position + 1):
+            pairs.append((a, b))
+            continue
+        if (a.op.aq or a.op.rl) and (b.op.aq or b.op.rl):
+            pairs.append((a, b))
+            continue
+        if model == TSO and (a.op.amo or b.op.amo):
+            pairs.append((a, b))
+            continue
+        if a.op.amo and kinds == (WRITE, READ) and rf[b] is a:
+            pairs.append((a, b))
+            continue
         if model == TSO:
             # Every pair but a store followed by a load keeps its order
             if kinds != (WRITE, READ):
@@ -217,6 +259,11 @@ def _consistent(test, events, rf, co, model):
     # Coherence per location
     if not _acyclic(memory, same_location + rf_pairs + co_pairs + fr_pairs):
         return False
+
+    # Atomicity: no write of the location comes between an AMO's source and its write
+    for read, write in _amo_pairs(events):
+        if rank[write] != rank[rf[read]] + 1:
+            return False
 
     # Global order of preserved program order, external reads-from, coherence and from-reads
     external = [(w, r) for w, r in rf_pairs if w.thread != r.thread]
@@ -320,6 +367,13 @@ def _operational(test, buffered):
                 # Only a fence ordering stores before loads waits for the buffer
                 if buffered and op.pred & FENCE_W and op.succ & FENCE_R and buffers[index]:
                     continue
+            elif op.kind == AMO:
+                # An AMO drains the buffer, then reads and writes memory in one step
+                if buffered and buffers[index]:
+                    continue
+                new_registers = registers + ((op.reg, memory[op.loc]),)
+                new_memory = dict(memory)
+                new_memory[op.loc] = op.value
             stack.append((new_positions, new_buffers, tuple(sorted(new_memory.items())), new_registers))
 
         # Drain the oldest buffered store of a thread
@@ -381,3 +435,29 @@ def iriw(fenced=False):
 
     threads = [[W("x", 1)], [W("y", 1)], reader("x", "y", "r0", "r1"), reader("y", "x", "r2", "r3")]
     return Litmus("IRIW+fences" if fenced else "IRIW", threads)
+
+
+# AMO shapes; the hart runs the thread that holds the AMO
+
+
+def mp_release():
+    writer = [W("x", 1), A("y", 1, "r2", rl=True)]
+    reader = [R("y", "r0"), F(FENCE_R, FENCE_R), R("x", "r1")]
+    return Litmus("MP+amo.rl", [writer, reader])
+
+
+def mp_acquire():
+    writer = [W("x", 1), F(FENCE_W, FENCE_W), W("y", 1)]
+    reader = [A("y", 2, "r0", aq=True), R("x", "r1")]
+    return Litmus("MP+amo.aq", [writer, reader])
+
+
+def sb_amo(aq=False, rl=False):
+    suffix = ".aq" * aq + ".rl" * rl
+    first = [A("x", 1, "r2", aq=aq, rl=rl), R("y", "r0")]
+    second = [W("y", 1), F(), R("x", "r1")]
+    return Litmus(f"SB+amo{suffix}", [first, second])
+
+
+def amo_atomic():
+    return Litmus("AMO+W", [[A("x", 1, "r0")], [W("x", 2)]], finals=("x",))

@@ -3,32 +3,115 @@
 from dataclasses import dataclass
 
 from .memory import MASK64, Memory
-from .sv48 import CAUSE_LOAD_ACCESS, PageTables, Xlate, translate
+from .sv48 import CAUSE_LOAD_ACCESS, CAUSE_STORE_ACCESS, PageTables, Xlate, translate
 
 LOAD = "load"
 STORE = "store"
+LR = "lr"
+SC = "sc"
+AMO = "amo"
+FENCE = "fence"
+FENCE_TSO = "fence.tso"
+KINDS = (LOAD, STORE, LR, SC, AMO, FENCE, FENCE_TSO)
 SIZES = (1, 2, 4, 8)
+
+# Atomic operations, numbered as amo_op_e
+AMO_SWAP, AMO_ADD, AMO_XOR, AMO_AND, AMO_OR, AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU = range(9)
+AMO_NAMES = ("swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu")
+
+# Fence set bits, as FENCE_W to FENCE_I of csl_pkg
+FENCE_W = 1 << 0
+FENCE_R = 1 << 1
+FENCE_O = 1 << 2
+FENCE_I = 1 << 3
+FENCE_RW = FENCE_R | FENCE_W
+
+CAUSE_LOAD_MISALIGNED = 4
+CAUSE_STORE_MISALIGNED = 6
+LINE_BYTES = 64
 
 
 @dataclass
 class MemOp:
-    """One load or store of the program, in program order."""
+    """One memory operation of the program, in program order.
+
+    data is the store data, the SC data or the AMO operand. A fence has no
+    address and carries its predecessor and successor sets. reservation_lost
+    marks an SC before which the test makes another agent clear the
+    reservation.
+    """
 
     kind: str
     va: int
     size: int
     data: int = 0
     is_unsigned: bool = False
+    amo_op: int = AMO_SWAP
+    aq: bool = False
+    rl: bool = False
+    pred: int = 0
+    succ: int = 0
+    reservation_lost: bool = False
 
     def __post_init__(self):
-        assert self.kind in (LOAD, STORE)
+        assert self.kind in KINDS
         assert self.size in SIZES
         self.va &= MASK64
         self.data &= (1 << (8 * self.size)) - 1
 
     @property
     def is_store(self):
-        return self.kind == STORE
+        """The operation takes an STB2 entry (store or SC)."""
+        return self.kind in (STORE, SC)
+
+    @property
+    def writes(self):
+        """The operation is checked with store permissions."""
+        return self.kind in (STORE, SC, AMO)
+
+    @property
+    def is_atomic(self):
+        return self.kind in (LR, SC, AMO)
+
+    @property
+    def is_fence(self):
+        return self.kind in (FENCE, FENCE_TSO)
+
+    @property
+    def misaligned(self):
+        return self.is_atomic and self.va % self.size != 0
+
+
+def amo_result(op, old, operand, size):
+    """New memory value of an AMO of size bytes."""
+    bits = 8 * size
+    mask = (1 << bits) - 1
+    old &= mask
+    operand &= mask
+
+    def signed(value):
+        return value - (1 << bits) if value >> (bits - 1) else value
+
+    results = {
+        AMO_SWAP: operand,
+        AMO_ADD: (old + operand) & mask,
+        AMO_XOR: old ^ operand,
+        AMO_AND: old & operand,
+        AMO_OR: old | operand,
+        AMO_MIN: old if signed(old) < signed(operand) else operand,
+        AMO_MAX: old if signed(old) > signed(operand) else operand,
+        AMO_MINU: min(old, operand),
+        AMO_MAXU: max(old, operand),
+    }
+    return results[op]
+
+
+def fence(pred=FENCE_RW, succ=FENCE_RW):
+    return MemOp(FENCE, 0, 8, pred=pred, succ=succ)
+
+
+def fence_tso():
+    return MemOp(FENCE_TSO, 0, 8, pred=FENCE_RW, succ=FENCE_RW)
 
 
 @dataclass
@@ -72,8 +155,10 @@ class ReferenceModel:
     memory does not depend on their timing.
     """
 
-    def __init__(self, memory=None, tables=None, xlate=None, error_lines=()):
+    def __init__(self, memory=None, tables=None, xlate=None, error_lines=(), amo_error_lines=()):
         self.error_lines = set(error_lines)
+        self.amo_error_lines = set(amo_error_lines)
+        self.reservation = None
         self.memory = memory.copy() if memory is not None else Memory()
         self.tables = tables if tables is not None else PageTables()
         self.xlate = xlate if xlate is not None else Xlate()
@@ -89,16 +174,19 @@ class ReferenceModel:
         the fault of the first faulting part is reported with the address of
         that part's first byte.
         """
+        if op.misaligned:
+            cause = CAUSE_LOAD_MISALIGNED if op.kind == LR else CAUSE_STORE_MISALIGNED
+            return None, cause, (op.va,)
         pas = []
         granule_end = (op.va | 7) + 1
         for index in range(op.size):
             va = (op.va + index) & MASK64
-            pa, cause = translate(self.tables, self.xlate, va, op.is_store)
+            pa, cause = translate(self.tables, self.xlate, va, op.writes)
             if cause is not None:
                 part_start = op.va if va < granule_end else granule_end & MASK64
                 return None, cause, (part_start,)
             pas.append(pa)
-        if not op.is_store:
+        if op.kind in (LOAD, LR):
             for index, pa in enumerate(pas):
                 if pa // 64 in self.error_lines:
                     va = (op.va + index) & MASK64
@@ -108,15 +196,25 @@ class ReferenceModel:
 
     def step(self, op):
         """Perform one operation and return its outcome."""
+        if op.is_fence:
+            outcome = Outcome()
+            self.outcomes.append(outcome)
+            return outcome
         pas, cause, tvals = self.translate_access(op)
         if cause is not None:
             outcome = Outcome(cause=cause, tvals=tvals)
             self.outcomes.append(outcome)
             return outcome
+        if op.kind == AMO and pas[0] // LINE_BYTES in self.amo_error_lines:
+            outcome = Outcome(cause=CAUSE_STORE_ACCESS, tvals=(op.va,))
+            self.outcomes.append(outcome)
+            return outcome
 
         self.hart_bytes.update(pas)
         sources = tuple(self.writer.get(pa) for pa in pas)
-        if op.is_store:
+        if op.is_atomic:
+            outcome = self._atomic(op, pas, sources)
+        elif op.is_store:
             for index, pa in enumerate(pas):
                 self.memory.write_byte(pa, op.data >> (8 * index))
                 self.writer[pa] = len(self.outcomes)
@@ -129,6 +227,29 @@ class ReferenceModel:
             outcome = Outcome(value=value, pas=tuple(pas), sources=sources)
         self.outcomes.append(outcome)
         return outcome
+
+    def _atomic(self, op, pas, sources):
+        """LR, SC and AMO on one naturally aligned word; the reservation names a line."""
+        line = pas[0] // LINE_BYTES
+        raw = 0
+        for index, pa in enumerate(pas):
+            raw |= self.memory.read_byte(pa) << (8 * index)
+        if op.kind == LR:
+            self.reservation = line
+            return Outcome(value=extend(raw, op.size, False), pas=tuple(pas), sources=sources)
+        if op.kind == SC:
+            success = self.reservation == line and not op.reservation_lost
+            self.reservation = None
+            if not success:
+                return Outcome(value=1, pas=(), sources=())
+            new = op.data
+        else:
+            new = amo_result(op.amo_op, raw, op.data, op.size)
+        for index, pa in enumerate(pas):
+            self.memory.write_byte(pa, new >> (8 * index))
+            self.writer[pa] = len(self.outcomes)
+        value = 0 if op.kind == SC else extend(raw, op.size, False)
+        return Outcome(value=value, pas=tuple(pas), sources=sources)
 
     def run(self, ops):
         return [self.step(op) for op in ops]

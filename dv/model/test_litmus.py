@@ -106,3 +106,50 @@ def test_full_fence_restores_store_load_order_under_tso():
     relaxed = key(plain, {"r0": 0, "r1": 0})
     assert relaxed in litmus.allowed(plain, TSO)
     assert relaxed not in litmus.allowed(fenced, TSO)
+
+
+# AMO shapes against the published verdicts
+
+AMO_SHAPES = [litmus.mp_release(), litmus.mp_acquire(), litmus.sb_amo(), litmus.sb_amo(aq=True, rl=True), litmus.amo_atomic()]
+
+AMO_VERDICTS = [
+    # shape, registers and finals of the relaxed outcome, allowed under RVWMO, allowed under TSO
+    (litmus.mp_release(), {"r2": 0, "r0": 1, "r1": 0}, False, False),
+    (litmus.mp(), {"r0": 1, "r1": 0}, True, False),
+    (litmus.mp_acquire(), {"r0": 1, "r1": 0}, False, False),
+    (litmus.sb_amo(), {"r2": 0, "r0": 0, "r1": 0}, True, False),
+    (litmus.sb_amo(aq=True), {"r2": 0, "r0": 0, "r1": 0}, False, False),
+    (litmus.sb_amo(rl=True), {"r2": 0, "r0": 0, "r1": 0}, True, False),
+    (litmus.sb_amo(aq=True, rl=True), {"r2": 0, "r0": 0, "r1": 0}, False, False),
+]
+
+
+@pytest.mark.parametrize("case", AMO_VERDICTS, ids=lambda case: case[0].name)
+def test_amo_relaxed_outcome(case):
+    test, values, rvwmo, tso = case
+    outcome = key(test, values)
+    assert outcome in litmus.candidates(test)
+    assert (outcome in litmus.allowed(test, RVWMO)) == rvwmo
+    assert (outcome in litmus.allowed(test, TSO)) == tso
+
+
+def test_amo_is_atomic():
+    test = litmus.amo_atomic()
+    allowed = litmus.allowed(test, RVWMO)
+    assert test.outcome({"r0": 0}, {"x": 2}) in allowed
+    assert test.outcome({"r0": 2}, {"x": 1}) in allowed
+    assert test.outcome({"r0": 0}, {"x": 1}) not in allowed
+
+
+def test_two_amos_never_read_the_same_write():
+    test = Litmus("2AMO", [[litmus.A("x", 1, "r0")], [litmus.A("x", 2, "r1")]], finals=("x",))
+    allowed = litmus.allowed(test, RVWMO)
+    assert allowed == litmus.sequential(test)
+    assert all(not (dict(outcome)["r0"] == 0 and dict(outcome)["r1"] == 0) for outcome in allowed)
+
+
+@pytest.mark.parametrize("test", AMO_SHAPES, ids=lambda test: test.name)
+def test_amo_shapes_against_operational_models(test):
+    sequential = litmus.sequential(test)
+    assert sequential <= litmus.allowed(test, TSO) <= litmus.allowed(test, RVWMO)
+    assert litmus.store_buffered(test) == litmus.allowed(test, TSO)

@@ -11,8 +11,12 @@ from .structs import (
     FLUSH,
     ISSUE,
     LOAD_DATA,
+    MEM_AMO,
     MEM_FENCE,
+    MEM_FENCE_TSO,
     MEM_LOAD,
+    MEM_LR,
+    MEM_SC,
     MEM_STORE,
     PREDICT_SLOT,
     REDISPATCH,
@@ -31,6 +35,17 @@ ISSUED = "issued"
 COMPLETED = "completed"
 
 MASK64 = (1 << 64) - 1
+
+# Dispatch op codes of the operation kinds
+OP_CODES = {
+    "load": MEM_LOAD,
+    "store": MEM_STORE,
+    "lr": MEM_LR,
+    "sc": MEM_SC,
+    "amo": MEM_AMO,
+    "fence": MEM_FENCE,
+    "fence.tso": MEM_FENCE_TSO,
+}
 
 
 @dataclass
@@ -60,6 +75,11 @@ class CoreConfig:
     # Follow predict_o on issue; otherwise the core keeps its own bank choice
     # and the predictions are only counted
     use_predictions: bool = False
+    # Hold every µop younger than an SC until the SC completes, so that no
+    # fill into the reserved set can make the SC fail in a program test
+    hold_behind_sc: bool = False
+    # Cycles the core waits after an LR, SC, AMO or fence reaches the head before the go
+    go_delay: tuple = (0, 0)
 
 
 @dataclass
@@ -95,18 +115,48 @@ class CoreUop:
     issues: list = field(default_factory=list)
     cycle4: str | None = None
     cycle4_data: int | None = None
+    value: int | None = None
+    head_cycle: int | None = None
+    go_cycle: int | None = None
     history: list = field(default_factory=list)
 
     @property
+    def kind(self):
+        return getattr(self.op, "kind", "store" if self.op.is_store else "load")
+
+    @property
     def is_fence(self):
-        return getattr(self.op, "kind", None) == "fence"
+        return self.kind in ("fence", "fence.tso")
+
+    @property
+    def is_atomic(self):
+        return self.kind in ("lr", "sc", "amo")
+
+    @property
+    def needs_go(self):
+        return self.is_fence or self.is_atomic
 
     @property
     def is_load(self):
-        return not self.op.is_store and not self.is_fence
+        """A plain load, which completes on complete_o.load."""
+        return self.kind == "load"
+
+    @property
+    def is_lq(self):
+        """An LQ operation, retired with commit_i.loads."""
+        return self.kind in ("load", "lr", "amo")
+
+    @property
+    def is_sq(self):
+        """An STB2 operation, committed with commit_i.stores."""
+        return self.kind in ("store", "sc")
+
+    @property
+    def issues_as_store(self):
+        return self.kind in ("store", "sc", "amo")
 
     def describe(self):
-        kind = "fence" if self.is_fence else "store" if self.op.is_store else "load"
+        kind = self.kind
         tag = "wrong-path " if self.wrong_path else ""
         return (
             f"{tag}{kind} #{self.seq} va={self.op.va:#x} size={self.op.size} "
@@ -169,6 +219,7 @@ class CoreModel(Component):
             "nfs_predictions": 0,
             "store_set_waits": 0,
             "store_set_held_cycles": 0,
+            "atomics_committed": 0,
         }
         self.load_latencies = []
         self.issue_cycles = []
@@ -201,7 +252,7 @@ class CoreModel(Component):
 
     def find_load(self, lq_id):
         for uop in self.window:
-            if uop.state != PENDING and uop.is_load and uop.lq_id == lq_id:
+            if uop.state != PENDING and uop.is_lq and uop.lq_id == lq_id:
                 return uop
         return None
 
@@ -271,6 +322,9 @@ class CoreModel(Component):
         uop.any_port = False
         uop.cycle4 = None
         uop.cycle4_data = None
+        uop.value = None
+        uop.head_cycle = None
+        uop.go_cycle = None
 
     # Drive
     def drive(self):
@@ -354,13 +408,15 @@ class CoreModel(Component):
             return
         slots = []
         for uop in self.group:
-            op = MEM_FENCE if uop.is_fence else MEM_STORE if uop.op.is_store else MEM_LOAD
             slots.append(
                 DISPATCH_SLOT.pack(
                     valid=1,
-                    op=op,
-                    fence_pred=getattr(uop.op, "pred", 0),
-                    fence_succ=getattr(uop.op, "succ", 0),
+                    op=OP_CODES[uop.kind],
+                    aq=int(getattr(uop.op, "aq", False)),
+                    rl=int(getattr(uop.op, "rl", False)),
+                    amo_op=getattr(uop.op, "amo_op", 0) if uop.kind == "amo" else 0,
+                    fence_pred=getattr(uop.op, "pred", 0) if uop.kind == "fence" else 0,
+                    fence_succ=getattr(uop.op, "succ", 0) if uop.kind == "fence" else 0,
                     size=SIZE_CODE[uop.op.size],
                     is_unsigned=int(uop.op.is_unsigned),
                     rob_id=uop.rob_id,
@@ -379,16 +435,16 @@ class CoreModel(Component):
             offset = self.rng.randint(0, 4095)
         base = (va - offset) & MASK64
         return ISSUE.pack(
-            is_store=int(uop.op.is_store),
+            is_store=int(uop.issues_as_store),
             size=SIZE_CODE[uop.op.size],
             is_unsigned=int(uop.op.is_unsigned),
             lq_id=uop.lq_id,
             sq_id=uop.sq_id,
             base=base,
             offset=offset & 0xFFF,
-            store_data=uop.op.data if uop.op.is_store else 0,
+            store_data=uop.op.data if uop.issues_as_store else 0,
             pred_bank=uop.pred_bank,
-            skip_stb1=int(uop.skip_stb1 and uop.is_load),
+            skip_stb1=int(uop.skip_stb1 and uop.kind in ("load", "lr")),
             nfs=int(uop.nfs),
         )
 
@@ -436,6 +492,8 @@ class CoreModel(Component):
             if self._store_set_holds(uop):
                 self.stats["store_set_held_cycles"] += 1
                 continue
+            if self.config.hold_behind_sc and self._behind_sc(index):
+                continue
             if self.issue_filter is not None and not self.issue_filter(self, uop):
                 continue
             eligible.append(uop)
@@ -454,6 +512,26 @@ class CoreModel(Component):
                 return older.state == DISPATCHED
         return False
 
+    def _behind_sc(self, index):
+        """An SC older than the µop at index has not completed."""
+        for older in self.window[:index]:
+            if older.kind == "sc" and older.state in (DISPATCHED, ISSUED):
+                return True
+        return False
+
+    def _go_candidate(self, blocked):
+        """The LR, SC, AMO or fence at the head that may have the go in this cycle."""
+        if not self.window or self.dispatch_ptr == 0:
+            return None
+        uop = self.window[0]
+        if not uop.needs_go or uop.wrong_path or uop.state not in (DISPATCHED, ISSUED) or id(uop) in blocked:
+            return None
+        if uop.head_cycle is None:
+            uop.head_cycle = self.env.cycle + self.rng.randint(*self.config.go_delay)
+        if self.env.cycle < uop.head_cycle:
+            return None
+        return uop
+
     def _drive_commit(self):
         loads = []
         stores = []
@@ -465,11 +543,8 @@ class CoreModel(Component):
         if self.rng.random() < self.config.commit_rate:
             load_limit = self.rng.choice(self.config.load_commit_limits)
             store_limit = self.rng.choice(self.config.store_commit_limits)
-            for index, uop in enumerate(self.window[: self.dispatch_ptr]):
-                # Give the go to a fence at the head, and retire it once it completes
-                if uop.is_fence and index == 0 and uop.state == ISSUED and id(uop) not in blocked:
-                    go = uop
-                    break
+            go = self._go_candidate(blocked)
+            for index, uop in enumerate(self.window[: self.dispatch_ptr] if go is None else ()):
                 if uop.wrong_path or uop.state != COMPLETED or id(uop) in blocked:
                     break
                 if uop.is_fence:
@@ -484,7 +559,7 @@ class CoreModel(Component):
                 if uop.exception:
                     self._trap(uop)
                     break
-                if uop.is_load:
+                if uop.is_lq:
                     if len(loads) == load_limit:
                         break
                     loads.append(uop)
@@ -492,8 +567,14 @@ class CoreModel(Component):
                     if len(stores) == store_limit:
                         break
                     stores.append(uop)
+                # An LR, SC or AMO leaves the ROB alone, because the next µop may need the go
+                if uop.is_atomic:
+                    break
         self.commit_now = (loads, stores + fences)
         self.commit_go = go
+        if go is not None and go.go_cycle is None:
+            go.go_cycle = self.env.cycle
+            go.history.append(("go", self.env.cycle))
         word = COMMIT.pack(loads=len(loads), stores=len(stores), go=int(go is not None), go_rob_id=go.rob_id if go else 0)
         self.bus.set("commit_i", word)
 
@@ -512,7 +593,7 @@ class CoreModel(Component):
         kept = [uop for uop in stores if self.index_of(uop) < first]
         self.commit_now = ([], kept)
         go = self.commit_go
-        real = [uop for uop in kept if not uop.is_fence]
+        real = [uop for uop in kept if uop.is_sq]
         word = COMMIT.pack(loads=0, stores=len(real), go=int(go is not None), go_rob_id=go.rob_id if go else 0)
         self.bus.set("commit_i", word)
         self.stats["commits_withdrawn"] += 1
@@ -602,7 +683,8 @@ class CoreModel(Component):
                 continue
             bank = bank_of(uop.op.va, self.config.banks)
             uop.port = bank
-            if self.rng.random() < self.config.mispredict:
+            # An AMO goes to the port of its bank
+            if uop.kind != "amo" and self.rng.random() < self.config.mispredict:
                 uop.port = self.rng.choice([p for p in range(SLICES) if p != bank])
                 self.stats["mispredicts"] += 1
             if self.port_filter is not None:
@@ -622,7 +704,7 @@ class CoreModel(Component):
                 f"{uop.describe()}: dispatch ids lq {uop.lq_id:#x} sq {uop.sq_id:#x}, "
                 f"expected boundaries lq {self.next_lq:#x} and sq {self.next_sq:#x}",
             )
-        elif uop.op.is_store:
+        elif uop.is_sq:
             self.env.check(
                 uop.sq_id == self.next_sq and uop.lq_id == self.next_lq,
                 f"{uop.describe()}: dispatch ids lq {uop.lq_id:#x} sq {uop.sq_id:#x}, "
@@ -676,6 +758,9 @@ class CoreModel(Component):
                     uop.cycle4 = "cancel"
                 continue
             uop = self.find_load(data.lq_id)
+            # Returns that name an LR or AMO carry no meaning
+            if uop is not None and uop.is_atomic:
+                continue
             if uop is None or uop.state not in (ISSUED, COMPLETED):
                 state = "not dispatched" if uop is None else uop.state
                 self.env.error(f"load data on slice {slice_index} for lq {data.lq_id:#x}, which is {state}")
@@ -709,6 +794,8 @@ class CoreModel(Component):
                     self.env.error(f"complete_o.{kind}[{slot_index}] for unknown rob id {slot.rob_id}")
                 if kind == "load" and not uop.is_load or kind == "other" and uop.is_load:
                     self.env.error(f"complete_o.{kind}[{slot_index}] names {uop.describe()}{self._owner_note(slot.rob_id)}")
+                if uop.needs_go and not slot.exception and uop.go_cycle is None:
+                    self.env.error(f"{uop.describe()} completed without an exception before the go")
                 if uop.state != ISSUED:
                     self.env.error(
                         f"complete_o.{kind}[{slot_index}] for {uop.describe()} in state {uop.state}{self._owner_note(slot.rob_id)}"
@@ -718,7 +805,10 @@ class CoreModel(Component):
                 uop.exception = bool(slot.exception)
                 uop.cause = slot.cause
                 uop.tval = slot.tval
+                uop.value = slot.value
                 uop.history.append(("complete", self.env.cycle, slot.exception, slot.cause))
+                if not uop.is_load and not uop.is_atomic and slot.value and not slot.exception:
+                    self.env.error(f"{uop.describe()} completed with value {slot.value:#x}, 0 expected")
                 if uop.is_load and not uop.exception and uop.data is None:
                     self.env.error(f"{uop.describe()} completed without load data")
                 if uop.is_load and not uop.exception:
@@ -756,7 +846,9 @@ class CoreModel(Component):
             uop.lq_id == request.lq_id and uop.sq_id == request.sq_id,
             f"redispatch ids lq {request.lq_id:#x} sq {request.sq_id:#x} do not match {uop.describe()}",
         )
-        self.env.check(uop.is_load, f"redispatch names {uop.describe()}, which is not a load")
+        self.env.check(uop.kind in ("load", "lr", "amo"), f"redispatch names {uop.describe()}, which is not a load, LR or AMO")
+        if uop.needs_go and uop.go_cycle is None:
+            self.env.error(f"redispatch names {uop.describe()} before its go")
 
         # A load issued with skip_stb1 never fails for forwarding again
         if request.skip_stb1 and uop.issues and uop.issues[-1][2] and uop.state != PENDING:
@@ -783,6 +875,13 @@ class CoreModel(Component):
             expected = self.outcomes[uop.seq]
             if expected.faults:
                 self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")
+            if uop.is_atomic:
+                self._check_atomic(uop, expected)
+                self.retired_loads[uop.seq] = uop
+                self.stats["atomics_committed"] += 1
+                for listener in self.listeners:
+                    listener("commit", uop, 0)
+                continue
             # Litmus loads have no single expected value and are judged by their test
             if uop.data is None or self.config.check_values and uop.data != expected.value:
                 seen = "no data" if uop.data is None else f"{uop.data:#018x}"
@@ -807,6 +906,10 @@ class CoreModel(Component):
             expected = self.outcomes[uop.seq]
             if expected.faults:
                 self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")
+            if uop.is_atomic:
+                self._check_atomic(uop, expected)
+                self.stats["atomics_committed"] += 1
+            # A failed SC writes nothing, so its outcome has no bytes
             if self.scoreboard is not None:
                 self.scoreboard.store_committed(uop, expected)
             self.retired_stores[uop.seq] = uop
@@ -817,6 +920,15 @@ class CoreModel(Component):
         self.dispatch_ptr -= len(committed)
         self.retired += len(committed)
         self.env.progress()
+
+    def _check_atomic(self, uop, expected):
+        """Compare the completion value of an LR, SC or AMO with the model."""
+        if not self.config.check_values:
+            return
+        if uop.value != expected.value:
+            trace = " ".join(str(event) for event in uop.history[-8:])
+            what = {"sc": "SC result", "lr": "LR value", "amo": "AMO old value"}[uop.kind]
+            self.env.error(f"{uop.describe()}: {what} {uop.value:#x}, the model expects {expected.value:#x} [{trace}]")
 
     def _apply_flush(self, target, skip_stb1, kind):
         index = self.index_of(target)
