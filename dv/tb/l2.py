@@ -134,6 +134,8 @@ class L2Model(Component):
         self.request_ready = False
         self.listeners = []
         self.fill_error_lines = set()
+        self.amo_error_lines = set()
+        self.amos_out = set()
         self.ack_error_next = 0
         self.write_log = []
         self.threads = []
@@ -286,6 +288,7 @@ class L2Model(Component):
         self.presenting = None
         self.probes_out.clear()
         self.unsent_fills = {}
+        self.amos_out = set()
         self.l1 = {}
         for probe in pending:
             if probe.on_ack:
@@ -411,6 +414,8 @@ class L2Model(Component):
         self.env.progress()
         if request.op == L2_READ:
             self.stats["reads"] += 1
+            if request.line in self.amos_out:
+                self.env.error(f"READ of line {request.line:#x} while its AMO waits for AMO_RESP")
             data = self.memory.read_line(request.line)
             error = request.line in self.fill_error_lines or self.rng.random() < self.config.fill_error_rate
             if error:
@@ -438,15 +443,32 @@ class L2Model(Component):
             self._emit("write", request.line, request.mask)
         elif request.op == L2_AMO:
             self.stats["amos"] += 1
-            old = self._perform_amo(request)
-            self._queue(Response(op=L2_AMO_RESP, line=request.line, data=old.to_bytes(8, "little") + bytes(56)), self.config.latency)
+            if self.amos_out:
+                self.env.error(f"AMO to line {request.line:#x} while another AMO waits for AMO_RESP")
+            if self.unsent_fills.get(request.line):
+                self.env.error(f"AMO to line {request.line:#x} while a READ of the line waits for its FILL")
+            self.amos_out.add(request.line)
+            error = request.line in self.amo_error_lines
+            old = self._perform_amo(request, error)
+
+            # Return the old value at the word's offset in the line, and drop the L1 record
+            data = bytearray(LINE_BYTES)
+            size = 1 << request.amo_size
+            data[request.amo_offset : request.amo_offset + size] = old.to_bytes(size, "little")
+            self.l1.pop(request.line, None)
+            self._queue(Response(op=L2_AMO_RESP, line=request.line, data=bytes(data), error=error), self.config.latency)
+            self._emit("amo", request.line, request.amo_offset, request.amo_op)
         else:
             self.env.error(f"l2 request with unknown op {request.op}")
 
-    def _perform_amo(self, request):
+    def _perform_amo(self, request, error=False):
         size = 1 << request.amo_size
         address = request.line * LINE_BYTES + request.amo_offset
+        if request.amo_size not in (2, 3) or address % size:
+            self.env.error(f"AMO with size code {request.amo_size} at offset {request.amo_offset} of line {request.line:#x}")
         old = self.memory.read(address, size)
+        if error:
+            return old
         bits = 8 * size
         mask = (1 << bits) - 1
         operand = request.amo_operand & mask
@@ -490,6 +512,8 @@ class L2Model(Component):
             self._emit("fill", response.line, response.alias, response.error)
         elif response.op == L2_WRITE_ACK:
             self.stats["write_acks"] += 1
+        elif response.op == L2_AMO_RESP:
+            self.amos_out.discard(response.line)
         elif response.op == L2_PROBE:
             self.probes_out.append(response)
             self._emit("probe", response.line, response.alias)
