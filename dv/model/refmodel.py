@@ -196,7 +196,7 @@ class ReferenceModel:
 
     def step(self, op):
         """Perform one operation and return its outcome."""
-        if op.is_fence:
+        if op.kind in (FENCE, FENCE_TSO):
             outcome = Outcome()
             self.outcomes.append(outcome)
             return outcome

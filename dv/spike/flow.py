@@ -10,7 +10,7 @@ import subprocess
 import sys
 from dataclasses import dataclass, field
 
-from ..model.refmodel import LOAD, STORE, MemOp, extend
+from ..model.refmodel import AMO, FENCE, FENCE_TSO, LOAD, LR, SC, STORE, MemOp, amo_result, extend
 from .decode import DecodeError, decode
 from .elf import Elf
 
@@ -66,11 +66,11 @@ class SpikeStream:
 
     @property
     def loads(self):
-        return sum(1 for op in self.ops if not op.is_store)
+        return sum(1 for op in self.ops if op.kind == LOAD)
 
     @property
     def stores(self):
-        return sum(1 for op in self.ops if op.is_store)
+        return sum(1 for op in self.ops if op.kind == STORE)
 
     def image_bytes(self):
         """Every byte of the initial memory as (address, value)."""
@@ -86,7 +86,7 @@ class SpikeStream:
     def to_json(self):
         return {
             "name": self.name,
-            "ops": [[op.kind, op.va, op.size, op.data, int(op.is_unsigned)] for op in self.ops],
+            "ops": [[op.kind, op.va, op.size, op.data, int(op.is_unsigned), extra_of(op)] for op in self.ops],
             "values": self.values,
             "pcs": self.pcs,
             "names": self.names,
@@ -99,7 +99,7 @@ class SpikeStream:
 
     @classmethod
     def from_json(cls, record):
-        ops = [MemOp(kind, va, size, data, bool(unsigned)) for kind, va, size, data, unsigned in record["ops"]]
+        ops = [MemOp(kind, va, size, data, bool(unsigned), **extra) for kind, va, size, data, unsigned, extra in record["ops"]]
         image = {int(page, 16): bytearray.fromhex(text) for page, text in record["image"].items()}
         final = {int(page, 16): bytearray.fromhex(text) for page, text in record["final"].items()}
         return cls(
@@ -114,6 +114,17 @@ class SpikeStream:
             record["names"],
             record["steps"],
         )
+
+
+def extra_of(op):
+    """Fields of an atomic or a fence beyond those of a load or store."""
+    if op.kind == AMO:
+        return {"amo_op": op.amo_op, "aq": op.aq, "rl": op.rl}
+    if op.kind in (LR, SC):
+        return {"aq": op.aq, "rl": op.rl}
+    if op.kind in (FENCE, FENCE_TSO):
+        return {"pred": op.pred, "succ": op.succ}
+    return {}
 
 
 def program_names():
@@ -175,7 +186,7 @@ def parse_fields(text):
     """Split the tail of a commit line into register writes and the memory access."""
     tokens = text.split()
     writes = []
-    memory = None
+    accesses = []
     index = 0
     while index < len(tokens):
         token = tokens[index]
@@ -187,16 +198,14 @@ def parse_fields(text):
             if index + 2 < len(tokens) and tokens[index + 2].startswith("0x"):
                 value = int(tokens[index + 2], 16)
                 index += 1
-            if memory is not None:
-                raise FlowError(f"two memory accesses in one commit: {text!r}")
-            memory = (address, value)
+            accesses.append((address, value))
             index += 2
             continue
         if index + 1 >= len(tokens) or not tokens[index + 1].startswith("0x"):
             raise FlowError(f"unparsed commit fields: {text!r}")
         writes.append((token, int(tokens[index + 1], 16)))
         index += 2
-    return writes, memory
+    return writes, accesses
 
 
 class PageMemory:
@@ -246,6 +255,7 @@ def convert(name, log_path, elf_path, exit_code=0):
         return any(low <= pc < high for low, high in spans)
 
     ops, values, pcs, names, steps = [], [], [], [], []
+    registers = [0] * 32
     touched = set()
     instructions = 0
     finished = False
@@ -259,7 +269,11 @@ def convert(name, log_path, elf_path, exit_code=0):
                 raise FlowError(f"{name}: log line {number} is not a commit: {line!r}")
             pc = int(match.group(3), 16)
             word = int(match.group(4), 16)
-            writes, access = parse_fields(match.group(5))
+            writes, accesses = parse_fields(match.group(5))
+            sources = list(registers)
+            for register, logged in writes:
+                if re.fullmatch(r"x\d+", register):
+                    registers[int(register[1:])] = logged
             try:
                 kind = decode(word)
             except DecodeError as error:
@@ -269,17 +283,39 @@ def convert(name, log_path, elf_path, exit_code=0):
 
             # Skip the boot ROM, which only jumps to the entry point
             if not in_program(pc):
-                if access is not None and access[1] is not None:
+                if any(stored is not None for _, stored in accesses):
                     raise FlowError(f"{name}: log line {number}: store from outside the program")
                 continue
             instructions += 1
             if kind is None:
-                if access is not None:
+                if accesses:
                     raise FlowError(f"{name}: log line {number}: memory access by a non-memory instruction")
                 continue
-            if access is None:
-                raise FlowError(f"{name}: log line {number}: {kind.name} without a memory access")
-            address, stored = access
+            if kind.op_kind in (FENCE, FENCE_TSO):
+                if accesses:
+                    raise FlowError(f"{name}: log line {number}: {kind.name} with a memory access")
+                ops.append(MemOp(kind.op_kind, 0, 8, pred=kind.pred, succ=kind.succ))
+                values.append(0)
+                pcs.append(pc)
+                names.append(kind.name)
+                steps.append(instructions - 1)
+                continue
+            if kind.op_kind in (LR, SC, AMO):
+                op, value, stored = atomic_op(name, number, kind, word, accesses, writes, sources, memory)
+                address = op.va
+                for offset in range(kind.size):
+                    touched.add((address + offset) & ~(PAGE - 1))
+                if stored is not None:
+                    memory.write(address, kind.size, stored)
+                ops.append(op)
+                values.append(value)
+                pcs.append(pc)
+                names.append(kind.name)
+                steps.append(instructions - 1)
+                continue
+            if len(accesses) != 1:
+                raise FlowError(f"{name}: log line {number}: {kind.name} with {len(accesses)} memory accesses")
+            address, stored = accesses[0]
             if kind.is_store != (stored is not None):
                 raise FlowError(f"{name}: log line {number}: {kind.name} logged as the wrong kind of access")
 
@@ -325,6 +361,50 @@ def convert(name, log_path, elf_path, exit_code=0):
     initial.pages.pop(host_page, None)
     memory.pages.pop(host_page, None)
     return SpikeStream(name, ops, values, pcs, initial.pages, memory.pages, exit_code, instructions, names, steps)
+
+
+def atomic_op(name, number, kind, word, accesses, writes, registers, memory):
+    """Build an LR, SC or AMO from its log line; return (op, value in rd, stored value or None).
+
+    The operand of an SC or AMO is the value of rs2 tracked from the register
+    writes of the log, and the logged store must agree with it.
+    """
+    where = f"{name}: log line {number}: {kind.name}"
+    mask = (1 << (8 * kind.size)) - 1
+    operand = registers[(word >> 20) & 31] & mask
+    rd = (word >> 7) & 31
+    logged = writes[0][1] if writes else None
+    reads = [address for address, stored in accesses if stored is None]
+    stores = [(address, stored) for address, stored in accesses if stored is not None]
+    if kind.op_kind == LR:
+        if len(reads) != 1 or stores:
+            raise FlowError(f"{where} logged with {len(reads)} reads and {len(stores)} writes")
+        address = reads[0]
+        value = extend(memory.read(address, kind.size), kind.size, False)
+        if rd and logged != value:
+            raise FlowError(f"{where} at {address:#x} wrote {logged:#x}, the tracked memory gives {value:#x}")
+        return MemOp(LR, address, kind.size, aq=kind.aq, rl=kind.rl), value, None
+    if kind.op_kind == SC:
+        value = logged if rd else (0 if stores else 1)
+        if reads or len(stores) > 1 or (value == 0) != bool(stores):
+            raise FlowError(f"{where} returned {value} with {len(stores)} writes")
+        if not stores:
+            address = registers[(word >> 15) & 31]
+            return MemOp(SC, address, kind.size, operand, aq=kind.aq, rl=kind.rl), 1, None
+        address, stored = stores[0]
+        if stored & mask != operand:
+            raise FlowError(f"{where} stored {stored:#x}, rs2 holds {operand:#x}")
+        return MemOp(SC, address, kind.size, operand, aq=kind.aq, rl=kind.rl), 0, stored & mask
+    if len(reads) != 1 or len(stores) != 1 or reads[0] != stores[0][0]:
+        raise FlowError(f"{where} logged without one read and one write of the same word")
+    address, stored = stores[0]
+    old = memory.read(address, kind.size)
+    value = extend(old, kind.size, False)
+    if rd and logged != value:
+        raise FlowError(f"{where} at {address:#x} wrote {logged:#x}, the tracked memory gives {value:#x}")
+    if amo_result(kind.amo_op, old, operand, kind.size) != stored & mask:
+        raise FlowError(f"{where} stored {stored:#x}, which rs2 {operand:#x} and the old value {old:#x} do not give")
+    return MemOp(AMO, address, kind.size, operand, amo_op=kind.amo_op, aq=kind.aq, rl=kind.rl), value, stored & mask
 
 
 def make_stream(name, out=None, source=None, timeout=SPIKE_TIMEOUT):
@@ -377,7 +457,7 @@ def main(argv=None):
             continue
         print(
             f"spike: {name}: {stream.instructions} instructions, {stream.loads} loads, {stream.stores} stores, "
-            f"{len(stream.image)} pages"
+            f"{len(stream.ops) - stream.loads - stream.stores} atomics and fences, {len(stream.image)} pages"
         )
     return 1 if failed else 0
 

@@ -47,7 +47,7 @@ def test_model_matches_spike(converted, name):
     model, outcomes = model_of(stream)
     for index, (op, outcome) in enumerate(zip(stream.ops, outcomes)):
         assert not outcome.faults, f"{name} op {index} faults in the model"
-        if not op.is_store:
+        if stream.values[index] is not None:
             assert outcome.value == stream.values[index], (
                 f"{name} op {index} ({stream.names[index]} at {op.va:#x}): model {outcome.value:#x}, "
                 f"Spike {stream.values[index]:#x}"
@@ -57,8 +57,10 @@ def test_model_matches_spike(converted, name):
     ]
     assert not mismatches, f"{name}: final memory differs at {len(mismatches)} bytes, first {mismatches[:4]}"
 
-    # Every written byte lies in the image pages
+    # Every accessed byte lies in the image pages
     for op in stream.ops:
+        if op.is_fence:
+            continue
         for offset in range(op.size):
             assert (op.va + offset) & ~(flow.PAGE - 1) in stream.image
 
@@ -113,7 +115,7 @@ def test_converter_rejects_bad_logs(converted, tmp_path):
         "unparsed": lines[:5] + ["warning: something else"] + lines[5:],
         "truncated": lines[: load_index + 1],
         "wrong value": lines[:load_index] + [flip_value(lines[load_index])] + lines[load_index + 1 :],
-        "atomic": lines[:load_index] + [amo_line(lines[load_index])] + lines[load_index + 1 :],
+        "AMO with one access": lines[:load_index] + [amo_line(lines[load_index])] + lines[load_index + 1 :],
     }
     for label, text in cases.items():
         path = tmp_path / f"{label.replace(' ', '_')}.log"
@@ -155,7 +157,15 @@ def test_decoder():
     assert decode(0x6398).name == "c.ld"
     assert decode(0xE398).name == "c.sd"
     assert decode(0x00000013) is None
-    for word in (0x0062B2AF, 0x0FF0000F, 0x100022AF):
+    assert decode(0x0062B2AF).name == "amoadd.d"
+    assert decode(0x0FF0000F).op_kind == "fence" and decode(0x0FF0000F).pred == 0xF
+    assert decode(0x8330000F).op_kind == "fence.tso"
+    lr = decode(0x140022AF)
+    assert lr.name == "lr.w" and lr.aq and not lr.rl
+    swap = decode(0x0E62B2AF)
+    assert swap.name == "amoswap.d" and swap.amo_op == 0 and swap.aq and swap.rl
+    assert decode(0xE062A2AF).name == "amomaxu.w" and decode(0xE062A2AF).amo_op == 8
+    for word in (0x0000100F, 0x000002AF, 0x2800A2AF):
         with pytest.raises(DecodeError):
             decode(word)
 

@@ -202,6 +202,7 @@ class CoreModel(Component):
         self.program_length = sum(1 for _, seq, _ in self.stream if seq is not None)
         self.issue_filter = None
         self.port_filter = None
+        self.go_filter = None
         self.stats = {
             "dispatched": 0,
             "issued": 0,
@@ -529,6 +530,8 @@ class CoreModel(Component):
         if uop.head_cycle is None:
             uop.head_cycle = self.env.cycle + self.rng.randint(*self.config.go_delay)
         if self.env.cycle < uop.head_cycle:
+            return None
+        if self.go_filter is not None and not self.go_filter(self, uop):
             return None
         return uop
 

@@ -6,6 +6,7 @@ import pathlib
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 from ..model import litmus
+from ..model.refmodel import AMO_NAMES
 from .forwarding import STB1_ENTRIES, ForwardMonitor
 
 SOURCE_BINS = ["memory", "one_store", "one_store_and_memory", "stores", "two_stores_and_memory"]
@@ -42,7 +43,6 @@ FORWARD_CASES = [
 UNREACHABLE = [
     "invalidation of a performed, unretired load during a switch to TSO (no mode-switch register)",
     "bank fence with a fill in flight (no bank configuration register)",
-    "LR/SC across a mode switch (no LR/SC and no mode switch)",
 ]
 
 
@@ -155,6 +155,47 @@ def sample_switch(name):
     pass
 
 
+# Atomics and fences
+ATOMIC_BINS = (
+    ["lr", "sc_success", "sc_failure", "fence", "fence_tso"]
+    + [f"amo_{name}_{size}" for name in ("swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu") for size in ("w", "d")]
+    + ["aq", "rl", "aqrl", "misaligned_lr", "misaligned_sc", "misaligned_amo", "amo_error", "lr_redispatch", "amo_redispatch"]
+    + ["probe_between_lr_and_sc", "lr_sc_across_mode_switch"]
+)
+AMO_LITMUS_SHAPES = [litmus.mp_release(), litmus.mp_acquire(), litmus.sb_amo(), litmus.sb_amo(aq=True, rl=True), litmus.amo_atomic()]
+
+
+@CoverPoint("top.atomic.outcome", xf=lambda name: name, bins=ATOMIC_BINS)
+def sample_atomic(name):
+    pass
+
+
+def atomic_bins(uop):
+    """Name the atomics bins of a committed LR, SC or AMO."""
+    op = uop.op
+    names = []
+    if uop.kind == "lr":
+        names.append("lr")
+    elif uop.kind == "sc":
+        names.append("sc_success" if uop.value == 0 else "sc_failure")
+    else:
+        names.append(f"amo_{AMO_NAMES[op.amo_op]}_{'w' if op.size == 4 else 'd'}")
+    if op.aq and op.rl:
+        names.append("aqrl")
+    elif op.aq:
+        names.append("aq")
+    elif op.rl:
+        names.append("rl")
+    return names
+
+
+AMO_LITMUS_POINTS = {(test.name, mode): _litmus_point(test, mode) for test in AMO_LITMUS_SHAPES for mode in litmus.MODELS}
+
+
+def sample_amo_litmus(test, mode, outcome):
+    AMO_LITMUS_POINTS[(test.name, mode)](outcome)
+
+
 @CoverPoint("top.forward.sources", xf=lambda record: record.sources, bins=FORWARD_SOURCE_BINS)
 @CoverPoint("top.forward.check", xf=lambda record: record.outcome, bins=CHECK_BINS)
 @CoverCross("top.forward.sources_x_check", items=["top.forward.sources", "top.forward.check"])
@@ -186,7 +227,16 @@ def forward_cases(record, uop):
 def attach(harness):
     """Sample the cover points from the models' events."""
     def on_core(event, uop, detail):
-        if event == "commit" and uop.seq is not None:
+        if event == "commit" and uop.seq is not None and uop.is_atomic:
+            for name in atomic_bins(uop):
+                sample_atomic(name)
+        elif event == "complete" and uop.is_fence and not uop.exception:
+            sample_atomic("fence" if uop.kind == "fence" else "fence_tso")
+        elif event == "flush" and detail == "trap" and uop.is_atomic:
+            sample_atomic("amo_error" if uop.cause == 7 else f"misaligned_{uop.kind}")
+        elif event == "redispatch" and uop.kind in ("lr", "amo"):
+            sample_atomic(f"{uop.kind}_redispatch")
+        elif event == "commit" and uop.seq is not None:
             outcome = harness.core.outcomes[uop.seq]
             if uop.op.is_store:
                 sample_store(uop.op)

@@ -36,6 +36,19 @@ def load_image(harness, ops, image):
     harness.core.outcomes = harness.outcomes
 
 
+def without_wrong_path_in_reservations(entries):
+    """Drop wrong-path blocks that lie between an LR and the next SC."""
+    kept = []
+    reserved = False
+    for op, seq, block in entries:
+        if seq is not None and op.kind in ("lr", "sc"):
+            reserved = op.kind == "lr"
+        if seq is None and reserved:
+            continue
+        kept.append((op, seq, block))
+    return kept
+
+
 def report_forwarding(harness, name, minimum):
     """Print how many loads read an in-flight store, and fail below the program's minimum."""
     records = harness.forward.records
@@ -56,13 +69,20 @@ async def program_case(dut, name):
     ops = stream.ops
     lines = sorted({op.va & ~(streams.LINE - 1) for op in ops})
     core, l2 = timing(seed)
-    harness = make(dut, seed, ops, stream=streams.with_wrong_path(rng, ops, WRONG_PATH_RATE, lines), core=core, l2=l2)
+    stream_entries = streams.with_wrong_path(rng, ops, WRONG_PATH_RATE, lines)
+
+    # Keep the reserved set free of other fills between an LR and its SC, so that every SC succeeds as in Spike
+    if any(op.kind in ("lr", "sc") for op in ops):
+        core.hold_behind_sc = True
+        stream_entries = without_wrong_path_in_reservations(stream_entries)
+    harness = make(dut, seed, ops, stream=stream_entries, core=core, l2=l2)
     load_image(harness, ops, stream.image_bytes())
-    harness.log.info("%s: %d loads and %d stores from Spike, seed %d", name, stream.loads, stream.stores, seed)
+    atomics = sum(1 for op in ops if op.kind not in ("load", "store"))
+    harness.log.info("%s: %d loads, %d stores and %d atomics and fences from Spike, seed %d", name, stream.loads, stream.stores, atomics, seed)
 
     # Check the reference model against Spike before trusting it
     for index, op in enumerate(ops):
-        if not op.is_store and harness.outcomes[index].value != stream.values[index]:
+        if stream.values[index] is not None and harness.outcomes[index].value != stream.values[index]:
             raise AssertionError(
                 f"{name} op {index}: the reference model gives {harness.outcomes[index].value:#x}, "
                 f"Spike {stream.values[index]:#x}"

@@ -1,0 +1,781 @@
+# Atomics, fences and the store/load race
+
+import collections
+import os
+import random
+import zlib
+
+import cocotb
+
+from ..model import litmus
+from ..model.litmus import RVWMO, TSO
+from ..model.refmodel import (
+    AMO,
+    AMO_ADD,
+    AMO_NAMES,
+    AMO_SWAP,
+    LOAD,
+    LR,
+    SC,
+    STORE,
+    MemOp,
+    ReferenceModel,
+    fence,
+    fence_tso,
+)
+from . import coverage, streams
+from .core import COMPLETED, DISPATCHED, ISSUED, PENDING, CoreConfig
+from .l2 import L2Config, RemoteStep, RemoteThread
+from .litmus_tests import (
+    MODE_ADDRESS,
+    MODE_SSBD,
+    STATUS_SSBD,
+    LitmusRun,
+    Observer,
+    Switcher,
+    decode,
+    drained,
+    enter_mode,
+    judge,
+    pattern,
+)
+from .structs import L2_WRITE_ACK
+from .top_tests import STATUS, cycles, finish, make, register, run_program, start, until
+
+SEED = int(os.environ.get("CSL_SEED", "1"))
+BASE = streams.DATA_BASE + 0x60_0000
+
+TESTS = [
+    "amo_ops",
+    "lr_sc_pairs",
+    "sc_failure_no_write",
+    "amo_after_miss",
+    "amo_younger_load_first",
+    "probe_between_lr_and_sc",
+    "lr_sc_across_mode_switch",
+    "sb_fences_delayed_acks_rvwmo",
+    "sb_fences_delayed_acks_tso",
+    "amo_litmus_rvwmo",
+    "amo_litmus_tso",
+    "store_load_race",
+    "ssbd_latency",
+]
+
+REFUSED = "LR, SC and AMO are refused at dispatch until the atomics paths are connected, so the watchdog fires"
+KNOWN_FAILURES = {
+    "amo_ops": REFUSED,
+    "lr_sc_pairs": REFUSED,
+    "sc_failure_no_write": REFUSED,
+    "amo_after_miss": REFUSED,
+    "amo_younger_load_first": REFUSED,
+    "probe_between_lr_and_sc": REFUSED,
+    "lr_sc_across_mode_switch": REFUSED,
+    "amo_litmus_rvwmo": REFUSED,
+    "amo_litmus_tso": REFUSED,
+}
+
+
+def seed_of(name):
+    return (SEED * 1_000_003 + zlib.crc32(name.encode())) & 0xFFFF_FFFF
+
+
+def remodel(harness, program, **options):
+    """Rerun the reference model on the L2 memory with extra options."""
+    harness.model = ReferenceModel(harness.memory, harness.tables, harness.xlate, **options)
+    harness.outcomes = harness.model.run(program)
+    harness.core.outcomes = harness.outcomes
+
+
+def uop_of(harness, seq):
+    return harness.core._find_seq(seq)
+
+
+def completed(harness, seq):
+    uop = uop_of(harness, seq)
+    return uop is not None and (uop.state == COMPLETED or uop.commit_cycle is not None or seq < harness.core.retired)
+
+
+def word_op(rng, kind, va, size, **fields):
+    return MemOp(kind, va, size, rng.getrandbits(8 * size), **fields)
+
+
+# Every AMO operation, LR/SC pairs and misaligned atomics
+
+
+@cocotb.test()
+async def amo_ops(dut):
+    """Every AMO op in both sizes with aq and rl, around stores and loads of the same word."""
+    name = "amo_ops"
+    rng = random.Random(seed_of(name))
+    program = []
+    error_lines = set()
+    for index in range(180):
+        line = BASE + 64 * index
+        size = rng.choice((4, 8))
+        va = line + size * rng.randrange(64 // size)
+        if rng.random() < 0.3:
+            program.append(MemOp(LOAD, va, size))
+        if rng.random() < 0.3:
+            program.append(word_op(rng, STORE, va, size))
+        choice = rng.random()
+        if choice < 0.06:
+            kind = rng.choice((AMO, LR, SC))
+            program.append(word_op(rng, kind, va + rng.choice([o for o in (1, 2, 4) if o < size]), size, amo_op=rng.randrange(9)))
+        elif choice < 0.09:
+            error_lines.add(line // 64)
+            program.append(word_op(rng, AMO, va, size, amo_op=rng.randrange(9)))
+        else:
+            op = word_op(rng, AMO, va, size, amo_op=index % 9, aq=rng.random() < 0.4, rl=rng.random() < 0.4)
+            program.append(op)
+        if rng.random() < 0.6:
+            program.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
+        if rng.random() < 0.1:
+            program.append(rng.choice((fence(), fence_tso())))
+    harness = make(dut, seed_of(name), program, core=CoreConfig(go_delay=(0, 6)))
+    harness.l2.amo_error_lines = error_lines
+    remodel(harness, program, amo_error_lines=error_lines)
+    counts = collections.Counter(AMO_NAMES[op.amo_op] for op in program if op.kind == AMO and not op.misaligned)
+    harness.log.info("%s: %d operations, AMOs %s, %d misaligned, %d AMO error lines", name, len(program),
+                     dict(counts), sum(op.misaligned for op in program), len(error_lines))
+    await run_program(dut, harness, name)
+
+
+@cocotb.test()
+async def lr_sc_pairs(dut):
+    """LR/SC pairs, some broken by another LR or an SC, among loads and stores of the same words."""
+    name = "lr_sc_pairs"
+    rng = random.Random(seed_of(name))
+    program = []
+    for index in range(160):
+        line = BASE + 0x4000 + 64 * index
+        size = rng.choice((4, 8))
+        va = line + size * rng.randrange(64 // size)
+        program.append(word_op(rng, LR, va, size, aq=rng.random() < 0.3, rl=rng.random() < 0.2))
+        roll = rng.random()
+        if roll < 0.15:
+            program.append(word_op(rng, LR, BASE + 0x8000 + 64 * index, 8))
+        elif roll < 0.25:
+            program.append(word_op(rng, SC, va, size))
+        elif roll < 0.35:
+            program.append(word_op(rng, STORE, line + (va + size) % 64 // 8 * 8, 8))
+        program.append(word_op(rng, SC, va, size, aq=rng.random() < 0.2, rl=rng.random() < 0.3))
+        program.append(MemOp(LOAD, va, size))
+    harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True, go_delay=(0, 4)))
+    results = collections.Counter(harness.outcomes[seq].value for seq, op in enumerate(program) if op.kind == SC)
+    harness.log.info("%s: %d SCs, the model expects %d to succeed and %d to fail", name, sum(results.values()), results[0], results[1])
+    await run_program(dut, harness, name)
+
+
+@cocotb.test()
+async def sc_failure_no_write(dut):
+    """Failed SCs of every kind leave no byte at the L2, and younger loads see the older value."""
+    name = "sc_failure_no_write"
+    rng = random.Random(seed_of(name))
+    program = []
+    kinds = ["no_lr", "other_line", "second_sc", "later_lr", "success"]
+    for index in range(150):
+        line = BASE + 0xC000 + 128 * index
+        va = line + 8 * rng.randrange(8)
+        kind = kinds[index % len(kinds)]
+        if kind == "other_line":
+            program.append(word_op(rng, LR, line + 64, 8))
+        elif kind in ("second_sc", "later_lr", "success"):
+            program.append(word_op(rng, LR, va, 8))
+        if kind == "second_sc":
+            program.append(word_op(rng, SC, va, 8))
+        if kind == "later_lr":
+            program.append(word_op(rng, LR, line + 64, 8))
+        program.append(word_op(rng, SC, va, 8))
+        program.append(MemOp(LOAD, va, 8))
+    harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True))
+
+    # Collect the bytes of failed SCs that no successful SC writes, which no WRITE may carry
+    failed = set()
+    succeeded = set()
+    for seq, op in enumerate(program):
+        if op.kind == SC:
+            (failed if harness.outcomes[seq].value == 1 else succeeded).update(range(op.va, op.va + op.size))
+    failed -= succeeded
+    written = []
+
+    def on_l2(event, *args):
+        if event == "write":
+            line, mask = args
+            hits = [line * 64 + offset for offset in range(64) if (mask >> offset) & 1 and line * 64 + offset in failed]
+            if hits:
+                written.append((harness.env.cycle, line, hits[0]))
+
+    harness.l2.listeners.append(on_l2)
+    harness.log.info("%s: %d SCs expected to fail, %d bytes that no WRITE may carry", name, len(failed) // 8, len(failed))
+    await run_program(dut, harness, name)
+    if written:
+        cycle, line, pa = written[0]
+        raise AssertionError(f"{len(written)} WRITEs carry bytes of failed SCs, first at cycle {cycle} line {line:#x} byte {pa:#x}")
+
+
+# Design-review finding 5 and second-review case 6
+
+
+@cocotb.test()
+async def amo_after_miss(dut):
+    """A younger miss on the line of an AMO sends its READ before the AMO's go; the AMO's word is then loaded."""
+    name = "amo_after_miss"
+    rng = random.Random(seed_of(name))
+    program = []
+    rounds = []
+    for index in range(60):
+        line = BASE + 0x2_0000 + 0x1000 * index + 64 * rng.randrange(64)
+        word, other = rng.sample(range(8), 2)
+        amo = len(program)
+        program.append(word_op(rng, AMO, line + 8 * word, 8, amo_op=rng.choice((AMO_ADD, AMO_SWAP))))
+        program.append(MemOp(LOAD, line + 8 * other, 8))
+        early = rng.random() < 0.5
+        same = len(program)
+        program.append(MemOp(LOAD, line + 8 * word, 8))
+        rounds.append((line // 64, amo, same, early))
+        for _ in range(rng.randint(2, 6)):
+            program.append(MemOp(LOAD, streams.DATA_BASE + 0x70_0000 + 8 * rng.randrange(512), 8))
+        program.append(MemOp(LOAD, line + 8 * word, 4))
+    harness = make(dut, seed_of(name), program, l2=L2Config(latency=40, request_ready=0.8))
+    by_amo = {amo: (line, same, early) for line, amo, same, early in rounds}
+    reads = {}
+    harness.l2.listeners.append(lambda event, *args: reads.setdefault(args[0], harness.env.cycle) if event == "read" else None)
+    overlapped = set()
+    waited = {}
+
+    def go_filter(core, uop):
+        # Hold the AMO's go until the READ of its line is out, or 300 cycles have passed
+        entry = by_amo.get(uop.seq)
+        if entry is None:
+            return True
+        line = entry[0]
+        waited.setdefault(uop.seq, core.env.cycle)
+        if line in reads or core.env.cycle - waited[uop.seq] > 300:
+            if line in reads and harness.l2.unsent_fills.get(line):
+                overlapped.add(uop.seq)
+            return True
+        return False
+
+    def issue_filter(core, uop):
+        # A late load of the AMO's word waits for the AMO to complete
+        for line, amo, same, early in rounds:
+            if uop.seq == same and not early:
+                return completed(harness, amo)
+        return True
+
+    harness.core.go_filter = go_filter
+    harness.core.issue_filter = issue_filter
+    await run_program(dut, harness, name)
+    harness.log.info("%s: %d of %d AMOs had the go while a READ of their line was outstanding", name, len(overlapped), len(rounds))
+    if len(overlapped) < len(rounds) // 3:
+        raise AssertionError(f"only {len(overlapped)} AMOs met an outstanding READ of their line, {len(rounds) // 3} needed")
+
+
+@cocotb.test()
+async def amo_younger_load_first(dut):
+    """amoadd and a younger load of the same word that performs before the AMO's go."""
+    name = "amo_younger_load_first"
+    rng = random.Random(seed_of(name))
+    program = []
+    rounds = {}
+    for index in range(80):
+        line = BASE + 0x6_0000 + 0x1000 * (index % 32) + 64 * (index // 32) + 192 * rng.randrange(4)
+        va = line + 8 * rng.randrange(8)
+        size = rng.choice((4, 8))
+        program.append(MemOp(LOAD, va, size))
+        amo = len(program)
+        program.append(word_op(rng, AMO, va, size, amo_op=AMO_ADD, aq=rng.random() < 0.3, rl=rng.random() < 0.3))
+        rounds[amo] = len(program)
+        program.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
+        program.append(MemOp(LOAD, va, size))
+    harness = make(dut, seed_of(name), program)
+    performed_first = []
+    waited = {}
+
+    def go_filter(core, uop):
+        younger = rounds.get(uop.seq)
+        if younger is None:
+            return True
+        waited.setdefault(uop.seq, core.env.cycle)
+        load = uop_of(harness, younger)
+        if load is not None and load.data is not None and load.state in (ISSUED, COMPLETED):
+            performed_first.append(younger)
+            return True
+        return core.env.cycle - waited[uop.seq] > 200
+
+    harness.core.go_filter = go_filter
+    redispatched = collections.Counter()
+    harness.core.listeners.append(lambda event, uop, detail: redispatched.update([uop.seq]) if event == "redispatch" else None)
+    await run_program(dut, harness, name)
+    squashed = sum(1 for seq in set(performed_first) if redispatched[seq])
+    harness.log.info("%s: %d of %d younger loads had data before the AMO's go, %d of them were redispatched",
+                     name, len(set(performed_first)), len(rounds), squashed)
+    if len(set(performed_first)) < len(rounds) // 2:
+        raise AssertionError(f"only {len(set(performed_first))} younger loads performed before the AMO's go")
+
+
+# Reservation rules at the top level
+
+
+@cocotb.test()
+async def probe_between_lr_and_sc(dut):
+    """A remote write to another word of the line between LR and SC makes the SC fail."""
+    name = "probe_between_lr_and_sc"
+    rng = random.Random(seed_of(name))
+    program = []
+    rounds = {}
+    for index in range(80):
+        line = BASE + 0xA_0000 + 64 * index * 3
+        word, other = rng.sample(range(8), 2)
+        lost = index % 2 == 0
+        lr = len(program)
+        program.append(word_op(rng, LR, line + 8 * word, 8))
+        rounds[lr + 1] = (lr, line + 8 * other, lost)
+        program.append(word_op(rng, SC, line + 8 * word, 8, reservation_lost=lost))
+        program.append(MemOp(LOAD, line + 8 * word, 8))
+    harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True))
+    writes = {}
+
+    def go_filter(core, uop):
+        entry = rounds.get(uop.seq)
+        if entry is None:
+            return True
+        lr, pa, lost = entry
+        if not lost:
+            return True
+
+        # Start the remote write once the LR has completed, and give the go once it is performed
+        if uop.seq not in writes and completed(harness, lr):
+            values = {pa + index: rng.getrandbits(8) for index in range(8)}
+            writes[uop.seq] = harness.l2.remote_write(values, on_done=lambda write: None)
+            for address, value in values.items():
+                harness.model.remote_write(address, value)
+            coverage.sample_atomic("probe_between_lr_and_sc")
+        write = writes.get(uop.seq)
+        return write is not None and write.line not in harness.l2.remote_active
+
+    harness.core.go_filter = go_filter
+    await run_program(dut, harness, name)
+    harness.log.info("%s: %d SCs after a remote write to their line, %d without", name, len(writes), len(rounds) - len(writes))
+
+
+@cocotb.test()
+async def lr_sc_across_mode_switch(dut):
+    """A MODE write between LR and SC, with older stores pending, keeps the reservation."""
+    name = "lr_sc_across_mode_switch"
+    rng = random.Random(seed_of(name))
+    program = []
+    rounds = []
+    for index in range(24):
+        line = BASE + 0xE_0000 + 0x1000 * index
+        for _ in range(rng.randint(1, 4)):
+            program.append(word_op(rng, STORE, line + 0x800 + 8 * rng.randrange(64), 8))
+        lr = len(program)
+        va = line + 8 * rng.randrange(8)
+        program.append(word_op(rng, LR, va, 8))
+        program.append(word_op(rng, SC, va, 8))
+        program.append(MemOp(LOAD, va, 8))
+        rounds.append(lr)
+    harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True))
+    allowed = set()
+    harness.core.go_filter = lambda core, uop: uop.kind != "sc" or uop.seq in allowed
+    switcher = Switcher(harness)
+    await start(dut, harness)
+    await enter_mode(harness, RVWMO)
+    tso = False
+    for lr in rounds:
+        # Switch while the LR waits for its go in odd rounds, after it completed in even ones
+        if lr % 2:
+            await until(harness, lambda: uop_of(harness, lr) is not None and uop_of(harness, lr).state != PENDING, 20000, "LR dispatch")
+        else:
+            await until(harness, lambda: completed(harness, lr), 20000, "LR completion")
+        tso = not tso
+        await switcher.switch(tso, False)
+        coverage.sample_atomic("lr_sc_across_mode_switch")
+        allowed.add(lr + 1)
+        await until(harness, lambda: completed(harness, lr + 1), 20000, "SC completion")
+    await until(harness, harness.core.done, 200000, "retirement of the program")
+    await drained(harness)
+    harness.check_memory()
+    finish(harness, name)
+
+
+# Store buffering with fences against a slow drain
+
+
+async def sb_fences_delayed_acks(dut, name, mode):
+    """SB with fence rw,rw while the L2 takes few requests and holds WRITE_ACKs back."""
+    rng = random.Random(seed_of(name))
+    run = LitmusRun(rng, ["sb_fences"], 120)
+    l2 = L2Config(latency=rng.choice((6, 20, 30)), request_ready=0.35, stall_start=0.01, stall_length=(20, 150))
+    core = CoreConfig(dispatch_rate=0.8, issue_rate=0.6, commit_rate=0.8, check_values=False)
+    harness = make(dut, seed_of(name), run.program, core=core, l2=l2, watchdog=4000)
+    for instance in run.instances:
+        for loc, pa in instance.pas.items():
+            harness.memory.write(pa, instance.sizes[loc], 0)
+
+    # Hold every WRITE_ACK and let the held ones go together at random times
+    held = {"since": None, "count": 0}
+    harness.l2.hold_response = lambda response: response.op == L2_WRITE_ACK
+
+    def release():
+        env = harness.env
+        waiting = any(response.blocked for response in harness.l2.responses)
+        if not waiting:
+            held["since"] = None
+            return
+        held["since"] = held["since"] or env.cycle
+        if rng.random() < 0.03 or env.cycle - held["since"] > 250:
+            harness.l2.release_responses()
+            held["since"] = None
+            held["count"] += 1
+
+    harness.env.cycle_hooks.append(release)
+    observer = Observer(harness, run)
+    await start(dut, harness)
+    await enter_mode(harness, mode)
+    await until(harness, observer.done, 400000, "end of the litmus run")
+    await drained(harness)
+    failures = observer.unreadable + judge(harness, run, lambda instance: mode, name)
+    harness.log.info("%s: %s, WRITE_ACKs released in %d bursts", name, harness.summary(), held["count"])
+    coverage.export(name)
+    if failures:
+        raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def sb_fences_delayed_acks_rvwmo(dut):
+    await sb_fences_delayed_acks(dut, "sb_fences_delayed_acks_rvwmo", RVWMO)
+
+
+@cocotb.test()
+async def sb_fences_delayed_acks_tso(dut):
+    await sb_fences_delayed_acks(dut, "sb_fences_delayed_acks_tso", TSO)
+
+
+# Litmus shapes with AMOs; the hart runs the thread with the AMO
+
+AMO_SHAPES = {
+    "mp_release": (litmus.mp_release(), 0),
+    "mp_acquire": (litmus.mp_acquire(), 1),
+    "sb_amo": (litmus.sb_amo(), 0),
+    "sb_amo_aqrl": (litmus.sb_amo(aq=True, rl=True), 0),
+    "amo_atomic": (litmus.amo_atomic(), 0),
+}
+AMO_VERDICTS = {name: litmus.Verdicts(test) for name, (test, _) in AMO_SHAPES.items()}
+
+
+class AmoInstance:
+    def __init__(self, number, shape, pas, sizes):
+        self.number = number
+        self.shape = shape
+        self.test, self.role = AMO_SHAPES[shape]
+        self.pas = pas
+        self.sizes = sizes
+        self.registers = {}
+        self.seqs = {}
+        self.first_seq = None
+        self.delay = 0
+        self.threads = []
+
+    def describe(self):
+        places = " ".join(f"{loc}={pa:#x}/{self.sizes[loc]}" for loc, pa in self.pas.items())
+        return f"{self.test.name} #{self.number} ({places})"
+
+
+async def amo_litmus(dut, name, mode, count=120):
+    rng = random.Random(seed_of(name))
+    instances = []
+    program = []
+    owner = {}
+    next_line = BASE + 0x10_0000
+    for number in range(count):
+        shape = rng.choice(sorted(AMO_SHAPES))
+        test, role = AMO_SHAPES[shape]
+        pas, sizes = {}, {}
+        for loc in test.locations:
+            next_line += 64 * rng.randint(1, 4)
+            sizes[loc] = rng.choice((4, 8))
+            pas[loc] = next_line + sizes[loc] * rng.randrange(64 // sizes[loc])
+        instance = AmoInstance(number, shape, pas, sizes)
+        instance.delay = rng.randint(0, rng.choice((20, 100, 300)))
+        instances.append(instance)
+
+    # Interleave the hart threads of four instances at a time
+    for first in range(0, count, 4):
+        queues = [[(instance, op) for op in instance.test.threads[instance.role]] for instance in instances[first : first + 4]]
+        while any(queues):
+            queue = rng.choice([q for q in queues if q])
+            instance, op = queue.pop(0)
+            seq = len(program)
+            instance.first_seq = seq if instance.first_seq is None else instance.first_seq
+            owner[seq] = instance
+            size = instance.sizes.get(op.loc, 8)
+            pa = instance.pas.get(op.loc, 0)
+            if op.kind == litmus.READ:
+                program.append(MemOp(LOAD, pa, size, is_unsigned=True))
+                instance.seqs[seq] = (op.reg, op.loc)
+            elif op.kind == litmus.WRITE:
+                program.append(MemOp(STORE, pa, size, pattern(op.value, size)))
+            elif op.kind == litmus.AMO:
+                program.append(MemOp(AMO, pa, size, pattern(op.value, size), amo_op=AMO_SWAP, aq=op.aq, rl=op.rl))
+                instance.seqs[seq] = (op.reg, op.loc)
+            else:
+                program.append(fence(op.pred, op.succ))
+    l2 = L2Config(latency=rng.choice((6, 20, 30)), fill_jitter=rng.randint(0, 8), request_ready=rng.uniform(0.5, 0.95))
+    core = CoreConfig(dispatch_rate=0.7, issue_rate=0.6, commit_rate=0.7, check_values=False, go_delay=(0, 8))
+    harness = make(dut, seed_of(name), program, core=core, l2=l2, watchdog=4000)
+    for instance in instances:
+        for loc, pa in instance.pas.items():
+            harness.memory.write(pa, instance.sizes[loc], 0)
+    remodel(harness, program)
+
+    # Start the other threads a while after the hart dispatches the instance's first op
+    waiting = list(instances)
+    started = {}
+
+    def tick():
+        env = harness.env
+        if env.in_reset:
+            return
+        for instance in list(waiting):
+            uop = uop_of(harness, instance.first_seq)
+            dispatched = instance.first_seq < harness.core.retired or (uop is not None and uop.state != PENDING)
+            if not dispatched:
+                continue
+            started.setdefault(instance.number, env.cycle)
+            if env.cycle < started[instance.number] + instance.delay:
+                continue
+            waiting.remove(instance)
+            for thread in range(len(instance.test.threads)):
+                if thread == instance.role:
+                    continue
+                steps = []
+                for op in instance.test.threads[thread]:
+                    size = instance.sizes.get(op.loc, 8)
+                    if op.kind == litmus.WRITE:
+                        steps.append(RemoteStep("W", instance.pas[op.loc], size, pattern(op.value, size)))
+                    elif op.kind == litmus.READ:
+                        steps.append(RemoteStep("R", instance.pas[op.loc], size, name=op.reg))
+                if steps:
+                    instance.threads.append(harness.l2.add_thread(RemoteThread(steps, env.cycle)))
+
+    def on_core(event, uop, detail):
+        if event != "commit" or uop.seq not in owner:
+            return
+        instance = owner[uop.seq]
+        if uop.seq not in instance.seqs:
+            return
+        reg, loc = instance.seqs[uop.seq]
+        size = instance.sizes[loc]
+        raw = (uop.value if uop.is_atomic else uop.data) & ((1 << (8 * size)) - 1)
+        value = decode(raw, size)
+        instance.registers[reg] = -1 if value is None else value
+
+    harness.env.cycle_hooks.append(tick)
+    harness.core.listeners.append(on_core)
+    await start(dut, harness)
+    await enter_mode(harness, mode)
+    await until(harness, lambda: not waiting and harness.core.done() and not harness.l2.threads, 400000, "end of the litmus run")
+    await drained(harness)
+
+    # Judge every instance against the model
+    histogram = collections.defaultdict(collections.Counter)
+    failures = []
+    for instance in instances:
+        registers = dict(instance.registers)
+        for thread in instance.threads:
+            for reg, raw in thread.values.items():
+                loc = next(op.loc for t in instance.test.threads for op in t if op.kind == litmus.READ and op.reg == reg)
+                value = decode(raw, instance.sizes[loc])
+                registers[reg] = -1 if value is None else value
+        finals = {}
+        for loc in instance.test.finals:
+            value = decode(harness.memory.read(instance.pas[loc], instance.sizes[loc]), instance.sizes[loc])
+            finals[loc] = -1 if value is None else value
+        outcome = instance.test.outcome(registers, finals)
+        histogram[instance.shape][outcome] += 1
+        coverage.sample_amo_litmus(instance.test, mode, outcome)
+        verdict = AMO_VERDICTS[instance.shape].check(outcome, mode)
+        if verdict is not None:
+            failures.append(f"{instance.describe()} under {mode.upper()}: {outcome} is {verdict}")
+    for shape, counts in sorted(histogram.items()):
+        harness.log.info("%s: %s, %s, %d runs", name, AMO_SHAPES[shape][0].name, mode.upper(), sum(counts.values()))
+        allowed = AMO_VERDICTS[shape].allowed[mode]
+        for outcome, number in sorted(counts.items()):
+            mark = "" if outcome in allowed else "   FORBIDDEN"
+            harness.log.info("    %-48s %5d%s", " ".join(f"{k}={v}" for k, v in outcome), number, mark)
+    harness.log.info("%s: %s", name, harness.summary())
+    coverage.export(name)
+    if failures:
+        raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def amo_litmus_rvwmo(dut):
+    await amo_litmus(dut, "amo_litmus_rvwmo", RVWMO)
+
+
+@cocotb.test()
+async def amo_litmus_tso(dut):
+    await amo_litmus(dut, "amo_litmus_tso", TSO)
+
+
+# Store and younger load to the same bytes in one cycle on two slices
+
+
+@cocotb.test()
+async def store_load_race(dut):
+    """A store predicted not to forward and a younger load of its bytes reach E3 together on different slices."""
+    name = "store_load_race"
+    rng = random.Random(seed_of(name))
+    rounds = []
+    program = []
+    lines = [streams.DATA_BASE + 0x7_0000 + 64 * index for index in range(64)]
+    for line in lines:
+        program.append(MemOp(LOAD, line, 8))
+    for index in range(400):
+        line = rng.choice(lines)
+        size = rng.choice((1, 2, 4, 8))
+        va = line + size * rng.randrange(64 // size)
+        store = len(program)
+        program.append(word_op(rng, STORE, va, size))
+        load_size = rng.choice([s for s in (1, 2, 4, 8) if s <= size])
+        program.append(MemOp(LOAD, va + load_size * rng.randrange(size // load_size), load_size, is_unsigned=rng.random() < 0.5))
+        skew = rng.choice((0, 0, 0, 0, -1, 1, -2, 2))
+        rounds.append((store, store + 1, skew))
+    core = CoreConfig(issue_rate=1.0, mispredict=0.0, dispatch_rate=0.9, commit_rate=0.8)
+    harness = make(dut, seed_of(name), program, core=core)
+    plan = {store: (load, skew) for store, load, skew in rounds}
+    load_of = {load: (store, skew) for store, load, skew in rounds}
+    warm = len(lines)
+    timing = {}
+
+    def port_filter(core, uop, port):
+        # Send each store of a round to a port other than its bank's, with nfs set
+        if uop.seq in plan:
+            uop.nfs = True
+            uop.pred_bank = port
+            return rng.choice([p for p in range(4) if p != port])
+        return port
+
+    def issue_filter(core, uop):
+        # Pair each store and its load at a target cycle, set once both are dispatched
+        if uop.seq is None or uop.seq < warm:
+            return True
+        if core.retired < warm:
+            return False
+        now = core.env.cycle
+        if uop.seq in plan:
+            key = (uop.seq, uop.dispatch_cycle)
+            if key not in timing:
+                load = uop_of(harness, plan[uop.seq][0])
+                if load is None or load.state == PENDING or now - load.dispatch_cycle < 2:
+                    return False
+                timing[key] = now + 2 + max(0, -plan[uop.seq][1])
+            return now >= timing[key]
+        if uop.seq in load_of:
+            store_seq, skew = load_of[uop.seq]
+            store = uop_of(harness, store_seq)
+            if store is None or store.state == PENDING:
+                return store is None
+            key = (store_seq, store.dispatch_cycle)
+            return key in timing and now >= timing[key] + skew
+        return True
+
+    harness.core.port_filter = port_filter
+    harness.core.issue_filter = issue_filter
+    same_cycle = []
+    redispatched = set()
+
+    def on_core(event, uop, detail):
+        if event == "redispatch" and uop.seq in load_of:
+            redispatched.add(uop.seq)
+        if event == "commit" and uop.seq in load_of:
+            store = uop_of(harness, load_of[uop.seq][0])
+            first_load = uop.issues[0][0] if uop.issues else None
+            first_store = store.issues[0][0] if store is not None and store.issues else None
+            if first_load is not None and first_load == first_store:
+                same_cycle.append(uop.seq)
+
+    harness.core.listeners.append(on_core)
+    await run_program(dut, harness, name)
+    caught = len(set(same_cycle) & redispatched)
+    harness.log.info(
+        "%s: %d of %d store and load pairs issued in the same cycle on different ports, %d of those loads redispatched, "
+        "the others returned the store's value",
+        name,
+        len(same_cycle),
+        len(rounds),
+        caught,
+    )
+    if len(same_cycle) < len(rounds) // 4:
+        raise AssertionError(f"only {len(same_cycle)} pairs issued in the same cycle, {len(rounds) // 4} needed")
+
+
+# Load-to-use latency with SSBD off and on
+
+
+@cocotb.test()
+async def ssbd_latency(dut):
+    """Isolated loads of cached lines, then loads behind a store with no address yet, with SSBD off and on."""
+    name = "ssbd_latency"
+    rng = random.Random(seed_of(name))
+    lines = [streams.DATA_BASE + 0x7_8000 + 64 * index for index in range(32)]
+    warm = [MemOp(LOAD, line, 8) for line in lines]
+    core = CoreConfig(dispatch_rate=1.0, issue_rate=1.0, mispredict=0.0, commit_rate=1.0)
+    harness = make(dut, seed_of(name), warm, core=core)
+    await start(dut, harness)
+    await until(harness, harness.core.done, 20000, "warm-up loads")
+    results = []
+    for ssbd in (False, True):
+        await register(harness, MODE_ADDRESS, MODE_SSBD if ssbd else 0)
+        for _ in range(200):
+            status = await register(harness, STATUS)
+            if bool(status.rdata & STATUS_SSBD) == ssbd:
+                break
+        else:
+            raise AssertionError(f"STATUS does not show SSBD {'on' if ssbd else 'off'}")
+        for kind in ("isolated", "behind_unknown_store"):
+            program = []
+            for _ in range(48):
+                if kind == "behind_unknown_store":
+                    program.append(word_op(rng, STORE, streams.DATA_BASE + 0x7_C000 + 8 * rng.randrange(256), 8))
+                program.append(MemOp(LOAD, rng.choice(lines) + 8 * rng.randrange(8), 8))
+            await drained(harness)
+            phase = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(**vars(core)))
+
+            # One load in flight at a time; the store before a load issues 10 cycles after the load
+            def issue_filter(core, uop):
+                index = core.index_of(uop)
+                if uop.op.kind == STORE:
+                    load = core.window[index + 1] if index + 1 < len(core.window) else None
+                    return load is not None and load.issue_cycle is not None and core.env.cycle - load.issue_cycle >= 10
+                return all(each.op.kind == STORE for each in core.window[:index])
+
+            phase.issue_filter = issue_filter
+            await until(harness, phase.done, 40000, f"{kind} loads with SSBD {'on' if ssbd else 'off'}")
+            latencies = [uop.first_data_cycle - uop.issues[-1][0] for uop in phase.retired_loads.values()]
+            counts = collections.Counter(latencies)
+            results.append((ssbd, kind, latencies))
+            harness.log.info(
+                "%s: SSBD %s, %s: load-to-use %s cycles (min %d, max %d, mean %.2f)",
+                name,
+                "on" if ssbd else "off",
+                kind.replace("_", " "),
+                dict(sorted(counts.items())),
+                min(latencies),
+                max(latencies),
+                sum(latencies) / len(latencies),
+            )
+    await drained(harness)
+    harness.check_memory()
+    finish(harness, name)
+
+    # An isolated hit keeps the cycle-4 slot under SSBD, and a load behind a store without an address does not
+    late = [latency for ssbd, kind, latencies in results if kind == "isolated" for latency in latencies if latency != 4]
+    if late:
+        raise AssertionError(f"{len(late)} isolated hits did not return in cycle 4 (latencies {sorted(set(late))})")
+    held = [latencies for ssbd, kind, latencies in results if ssbd and kind == "behind_unknown_store"][0]
+    if min(held) <= 4:
+        raise AssertionError("a load behind a store with no address returned in cycle 4 with SSBD on")
