@@ -61,17 +61,22 @@ TESTS = [
     "ssbd_latency",
 ]
 
-REFUSED = "LR, SC and AMO are refused at dispatch until the atomics paths are connected, so the watchdog fires"
+# LR, SC and AMO are accepted at dispatch but not connected in this build, which the core must not
+# rely on; dispatched anyway, they trip the STB2 and atomics unit assertions
+NOT_CONNECTED = (
+    "LR, SC and AMO are not connected in this build (Interface, Not in this release); dispatched anyway, "
+    "they trip assertions in STB2 and the atomics unit, stores complete twice or the watchdog fires"
+)
 KNOWN_FAILURES = {
-    "amo_ops": REFUSED,
-    "lr_sc_pairs": REFUSED,
-    "sc_failure_no_write": REFUSED,
-    "amo_after_miss": REFUSED,
-    "amo_younger_load_first": REFUSED,
-    "probe_between_lr_and_sc": REFUSED,
-    "lr_sc_across_mode_switch": REFUSED,
-    "amo_litmus_rvwmo": REFUSED,
-    "amo_litmus_tso": REFUSED,
+    "amo_ops": NOT_CONNECTED,
+    "lr_sc_pairs": NOT_CONNECTED,
+    "sc_failure_no_write": NOT_CONNECTED,
+    "amo_after_miss": NOT_CONNECTED,
+    "amo_younger_load_first": NOT_CONNECTED,
+    "probe_between_lr_and_sc": NOT_CONNECTED,
+    "lr_sc_across_mode_switch": NOT_CONNECTED,
+    "amo_litmus_rvwmo": NOT_CONNECTED,
+    "amo_litmus_tso": NOT_CONNECTED,
 }
 
 

@@ -14,6 +14,9 @@ from .structs import (
     L2_WRITE,
     LINE_BYTES,
     LOAD_DATA,
+    MEM_FENCE,
+    MEM_FENCE_TSO,
+    MEM_SC,
     MEM_STORE,
     REDISPATCH,
     SLICES,
@@ -76,6 +79,25 @@ class BehaviouralLsu:
         self.shown_returns = []
         self.in_reset = True
 
+    def queue_of(self, op):
+        """The queue that a dispatched op takes: "sq", "lq" or None for a fence."""
+        if op in (MEM_STORE, MEM_SC):
+            return "sq"
+        if op in (MEM_FENCE, MEM_FENCE_TSO):
+            return None
+        return "lq"
+
+    def dispatched(self, slot, identifiers, entry):
+        pass
+
+    def robs_without_entry(self):
+        """ROB ids of live µops that hold no LQ or STB2 entry (fences of a subclass)."""
+        return set()
+
+    def execute(self, item, cycle):
+        """Handle an issued µop in a subclass; return True when done with it."""
+        return False
+
     def _older_store_bytes(self, load):
         """Youngest older executed store byte per load byte, or memory."""
         value = 0
@@ -122,9 +144,9 @@ class BehaviouralLsu:
             slot = DISPATCH_SLOT.unpack(word)
             words.append(DISPATCH_IDS.pack(lq_id=tail_lq, sq_id=tail_sq))
             if slot.valid:
-                if slot.op == MEM_STORE:
+                if self.queue_of(slot.op) == "sq":
                     tail_sq = sq_inc(tail_sq, SQ_DEPTH)
-                else:
+                elif self.queue_of(slot.op) == "lq":
                     tail_lq = lq_inc(tail_lq, LQ_DEPTH)
         bus.set("dispatch_rsp_o", pack_array(words, DISPATCH_IDS.width))
         bus.set("issue_ready_o", self.issue_ready)
@@ -156,8 +178,8 @@ class BehaviouralLsu:
         loads = [c for c in self.completions if c[0] == "load"][:SLICES]
         others = [c for c in self.completions if c[0] == "other"][:SLICES]
         self.shown_completions = loads + others
-        load_slots = [COMPLETE_SLOT.pack(valid=1, rob_id=rob) for _, rob in loads]
-        other_slots = [COMPLETE_SLOT.pack(valid=1, rob_id=rob) for _, rob in others]
+        load_slots = [COMPLETE_SLOT.pack(valid=1, rob_id=entry[1]) for entry in loads]
+        other_slots = [COMPLETE_SLOT.pack(valid=1, rob_id=entry[1], **(entry[2] if len(entry) > 2 else {})) for entry in others]
         complete = pack_array(other_slots, COMPLETE_SLOT.width) | (
             pack_array(load_slots, COMPLETE_SLOT.width) << (SLICES * COMPLETE_SLOT.width)
         )
@@ -209,12 +231,13 @@ class BehaviouralLsu:
                     continue
                 identifiers = DISPATCH_IDS.unpack(id_word)
                 entry = {"rob": slot.rob_id, "lq_id": identifiers.lq_id, "sq_id": identifiers.sq_id, "executed": False}
-                if slot.op == MEM_STORE:
+                if self.queue_of(slot.op) == "sq":
                     self.stores[identifiers.sq_id] = entry
                     self.sq_tail = sq_inc(self.sq_tail, SQ_DEPTH)
-                else:
+                elif self.queue_of(slot.op) == "lq":
                     self.loads[identifiers.lq_id] = entry
                     self.lq_tail = lq_inc(self.lq_tail, LQ_DEPTH)
+                self.dispatched(slot, identifiers, entry)
 
         # issue into a four-cycle pipeline
         fired = bus.get("issue_valid_i") & self.issue_ready
@@ -235,6 +258,8 @@ class BehaviouralLsu:
         for item in self.pipe:
             if item["due"] > cycle:
                 remaining.append(item)
+                continue
+            if self.execute(item, cycle):
                 continue
             uop = item["uop"]
             size = 1 << uop.size
@@ -275,6 +300,9 @@ class BehaviouralLsu:
         for _ in range(commit.stores):
             store = self.stores.pop(self.sq_head)
             store["in_sq"] = False
+            if store.get("no_write"):
+                self.sq_head = sq_inc(self.sq_head, SQ_DEPTH)
+                continue
             start = store["va"]
             end = start + store["size"]
             while start < end:
@@ -302,6 +330,7 @@ class BehaviouralLsu:
             if self.redispatch is not None and self.redispatch["lq_id"] not in self.loads:
                 self.redispatch = None
             live_robs = {entry["rob"] for entry in list(self.loads.values()) + list(self.stores.values())}
+            live_robs |= self.robs_without_entry()
             self.deferred = [entry for entry in self.deferred if entry[1] in live_robs]
             self.completions = [entry for entry in self.completions if entry[1] in live_robs]
             self.returns = [entry for entry in self.returns if entry[1] in self.loads]
