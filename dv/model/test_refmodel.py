@@ -5,7 +5,26 @@ import random
 import pytest
 
 from dv.model.memory import Memory, background_byte
-from dv.model.refmodel import LOAD, STORE, MemOp, ReferenceModel, extend
+from dv.model.refmodel import (
+    AMO,
+    AMO_ADD,
+    AMO_AND,
+    AMO_MAX,
+    AMO_MAXU,
+    AMO_MIN,
+    AMO_MINU,
+    AMO_OR,
+    AMO_SWAP,
+    AMO_XOR,
+    LOAD,
+    LR,
+    SC,
+    STORE,
+    MemOp,
+    ReferenceModel,
+    extend,
+    fence,
+)
 from dv.model.sv48 import (
     CAUSE_LOAD_ACCESS,
     CAUSE_LOAD_PAGE,
@@ -218,3 +237,103 @@ def test_fill_error_line_faults_loads_only():
     outcome = model.step(MemOp(LOAD, BASE + 60, 8))
     assert outcome.cause == CAUSE_LOAD_ACCESS and outcome.tvals == (BASE + 64,)
     assert model.step(MemOp(LOAD, BASE, 8)).cause is None
+
+
+# Atomics and fences
+
+def test_lr_sc_success_and_failure():
+    model = ReferenceModel(Memory(1))
+    old = model.memory.read(BASE, 8)
+    assert model.step(MemOp(LR, BASE, 8)).value == old
+    assert model.step(MemOp(SC, BASE, 8, 0x55)).value == 0
+    assert model.step(MemOp(LOAD, BASE, 8)).value == 0x55
+    assert model.step(MemOp(SC, BASE, 8, 0x66)).value == 1
+    assert model.step(MemOp(LOAD, BASE, 8)).value == 0x55
+
+
+def test_reservation_names_a_line():
+    model = ReferenceModel()
+    model.step(MemOp(LR, BASE, 8))
+    assert model.step(MemOp(SC, BASE + 8, 8, 1)).value == 0
+    model.step(MemOp(LR, BASE, 8))
+    assert model.step(MemOp(SC, BASE + 64, 8, 1)).value == 1
+    model.step(MemOp(LR, BASE, 8))
+    model.step(MemOp(LR, BASE + 128, 4))
+    assert model.step(MemOp(SC, BASE, 8, 1)).value == 1
+    model.step(MemOp(LR, BASE, 8))
+    model.step(MemOp(STORE, BASE + 16, 8, 7))
+    assert model.step(MemOp(SC, BASE, 8, 2)).value == 0
+    model.step(MemOp(LR, BASE, 8))
+    assert model.step(MemOp(SC, BASE, 8, 3, reservation_lost=True)).value == 1
+    assert model.step(MemOp(LOAD, BASE, 8)).value == 2
+
+
+def test_failed_sc_writes_nothing():
+    model = ReferenceModel(Memory(2))
+    before = model.memory.read(BASE, 4)
+    outcome = model.step(MemOp(SC, BASE, 4, 0x1234))
+    assert outcome.value == 1 and outcome.pas == ()
+    assert model.step(MemOp(LOAD, BASE, 4, is_unsigned=True)).value == before
+
+
+@pytest.mark.parametrize(
+    "op, old, operand, new",
+    [
+        (AMO_SWAP, 5, 9, 9),
+        (AMO_ADD, 0xFFFF_FFFF, 2, 1),
+        (AMO_XOR, 0xF0, 0xFF, 0x0F),
+        (AMO_AND, 0xF0, 0x3C, 0x30),
+        (AMO_OR, 0xF0, 0x0F, 0xFF),
+        (AMO_MIN, 0xFFFF_FFFF, 1, 0xFFFF_FFFF),
+        (AMO_MAX, 0xFFFF_FFFF, 1, 1),
+        (AMO_MINU, 0xFFFF_FFFF, 1, 1),
+        (AMO_MAXU, 0xFFFF_FFFF, 1, 0xFFFF_FFFF),
+    ],
+)
+def test_amo_word_ops(op, old, operand, new):
+    model = ReferenceModel()
+    model.step(MemOp(STORE, BASE, 4, old))
+    outcome = model.step(MemOp(AMO, BASE, 4, operand, amo_op=op))
+    assert outcome.value == extend(old, 4, False)
+    assert model.step(MemOp(LOAD, BASE, 4, is_unsigned=True)).value == new
+
+
+def test_amo_doubleword_signed_compare():
+    model = ReferenceModel()
+    model.step(MemOp(STORE, BASE, 8, 1 << 63))
+    assert model.step(MemOp(AMO, BASE, 8, 3, amo_op=AMO_MIN)).value == 1 << 63
+    assert model.step(MemOp(LOAD, BASE, 8)).value == 1 << 63
+    model.step(MemOp(AMO, BASE, 8, 3, amo_op=AMO_MAX))
+    assert model.step(MemOp(LOAD, BASE, 8)).value == 3
+
+
+def test_misaligned_atomics_fault_before_translation():
+    model = ReferenceModel()
+    assert (model.step(MemOp(LR, BASE + 4, 8)).cause, model.outcomes[-1].tvals) == (4, (BASE + 4,))
+    assert model.step(MemOp(SC, BASE + 2, 4, 1)).cause == 6
+    assert model.step(MemOp(AMO, 1 << 60 | 1, 4, 1)).cause == 6
+    assert model.step(MemOp(AMO, 1 << 60, 4, 1)).cause == 7
+
+
+def test_amo_error_line_changes_nothing():
+    model = ReferenceModel(Memory(3), amo_error_lines={BASE // 64})
+    before = model.memory.read(BASE, 8)
+    assert model.step(MemOp(AMO, BASE, 8, 1, amo_op=AMO_ADD)).cause == 7
+    assert model.step(MemOp(LOAD, BASE, 8)).value == before
+
+
+def test_atomics_use_their_permissions():
+    tables = PageTables()
+    tables.map(1, 0x0000_2000, 0x8000_3000, flags=PTE_R | PTE_A)
+    xlate = Xlate(sv48=True, asid=1, priv=PRIV_S)
+    model = ReferenceModel(Memory(4), tables, xlate)
+    assert not model.step(MemOp(LR, 0x2000, 8)).faults
+    assert model.step(MemOp(SC, 0x2000, 8, 1)).cause == CAUSE_STORE_PAGE
+    assert model.step(MemOp(AMO, 0x2008, 8, 1)).cause == CAUSE_STORE_PAGE
+
+
+def test_fence_has_no_effect():
+    model = ReferenceModel()
+    model.step(MemOp(STORE, BASE, 8, 9))
+    assert model.step(fence()).value == 0
+    assert model.step(MemOp(LOAD, BASE, 8)).value == 9
