@@ -559,6 +559,166 @@ reference model applies the write at that point of the program.
        bytes
      - Passes
 
+Atomics, fences and the store/load race
+---------------------------------------
+
+The tests in ``dv/tb/atomic_tests.py`` drive LR, SC, AMO, FENCE and
+FENCE.TSO through the ports as the Interface page specifies them, and two
+programs in ``dv/tests/cases`` run them from Spike commit logs. Every
+expected value comes from the reference model, which executes them in
+program order:
+
+* An LR returns its word sign-extended from its size and sets the
+  reservation on its 64-byte line. Another LR moves the reservation.
+* An SC returns 0 and writes its bytes when the reservation names its line,
+  and 1 otherwise, and clears the reservation either way. A store of this
+  hart does not clear it. A test that makes another agent clear it between
+  the LR and the SC marks the SC, and the model then expects 1.
+* An AMO returns the old word sign-extended and writes the result of its
+  operation. An AMO to a line that the L2 answers with ``error`` faults with
+  cause 7 and changes nothing.
+* A misaligned LR faults with cause 4 and a misaligned SC or AMO with cause
+  6, with ``tval`` set to the address, before translation. An LR is checked
+  with the permissions of a load, an SC or AMO with those of a store.
+
+The core model dispatches these µops with their ``aq``, ``rl``,
+``amo_op`` and fence sets, issues an LR as a load and an SC or AMO as a
+store (an AMO always on the port of its bank), and gives ``go`` once the µop
+is at the head of the ROB, after a random delay and while a test's filter
+allows it. It keeps ``go`` up until the completion. A completion before
+``go`` without an exception fails the test, and so does a redispatch that
+names an AMO before its ``go``. At retire it compares the ``value`` of the
+completion with the model, retires an LR or AMO with ``commit_i.loads`` and
+an SC with ``commit_i.stores``, and gives the scoreboard the bytes of a
+successful SC only. The L2 model performs an AMO when it accepts it, returns
+the old word at its offset in AMO_RESP, forgets the L1 copy of the line, and
+fails the test on a second AMO while one is outstanding, on an AMO while a
+READ of its line waits for its FILL, and on a READ of a line whose AMO
+waits for AMO_RESP.
+
+The program tests and ``lr_sc_pairs`` hold every µop younger than an SC
+until the SC completes, and the program tests drop wrong-path blocks between
+an LR and its SC. A fill into the reserved set may make an SC fail, which
+the Interface page allows, but the trace of a Spike program cannot follow
+the retry that the program would then take.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - Test
+     - Stimulus and check
+     - Result
+   * - amo_ops
+     - 180 rounds of an AMO of every operation in both sizes with random
+       ``aq`` and ``rl``, around loads and stores of the same word, with
+       misaligned LR, SC and AMO, AMO errors on three lines and fences
+     - Fails (known issue)
+   * - lr_sc_pairs
+     - 160 LR/SC pairs, some broken by an LR of another line or an earlier
+       SC, some with a store to the line in between, each followed by a load
+     - Fails (known issue)
+   * - sc_failure_no_write
+     - 150 rounds of an SC without an LR, after an LR of another line, after
+       a successful SC, after a later LR, and a successful SC. No WRITE may
+       carry a byte of a failed SC, and the younger load returns the older
+       value
+     - Fails (known issue)
+   * - amo_after_miss
+     - Design-review case 5. 60 rounds of an AMO, a younger miss on another
+       word of its line whose READ is accepted before the AMO's ``go``, and
+       loads of the AMO's word issued before or after the AMO completes.
+       At least a third of the AMOs must meet an outstanding READ
+     - Fails (known issue)
+   * - amo_younger_load_first
+     - Second-review case 6. 80 rounds of a load that warms the line, an
+       amoadd, and a younger load of the same word whose data comes before
+       the AMO's ``go``. It must return the value after the AMO. At least
+       half of the younger loads must have data before the ``go``
+     - Fails (known issue)
+   * - probe_between_lr_and_sc
+     - 80 LR/SC pairs. In every other pair, another agent writes another
+       word of the line after the LR completes, and the SC has its ``go``
+       only once the write is performed, so the SC must fail
+     - Fails (known issue)
+   * - lr_sc_across_mode_switch
+     - 24 rounds of stores, an LR and an SC, with the ordering mode toggled
+       while the LR waits for its ``go`` or between the LR and the SC. The
+       SC must succeed
+     - Fails (known issue)
+   * - sb_fences_delayed_acks_rvwmo, sb_fences_delayed_acks_tso
+     - Design-review case 2. 120 SB instances with fence rw,rw against an L2
+       that accepts 35% of requests, stalls for up to 150 cycles and holds
+       every WRITE_ACK until it releases them in bursts
+     - Pass. The both-zero outcome never appears (RVWMO: 23, 88 and 9 of
+       the three allowed outcomes; TSO: 8, 100 and 12)
+   * - amo_litmus_rvwmo, amo_litmus_tso
+     - 120 instances of MP with an amoswap.rl flag, MP read through an
+       amoswap.aq, SB with a plain amoswap and with amoswap.aqrl, and an
+       AMO against a remote write of its word. The hart runs the thread with
+       the AMO
+     - Fail (known issue)
+   * - store_load_race
+     - 400 rounds of a store with ``nfs`` set on a port other than its
+       bank's and a younger load of some of its bytes on the bank's port,
+       issued in the same cycle or up to two cycles apart. Every load must
+       return the store's value, and at least a quarter of the pairs must
+       issue in the same cycle
+     - Passes (seed 1: 106 pairs in the same cycle, seed 3: 112, every one
+       of them redispatched by the store's search)
+   * - ssbd_latency
+     - Design-review case 10. 48 isolated loads of cached lines, and 48
+       loads each behind a store whose address comes 10 cycles after the
+       load issues, with SSBD off and then on. Fails when an isolated hit
+       misses cycle 4, or when a load behind a store without an address
+       returns in cycle 4 with SSBD on
+     - Passes (see below)
+   * - spike_amo, spike_lrsc (``spike_tests``)
+     - ``amo.S`` runs every AMO operation in both sizes with ordering bits
+       and fences, ``lrsc.S`` runs LR/SC increment and compare-and-swap
+       loops and a spin lock. Every LR and AMO value and every SC result
+       must match Spike, and so must the final memory
+     - Fail (known issue)
+
+The tests marked as known issues fail because LR, SC and AMO are not
+connected to the L2 port, the MSHRs, STB2 and the LQ in this build. When
+dispatched, an AMO issued as a store reaches STB2, whose assertions fire,
+and stores complete twice or the watchdog fires.
+
+The load-to-use latency with SSBD off and on, measured by ``ssbd_latency``
+(``make test``) from issue acceptance to the first return that is not
+cancelled, is the same on seeds 1 and 3:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Loads
+     - SSBD off
+     - SSBD on
+   * - Isolated hits
+     - 4 cycles (48 of 48)
+     - 4 cycles (48 of 48)
+   * - Hits behind a store whose address is not known
+     - 4 cycles (48 of 48)
+     - 23 cycles (48 of 48)
+
+The core model's handling of these µops is checked without the design by
+``dv/tb/test_atomics_selfcheck.py``. It runs random programs of loads,
+stores, LR, SC, AMO and fences against the behavioural LSU with the atomics
+added, and checks that the testbench catches an AMO that returns a wrong old
+value and an SC that always succeeds. The litmus model's AMO shapes are
+checked in ``dv/model/test_litmus.py`` against the RVWMO verdicts for
+acquire and release AMOs, atomicity, and the TSO store-buffer machine, in
+which an AMO waits for the buffer to drain.
+
+The cover point ``top.atomic.outcome`` has a bin for an LR, a successful and
+a failed SC, each AMO operation in each size, ``aq``, ``rl`` and both, each
+misaligned kind, an AMO error, a redispatched LR or AMO, FENCE, FENCE.TSO,
+a probe between LR and SC, and LR/SC across a mode switch. The points
+``top.litmus.<shape>.<mode>`` of the AMO shapes have a bin for each outcome
+the model allows.
+
 Corner cases
 ------------
 
@@ -591,8 +751,9 @@ cover point that records them.
      - Not reachable, because this release has no bank configuration
        register
    * - LR/SC across a mode switch
-     - Not reachable, because this release has neither LR/SC nor a mode
-       switch
+     - Aimed at by lr_sc_across_mode_switch, bin ``lr_sc_across_mode_switch``
+       of top.atomic.outcome. Not reached, because LR and SC are not
+       connected in this build
 
 Running
 -------
@@ -643,6 +804,7 @@ on the Interface and Design pages.
      - Stale-walk case of ``dv/unit/dtlb`` and ``sfence_stale_walk``
      - Both pass
    * - A younger load performs before an AMO to its address
-     - An AMO followed by a load of its address issued first
-     - Planned, LR, SC and AMO are not accepted at dispatch in this release
+     - ``amo_younger_load_first``: an amoadd and a younger load of its word
+       with data before the AMO's ``go``
+     - Fails, LR, SC and AMO are not connected in this build
 

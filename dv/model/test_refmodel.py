@@ -241,6 +241,7 @@ def test_fill_error_line_faults_loads_only():
 
 # Atomics and fences
 
+
 def test_lr_sc_success_and_failure():
     model = ReferenceModel(Memory(1))
     old = model.memory.read(BASE, 8)

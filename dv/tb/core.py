@@ -850,7 +850,8 @@ class CoreModel(Component):
             f"redispatch ids lq {request.lq_id:#x} sq {request.sq_id:#x} do not match {uop.describe()}",
         )
         self.env.check(uop.kind in ("load", "lr", "amo"), f"redispatch names {uop.describe()}, which is not a load, LR or AMO")
-        if uop.needs_go and uop.go_cycle is None:
+        # An LR may be redispatched as a load before its go, an AMO only after it
+        if uop.kind == "amo" and uop.go_cycle is None:
             self.env.error(f"redispatch names {uop.describe()} before its go")
 
         # A load issued with skip_stb1 never fails for forwarding again
