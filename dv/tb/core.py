@@ -75,6 +75,9 @@ class CoreConfig:
     # Follow predict_o on issue; otherwise the core keeps its own bank choice
     # and the predictions are only counted
     use_predictions: bool = False
+    # With use_predictions, issue on the predicted bank; otherwise only the
+    # NFS and store-set predictions are followed
+    follow_bank_predictions: bool = True
     # Hold every µop younger than an SC until the SC completes, so that no
     # fill into the reserved set can make the SC fail in a program test
     hold_behind_sc: bool = False
@@ -421,11 +424,19 @@ class CoreModel(Component):
                     size=SIZE_CODE[uop.op.size],
                     is_unsigned=int(uop.op.is_unsigned),
                     rob_id=uop.rob_id,
-                    pc=(0x8000_0000 + 4 * (uop.seq if uop.seq is not None else 0x10000 + uop.block)) & MASK64,
+                    pc=self._pc_of(uop),
                 )
             )
         bus.set("dispatch_valid_i", 1)
         bus.set("dispatch_i", pack_array(slots, DISPATCH_SLOT.width))
+
+    @staticmethod
+    def _pc_of(uop):
+        """The op's own PC where the stream gives one, else one PC a program position."""
+        pc = getattr(uop.op, "pc", None)
+        if pc is None:
+            pc = 0x8000_0000 + 4 * (uop.seq if uop.seq is not None else 0x10000 + uop.block)
+        return pc & MASK64
 
     def _issue_fields(self, uop):
         va = uop.op.va
@@ -660,6 +671,8 @@ class CoreModel(Component):
                 uop.nfs = True
                 uop.any_port = uop.state == DISPATCHED
                 uop.pred_bank = prediction.bank
+                continue
+            if not self.config.follow_bank_predictions:
                 continue
             uop.port = prediction.bank
             if self.port_filter is not None:
