@@ -647,11 +647,12 @@ the retry that the program would then take.
        SC must succeed
      - Fails (known issue)
    * - sb_fences_delayed_acks_rvwmo, sb_fences_delayed_acks_tso
-     - Design-review case 2. 120 SB instances with fence rw,rw against an L2
+     - Design-review case 2. 90 SB instances with fence rw,rw against an L2
        that accepts 35% of requests, stalls for up to 150 cycles and holds
        every WRITE_ACK until it releases them in bursts
-     - Pass. The both-zero outcome never appears (RVWMO: 23, 88 and 9 of
-       the three allowed outcomes; TSO: 8, 100 and 12)
+     - Pass. The both-zero outcome never appears. The three allowed
+       outcomes were seen 13, 69 and 8 times under RVWMO and 7, 74 and 9
+       times under TSO
    * - amo_litmus_rvwmo, amo_litmus_tso
      - 120 instances of MP with an amoswap.rl flag, MP read through an
        amoswap.aq, SB with a plain amoswap and with amoswap.aqrl, and an

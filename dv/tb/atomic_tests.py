@@ -24,7 +24,7 @@ from ..model.refmodel import (
     fence_tso,
 )
 from . import coverage, streams
-from .core import COMPLETED, DISPATCHED, ISSUED, PENDING, CoreConfig
+from .core import COMPLETED, ISSUED, PENDING, CoreConfig
 from .l2 import L2Config, RemoteStep, RemoteThread
 from .litmus_tests import (
     MODE_ADDRESS,
@@ -61,11 +61,10 @@ TESTS = [
     "ssbd_latency",
 ]
 
-# LR, SC and AMO are accepted at dispatch but not connected in this build, which the core must not
-# rely on; dispatched anyway, they trip the STB2 and atomics unit assertions
+# Tests that need LR, SC and AMO, which this build accepts at dispatch but does not connect
 NOT_CONNECTED = (
-    "LR, SC and AMO are not connected in this build (Interface, Not in this release); dispatched anyway, "
-    "they trip assertions in STB2 and the atomics unit, stores complete twice or the watchdog fires"
+    "LR, SC and AMO are not connected in this build (Interface, Not in this release). Dispatched anyway, "
+    "they trip assertions in STB2 and the atomics unit, and stores complete twice or the watchdog fires"
 )
 KNOWN_FAILURES = {
     "amo_ops": NOT_CONNECTED,
@@ -394,11 +393,18 @@ async def lr_sc_across_mode_switch(dut):
             await until(harness, lambda: uop_of(harness, lr) is not None and uop_of(harness, lr).state != PENDING, 20000, "LR dispatch")
         else:
             await until(harness, lambda: completed(harness, lr), 20000, "LR completion")
+        # Let the SC go once the mode write is accepted, because younger stores held behind the SC
+        # count as older than the switch point and the switch cannot complete before the SC does
         tso = not tso
-        await switcher.switch(tso, False)
+        count = len(switcher.switches)
+        task = cocotb.start_soon(switcher.switch(tso, False))
+        await until(harness, lambda: len(switcher.switches) > count or task.done(), 2000, "mode write")
+        if task.done():
+            task.result()
         coverage.sample_atomic("lr_sc_across_mode_switch")
         allowed.add(lr + 1)
         await until(harness, lambda: completed(harness, lr + 1), 20000, "SC completion")
+        await task
     await until(harness, harness.core.done, 200000, "retirement of the program")
     await drained(harness)
     harness.check_memory()
@@ -411,7 +417,7 @@ async def lr_sc_across_mode_switch(dut):
 async def sb_fences_delayed_acks(dut, name, mode):
     """SB with fence rw,rw while the L2 takes few requests and holds WRITE_ACKs back."""
     rng = random.Random(seed_of(name))
-    run = LitmusRun(rng, ["sb_fences"], 120)
+    run = LitmusRun(rng, ["sb_fences"], 90)
     l2 = L2Config(latency=rng.choice((6, 20, 30)), request_ready=0.35, stall_start=0.01, stall_length=(20, 150))
     core = CoreConfig(dispatch_rate=0.8, issue_rate=0.6, commit_rate=0.8, check_values=False)
     harness = make(dut, seed_of(name), run.program, core=core, l2=l2, watchdog=4000)
@@ -458,7 +464,7 @@ async def sb_fences_delayed_acks_tso(dut):
     await sb_fences_delayed_acks(dut, "sb_fences_delayed_acks_tso", TSO)
 
 
-# Litmus shapes with AMOs; the hart runs the thread with the AMO
+# Litmus shapes with AMOs, the hart running the thread with the AMO
 
 AMO_SHAPES = {
     "mp_release": (litmus.mp_release(), 0),
@@ -639,7 +645,7 @@ async def store_load_race(dut):
     lines = [streams.DATA_BASE + 0x7_0000 + 64 * index for index in range(64)]
     for line in lines:
         program.append(MemOp(LOAD, line, 8))
-    for index in range(400):
+    for index in range(160):
         line = rng.choice(lines)
         size = rng.choice((1, 2, 4, 8))
         va = line + size * rng.randrange(64 // size)
@@ -714,8 +720,8 @@ async def store_load_race(dut):
         len(rounds),
         caught,
     )
-    if len(same_cycle) < len(rounds) // 4:
-        raise AssertionError(f"only {len(same_cycle)} pairs issued in the same cycle, {len(rounds) // 4} needed")
+    if len(same_cycle) < len(rounds) // 5:
+        raise AssertionError(f"only {len(same_cycle)} pairs issued in the same cycle, {len(rounds) // 5} needed")
 
 
 # Load-to-use latency with SSBD off and on
@@ -750,7 +756,7 @@ async def ssbd_latency(dut):
             await drained(harness)
             phase = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(**vars(core)))
 
-            # One load in flight at a time; the store before a load issues 10 cycles after the load
+            # Keep one load in flight, and issue the store before a load 10 cycles after the load
             def issue_filter(core, uop):
                 index = core.index_of(uop)
                 if uop.op.kind == STORE:

@@ -496,6 +496,7 @@ class CoreModel(Component):
     def _issue_candidates(self):
         on_port = {id(uop) for uop in self.ports if uop is not None}
         eligible = []
+        sc_index = self._open_sc() if self.config.hold_behind_sc else None
         for index, uop in enumerate(self.window[: self.dispatch_ptr]):
             if uop.state != DISPATCHED or id(uop) in on_port or self._flushed_by_now(uop, index):
                 continue
@@ -504,8 +505,8 @@ class CoreModel(Component):
             if self._store_set_holds(uop):
                 self.stats["store_set_held_cycles"] += 1
                 continue
-            if self.config.hold_behind_sc and self._behind_sc(index):
-                continue
+            if sc_index is not None and index > sc_index:
+                break
             if self.issue_filter is not None and not self.issue_filter(self, uop):
                 continue
             eligible.append(uop)
@@ -524,12 +525,12 @@ class CoreModel(Component):
                 return older.state == DISPATCHED
         return False
 
-    def _behind_sc(self, index):
-        """An SC older than the µop at index has not completed."""
-        for older in self.window[:index]:
-            if older.kind == "sc" and older.state in (DISPATCHED, ISSUED):
-                return True
-        return False
+    def _open_sc(self):
+        """Index of the oldest SC that has not completed, or None."""
+        for index, uop in enumerate(self.window[: self.dispatch_ptr]):
+            if uop.kind == "sc" and uop.state in (DISPATCHED, ISSUED):
+                return index
+        return None
 
     def _go_candidate(self, blocked):
         """The LR, SC, AMO or fence at the head that may have the go in this cycle."""

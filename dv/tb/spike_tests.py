@@ -127,7 +127,7 @@ for _seed in generate.SEEDS:
 TESTS = CASES
 
 KNOWN_FAILURES = {
-    f"spike_{name}": "LR, SC and AMO are not connected in this build (Interface, Not in this release); dispatched "
-    "anyway, they trip assertions in STB2 and the atomics unit, stores complete twice or the watchdog fires"
+    f"spike_{name}": "LR, SC and AMO are not connected in this build (Interface, Not in this release). Dispatched "
+    "anyway, they trip assertions in STB2 and the atomics unit, and stores complete twice or the watchdog fires"
     for name in ("amo", "lrsc")
 }
