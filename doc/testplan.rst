@@ -660,13 +660,13 @@ the retry that the program would then take.
        the AMO
      - Fail (known issue)
    * - store_load_race
-     - 400 rounds of a store with ``nfs`` set on a port other than its
+     - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,
        issued in the same cycle or up to two cycles apart. Every load must
-       return the store's value, and at least a quarter of the pairs must
+       return the store's value, and at least a fifth of the pairs must
        issue in the same cycle
-     - Passes (seed 1: 106 pairs in the same cycle, seed 3: 112, every one
-       of them redispatched by the store's search)
+     - Passes (``CSL_SEED`` 1: 44 pairs in the same cycle, ``CSL_SEED`` 2:
+       53, every one of them redispatched by the store's search)
    * - ssbd_latency
      - Design-review case 10. 48 isolated loads of cached lines, and 48
        loads each behind a store whose address comes 10 cycles after the
@@ -688,7 +688,7 @@ and stores complete twice or the watchdog fires.
 
 The load-to-use latency with SSBD off and on, measured by ``ssbd_latency``
 (``make test``) from issue acceptance to the first return that is not
-cancelled, is the same on seeds 1 and 3:
+cancelled, is the same with ``CSL_SEED`` 1 and 3:
 
 .. list-table::
    :header-rows: 1

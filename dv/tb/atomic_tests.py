@@ -653,7 +653,7 @@ async def store_load_race(dut):
         program.append(word_op(rng, STORE, va, size))
         load_size = rng.choice([s for s in (1, 2, 4, 8) if s <= size])
         program.append(MemOp(LOAD, va + load_size * rng.randrange(size // load_size), load_size, is_unsigned=rng.random() < 0.5))
-        skew = rng.choice((0, 0, 0, 0, -1, 1, -2, 2))
+        skew = rng.choice((0, 0, 0, 0, 0, 0, -1, 1, -2, 2))
         rounds.append((store, store + 1, skew))
     core = CoreConfig(issue_rate=1.0, mispredict=0.0, dispatch_rate=0.9, commit_rate=0.8)
     harness = make(dut, seed_of(name), program, core=core)
