@@ -637,9 +637,12 @@ the retry that the program would then take.
        half of the younger loads must have data before the ``go``
      - Fails (known issue)
    * - probe_between_lr_and_sc
-     - 80 LR/SC pairs. In every other pair, another agent writes another
-       word of the line after the LR completes, and the SC has its ``go``
-       only once the write is performed, so the SC must fail
+     - 90 LR/SC pairs. In a third of them another agent writes another word
+       of the line after the LR completes, and the SC has its ``go`` only
+       once the write is performed, so the SC must fail. In another third
+       the line is warm and the write is performed after the LR has issued
+       and before its ``go``, so the LR reads again and the SC must succeed.
+       The LR redispatches are printed
      - Fails (known issue)
    * - lr_sc_across_mode_switch
      - 24 rounds of stores, an LR and an SC, with the ordering mode toggled

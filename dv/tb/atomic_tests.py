@@ -323,44 +323,69 @@ async def amo_younger_load_first(dut):
 
 @cocotb.test()
 async def probe_between_lr_and_sc(dut):
-    """A remote write to another word of the line between LR and SC makes the SC fail."""
+    """Remote writes to another word of the line around an LR/SC pair.
+
+    A write performed between the LR's completion and the SC's go makes the
+    SC fail. A write performed after the LR has read a warm line but before
+    its go leaves the SC to succeed, because the LR then reads again and its
+    reservation starts after the write.
+    """
     name = "probe_between_lr_and_sc"
     rng = random.Random(seed_of(name))
     program = []
     rounds = {}
-    for index in range(80):
+    kinds = collections.Counter()
+    for index in range(90):
         line = BASE + 0xA_0000 + 64 * index * 3
         word, other = rng.sample(range(8), 2)
-        lost = index % 2 == 0
+        kind = ("between", "none", "before_go")[index % 3]
+        kinds[kind] += 1
+        if kind == "before_go":
+            program.append(MemOp(LOAD, line + 8 * word, 8))
         lr = len(program)
         program.append(word_op(rng, LR, line + 8 * word, 8))
-        rounds[lr + 1] = (lr, line + 8 * other, lost)
-        program.append(word_op(rng, SC, line + 8 * word, 8, reservation_lost=lost))
+        program.append(word_op(rng, SC, line + 8 * word, 8, reservation_lost=kind == "between"))
         program.append(MemOp(LOAD, line + 8 * word, 8))
+        rounds[lr if kind == "before_go" else lr + 1] = (lr, line + 8 * other, kind)
     harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True))
     writes = {}
 
+    def remote(seq, pa):
+        values = {pa + index: rng.getrandbits(8) for index in range(8)}
+        writes[seq] = harness.l2.remote_write(values, on_done=lambda write: None)
+        for address, value in values.items():
+            harness.model.remote_write(address, value)
+
     def go_filter(core, uop):
         entry = rounds.get(uop.seq)
-        if entry is None:
+        if entry is None or entry[2] == "none":
             return True
-        lr, pa, lost = entry
-        if not lost:
-            return True
+        lr, pa, kind = entry
 
-        # Start the remote write once the LR has completed, and give the go once it is performed
-        if uop.seq not in writes and completed(harness, lr):
-            values = {pa + index: rng.getrandbits(8) for index in range(8)}
-            writes[uop.seq] = harness.l2.remote_write(values, on_done=lambda write: None)
-            for address, value in values.items():
-                harness.model.remote_write(address, value)
-            coverage.sample_atomic("probe_between_lr_and_sc")
+        # Start the write after the LR completed, or 10 cycles after it issued; give the go once it is performed
+        if uop.seq not in writes:
+            if kind == "between" and completed(harness, lr):
+                remote(uop.seq, pa)
+                coverage.sample_atomic("probe_between_lr_and_sc")
+            elif kind == "before_go" and uop.issue_cycle is not None and core.env.cycle - uop.issue_cycle >= 10:
+                remote(uop.seq, pa)
         write = writes.get(uop.seq)
         return write is not None and write.line not in harness.l2.remote_active
 
     harness.core.go_filter = go_filter
+    redispatched = collections.Counter()
+    harness.core.listeners.append(lambda event, uop, detail: redispatched.update([uop.seq]) if event == "redispatch" else None)
     await run_program(dut, harness, name)
-    harness.log.info("%s: %d SCs after a remote write to their line, %d without", name, len(writes), len(rounds) - len(writes))
+    again = sum(1 for seq, entry in rounds.items() if entry[2] == "before_go" and redispatched[seq])
+    harness.log.info(
+        "%s: %d SCs after a remote write between LR and SC, %d LRs written to before their go (%d of them "
+        "redispatched), %d pairs without a write",
+        name,
+        kinds["between"],
+        kinds["before_go"],
+        again,
+        kinds["none"],
+    )
 
 
 @cocotb.test()
