@@ -652,7 +652,8 @@ the retry that the program would then take.
    * - sb_fences_delayed_acks_rvwmo, sb_fences_delayed_acks_tso
      - Design-review case 2. 90 SB instances with fence rw,rw against an L2
        that accepts 35% of requests, stalls for up to 150 cycles and holds
-       every WRITE_ACK until it releases them in bursts
+       every WRITE_ACK until it releases them in bursts. Every fence must
+       complete after the WRITE_ACK of every older store
      - Pass. The both-zero outcome never appears. The three allowed
        outcomes were seen 13, 69 and 8 times under RVWMO and 7, 74 and 9
        times under TSO

@@ -451,7 +451,7 @@ async def sb_fences_delayed_acks(dut, name, mode):
             harness.memory.write(pa, instance.sizes[loc], 0)
 
     # Hold every WRITE_ACK and let the held ones go together at random times
-    held = {"since": None, "count": 0}
+    held = {"since": None, "count": 0, "fences": 0}
     harness.l2.hold_response = lambda response: response.op == L2_WRITE_ACK
 
     def release():
@@ -467,13 +467,40 @@ async def sb_fences_delayed_acks(dut, name, mode):
             held["count"] += 1
 
     harness.env.cycle_hooks.append(release)
+
+    # A FENCE with W before and R after completes only once every older store is acknowledged
+    fences = []
+    early = []
+
+    def on_core(event, uop, detail):
+        if event == "complete" and uop.kind == "fence" and uop.op.pred & 1 and uop.op.succ & 2:
+            fences.append(uop)
+
+    def check_fences():
+        l2 = harness.l2
+        held["fences"] += len(fences)
+        for uop in fences:
+            if harness.scoreboard.unwritten() or l2.stats["write_acks"] < l2.stats["writes"]:
+                early.append(f"{uop.describe()} completed at cycle {harness.env.cycle} with an older store unacknowledged")
+        fences.clear()
+
+    harness.core.listeners.append(on_core)
+    harness.env.cycle_hooks.append(check_fences)
     observer = Observer(harness, run)
     await start(dut, harness)
     await enter_mode(harness, mode)
     await until(harness, observer.done, 400000, "end of the litmus run")
     await drained(harness)
-    failures = observer.unreadable + judge(harness, run, lambda instance: mode, name)
-    harness.log.info("%s: %s, WRITE_ACKs released in %d bursts", name, harness.summary(), held["count"])
+    failures = observer.unreadable + early + judge(harness, run, lambda instance: mode, name)
+    harness.log.info(
+        "%s: %s, WRITE_ACKs released in %d bursts, %d fences completed after every older WRITE_ACK",
+        name,
+        harness.summary(),
+        held["count"],
+        held["fences"] - len(early),
+    )
+    if held["fences"] < run.fences:
+        raise AssertionError(f"only {held['fences']} of {run.fences} fences were seen completing")
     coverage.export(name)
     if failures:
         raise AssertionError(f"{len(failures)} forbidden outcomes: " + "; ".join(failures[:6]))
