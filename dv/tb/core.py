@@ -700,8 +700,11 @@ class CoreModel(Component):
                 continue
             bank = bank_of(uop.op.va, self.config.banks)
             uop.port = bank
-            # An AMO goes to the port of its bank
-            if uop.kind != "amo" and self.rng.random() < self.config.mispredict:
+
+            # An SC or AMO may take any port, and half of them do
+            if uop.kind in ("sc", "amo") and self.rng.random() < 0.5:
+                uop.any_port = True
+            elif self.rng.random() < self.config.mispredict:
                 uop.port = self.rng.choice([p for p in range(SLICES) if p != bank])
                 self.stats["mispredicts"] += 1
             if self.port_filter is not None:

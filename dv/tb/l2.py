@@ -428,6 +428,8 @@ class L2Model(Component):
             self.unsent_fills.setdefault(request.line, []).append(fill)
             self._emit("read", request.line, request.alias_bits, request.mshr_id)
         elif request.op == L2_WRITE:
+            if self.amos_out:
+                self.env.error(f"WRITE of line {request.line:#x} while an AMO waits for AMO_RESP")
             self.stats["writes"] += 1
             data = int_to_bytes(request.data)
             if self.scoreboard is not None:
@@ -447,6 +449,9 @@ class L2Model(Component):
                 self.env.error(f"AMO to line {request.line:#x} while another AMO waits for AMO_RESP")
             if self.unsent_fills.get(request.line):
                 self.env.error(f"AMO to line {request.line:#x} while a READ of the line waits for its FILL")
+            acked_now = self.presenting is not None and self.presenting.op == L2_WRITE_ACK and self.bus.get("l2_rsp_ready_o")
+            if self.stats["write_acks"] + int(bool(acked_now)) < self.stats["writes"]:
+                self.env.error(f"AMO to line {request.line:#x} while a WRITE waits for its WRITE_ACK")
             self.amos_out.add(request.line)
             error = request.line in self.amo_error_lines
             old = self._perform_amo(request, error)

@@ -16,6 +16,7 @@ from .structs import (
     L2_AMO_RESP,
     L2_REQ,
     L2_RSP,
+    L2_WRITE_ACK,
     LINE_BYTES,
     MEM_AMO,
     MEM_FENCE,
@@ -42,6 +43,7 @@ class AtomicLsu(BehaviouralLsu):
         self.amo_request = None
         self.amo_shown = False
         self.amo_record = None
+        self.writes_out = 0
 
     def dispatched(self, slot, identifiers, entry):
         if slot.op in ATOMIC_OPS:
@@ -91,7 +93,8 @@ class AtomicLsu(BehaviouralLsu):
                 self.redispatch = oldest
 
     def idle_drain(self):
-        return not self.drain and self.write_pending is None and self.amo_request is None and self.amo_record is None
+        quiet = not self.drain and self.write_pending is None and self.writes_out == 0
+        return quiet and self.amo_request is None and self.amo_record is None
 
     def old_value(self, record):
         load = {"va": record["va"], "size": record["size"], "unsigned": False, "sq_id": record["entry"]["sq_id"]}
@@ -143,9 +146,13 @@ class AtomicLsu(BehaviouralLsu):
 
     def clock(self, cycle):
         bus = self.bus
+        if bus.get("rst_ni") and self.write_pending is not None and bus.get("l2_req_ready_i"):
+            self.writes_out += 1
         super().clock(cycle)
         if not bus.get("rst_ni"):
             return
+        if bus.get("l2_rsp_valid_i") and L2_RSP.unpack(bus.get("l2_rsp_i")).op == L2_WRITE_ACK:
+            self.writes_out -= 1
         if self.amo_shown and bus.get("l2_req_ready_i"):
             self.amo_request = None
         if bus.get("l2_rsp_valid_i"):
