@@ -583,7 +583,7 @@ program order:
 
 The core model dispatches these µops with their ``aq``, ``rl``,
 ``amo_op`` and fence sets, issues an LR as a load and an SC or AMO as a
-store (an AMO always on the port of its bank), and gives ``go`` once the µop
+store (half of them on whichever port is free), and gives ``go`` once the µop
 is at the head of the ROB, after a random delay and while a test's filter
 allows it. It keeps ``go`` up until the completion. A completion before
 ``go`` without an exception fails the test, and so does a redispatch that
@@ -593,8 +593,10 @@ an SC with ``commit_i.stores``, and gives the scoreboard the bytes of a
 successful SC only. The L2 model performs an AMO when it accepts it, returns
 the old word at its offset in AMO_RESP, forgets the L1 copy of the line, and
 fails the test on a second AMO while one is outstanding, on an AMO while a
-READ of its line waits for its FILL, and on a READ of a line whose AMO
-waits for AMO_RESP.
+READ of its line waits for its FILL or a WRITE waits for its WRITE_ACK, and
+on a READ or WRITE while an AMO waits for AMO_RESP. The bytes of an SC that
+the model expects to succeed count as committed from its ``go``, because
+its WRITE leaves before it completes.
 
 The program tests and ``lr_sc_pairs`` hold every µop younger than an SC
 until the SC completes, and the program tests drop wrong-path blocks between

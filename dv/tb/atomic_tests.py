@@ -25,7 +25,7 @@ from ..model.refmodel import (
 )
 from . import coverage, streams
 from .core import COMPLETED, ISSUED, PENDING, CoreConfig
-from .l2 import L2Config, RemoteStep, RemoteThread
+from .l2 import OP_NAMES, L2Config, RemoteStep, RemoteThread
 from .litmus_tests import (
     MODE_ADDRESS,
     MODE_SSBD,
@@ -61,21 +61,12 @@ TESTS = [
     "ssbd_latency",
 ]
 
-# Tests that need LR, SC and AMO, which this build accepts at dispatch but does not connect
-NOT_CONNECTED = (
-    "LR, SC and AMO are not connected in this build (Interface, Not in this release). Dispatched anyway, "
-    "they trip assertions in STB2 and the atomics unit, and stores complete twice or the watchdog fires"
-)
 KNOWN_FAILURES = {
-    "amo_ops": NOT_CONNECTED,
-    "lr_sc_pairs": NOT_CONNECTED,
-    "sc_failure_no_write": NOT_CONNECTED,
-    "amo_after_miss": NOT_CONNECTED,
-    "amo_younger_load_first": NOT_CONNECTED,
-    "probe_between_lr_and_sc": NOT_CONNECTED,
-    "lr_sc_across_mode_switch": NOT_CONNECTED,
-    "amo_litmus_rvwmo": NOT_CONNECTED,
-    "amo_litmus_tso": NOT_CONNECTED,
+    "lr_sc_pairs": "the atomics unit asserts that the µop at the head is never flushed after its go, but the core "
+    "may flush an LR there to answer a redispatch that names it (Interface, Commit), and the LSU asks for one when "
+    "the LR fails its STB2 check",
+    "amo_litmus_rvwmo": "an AMO dispatched again after a redispatch flush keeps its go at the head and never sends "
+    "its request, so the watchdog fires",
 }
 
 
@@ -97,6 +88,62 @@ def uop_of(harness, seq):
 def completed(harness, seq):
     uop = uop_of(harness, seq)
     return uop is not None and (uop.state == COMPLETED or uop.commit_cycle is not None or seq < harness.core.retired)
+
+
+def dump_head(harness, count=4):
+    """Log the oldest µops of the core with their histories, to explain a hang."""
+    for uop in harness.core.window[:count]:
+        harness.log.error("  head: %s %s go %s [%s]", uop.describe(), uop.state, uop.go_cycle, " ".join(str(e) for e in uop.history[-10:]))
+    l2 = harness.l2
+    harness.log.error(
+        "  L2: AMOs outstanding %s, READs without FILL %s, responses queued %s, probes unacknowledged %d, remote writes %s, %s",
+        [hex(line) for line in l2.amos_out],
+        [hex(line) for line, fills in l2.unsent_fills.items() if fills],
+        [(OP_NAMES.get(r.op), hex(r.line), r.blocked) for r in l2.responses[:6]],
+        len(l2.probes_out),
+        [hex(line) for line in l2.remote_active],
+        l2.stats,
+    )
+
+
+def watch(harness):
+    """Log the ROB head and the last flushes one cycle before the watchdog fires."""
+    flushes = []
+
+    def on_core(event, uop, detail):
+        if event == "flush":
+            flushes.append(f"cycle {harness.env.cycle} {detail} flush from {uop.describe()}")
+            core = harness.core
+            index = core.index_of(uop)
+            for each in core.window[index or 0 :]:
+                if each.go_cycle is not None and each.state != COMPLETED:
+                    harness.log.info(
+                        "cycle %d: %s flush from %s removes %s, which has had its go since cycle %d [%s]",
+                        harness.env.cycle, detail, uop.describe(), each.describe(), each.go_cycle,
+                        " ".join(str(e) for e in each.history[-8:]),
+                    )
+
+    harness.core.listeners.append(on_core)
+
+    def hook():
+        env = harness.env
+        if env.cycle - env.last_progress == env.watchdog:
+            harness.log.error("no progress since cycle %d, the oldest µops are:", env.last_progress)
+            dump_head(harness)
+            for line in flushes[-4:]:
+                harness.log.error("  %s", line)
+
+    harness.env.cycle_hooks.insert(0, hook)
+    return harness
+
+
+async def run_atomics(dut, harness, name):
+    """Run a program to the end and compare memory, logging the ROB head if it fails."""
+    try:
+        await run_program(dut, harness, name)
+    except AssertionError:
+        dump_head(harness)
+        raise
 
 
 def word_op(rng, kind, va, size, **fields):
@@ -135,13 +182,13 @@ async def amo_ops(dut):
             program.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
         if rng.random() < 0.1:
             program.append(rng.choice((fence(), fence_tso())))
-    harness = make(dut, seed_of(name), program, core=CoreConfig(go_delay=(0, 6)))
+    harness = watch(make(dut, seed_of(name), program, core=CoreConfig(go_delay=(0, 6))))
     harness.l2.amo_error_lines = error_lines
     remodel(harness, program, amo_error_lines=error_lines)
     counts = collections.Counter(AMO_NAMES[op.amo_op] for op in program if op.kind == AMO and not op.misaligned)
     harness.log.info("%s: %d operations, AMOs %s, %d misaligned, %d AMO error lines", name, len(program),
                      dict(counts), sum(op.misaligned for op in program), len(error_lines))
-    await run_program(dut, harness, name)
+    await run_atomics(dut, harness, name)
 
 
 @cocotb.test()
@@ -164,10 +211,10 @@ async def lr_sc_pairs(dut):
             program.append(word_op(rng, STORE, line + (va + size) % 64 // 8 * 8, 8))
         program.append(word_op(rng, SC, va, size, aq=rng.random() < 0.2, rl=rng.random() < 0.3))
         program.append(MemOp(LOAD, va, size))
-    harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True, go_delay=(0, 4)))
+    harness = watch(make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True, go_delay=(0, 4))))
     results = collections.Counter(harness.outcomes[seq].value for seq, op in enumerate(program) if op.kind == SC)
     harness.log.info("%s: %d SCs, the model expects %d to succeed and %d to fail", name, sum(results.values()), results[0], results[1])
-    await run_program(dut, harness, name)
+    await run_atomics(dut, harness, name)
 
 
 @cocotb.test()
@@ -191,7 +238,7 @@ async def sc_failure_no_write(dut):
             program.append(word_op(rng, LR, line + 64, 8))
         program.append(word_op(rng, SC, va, 8))
         program.append(MemOp(LOAD, va, 8))
-    harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True))
+    harness = watch(make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True)))
 
     # Collect the bytes of failed SCs that no successful SC writes, which no WRITE may carry
     failed = set()
@@ -211,7 +258,7 @@ async def sc_failure_no_write(dut):
 
     harness.l2.listeners.append(on_l2)
     harness.log.info("%s: %d SCs expected to fail, %d bytes that no WRITE may carry", name, len(failed) // 8, len(failed))
-    await run_program(dut, harness, name)
+    await run_atomics(dut, harness, name)
     if written:
         cycle, line, pa = written[0]
         raise AssertionError(f"{len(written)} WRITEs carry bytes of failed SCs, first at cycle {cycle} line {line:#x} byte {pa:#x}")
@@ -227,6 +274,8 @@ async def amo_after_miss(dut):
     rng = random.Random(seed_of(name))
     program = []
     rounds = []
+    misses = {}
+    late = {}
     for index in range(60):
         line = BASE + 0x2_0000 + 0x1000 * index + 64 * rng.randrange(64)
         word, other = rng.sample(range(8), 2)
@@ -237,13 +286,17 @@ async def amo_after_miss(dut):
         same = len(program)
         program.append(MemOp(LOAD, line + 8 * word, 8))
         rounds.append((line // 64, amo, same, early))
+        misses[amo + 1] = amo
+        if early:
+            misses[same] = amo
         for _ in range(rng.randint(2, 6)):
             program.append(MemOp(LOAD, streams.DATA_BASE + 0x70_0000 + 8 * rng.randrange(512), 8))
+        late[len(program)] = amo
         program.append(MemOp(LOAD, line + 8 * word, 4))
-    harness = make(dut, seed_of(name), program, l2=L2Config(latency=40, request_ready=0.8))
+    harness = watch(make(dut, seed_of(name), program, l2=L2Config(latency=40, request_ready=0.8)))
     by_amo = {amo: (line, same, early) for line, amo, same, early in rounds}
     reads = {}
-    harness.l2.listeners.append(lambda event, *args: reads.setdefault(args[0], harness.env.cycle) if event == "read" else None)
+    harness.l2.listeners.append(lambda event, *args: reads.__setitem__(args[0], harness.env.cycle) if event == "read" else None)
     overlapped = set()
     waited = {}
 
@@ -254,14 +307,20 @@ async def amo_after_miss(dut):
             return True
         line = entry[0]
         waited.setdefault(uop.seq, core.env.cycle)
-        if line in reads or core.env.cycle - waited[uop.seq] > 300:
-            if line in reads and harness.l2.unsent_fills.get(line):
+        read = reads.get(line, -1) >= waited[uop.seq]
+        if read or core.env.cycle - waited[uop.seq] > 300:
+            if read and harness.l2.unsent_fills.get(line):
                 overlapped.add(uop.seq)
             return True
         return False
 
     def issue_filter(core, uop):
-        # A late load of the AMO's word waits for the AMO to complete
+        # The miss and an early load of the AMO's word wait until the AMO is at the head, later loads until it completes
+        if uop.seq in misses:
+            amo = uop_of(harness, misses[uop.seq])
+            return amo is None or amo is core.window[0] or amo.state == COMPLETED
+        if uop.seq in late:
+            return completed(harness, late[uop.seq])
         for line, amo, same, early in rounds:
             if uop.seq == same and not early:
                 return completed(harness, amo)
@@ -269,7 +328,7 @@ async def amo_after_miss(dut):
 
     harness.core.go_filter = go_filter
     harness.core.issue_filter = issue_filter
-    await run_program(dut, harness, name)
+    await run_atomics(dut, harness, name)
     harness.log.info("%s: %d of %d AMOs had the go while a READ of their line was outstanding", name, len(overlapped), len(rounds))
     if len(overlapped) < len(rounds) // 3:
         raise AssertionError(f"only {len(overlapped)} AMOs met an outstanding READ of their line, {len(rounds) // 3} needed")
@@ -292,7 +351,7 @@ async def amo_younger_load_first(dut):
         rounds[amo] = len(program)
         program.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
         program.append(MemOp(LOAD, va, size))
-    harness = make(dut, seed_of(name), program)
+    harness = watch(make(dut, seed_of(name), program))
     performed_first = []
     waited = {}
 
@@ -310,7 +369,7 @@ async def amo_younger_load_first(dut):
     harness.core.go_filter = go_filter
     redispatched = collections.Counter()
     harness.core.listeners.append(lambda event, uop, detail: redispatched.update([uop.seq]) if event == "redispatch" else None)
-    await run_program(dut, harness, name)
+    await run_atomics(dut, harness, name)
     squashed = sum(1 for seq in set(performed_first) if redispatched[seq])
     harness.log.info("%s: %d of %d younger loads had data before the AMO's go, %d of them were redispatched",
                      name, len(set(performed_first)), len(rounds), squashed)
@@ -347,7 +406,7 @@ async def probe_between_lr_and_sc(dut):
         program.append(word_op(rng, SC, line + 8 * word, 8, reservation_lost=kind == "between"))
         program.append(MemOp(LOAD, line + 8 * word, 8))
         rounds[lr if kind == "before_go" else lr + 1] = (lr, line + 8 * other, kind)
-    harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True))
+    harness = watch(make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True)))
     writes = {}
 
     def remote(seq, pa):
@@ -375,7 +434,7 @@ async def probe_between_lr_and_sc(dut):
     harness.core.go_filter = go_filter
     redispatched = collections.Counter()
     harness.core.listeners.append(lambda event, uop, detail: redispatched.update([uop.seq]) if event == "redispatch" else None)
-    await run_program(dut, harness, name)
+    await run_atomics(dut, harness, name)
     again = sum(1 for seq, entry in rounds.items() if entry[2] == "before_go" and redispatched[seq])
     harness.log.info(
         "%s: %d SCs after a remote write between LR and SC, %d LRs written to before their go (%d of them "
@@ -393,47 +452,54 @@ async def lr_sc_across_mode_switch(dut):
     """A MODE write between LR and SC, with older stores pending, keeps the reservation."""
     name = "lr_sc_across_mode_switch"
     rng = random.Random(seed_of(name))
-    program = []
-    rounds = []
-    for index in range(24):
-        line = BASE + 0xE_0000 + 0x1000 * index
-        for _ in range(rng.randint(1, 4)):
-            program.append(word_op(rng, STORE, line + 0x800 + 8 * rng.randrange(64), 8))
-        lr = len(program)
-        va = line + 8 * rng.randrange(8)
-        program.append(word_op(rng, LR, va, 8))
-        program.append(word_op(rng, SC, va, 8))
-        program.append(MemOp(LOAD, va, 8))
-        rounds.append(lr)
-    harness = make(dut, seed_of(name), program, core=CoreConfig(hold_behind_sc=True))
-    allowed = set()
-    harness.core.go_filter = lambda core, uop: uop.kind != "sc" or uop.seq in allowed
+    warm = [MemOp(LOAD, BASE + 0xE_0000 + 0x1000 * index, 8) for index in range(24)]
+    harness = watch(make(dut, seed_of(name), warm, core=CoreConfig(hold_behind_sc=True)))
     switcher = Switcher(harness)
     await start(dut, harness)
     await enter_mode(harness, RVWMO)
+    await until(harness, harness.core.done, 20000, "warm-up loads")
     tso = False
-    for lr in rounds:
+    results = collections.Counter()
+    for index in range(24):
+        # Run each round as a phase of its own, so that no younger store is dispatched ahead of the switch
+        line = BASE + 0xE_0000 + 0x1000 * index
+        program = [word_op(rng, STORE, line + 0x800 + 8 * rng.randrange(64), 8) for _ in range(rng.randint(1, 4))]
+        lr = len(program)
+        va = line + 8 * rng.randrange(8)
+        program += [word_op(rng, LR, va, 8), word_op(rng, SC, va, 8), MemOp(LOAD, va, 8)]
+        await drained(harness)
+        allowed = set()
+        phase = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(hold_behind_sc=True))
+        phase.go_filter = lambda core, uop, allowed=allowed: uop.kind != "sc" or uop.seq in allowed
+
         # Switch while the LR waits for its go in odd rounds, after it completed in even ones
-        if lr % 2:
-            await until(harness, lambda: uop_of(harness, lr) is not None and uop_of(harness, lr).state != PENDING, 20000, "LR dispatch")
-        else:
-            await until(harness, lambda: completed(harness, lr), 20000, "LR completion")
-        # Let the SC go once the mode write is accepted, because younger stores held behind the SC
-        # count as older than the switch point and the switch cannot complete before the SC does
-        tso = not tso
-        count = len(switcher.switches)
-        task = cocotb.start_soon(switcher.switch(tso, False))
-        await until(harness, lambda: len(switcher.switches) > count or task.done(), 2000, "mode write")
-        if task.done():
-            task.result()
-        coverage.sample_atomic("lr_sc_across_mode_switch")
-        allowed.add(lr + 1)
-        await until(harness, lambda: completed(harness, lr + 1), 20000, "SC completion")
-        await task
-    await until(harness, harness.core.done, 200000, "retirement of the program")
+        def lr_state(lr=lr, phase=phase):
+            uop = phase._find_seq(lr)
+            return uop.state if uop is not None else None
+
+        try:
+            if index % 2:
+                await until(harness, lambda: lr_state() not in (None, PENDING), 20000, "LR dispatch")
+            else:
+                await until(harness, lambda: lr_state() == COMPLETED or phase.retired > lr, 20000, "LR completion")
+            tso = not tso
+            count = len(switcher.switches)
+            task = cocotb.start_soon(switcher.switch(tso, False))
+            await until(harness, lambda: len(switcher.switches) > count or task.done(), 2000, "mode write")
+            if task.done():
+                task.result()
+            coverage.sample_atomic("lr_sc_across_mode_switch")
+            allowed.add(lr + 1)
+            await until(harness, phase.done, 20000, "retirement of the round")
+            await task
+        except AssertionError:
+            dump_head(harness)
+            raise
+        results[phase.retired_stores[lr + 1].value] += 1
     await drained(harness)
     harness.check_memory()
     finish(harness, name)
+    harness.log.info("%s: %d SCs across a mode switch, results %s", name, sum(results.values()), dict(results))
 
 
 # Store buffering with fences against a slow drain
@@ -445,7 +511,7 @@ async def sb_fences_delayed_acks(dut, name, mode):
     run = LitmusRun(rng, ["sb_fences"], 90)
     l2 = L2Config(latency=rng.choice((6, 20, 30)), request_ready=0.35, stall_start=0.01, stall_length=(20, 150))
     core = CoreConfig(dispatch_rate=0.8, issue_rate=0.6, commit_rate=0.8, check_values=False)
-    harness = make(dut, seed_of(name), run.program, core=core, l2=l2, watchdog=4000)
+    harness = watch(make(dut, seed_of(name), run.program, core=core, l2=l2, watchdog=4000))
     for instance in run.instances:
         for loc, pa in instance.pas.items():
             harness.memory.write(pa, instance.sizes[loc], 0)
@@ -561,7 +627,7 @@ async def amo_litmus(dut, name, mode, count=120):
             sizes[loc] = rng.choice((4, 8))
             pas[loc] = next_line + sizes[loc] * rng.randrange(64 // sizes[loc])
         instance = AmoInstance(number, shape, pas, sizes)
-        instance.delay = rng.randint(0, rng.choice((20, 100, 300)))
+        instance.delay = rng.randint(0, rng.choice((10, 40, 120)))
         instances.append(instance)
 
     # Interleave the hart threads of four instances at a time
@@ -587,13 +653,13 @@ async def amo_litmus(dut, name, mode, count=120):
                 program.append(fence(op.pred, op.succ))
     l2 = L2Config(latency=rng.choice((6, 20, 30)), fill_jitter=rng.randint(0, 8), request_ready=rng.uniform(0.5, 0.95))
     core = CoreConfig(dispatch_rate=0.7, issue_rate=0.6, commit_rate=0.7, check_values=False, go_delay=(0, 8))
-    harness = make(dut, seed_of(name), program, core=core, l2=l2, watchdog=4000)
+    harness = watch(make(dut, seed_of(name), program, core=core, l2=l2, watchdog=4000))
     for instance in instances:
         for loc, pa in instance.pas.items():
             harness.memory.write(pa, instance.sizes[loc], 0)
     remodel(harness, program)
 
-    # Start the other threads a while after the hart dispatches the instance's first op
+    # Start the other threads a while after the instance's first op reaches the head of the ROB
     waiting = list(instances)
     started = {}
 
@@ -601,10 +667,10 @@ async def amo_litmus(dut, name, mode, count=120):
         env = harness.env
         if env.in_reset:
             return
+        core = harness.core
+        head = core.window[0].seq if core.window else None
         for instance in list(waiting):
-            uop = uop_of(harness, instance.first_seq)
-            dispatched = instance.first_seq < harness.core.retired or (uop is not None and uop.state != PENDING)
-            if not dispatched:
+            if instance.first_seq >= core.retired and head != instance.first_seq:
                 continue
             started.setdefault(instance.number, env.cycle)
             if env.cycle < started[instance.number] + instance.delay:
@@ -637,9 +703,17 @@ async def amo_litmus(dut, name, mode, count=120):
 
     harness.env.cycle_hooks.append(tick)
     harness.core.listeners.append(on_core)
+
+    # Put TSO in force before the first dispatch, so that the switch waits for no AMO
+    harness.core.enabled = mode != TSO
     await start(dut, harness)
     await enter_mode(harness, mode)
-    await until(harness, lambda: not waiting and harness.core.done() and not harness.l2.threads, 400000, "end of the litmus run")
+    harness.core.enabled = True
+    try:
+        await until(harness, lambda: not waiting and harness.core.done() and not harness.l2.threads, 400000, "end of the litmus run")
+    except AssertionError:
+        dump_head(harness)
+        raise
     await drained(harness)
 
     # Judge every instance against the model
@@ -708,7 +782,7 @@ async def store_load_race(dut):
         skew = rng.choice((0, 0, 0, 0, 0, 0, -1, 1, -2, 2))
         rounds.append((store, store + 1, skew))
     core = CoreConfig(issue_rate=1.0, mispredict=0.0, dispatch_rate=0.9, commit_rate=0.8)
-    harness = make(dut, seed_of(name), program, core=core)
+    harness = watch(make(dut, seed_of(name), program, core=core))
     plan = {store: (load, skew) for store, load, skew in rounds}
     load_of = {load: (store, skew) for store, load, skew in rounds}
     warm = len(lines)
@@ -762,7 +836,7 @@ async def store_load_race(dut):
                 same_cycle.append(uop.seq)
 
     harness.core.listeners.append(on_core)
-    await run_program(dut, harness, name)
+    await run_atomics(dut, harness, name)
     caught = len(set(same_cycle) & redispatched)
     harness.log.info(
         "%s: %d of %d store and load pairs issued in the same cycle on different ports, %d of those loads redispatched, "
@@ -787,7 +861,7 @@ async def ssbd_latency(dut):
     lines = [streams.DATA_BASE + 0x7_8000 + 64 * index for index in range(32)]
     warm = [MemOp(LOAD, line, 8) for line in lines]
     core = CoreConfig(dispatch_rate=1.0, issue_rate=1.0, mispredict=0.0, commit_rate=1.0)
-    harness = make(dut, seed_of(name), warm, core=core)
+    harness = watch(make(dut, seed_of(name), warm, core=core))
     await start(dut, harness)
     await until(harness, harness.core.done, 20000, "warm-up loads")
     results = []

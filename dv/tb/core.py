@@ -590,6 +590,12 @@ class CoreModel(Component):
         if go is not None and go.go_cycle is None:
             go.go_cycle = self.env.cycle
             go.history.append(("go", self.env.cycle))
+
+            # A successful SC sends its WRITE before it completes, so its bytes count as committed at the go
+            if go.kind == "sc" and go.seq is not None and self.scoreboard is not None:
+                expected = self.outcomes[go.seq]
+                if not expected.faults and expected.value == 0:
+                    self.scoreboard.store_committed(go, expected)
         word = COMMIT.pack(loads=len(loads), stores=len(stores), go=int(go is not None), go_rob_id=go.rob_id if go else 0)
         self.bus.set("commit_i", word)
 
@@ -930,8 +936,7 @@ class CoreModel(Component):
             if uop.is_atomic:
                 self._check_atomic(uop, expected)
                 self.stats["atomics_committed"] += 1
-            # A failed SC writes nothing, so its outcome has no bytes
-            if self.scoreboard is not None:
+            if self.scoreboard is not None and uop.kind != "sc":
                 self.scoreboard.store_committed(uop, expected)
             self.retired_stores[uop.seq] = uop
             self.stats["stores_committed"] += 1

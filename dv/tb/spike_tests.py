@@ -125,9 +125,3 @@ for _seed in generate.SEEDS:
     globals()[f"generated_{_seed}"] = named_test(f"generated_{_seed}", generated_case, _seed)
 
 TESTS = CASES
-
-KNOWN_FAILURES = {
-    f"spike_{name}": "LR, SC and AMO are not connected in this build (Interface, Not in this release). Dispatched "
-    "anyway, they trip assertions in STB2 and the atomics unit, and stores complete twice or the watchdog fires"
-    for name in ("amo", "lrsc")
-}
