@@ -615,29 +615,31 @@ the retry that the program would then take.
      - 180 rounds of an AMO of every operation in both sizes with random
        ``aq`` and ``rl``, around loads and stores of the same word, with
        misaligned LR, SC and AMO, AMO errors on three lines and fences
-     - Fails (known issue)
+     - Passes
    * - lr_sc_pairs
      - 160 LR/SC pairs, some broken by an LR of another line or an earlier
        SC, some with a store to the line in between, each followed by a load
-     - Fails (known issue)
+     - Fails (known issue). Values and memory match, but an assertion of
+       the atomics unit fires when the core flushes an LR after its ``go``
+       to answer a redispatch that names it
    * - sc_failure_no_write
      - 150 rounds of an SC without an LR, after an LR of another line, after
        a successful SC, after a later LR, and a successful SC. No WRITE may
        carry a byte of a failed SC, and the younger load returns the older
        value
-     - Fails (known issue)
+     - Passes (90 failed SCs, 720 bytes never written)
    * - amo_after_miss
      - Design-review case 5. 60 rounds of an AMO, a younger miss on another
        word of its line whose READ is accepted before the AMO's ``go``, and
        loads of the AMO's word issued before or after the AMO completes.
        At least a third of the AMOs must meet an outstanding READ
-     - Fails (known issue)
+     - Passes (60 of 60 AMOs met one)
    * - amo_younger_load_first
      - Second-review case 6. 80 rounds of a load that warms the line, an
        amoadd, and a younger load of the same word whose data comes before
        the AMO's ``go``. It must return the value after the AMO. At least
        half of the younger loads must have data before the ``go``
-     - Fails (known issue)
+     - Passes (80 of 80 had data first, and all 80 were redispatched)
    * - probe_between_lr_and_sc
      - 90 LR/SC pairs. In a third of them another agent writes another word
        of the line after the LR completes, and the SC has its ``go`` only
@@ -645,12 +647,14 @@ the retry that the program would then take.
        the line is warm and the write is performed after the LR has issued
        and before its ``go``, so the LR reads again and the SC must succeed.
        The LR redispatches are printed
-     - Fails (known issue)
+     - Passes (30 of 30 LRs written to before their ``go`` were
+       redispatched)
    * - lr_sc_across_mode_switch
      - 24 rounds of stores, an LR and an SC, with the ordering mode toggled
        while the LR waits for its ``go`` or between the LR and the SC. The
-       SC must succeed
-     - Fails (known issue)
+       SC must succeed. Each round runs as a phase of its own, so that no
+       younger store is dispatched ahead of the switch
+     - Passes (24 of 24 SCs succeed)
    * - sb_fences_delayed_acks_rvwmo, sb_fences_delayed_acks_tso
      - Design-review case 2. 90 SB instances with fence rw,rw against an L2
        that accepts 35% of requests, stalls for up to 150 cycles and holds
@@ -663,8 +667,22 @@ the retry that the program would then take.
      - 120 instances of MP with an amoswap.rl flag, MP read through an
        amoswap.aq, SB with a plain amoswap and with amoswap.aqrl, and an
        AMO against a remote write of its word. The hart runs the thread with
-       the AMO
-     - Fail (known issue)
+       the AMO. The other threads start up to 120 cycles after the
+       instance's first op reaches the head of the ROB
+     - Pass. The TSO run sees 2 to 4 outcomes of each shape
+   * - amo_litmus_early_rvwmo
+     - The stream of amo_litmus_rvwmo, with the other threads started up to
+       300 cycles after the instance's first op is dispatched
+     - Fails (known issue): an AMO dispatched again after a redispatch
+       flush keeps its ``go`` at the head for 4,000 cycles and never sends
+       its request
+   * - amo_after_squash_flush
+     - 40 rounds of an AMO and a younger load of another line that has its
+       data before the AMO's ``go``. Another agent then writes that line, so
+       the probe squashes the load while the AMO is incomplete, and the AMO
+       has its ``go`` after the write. The AMO and the load must return the
+       model's values
+     - Passes (40 of 40 loads squashed)
    * - store_load_race
      - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,
@@ -685,12 +703,10 @@ the retry that the program would then take.
        and fences, ``lrsc.S`` runs LR/SC increment and compare-and-swap
        loops and a spin lock. Every LR and AMO value and every SC result
        must match Spike, and so must the final memory
-     - Fail (known issue)
+     - Pass
 
-The tests marked as known issues fail because LR, SC and AMO are not
-connected to the L2 port, the MSHRs, STB2 and the LQ in this build. When
-dispatched, an AMO issued as a store reaches STB2, whose assertions fire,
-and stores complete twice or the watchdog fires.
+The two known issues are listed under ``KNOWN_FAILURES`` in
+``dv/tb/atomic_tests.py``.
 
 The load-to-use latency with SSBD off and on, measured by ``ssbd_latency``
 (``make test``) from issue acceptance to the first return that is not
@@ -801,8 +817,8 @@ cover point that records them.
      - Not reachable, because this release has no bank configuration
        register
    * - LR/SC across a mode switch
-     - Aimed at by lr_sc_across_mode_switch, bin ``lr_sc_across_mode_switch``
-       of top.atomic.outcome
+     - Reached by lr_sc_across_mode_switch (24 switches, every SC
+       succeeds), bin ``lr_sc_across_mode_switch`` of top.atomic.outcome
 
 Running
 -------
@@ -856,6 +872,6 @@ on the Interface and Design pages.
      - An AMO followed by a load of its address issued first
        (``amo_younger_loads`` and ``amo_each_op`` in the smoke tests, and
        ``amo_younger_load_first``)
-     - The smoke tests pass, with the younger loads squashed by the AMO's
-       invalidation
+     - The smoke tests and ``amo_younger_load_first`` pass, with the
+       younger loads squashed by the AMO's invalidation
 

@@ -59,14 +59,16 @@ TESTS = [
     "amo_litmus_tso",
     "store_load_race",
     "ssbd_latency",
+    "amo_after_squash_flush",
+    "amo_litmus_early_rvwmo",
 ]
 
 KNOWN_FAILURES = {
     "lr_sc_pairs": "the atomics unit asserts that the µop at the head is never flushed after its go, but the core "
     "may flush an LR there to answer a redispatch that names it (Interface, Commit), and the LSU asks for one when "
     "the LR fails its STB2 check",
-    "amo_litmus_rvwmo": "an AMO dispatched again after a redispatch flush keeps its go at the head and never sends "
-    "its request, so the watchdog fires",
+    "amo_litmus_early_rvwmo": "an AMO dispatched again after a redispatch flush keeps its go at the head and never "
+    "sends its request, so the watchdog fires",
 }
 
 
@@ -377,6 +379,51 @@ async def amo_younger_load_first(dut):
         raise AssertionError(f"only {len(set(performed_first))} younger loads performed before the AMO's go")
 
 
+@cocotb.test()
+async def amo_after_squash_flush(dut):
+    """A probe squashes a younger load while an AMO waits for its go, and the AMO then executes."""
+    name = "amo_after_squash_flush"
+    rng = random.Random(seed_of(name))
+    program = []
+    rounds = {}
+    for index in range(40):
+        line_a = BASE + 0x3_0000 + 0x1000 * index
+        line_b = line_a + 0x400 + 64 * rng.randrange(8)
+        word, other = rng.sample(range(8), 2)
+        program.append(MemOp(LOAD, line_b + 8 * word, 8))
+        amo = len(program)
+        program.append(word_op(rng, AMO, line_a + 8 * rng.randrange(8), 8, amo_op=rng.choice((AMO_ADD, AMO_SWAP))))
+        program.append(MemOp(LOAD, line_b + 8 * word, 8))
+        rounds[amo] = (amo + 1, line_b + 8 * other)
+    harness = watch(make(dut, seed_of(name), program))
+    writes = {}
+    waited = {}
+
+    def go_filter(core, uop):
+        # Write the younger load's line from another agent once the load has data, and give the go after the write
+        entry = rounds.get(uop.seq)
+        if entry is None:
+            return True
+        younger, pa = entry
+        waited.setdefault(uop.seq, core.env.cycle)
+        load = uop_of(harness, younger)
+        if uop.seq not in writes and load is not None and load.data is not None:
+            values = {pa + index: rng.getrandbits(8) for index in range(8)}
+            writes[uop.seq] = harness.l2.remote_write(values, on_done=lambda write: None)
+            for address, value in values.items():
+                harness.model.remote_write(address, value)
+        write = writes.get(uop.seq)
+        performed = write is not None and write.line not in harness.l2.remote_active
+        return performed or core.env.cycle - waited[uop.seq] > 400
+
+    harness.core.go_filter = go_filter
+    squashed = collections.Counter()
+    harness.core.listeners.append(lambda event, uop, detail: squashed.update([uop.seq]) if event == "redispatch" else None)
+    await run_atomics(dut, harness, name)
+    hits = sum(1 for amo, (younger, _) in rounds.items() if squashed[younger])
+    harness.log.info("%s: %d remote writes before an AMO's go, %d younger loads squashed", name, len(writes), hits)
+
+
 # Reservation rules at the top level
 
 
@@ -612,8 +659,14 @@ class AmoInstance:
         return f"{self.test.name} #{self.number} ({places})"
 
 
-async def amo_litmus(dut, name, mode, count=120):
-    rng = random.Random(seed_of(name))
+async def amo_litmus(dut, name, mode, count=120, start_at="head", stream_name=None):
+    """Run AMO litmus instances of the stream drawn for stream_name (name by default).
+
+    The other threads start once the instance's first op reaches the head of
+    the ROB (start_at="head"), or up to 300 cycles after it is dispatched
+    (start_at="dispatch").
+    """
+    rng = random.Random(seed_of(stream_name or name))
     instances = []
     program = []
     owner = {}
@@ -627,7 +680,7 @@ async def amo_litmus(dut, name, mode, count=120):
             sizes[loc] = rng.choice((4, 8))
             pas[loc] = next_line + sizes[loc] * rng.randrange(64 // sizes[loc])
         instance = AmoInstance(number, shape, pas, sizes)
-        instance.delay = rng.randint(0, rng.choice((10, 40, 120)))
+        instance.delay = rng.randint(0, rng.choice((10, 40, 120) if start_at == "head" else (20, 100, 300)))
         instances.append(instance)
 
     # Interleave the hart threads of four instances at a time
@@ -653,7 +706,7 @@ async def amo_litmus(dut, name, mode, count=120):
                 program.append(fence(op.pred, op.succ))
     l2 = L2Config(latency=rng.choice((6, 20, 30)), fill_jitter=rng.randint(0, 8), request_ready=rng.uniform(0.5, 0.95))
     core = CoreConfig(dispatch_rate=0.7, issue_rate=0.6, commit_rate=0.7, check_values=False, go_delay=(0, 8))
-    harness = watch(make(dut, seed_of(name), program, core=core, l2=l2, watchdog=4000))
+    harness = watch(make(dut, seed_of(stream_name or name), program, core=core, l2=l2, watchdog=4000))
     for instance in instances:
         for loc, pa in instance.pas.items():
             harness.memory.write(pa, instance.sizes[loc], 0)
@@ -670,7 +723,11 @@ async def amo_litmus(dut, name, mode, count=120):
         core = harness.core
         head = core.window[0].seq if core.window else None
         for instance in list(waiting):
-            if instance.first_seq >= core.retired and head != instance.first_seq:
+            if start_at == "head" and instance.first_seq >= core.retired and head != instance.first_seq:
+                continue
+            uop = uop_of(harness, instance.first_seq)
+            dispatched = instance.first_seq < core.retired or (uop is not None and uop.state != PENDING)
+            if start_at == "dispatch" and not dispatched:
                 continue
             started.setdefault(instance.number, env.cycle)
             if env.cycle < started[instance.number] + instance.delay:
@@ -756,6 +813,11 @@ async def amo_litmus_rvwmo(dut):
 @cocotb.test()
 async def amo_litmus_tso(dut):
     await amo_litmus(dut, "amo_litmus_tso", TSO)
+
+
+@cocotb.test()
+async def amo_litmus_early_rvwmo(dut):
+    await amo_litmus(dut, "amo_litmus_early_rvwmo", RVWMO, start_at="dispatch", stream_name="amo_litmus_rvwmo")
 
 
 # Store and younger load to the same bytes in one cycle on two slices
