@@ -22,6 +22,12 @@ RAND_RESET = os.environ.get("CSL_RAND_RESET", "2")
 SIMULATOR = os.environ.get("CSL_SIM", "sim")
 TIMEOUT = int(os.environ.get("CSL_TEST_TIMEOUT", "1800"))
 
+# CSL_COVERAGE=1 builds the Verilator model with line and branch coverage in a
+# folder of its own, and each test writes its points to build/tb/coverage_dat.
+COVERAGE = os.environ.get("CSL_COVERAGE", "0") == "1"
+COVERAGE_FLAGS = os.environ.get("CSL_COVERAGE_FLAGS", "--coverage-line").split()
+BUILD_JOBS = os.environ.get("VERILATOR_JOBS", str(os.cpu_count() or 2))
+
 
 def read_filelist(path):
     """Sources and defines of a .f file, paths relative to the repository."""
@@ -41,7 +47,13 @@ def read_filelist(path):
 
 
 def build_dir(variant):
-    return BUILD / f"verilator_{variant}"
+    return BUILD / (f"verilator_cov_{variant}" if COVERAGE else f"verilator_{variant}")
+
+
+def coverage_exclusions():
+    """The exclusion file of the coverage build, or nothing."""
+    path = ROOT / "dv" / "coverage" / "exclusions.vlt"
+    return [path] if COVERAGE and path.exists() else []
 
 
 def build_model(variant):
@@ -58,7 +70,7 @@ def build_model(variant):
     directory = build_dir(variant)
     directory.mkdir(parents=True, exist_ok=True)
     executable = directory / "csl_lsu_tb"
-    inputs = sources + extra + [HERE / "csl_lsu_tb.sv", HERE / "ports.vlt"]
+    inputs = sources + extra + [HERE / "csl_lsu_tb.sv", HERE / "ports.vlt"] + coverage_exclusions()
     if executable.exists() and executable.stat().st_mtime > max(path.stat().st_mtime for path in inputs):
         print(f"model {executable} is up to date", flush=True)
         return
@@ -87,16 +99,18 @@ def build_model(variant):
         "-Wno-fatal",
         "-Wno-lint",
         "-Wno-style",
+        *(COVERAGE_FLAGS if COVERAGE else []),
         f"-I{ROOT / 'rtl'}",
         *[f"+define+{name}={value}" for name, value in defines.items()],
         str(HERE / "ports.vlt"),
+        *[str(path) for path in coverage_exclusions()],
         str(harness),
         *[str(source) for source in sources + extra + [HERE / "csl_lsu_tb.sv"]],
     ]
     compile_ = [
         "make",
         "-j",
-        str(os.cpu_count() or 2),
+        BUILD_JOBS,
         "-C",
         str(directory),
         "-f",
@@ -147,6 +161,12 @@ def run_verilator(variant, module, name, seed):
     results.parent.mkdir(parents=True, exist_ok=True)
     if results.exists():
         results.unlink()
+    plusargs = [f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        points = BUILD / "coverage_dat" / f"top_{variant}_{module}.{name}.dat"
+        points.parent.mkdir(parents=True, exist_ok=True)
+        points.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{points}")
     try:
         get_runner("verilator").test(
             test_module=f"dv.tb.{module}",
@@ -157,7 +177,7 @@ def run_verilator(variant, module, name, seed):
             build_dir=build_dir(variant),
             test_dir=BUILD / "run" / f"{variant}_{module}.{name}",
             results_xml=str(results),
-            plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env={"PYTHONPATH": str(ROOT), "CSL_COVERAGE_DIR": str(BUILD / f"coverage_{variant}")},
             log_file=BUILD / "run" / f"{variant}_{module}.{name}.log",
         )
