@@ -9,7 +9,7 @@ BUILD := build
 JOBS ?= $(shell nproc)
 PYTEST := python3 -m pytest -p no:cacheprovider -n $(JOBS) --durations=15
 
-.PHONY: all lint test test-units test-top test-top-verilator streams elab model formal synth ci clean
+.PHONY: all lint test test-units test-top test-top-verilator coverage streams elab model formal synth ci clean
 
 all: lint test elab
 
@@ -38,6 +38,18 @@ test-top: streams
 # Top-level tests in the two-state build from random initial state
 test-top-verilator: streams
 	CSL_SIM=verilator $(PYTEST) dv/tb/test_top.py -q
+
+# Line and branch coverage of the unit and top-level tests, run outside CI.
+# Every run is made before the status of any is judged, so a failing test
+# still leaves its figures.
+coverage: streams
+	rm -rf $(BUILD)/coverage $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a
+	@status=0; \
+	dv/coverage/run_units.sh || status=1; \
+	CSL_SIM=verilator CSL_COVERAGE=1 $(PYTEST) dv/tb/test_top.py -q -rfEx || status=1; \
+	python3 dv/coverage/report.py || status=1; \
+	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a | tee $(BUILD)/coverage/cover_points.txt || status=1; \
+	exit $$status
 
 # Spike commit logs of the test programs, converted once before the tests read them
 streams:
