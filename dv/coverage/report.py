@@ -9,7 +9,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "coverage"
 INPUTS = [BUILD / "dat", ROOT / "build" / "tb" / "coverage_dat"]
-EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 TARGET = 90.0
 
 # Every arm of an if, case or conditional operator counts as a branch
@@ -26,13 +26,25 @@ def relative(name):
     return name
 
 
-def check_exclusions():
-    """Fail on a coverage_off entry without a comment line above it."""
-    lines = EXCLUSIONS.read_text().split("\n")
-    bare = [number + 1 for number, line in enumerate(lines) if line.startswith("coverage_off") and not lines[number - 1].startswith("//")]
-    for number in bare:
-        print(f"coverage: exclusion on line {number} of {EXCLUSIONS.name} has no reason")
-    return sum(line.startswith("coverage_off") for line in lines), not bare
+def read_exclusions():
+    """(file, first, last) ranges of excluded lines, and whether each has a reason."""
+    ranges = []
+    reasoned = True
+    for number, line in enumerate(EXCLUSIONS.read_text().split("\n"), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        place, _, reason = line.partition(" ")
+        name, _, span = place.partition(":")
+        first, _, last = span.partition("-")
+        if not reason.strip():
+            print(f"coverage: exclusion on line {number} of {EXCLUSIONS.name} has no reason")
+            reasoned = False
+        ranges.append((name, int(first or 1), int(last or first or 10**9)))
+    return ranges, reasoned
+
+
+def excluded(ranges, name, line):
+    return any(name == file and first <= line <= last for file, first, last in ranges)
 
 
 def read_lines(info):
@@ -83,10 +95,17 @@ def main():
         check=True,
         stdout=subprocess.DEVNULL,
     )
-    excluded, reasoned = check_exclusions()
+    ranges, reasoned = read_exclusions()
 
+    # Drop the excluded lines and the branch arms that start on them
     lines = read_lines(info)
     branches = read_branches(merged)
+    dropped = 0
+    for table in (lines, branches):
+        for name, points in table.items():
+            for key in [key for key in points if excluded(ranges, name, key if isinstance(key, int) else key[0])]:
+                del points[key]
+                dropped += 1
     shipped = []
     for filelist in ("rtl/csl_lsu_a.f", "rtl/csl_lsu_b.f"):
         for entry in (ROOT / filelist).read_text().split("\n"):
@@ -120,7 +139,8 @@ def main():
         f"{'total':32} lines {totals[0]:5}/{totals[1]:<5} {line_total:5.1f}%"
         f"   branches {totals[2]:5}/{totals[3]:<5} {branch_total:5.1f}%"
     )
-    rows.append(f"{excluded} exclusions in dv/coverage/exclusions.vlt; target {TARGET:.0f}% of lines and of branches")
+    rows.append(f"{len(ranges)} exclusions in dv/coverage/exclusions.txt remove {dropped} lines and arms")
+    rows.append(f"target {TARGET:.0f}% of lines and of branches")
     report = "\n".join(rows) + "\n"
     (BUILD / "report.txt").write_text(report)
     print(report, end="")

@@ -17,13 +17,13 @@ for unit in "${units[@]}"; do
   build=build/coverage/unit/$unit
   mkdir -p "$build"
 
-  # Build with the exclusions read ahead of the sources
+  # Build with coverage in a folder of its own
   echo "coverage: building $unit"
   if ! verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     -j "${VERILATOR_JOBS:-$(nproc)}" --Mdir "$build/obj" --top-module "$top" \
     -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-    -Irtl dv/coverage/exclusions.vlt -f "dv/unit/$unit/tb.f" >"$build/build.log" 2>&1; then
+    -Irtl -f "dv/unit/$unit/tb.f" >"$build/build.log" 2>&1; then
     tail -20 "$build/build.log"
     echo "coverage: $unit build failed"
     failed+=("$unit")

@@ -50,12 +50,6 @@ def build_dir(variant):
     return BUILD / (f"verilator_cov_{variant}" if COVERAGE else f"verilator_{variant}")
 
 
-def coverage_exclusions():
-    """The exclusion file of the coverage build, or nothing."""
-    path = ROOT / "dv" / "coverage" / "exclusions.vlt"
-    return [path] if COVERAGE and path.exists() else []
-
-
 def build_model(variant):
     """Verilate the top with only its ports visible and compile at -O1.
 
@@ -70,7 +64,7 @@ def build_model(variant):
     directory = build_dir(variant)
     directory.mkdir(parents=True, exist_ok=True)
     executable = directory / "csl_lsu_tb"
-    inputs = sources + extra + [HERE / "csl_lsu_tb.sv", HERE / "ports.vlt"] + coverage_exclusions()
+    inputs = sources + extra + [HERE / "csl_lsu_tb.sv", HERE / "ports.vlt"]
     if executable.exists() and executable.stat().st_mtime > max(path.stat().st_mtime for path in inputs):
         print(f"model {executable} is up to date", flush=True)
         return
@@ -103,7 +97,6 @@ def build_model(variant):
         f"-I{ROOT / 'rtl'}",
         *[f"+define+{name}={value}" for name, value in defines.items()],
         str(HERE / "ports.vlt"),
-        *[str(path) for path in coverage_exclusions()],
         str(harness),
         *[str(source) for source in sources + extra + [HERE / "csl_lsu_tb.sv"]],
     ]
