@@ -114,7 +114,7 @@ def build_model(variant):
         "OPT_SLOW=-O0",
         "OPT_GLOBAL=-O1",
     ]
-    log = BUILD / f"build_{variant}.log"
+    log = BUILD / f"build_{directory.name}.log"
     with open(log, "w") as output:
         for command in (verilate, compile_):
             print(" ".join(command[:8]), "...", flush=True)
@@ -128,7 +128,7 @@ def build_model(variant):
 def verilator_model(variant):
     """Build the Verilator model of a variant once, whichever worker asks first."""
     BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD / f"build_{variant}.lock", "w") as lock:
+    with open(BUILD / f"build_{build_dir(variant).name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         build_model(variant)
 
