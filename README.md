@@ -134,7 +134,7 @@ requirements' figures.
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged | within 32 cycles | at most 5 cycles over 85 switches (unit test); 3 cycles at the top where the testbench's measurement holds (see Known issues) | `make test` (`dv/unit/ctl`, `switch_time`) |
 | Bank fence with all MSHRs busy, 20-cycle L2 | 3,000 cycles | not measured, bank fencing not built | none |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,213,455 cells (145,692 registers), clock missed by 321 ps by the synthesis estimate, before STB1, the predictors, the probe squash and the atomics unit were added | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,860,213 cells (208,394 registers), area 303,318 µm², clock missed by 653 ps by the layout estimate and by 1,054 ps at the worst endpoint (commit bba2852) | `make synth` |
 
 The Murphi models (`make model`) pass in all four configurations: the L2
 protocol with 2,957,059 states and, with a link reset, 989,871 states; the
@@ -164,15 +164,28 @@ listed under `KNOWN_FAILURES` in their test module.
   after the record, so the remote write cannot be seen earlier, but the
   search can squash fewer loads than the wording requires. The RTL or the
   specification must be brought together.
-- Synthesis missed 400 MHz by 321 ps (estimate) before STB1, the predictors,
-  the probe squash and the atomics unit were added, and has not been run
-  since. The latest paths then were STB2's commit head through the store
-  match of a bank write buffer (-321 ps), LQ replay picks through the bank
-  arbiter into the reroute queues and E2 (-321 ps), LQ entries to
-  `complete_o` (-264 ps), `flush_i` into the LQ redispatch registers
-  (-244 ps), `l2_rsp_i` to `l2_rsp_ready_o` through the MSHR fill staging
-  (-190 ps) and `dispatch_i` to `dispatch_rsp_o` (-35 ps). The probe search
-  over 160 LQ entries and the 36,000 predictor flops are not yet timed.
+- Synthesis of commit bba2852 misses 400 MHz. The layout estimate of the
+  latest paths puts the miss at 653 ps, and the endpoint report gives a
+  worst slack of -1,054 ps and a total negative slack of -23,214 ns. Because
+  the worst path misses by far, synthesis relaxes its aim for the whole
+  clock, so other paths can miss by as much until the worst are mended. The
+  failing paths, grouped by unit, are:
+
+  | Unit | Start | End | Slack (ps) |
+  |---|---|---|---|
+  | csl_lq | `valid_q` of an LQ entry | `state_q` of another LQ entry | -1,054 (endpoint), -576 (estimate) |
+  | csl_lq into csl_dbank | `valid_q` and `halted_q` of LQ entries | `e2_uop_q` of banks 0 and 2, most likely through the replay pick and the bank arbiter | -1,016 (endpoint), -580 (estimate) |
+  | csl_lq | `flush_i` | `complete_o` | -653 (estimate) |
+  | csl_stb2 | `dispatch_i` | `state_q` of an STB2 entry | -519 (estimate) |
+  | csl_amo | head of the atomics queue | `complete_o` | -511 (estimate) |
+  | csl_stb2 | `hold_index_q` | `complete_o` | -510 (estimate) |
+  | csl_pred | `dispatch_i` | `predict_q` | -494 (estimate) |
+
+  The 20 worst endpoints all lie in the LQ entries' state and the bank E2
+  registers fed from the LQ. The DTLB is not among the failing paths. STB2
+  makes about a fifth of the gates, 9% of all of them in the indexed read
+  of its entries at `csl_stb2.sv` line 153. The run took about 87 minutes on a
+  loaded machine with three threads.
 - `make formal` fails on the LQ flush task: a flush to the tail of a full LQ
   removes the head entry, because `lq_older` is ambiguous when head and tail
   share an index. The proofs are bounded only (the drain at 4 entries for 8
