@@ -100,9 +100,27 @@ parallel, one process a core (`JOBS=N` sets the count):
 
 `make test-top-verilator` runs the same top-level tests on the Verilator
 build from random initial state, and `CSL_VARIANTS="a b"` adds variant B,
-both outside CI. `make model` runs the two Murphi models outside CI.
+both outside CI. On variant A it passes 70 tests, with
+`tso_switch_invalidation` as its one expected failure, the same as the
+four-state runs. No test fails on Verilator alone. The build and the run
+took 94 minutes with `VERILATOR_JOBS=3 JOBS=3` on a loaded machine. `make model` runs the two Murphi models outside CI.
 `make synth` synthesizes the whole block at the slow ASAP7 corner. The
 sign-off tool commands live in `tools/`; see `tools/README.rst`.
+
+`make coverage` measures line and branch coverage outside CI. It builds
+every unit testbench and the variant A top level under Verilator with
+`--coverage-line`, runs seeds 1 and 2 of each unit testbench and every
+top-level test, and merges the points with `verilator_coverage`. A line is a
+source line that holds a coverage point, and a branch is one arm of an
+`if`, a `case` or a conditional operator, counted over all instances. The
+figures of every RTL file and the total are written to
+`build/coverage/report.txt`, with annotated sources in
+`build/coverage/annotated`. Exclusions are listed in
+`dv/coverage/exclusions.txt`, each with its reason. The test plan's cover
+points follow in `build/coverage/cover_points.txt`. The target fails when a
+run fails or when lines or branches stay below 90%. Toggle coverage is not
+collected. Set `VERILATOR_JOBS` and `JOBS` to limit the builds and the
+parallel tests.
 
 `.ci/run` installs each package that the tests use and checks each one by
 itself: gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and
