@@ -115,6 +115,7 @@ def main():
 
     # Tabulate each shipped file and the total
     rows = []
+    unmeasured = []
     totals = [0, 0, 0, 0]
     for name in shipped:
         line_hits = lines.get(name, {})
@@ -127,7 +128,11 @@ def main():
         ]
         totals = [total + count for total, count in zip(totals, counts)]
         if not counts[1] and not counts[3]:
-            rows.append(f"{name:32} no coverage points")
+            if excluded(ranges, name, 1) and excluded(ranges, name, 10**8):
+                rows.append(f"{name:32} excluded")
+            else:
+                rows.append(f"{name:32} not measured, no run holds its points")
+                unmeasured.append(name)
             continue
         rows.append(
             f"{name:32} lines {counts[0]:5}/{counts[1]:<5} {percent(counts[0], counts[1]):5.1f}%"
@@ -147,6 +152,9 @@ def main():
     print(f"coverage: report in {(BUILD / 'report.txt').relative_to(ROOT)}, annotated sources in build/coverage/annotated")
 
     if not reasoned:
+        return 1
+    if unmeasured:
+        print(f"coverage: {len(unmeasured)} files not measured")
         return 1
     if line_total < TARGET or branch_total < TARGET:
         print(f"coverage: below the {TARGET:.0f}% target")
