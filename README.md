@@ -152,6 +152,8 @@ requirements' figures.
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged | within 32 cycles | at most 5 cycles over 85 switches (unit test); 3 cycles at the top where the testbench's measurement holds (see Known issues) | `make test` (`dv/unit/ctl`, `switch_time`) |
 | Bank fence with all MSHRs busy, 20-cycle L2 | 3,000 cycles | not measured, bank fencing not built | none |
+| Line coverage of the RTL, unit and top-level tests | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests | 90% | 97.7% (1,176 of 1,204 arms) | `make coverage` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,860,213 cells (208,394 registers), area 303,318 µm², clock missed by 653 ps by the layout estimate and by 1,054 ps at the worst endpoint (commit bba2852) | `make synth` |
 
 The Murphi models (`make model`) pass in all four configurations: the L2
@@ -159,6 +161,34 @@ protocol with 2,957,059 states and, with a link reset, 989,871 states; the
 store pipeline with 208,562 states and, with two lines, a remote write and a
 mode switch, 2,423,472 states. Each configuration ran in under three minutes
 on a loaded machine.
+
+The coverage figures come from seeds 1 and 2 of every unit testbench except
+the LQ's and from every top-level test of variant A on Verilator. The
+exclusions are the three packages, in which Verilator places no points, and
+the RAM wrapper, whose macro branch holds no statements. By unit they are:
+
+| Unit | Lines | Branches |
+|---|---|---|
+| csl_agu | 94.2% (178 of 189) | 91.2% (83 of 91) |
+| csl_dtlb | 100.0% (210 of 210) | 100.0% (70 of 70) |
+| csl_dbank, with its arbiter and write buffer | 98.9% (465 of 470) | 97.4% (184 of 189) |
+| csl_stb1 | 100.0% (95 of 95) | 93.8% (30 of 32) |
+| csl_stb2 | 99.6% (502 of 504) | 96.5% (139 of 144) |
+| csl_lq | 99.6% (503 of 505) | 99.0% (198 of 200) |
+| csl_mshr | 100.0% (160 of 160) | 100.0% (59 of 59) |
+| csl_l2_port | 100.0% (54 of 54) | 100.0% (36 of 36) |
+| csl_drain | 100.0% (166 of 166) | 100.0% (86 of 86) |
+| csl_amo | 100.0% (306 of 306) | 100.0% (155 of 155) |
+| csl_ctl | 100.0% (122 of 122) | 100.0% (47 of 47) |
+| csl_pred | 97.4% (190 of 195) | 95.3% (81 of 85) |
+| csl_lsu | 91.3% (21 of 23) | 80.0% (8 of 10) |
+
+Of the test plan's cover points, 86 bins were not hit in the same
+top-level run. They include the `cycle4_replaced` and `flushed` outcomes of
+top.forward.check, `invalidation_during_switch_to_tso` of top.switch.event,
+every bin of the TSO litmus shapes with fences other than SB (no such tests
+exist), the relaxed outcomes that RVWMO allows for MP, LB, 2+2W and IRIW,
+and 12 of the 28 hart threads of top.litmus.hart_thread.
 
 ## Known issues
 
@@ -237,8 +267,18 @@ listed under `KNOWN_FAILURES` in their test module.
   not. A directed STB2 case now catches mutant 33 (the written-store window
   ignoring PA bit 55) on a copy, but the table's runner has not confirmed
   the kill yet.
-- Line and branch coverage (`make coverage`) and place and route are not
-  built.
+- Place and route is not built.
+- Line coverage from Verilator counts the lines of statement blocks only, so
+  continuous assignments are not measured. Toggle coverage, which would
+  measure them, is not collected because of the size of the top-level
+  build.
+- The coverage build of the LQ unit testbench did not finish within the
+  time at hand on a loaded machine, so the LQ figures come from the
+  top-level tests alone. `make coverage` took about two hours in all there,
+  which is past the CI budget, so it runs outside CI.
+- The LR and SC completion paths of `csl_lsu` and the variant B bank and
+  pair selection of `csl_agu` are never reached, because LR and SC are
+  refused at dispatch and variant B is not run by `make coverage`.
 - The retire-in-the-same-cycle mask of the redispatch pick adds a path from
   `commit_i.loads` through the 160-entry pick, which has not been timed.
 - `csl_dbank.sv` holds about 690 lines with its assertions and is not yet
