@@ -43,7 +43,7 @@ test-top-verilator: streams
 # Every run is made before the status of any is judged, so a failing test
 # still leaves its figures.
 coverage: streams
-	rm -rf $(BUILD)/coverage $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a
+	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a
 	@status=0; \
 	dv/coverage/run_units.sh || status=1; \
 	CSL_SIM=verilator CSL_COVERAGE=1 $(PYTEST) dv/tb/test_top.py -q -rfEx || status=1; \
