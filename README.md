@@ -103,7 +103,8 @@ build from random initial state, and `CSL_VARIANTS="a b"` adds variant B,
 both outside CI. On variant A it passes 70 tests, with
 `tso_switch_invalidation` as its one expected failure, the same as the
 four-state runs. No test fails on Verilator alone. The build and the run
-took 94 minutes with `VERILATOR_JOBS=3 JOBS=3` on a loaded machine. `make model` runs the two Murphi models outside CI.
+took 94 minutes with `VERILATOR_JOBS=3 JOBS=3` on a loaded machine.
+`make model` runs the two Murphi models outside CI.
 `make synth` synthesizes the whole block at the slow ASAP7 corner. The
 sign-off tool commands live in `tools/`; see `tools/README.rst`.
 
@@ -232,8 +233,8 @@ listed under `KNOWN_FAILURES` in their test module.
   The 20 worst endpoints all lie in the LQ entries' state and the bank E2
   registers fed from the LQ. The DTLB is not among the failing paths. STB2
   makes about a fifth of the gates, 9% of all of them in the indexed read
-  of its entries at `csl_stb2.sv` line 153. The run took about 87 minutes on a
-  loaded machine with three threads.
+  of its entries at `csl_stb2.sv` line 153. The run took about 87 minutes
+  on a loaded machine with three threads.
 - `make formal` fails on the LQ flush task: a flush to the tail of a full LQ
   removes the head entry, because `lq_older` is ambiguous when head and tail
   share an index. The proofs are bounded only (the drain at 4 entries for 8
@@ -272,10 +273,11 @@ listed under `KNOWN_FAILURES` in their test module.
   continuous assignments are not measured. Toggle coverage, which would
   measure them, is not collected because of the size of the top-level
   build.
-- The coverage build of the LQ unit testbench did not finish within the
-  time at hand on a loaded machine, so the LQ figures come from the
-  top-level tests alone. `make coverage` took about two hours in all there,
-  which is past the CI budget, so it runs outside CI.
+- The LQ unit testbench has not been run with coverage, because its
+  coverage build had not finished when the figures were taken, so the LQ
+  figures come from the top-level tests alone. The coverage runs took about
+  two hours on a loaded machine, which is past the CI budget, so
+  `make coverage` runs outside CI.
 - The LR and SC completion paths of `csl_lsu` and the variant B bank and
   pair selection of `csl_agu` are never reached, because LR and SC are
   refused at dispatch and variant B is not run by `make coverage`.
