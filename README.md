@@ -104,9 +104,28 @@ parallel, one process a core (`JOBS=N` sets the count):
 
 `make test-top-verilator` runs the same top-level tests on the Verilator
 build from random initial state, and `CSL_VARIANTS="a b"` adds variant B,
-both outside CI. `make model` runs the two Murphi models outside CI.
+both outside CI. On variant A it passes 70 tests, with
+`tso_switch_invalidation` as its one expected failure, the same as the
+four-state runs. No test fails on Verilator alone. The build and the run
+took 94 minutes with `VERILATOR_JOBS=3 JOBS=3` on a loaded machine.
+`make model` runs the two Murphi models outside CI.
 `make synth` synthesizes the whole block at the slow ASAP7 corner. The
 sign-off tool commands live in `tools/`; see `tools/README.rst`.
+
+`make coverage` measures line and branch coverage outside CI. It builds
+every unit testbench and the variant A top level under Verilator with
+`--coverage-line`, runs seeds 1 and 2 of each unit testbench and every
+top-level test, and merges the points with `verilator_coverage`. A line is a
+source line that holds a coverage point, and a branch is one arm of an
+`if`, a `case` or a conditional operator, counted over all instances. The
+figures of every RTL file and the total are written to
+`build/coverage/report.txt`, with annotated sources in
+`build/coverage/annotated`. Exclusions are listed in
+`dv/coverage/exclusions.txt`, each with its reason. The test plan's cover
+points follow in `build/coverage/cover_points.txt`. The target fails when a
+run fails or when lines or branches stay below 90%. Toggle coverage is not
+collected. Set `VERILATOR_JOBS` and `JOBS` to limit the builds and the
+parallel tests.
 
 `.ci/run` installs each package that the tests use and checks each one by
 itself: gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and
@@ -138,13 +157,43 @@ requirements' figures.
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged | within 32 cycles | at most 5 cycles over 85 switches (unit test); 3 cycles at the top where the testbench's measurement holds (see Known issues) | `make test` (`dv/unit/ctl`, `switch_time`) |
 | Bank fence with all MSHRs busy, 20-cycle L2 | 3,000 cycles | not measured, bank fencing not built | none |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,213,455 cells (145,692 registers), clock missed by 321 ps by the synthesis estimate, before STB1, the predictors, the probe squash and the atomics unit were added | `make synth` |
+| Line coverage of the RTL, unit and top-level tests | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests | 90% | 97.7% (1,176 of 1,204 arms) | `make coverage` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,860,213 cells (208,394 registers), area 303,318 µm², clock missed by 653 ps by the layout estimate and by 1,054 ps at the worst endpoint (commit bba2852) | `make synth` |
 
 The Murphi models (`make model`) pass in all four configurations: the L2
 protocol with 2,957,059 states and, with a link reset, 989,871 states; the
 store pipeline with 208,562 states and, with two lines, a remote write and a
 mode switch, 2,423,472 states. Each configuration ran in under three minutes
 on a loaded machine.
+
+The coverage figures come from seeds 1 and 2 of every unit testbench except
+the LQ's and from every top-level test of variant A on Verilator. The
+exclusions are the three packages, in which Verilator places no points, and
+the RAM wrapper, whose macro branch holds no statements. By unit they are:
+
+| Unit | Lines | Branches |
+|---|---|---|
+| csl_agu | 94.2% (178 of 189) | 91.2% (83 of 91) |
+| csl_dtlb | 100.0% (210 of 210) | 100.0% (70 of 70) |
+| csl_dbank, with its arbiter and write buffer | 98.9% (465 of 470) | 97.4% (184 of 189) |
+| csl_stb1 | 100.0% (95 of 95) | 93.8% (30 of 32) |
+| csl_stb2 | 99.6% (502 of 504) | 96.5% (139 of 144) |
+| csl_lq | 99.6% (503 of 505) | 99.0% (198 of 200) |
+| csl_mshr | 100.0% (160 of 160) | 100.0% (59 of 59) |
+| csl_l2_port | 100.0% (54 of 54) | 100.0% (36 of 36) |
+| csl_drain | 100.0% (166 of 166) | 100.0% (86 of 86) |
+| csl_amo | 100.0% (306 of 306) | 100.0% (155 of 155) |
+| csl_ctl | 100.0% (122 of 122) | 100.0% (47 of 47) |
+| csl_pred | 97.4% (190 of 195) | 95.3% (81 of 85) |
+| csl_lsu | 91.3% (21 of 23) | 80.0% (8 of 10) |
+
+Of the test plan's cover points, 86 bins were not hit in the same
+top-level run. They include the `cycle4_replaced` and `flushed` outcomes of
+top.forward.check, `invalidation_during_switch_to_tso` of top.switch.event,
+every bin of the TSO litmus shapes with fences other than SB (no such tests
+exist), the relaxed outcomes that RVWMO allows for MP, LB, 2+2W and IRIW,
+and 12 of the 28 hart threads of top.litmus.hart_thread.
 
 ## Known issues
 
@@ -168,15 +217,28 @@ listed under `KNOWN_FAILURES` in their test module.
   after the record, so the remote write cannot be seen earlier, but the
   search can squash fewer loads than the wording requires. The RTL or the
   specification must be brought together.
-- Synthesis missed 400 MHz by 321 ps (estimate) before STB1, the predictors,
-  the probe squash and the atomics unit were added, and has not been run
-  since. The latest paths then were STB2's commit head through the store
-  match of a bank write buffer (-321 ps), LQ replay picks through the bank
-  arbiter into the reroute queues and E2 (-321 ps), LQ entries to
-  `complete_o` (-264 ps), `flush_i` into the LQ redispatch registers
-  (-244 ps), `l2_rsp_i` to `l2_rsp_ready_o` through the MSHR fill staging
-  (-190 ps) and `dispatch_i` to `dispatch_rsp_o` (-35 ps). The probe search
-  over 160 LQ entries and the 36,000 predictor flops are not yet timed.
+- Synthesis of commit bba2852 misses 400 MHz. The layout estimate of the
+  latest paths puts the miss at 653 ps, and the endpoint report gives a
+  worst slack of -1,054 ps and a total negative slack of -23,214 ns. Because
+  the worst path misses by far, synthesis relaxes its aim for the whole
+  clock, so other paths can miss by as much until the worst are mended. The
+  failing paths, grouped by unit, are:
+
+  | Unit | Start | End | Slack (ps) |
+  |---|---|---|---|
+  | csl_lq | `valid_q` of an LQ entry | `state_q` of another LQ entry | -1,054 (endpoint), -576 (estimate) |
+  | csl_lq into csl_dbank | `valid_q` and `halted_q` of LQ entries | `e2_uop_q` of banks 0 and 2, most likely through the replay pick and the bank arbiter | -1,016 (endpoint), -580 (estimate) |
+  | csl_lq | `flush_i` | `complete_o` | -653 (estimate) |
+  | csl_stb2 | `dispatch_i` | `state_q` of an STB2 entry | -519 (estimate) |
+  | csl_amo | head of the atomics queue | `complete_o` | -511 (estimate) |
+  | csl_stb2 | `hold_index_q` | `complete_o` | -510 (estimate) |
+  | csl_pred | `dispatch_i` | `predict_q` | -494 (estimate) |
+
+  The 20 worst endpoints all lie in the LQ entries' state and the bank E2
+  registers fed from the LQ. The DTLB is not among the failing paths. STB2
+  makes about a fifth of the gates, 9% of all of them in the indexed read
+  of its entries at `csl_stb2.sv` line 153. The run took about 87 minutes
+  on a loaded machine with three threads.
 - `make formal` fails on the LQ flush task: a flush to the tail of a full LQ
   removes the head entry, because `lq_older` is ambiguous when head and tail
   share an index. The proofs are bounded only (the drain at 4 entries for 8
@@ -213,8 +275,19 @@ listed under `KNOWN_FAILURES` in their test module.
   not. A directed STB2 case now catches mutant 33 (the written-store window
   ignoring PA bit 55) on a copy, but the table's runner has not confirmed
   the kill yet.
-- Line and branch coverage (`make coverage`) and place and route are not
-  built.
+- Place and route is not built.
+- Line coverage from Verilator counts the lines of statement blocks only, so
+  continuous assignments are not measured. Toggle coverage, which would
+  measure them, is not collected because of the size of the top-level
+  build.
+- The LQ unit testbench has not been run with coverage, because its
+  coverage build had not finished when the figures were taken, so the LQ
+  figures come from the top-level tests alone. The coverage runs took about
+  two hours on a loaded machine, which is past the CI budget, so
+  `make coverage` runs outside CI.
+- The LR and SC completion paths of `csl_lsu` and the variant B bank and
+  pair selection of `csl_agu` are never reached, because LR and SC are
+  refused at dispatch and variant B is not run by `make coverage`.
 - The retire-in-the-same-cycle mask of the redispatch pick adds a path from
   `commit_i.loads` through the 160-entry pick, which has not been timed.
 - `csl_dbank.sv` holds about 690 lines with its assertions and is not yet
