@@ -40,6 +40,10 @@ module csl_agu
   localparam int unsigned CanonicalLsb = 47;
   localparam int unsigned LaneW = 2 * GRANULE_BYTES;
 
+  // Bank map in force
+  csl_bank_map_e bank_map;
+  assign bank_map = MAP_FULL;
+
   typedef logic [SLICE_W-1:0] slice_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [WideCountW-1:0] wide_count_t;
@@ -114,6 +118,8 @@ module csl_agu
   logic [SLICES-1:0] slot_q;
   logic [SLICES-1:0] grant_q;
   csl_issue_t [SLICES-1:0] e1_issue_q;
+  logic [SLICES-1:0] copy_q;
+  logic [SLICES-1:0] issue_copy;
   logic [SLICES-1:0][NextOffsetW-1:0] next_offset_q;
 
   // Slice decode
@@ -215,6 +221,7 @@ module csl_agu
       part_uop[s].nfs = e1_issue_q[s].nfs;
       part_uop[s].agu_fault = !((&part_va[XLEN-1:CanonicalLsb]) ||
                                 !(|part_va[XLEN-1:CanonicalLsb]));
+      part_uop[s].pair_copy = copy_q[s];
     end
 
     // Send the part on: the first part of an accepted µop always has its slot
@@ -294,10 +301,23 @@ module csl_agu
     always_ff @(posedge clk_i) begin
       if (issue_valid_i[s] && issue_ready_o[s]) begin
         e1_issue_q[s] <= issue_i[s];
+        copy_q[s] <= issue_copy[s];
         next_offset_q[s] <= {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
             NextOffsetW'(GRANULE_BYTES);
       end
     end
+  end
+
+  // Mark the upper half of a pair-issued store. It writes the STB1 of its bank and is hidden
+  // from every unit behind the banks, so the store executes once.
+  for (genvar s = 0; s < SLICES; s++) begin : g_pair
+    localparam int unsigned Partner = s ^ 1;
+    localparam logic Upper = (s % 2) == 1;
+    assign issue_copy[s] = Upper && pairs_replicated(
+        Cfg, bank_map
+    ) && issued[s] && issued[Partner] && issue_i[s].is_store && issue_i[Partner].is_store &&
+        issue_i[s].pair_issue && issue_i[Partner].pair_issue && !issue_i[s].nfs &&
+        !issue_i[Partner].nfs && (issue_i[s].sq_id == issue_i[Partner].sq_id);
   end
 
   // Count the pushes of this cycle into each queue

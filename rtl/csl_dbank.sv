@@ -55,7 +55,12 @@ module csl_dbank
     // Flush and STB1 purge
     input logic       flush_valid_i,
     input csl_flush_t flush_i,
-    input logic       stb1_purge_i
+    input logic       stb1_purge_i,
+
+    // Partner bank of a replicated pair
+    input  logic      pair_active_i,
+    input  csl_pair_t pair_i,
+    output csl_pair_t pair_o
 );
 
   localparam int unsigned Sets = 1 << SET_W;
@@ -70,6 +75,7 @@ module csl_dbank
   localparam int unsigned TagLsb = PAGE_OFFSET_W - LINE_OFFSET_W;
   localparam int unsigned WakeDelay = 3;
   localparam int unsigned GuardW = $clog2(WakeDelay + 1);
+  localparam logic Upper = (Bank % 2) == 1;
 
   typedef enum logic [2:0] {
     OP_IDLE       = 3'd0,
@@ -127,6 +133,10 @@ module csl_dbank
     endcase
     return value;
   endfunction
+
+  // Bank map in force
+  csl_bank_map_e bank_map;
+  int unsigned map_count;
 
   // Arbiter
   logic running;
@@ -209,6 +219,7 @@ module csl_dbank
   logic tag_hit;
   logic [WAY_W-1:0] hit_way;
   logic [WAY_W-1:0] victim;
+  logic [WAY_W-1:0] fill_way;
   logic e3_uop_valid;
   logic e3_load;
   logic translated;
@@ -224,6 +235,9 @@ module csl_dbank
   logic [GRANULE_BYTES-1:0] stb1_take;
   logic all_stb1;
 
+  assign bank_map = MAP_FULL;
+  assign map_count = map_banks(Cfg, bank_map);
+
   // Arbitrate the slot
   assign write_slot = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
   assign fill_request = fill_valid_i && (e2_op_q != OP_FILL_READ) && (e2_op_q != OP_FILL_WRITE);
@@ -238,29 +252,34 @@ module csl_dbank
   assign lq_request = lq_replay_valid_i && !lq_replay_wake_i;
 
   csl_dbank_arb u_arb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_slot_i   (write_slot),
-      .e1_valid_i     (e1_valid_i),
-      .fill_valid_i   (fill_request),
-      .wake_valid_i   (wake_request),
-      .probe_valid_i  (probe_request),
-      .wb_valid_i     (job_valid),
-      .wb_two_slot_i  (!job_look),
-      .wb_forced_i    (wb_forced),
-      .reroute_valid_i(reroute_valid_i),
-      .lq_valid_i     (lq_request),
-      .sq_valid_i     (sq_replay_valid_i),
-      .running_o      (running),
-      .slot_allow_o   (slot_allow_o),
-      .grant_e1_o     (grant_e1),
-      .grant_fill_o   (grant_fill),
-      .grant_wake_o   (grant_wake),
-      .grant_probe_o  (grant_probe),
-      .grant_wb_o     (grant_wb),
-      .grant_reroute_o(grant_reroute),
-      .grant_lq_o     (grant_lq),
-      .grant_sq_o     (grant_sq)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_slot_i      (write_slot),
+      .e1_valid_i        (e1_valid_i),
+      .fill_valid_i      (fill_request),
+      .wake_valid_i      (wake_request),
+      .probe_valid_i     (probe_request),
+      .wb_valid_i        (job_valid),
+      .wb_two_slot_i     (!job_look),
+      .wb_forced_i       (wb_forced),
+      .reroute_valid_i   (reroute_valid_i),
+      .lq_valid_i        (lq_request),
+      .sq_valid_i        (sq_replay_valid_i),
+      .running_o         (running),
+      .slot_allow_o      (slot_allow_o),
+      .grant_e1_o        (grant_e1),
+      .grant_fill_o      (grant_fill),
+      .grant_wake_o      (grant_wake),
+      .grant_probe_o     (grant_probe),
+      .grant_wb_o        (grant_wb),
+      .grant_reroute_o   (grant_reroute),
+      .grant_lq_o        (grant_lq),
+      .grant_sq_o        (grant_sq),
+      .partner_fill_ok_i (!pair_active_i || pair_i.fill_ok),
+      .partner_probe_ok_i(!pair_active_i || pair_i.probe_ok),
+      .pair_hold_i       (pair_active_i && (fill_request || probe_request)),
+      .fill_ok_o         (pair_o.fill_ok),
+      .probe_ok_o        (pair_o.probe_ok)
   );
 
   assign reroute_pop_o = grant_reroute;
@@ -296,7 +315,7 @@ module csl_dbank
       e2_op_d = OP_WB_WRITE;
     end else if (take_uop) begin
       e2_uop_d = uop;
-      e2_set_d = set_of(uop.va, Cfg.banks);
+      e2_set_d = set_of(uop.va, map_count);
       e2_op_d  = (flush_valid_i && flushed(uop.kind, uop.lq_id, uop.sq_id)) ? OP_IDLE : OP_UOP;
     end else if (grant_fill) begin
       e2_op_d  = OP_FILL_READ;
@@ -304,7 +323,7 @@ module csl_dbank
       e2_tag_d = fill_i.line[LINE_W-1:TagLsb];
     end else if (grant_probe) begin
       e2_op_d  = OP_PROBE;
-      e2_set_d = set_of_line(probe_i.line, probe_i.alias_bits, Cfg.banks);
+      e2_set_d = set_of_line(probe_i.line, probe_i.alias_bits, map_count);
       e2_tag_d = probe_i.line[LINE_W-1:TagLsb];
     end else if (grant_wb) begin
       e2_op_d  = job_look ? OP_WB_LOOK : OP_WB_READ;
@@ -343,6 +362,9 @@ module csl_dbank
       victim = hit_way;
     end
   end
+
+  // The lower bank of a replicated pair chooses the victim for both
+  assign fill_way   = (pair_active_i && Upper) ? pair_i.victim : victim;
 
   // Write buffer read-modify-write and alias lookups
   assign rmw_valid  = e2_op_q == OP_WB_WRITE;
@@ -393,7 +415,7 @@ module csl_dbank
       .look_hit_i       (tag_hit),
       .look_ok_o        (look_ok),
       .lookup_line_i    (tlb_rsp_i.pa[PA_W-1:LINE_OFFSET_W]),
-      .lookup_alias_i   (alias_of(e3_uop_q.va, Cfg.banks)),
+      .lookup_alias_i   (alias_of(e3_uop_q.va, map_count)),
       .lookup_granule_i (e3_uop_q.va[LINE_OFFSET_W-1:3]),
       .lookup_mask_o    (wb_mask),
       .lookup_data_o    (wb_data),
@@ -426,9 +448,9 @@ module csl_dbank
       OP_FILL_WRITE: begin
         tag_req = !fill_i.error;
         tag_we = !fill_i.error;
-        tag_wdata[victim] = e2_tag_q;
-        data_req[victim] = {Halves{!fill_i.error}};
-        data_we[victim] = {Halves{!fill_i.error}};
+        tag_wdata[fill_way] = e2_tag_q;
+        data_req[fill_way] = {Halves{!fill_i.error}};
+        data_we[fill_way] = {Halves{!fill_i.error}};
       end
       OP_WB_WRITE: begin
         for (int h = 0; h < Halves; h++) begin
@@ -553,19 +575,42 @@ module csl_dbank
   assign e3_o.fwd.stb1 = stb1_take;
   assign e3_o.fwd.sq_id = stb1_fwd.sq_id;
 
-  // Update valid bits and pseudo-LRU
+  // Share replacement events with the partner bank
+  assign pair_o.victim = victim;
+  assign pair_o.touch = load_tag_hit;
+  assign pair_o.touch_set = e3_set_q;
+  assign pair_o.touch_way = hit_way;
+  assign pair_o.inval = tag_hit && ((e3_op_q == OP_PROBE) || (look_valid && look_ok));
+  assign pair_o.inval_set = e3_set_q;
+  assign pair_o.inval_way = hit_way;
+
+  // Update valid bits and pseudo-LRU. Both banks of a pair apply the touches of the lower bank
+  // first, so they keep one replacement state.
   always_comb begin
+    logic partner_touch;
+    logic partner_inval;
+    partner_touch = pair_active_i && pair_i.touch;
+    partner_inval = pair_active_i && pair_i.inval;
     valid_d = valid_q;
-    plru_d  = plru_q;
+    plru_d = plru_q;
     if ((e2_op_q == OP_FILL_WRITE) && !fill_i.error) begin
-      valid_d[e2_set_q][victim] = 1'b1;
-      plru_d[e2_set_q] = plru_touch(plru_q[e2_set_q], victim);
+      valid_d[e2_set_q][fill_way] = 1'b1;
+      plru_d[e2_set_q] = plru_touch(plru_q[e2_set_q], fill_way);
     end
-    if (load_tag_hit) begin
-      plru_d[e3_set_q] = plru_touch(plru_q[e3_set_q], hit_way);
+    if (Upper && partner_touch) begin
+      plru_d[pair_i.touch_set] = plru_touch(plru_d[pair_i.touch_set], pair_i.touch_way);
     end
-    if (tag_hit && ((e3_op_q == OP_PROBE) || (look_valid && look_ok))) begin
-      valid_d[e3_set_q][hit_way] = 1'b0;
+    if (pair_o.touch) begin
+      plru_d[pair_o.touch_set] = plru_touch(plru_d[pair_o.touch_set], pair_o.touch_way);
+    end
+    if (!Upper && partner_touch) begin
+      plru_d[pair_i.touch_set] = plru_touch(plru_d[pair_i.touch_set], pair_i.touch_way);
+    end
+    if (pair_o.inval) begin
+      valid_d[pair_o.inval_set][pair_o.inval_way] = 1'b0;
+    end
+    if (partner_inval) begin
+      valid_d[pair_i.inval_set][pair_i.inval_way] = 1'b0;
     end
   end
 
@@ -634,9 +679,9 @@ module csl_dbank
 
 `ifndef SYNTHESIS
   logic fill_set_ok;
-  assign fill_set_ok = fill_i.set == set_of_line(
-      fill_i.line, fill_i.set[SET_W-1-:ALIAS_W], Cfg.banks
-  );
+  logic [ALIAS_W-1:0] fill_alias;
+  assign fill_alias = (map_count == 4) ? fill_i.set[SET_W-1-:ALIAS_W] : {1'b0, fill_i.set[SET_W-1]};
+  assign fill_set_ok = fill_i.set == set_of_line(fill_i.line, fill_alias, map_count);
 
   // Reserved pairs: nothing touches the set between read and write
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -696,6 +741,14 @@ module csl_dbank
   // Write-buffer writes only into the way that hit
   assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> $onehot(tag_match))
   else $error("write-buffer update hit more than one way");
+
+  // Pair state: the partner's victim matches, and no event meets a fill write
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_active_i && (e2_op_q == OP_FILL_WRITE) && !fill_i.error |-> victim == pair_i.victim)
+  else $error("pair banks chose different victims");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_active_i && (e2_op_q == OP_FILL_WRITE) |-> !pair_i.touch && !pair_i.inval)
+  else $error("partner event in a fill write slot");
 `endif
 
   // Fill identifiers stay with the miss unit

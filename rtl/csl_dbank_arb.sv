@@ -23,6 +23,13 @@ module csl_dbank_arb #(
     input logic lq_valid_i,
     input logic sq_valid_i,
 
+    // Partner bank of a replicated pair, which takes fills and probes in the same slot
+    input  logic partner_fill_ok_i,
+    input  logic partner_probe_ok_i,
+    input  logic pair_hold_i,
+    output logic fill_ok_o,
+    output logic probe_ok_o,
+
     // Issue readiness and grants
     output logic running_o,
     output logic slot_allow_o,
@@ -50,6 +57,7 @@ module csl_dbank_arb #(
 
   logic promised;
   logic two_slot_ok;
+  logic fill_go;
   logic wb_ok;
   logic wb_high;
   logic wb_mid;
@@ -68,7 +76,12 @@ module csl_dbank_arb #(
 
   // A two-slot read needs the following slot unpromised
   assign two_slot_ok = withhold_q;
-  assign wb_ok = wb_valid_i && (!wb_two_slot_i || two_slot_ok);
+  assign wb_ok = wb_valid_i && (!wb_two_slot_i || (two_slot_ok && !pair_hold_i));
+
+  // Offer the slot to a pair fill or probe, granted only when the partner offers it too
+  assign fill_ok_o = running_q && !write_slot_i && !promised && two_slot_ok;
+  assign fill_go = fill_valid_i && fill_ok_o && partner_fill_ok_i;
+  assign probe_ok_o = running_q && !write_slot_i && !promised && !fill_go && !wake_valid_i;
 
   // Replays that waited long enough go ahead of reroutes. Aged LQ and STB2
   // replays take turns, so that neither can keep the other waiting.
@@ -95,11 +108,11 @@ module csl_dbank_arb #(
       // Reset, or the write half of a reserved pair
     end else if (promised) begin
       grant_e1_o = 1'b1;
-    end else if (fill_valid_i && two_slot_ok) begin
+    end else if (fill_go) begin
       grant_fill_o = 1'b1;
     end else if (wake_valid_i) begin
       grant_wake_o = 1'b1;
-    end else if (probe_valid_i) begin
+    end else if (probe_valid_i && partner_probe_ok_i) begin
       grant_probe_o = 1'b1;
     end else if (wb_high) begin
       grant_wb_o = 1'b1;

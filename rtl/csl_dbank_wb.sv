@@ -62,7 +62,8 @@ module csl_dbank_wb
 );
 
   localparam int unsigned ReadSlots = Cfg.mshr_entries;
-  localparam int unsigned AliasCount = (Cfg.banks == 4) ? 4 : 2;
+  localparam int unsigned MapBanks = map_banks(Cfg, MAP_FULL);
+  localparam int unsigned AliasCount = (MapBanks == 4) ? 4 : 2;
   localparam int unsigned CountW = $clog2(Entries + 1);
   localparam logic [ALIAS_W-1:0] LastPhase = ALIAS_W'(AliasCount - 1);
 
@@ -71,8 +72,12 @@ module csl_dbank_wb
 
   // Lines whose fills this bank writes
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic owns_line(logic [SLICE_W-1:0] line_low);
-    return (Cfg.banks == 4) ? (line_low == SLICE_W'(Bank)) : (line_low[0] == Bank[0]);
+  function automatic logic owns_line(line_t line);
+    logic [SLICE_W-1:0] home;
+    logic [SLICE_W-1:0] own;
+    home = line_home_bank(Cfg, MAP_FULL, line);
+    own  = SLICE_W'(Bank);
+    return (Cfg.variant == VARIANT_B) ? (home[1] == own[1]) : (home == own);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -165,7 +170,7 @@ module csl_dbank_wb
   assign store_fire = store_valid_i && store_ready_o;
 
   // Decide whether a new entry waits for the fill of its line
-  assign sent_own = read_sent_valid_i && owns_line(read_sent_line_i[SLICE_W-1:0]);
+  assign sent_own = read_sent_valid_i && owns_line(read_sent_line_i);
   assign store_sent = sent_own && (read_sent_line_i == store_line);
   always_comb begin
     read_pending = 1'b0;
@@ -231,9 +236,9 @@ module csl_dbank_wb
   assign job_purge = purge_q[job_idx_o];
   assign job_look_o = job_purge || (phase_q[job_idx_o] != '0);
   assign job_set_o = job_purge ? set_of_line(
-      line_q[job_idx_o], purge_alias_q[job_idx_o] ^ purge_phase_q[job_idx_o], Cfg.banks
+      line_q[job_idx_o], purge_alias_q[job_idx_o] ^ purge_phase_q[job_idx_o], MapBanks
   ) : set_of_line(
-      line_q[job_idx_o], alias_q[job_idx_o] ^ phase_q[job_idx_o], Cfg.banks
+      line_q[job_idx_o], alias_q[job_idx_o] ^ phase_q[job_idx_o], MapBanks
   );
   assign job_tag_o = line_q[job_idx_o][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
 

@@ -46,7 +46,6 @@ module csl_l2_port
 
   localparam int unsigned Banks = SLICES;
   localparam int unsigned BankW = SLICE_W;
-  localparam int unsigned BankBits = (Cfg.banks == 4) ? 2 : 1;
 
   typedef enum logic [1:0] {
     PROBE_IDLE = 2'd0,
@@ -54,10 +53,6 @@ module csl_l2_port
     PROBE_WAIT = 2'd2,
     PROBE_ACK  = 2'd3
   } probe_state_e;
-
-  function automatic logic [BankW-1:0] line_bank(logic [BankBits-1:0] low);
-    return BankW'(low);
-  endfunction
 
   // Link state
   logic link_active_q;
@@ -161,7 +156,7 @@ module csl_l2_port
   assign probe_take = response_live && (l2_rsp_i.op == L2_PROBE) && probe_free;
 
   // Run one probe at a time and acknowledge it after its bank is done
-  assign probe_bank = line_bank(probe_line_q[BankBits-1:0]);
+  assign probe_bank = line_home_bank(Cfg, MAP_FULL, probe_line_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

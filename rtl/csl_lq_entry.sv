@@ -407,8 +407,8 @@ module csl_lq_entry
       (state_q[0] inside {PART_DONE, PART_CHECK});
   assign performed_o[1] = valid_q && load_op_q && !halted_q && split_q &&
       (state_q[1] inside {PART_DONE, PART_CHECK});
-  assign bank_o[0] = bank_of(addr_q, Cfg.banks);
-  assign bank_o[1] = bank_of({addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000}, Cfg.banks);
+  assign bank_o[0] = home_bank(Cfg, MAP_FULL, addr_q);
+  assign bank_o[1] = home_bank(Cfg, MAP_FULL, {addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000});
   assign return_ready_o = valid_q && !halted_q && split_q && !return_sent_q &&
       (state_q[0] == PART_DONE) && (state_q[1] == PART_DONE);
 

@@ -80,6 +80,10 @@ module csl_lsu
 
   localparam int unsigned Banks = SLICES;
 
+  // Bank map in force
+  csl_bank_map_e bank_map;
+  logic pair_active;
+
   // Dispatch handshake
   logic dispatch_fire;
   logic lq_dispatch_ready;
@@ -131,6 +135,10 @@ module csl_lsu
   csl_fill_t [Banks-1:0] fill;
   logic [Banks-1:0] fill_ready;
   logic [Banks-1:0] fill_done;
+  logic [Banks-1:0] stage_valid;
+  csl_fill_t [Banks-1:0] stage_fill;
+  logic [Banks-1:0] stage_ready;
+  logic [Banks-1:0] stage_done;
   logic [Banks-1:0] wake_valid;
   csl_wake_t [Banks-1:0] wake;
   logic mshr_freed;
@@ -141,6 +149,15 @@ module csl_lsu
   csl_probe_t [Banks-1:0] probe;
   logic [Banks-1:0] probe_ready;
   logic [Banks-1:0] probe_done;
+  logic [Banks-1:0] port_probe_valid;
+  csl_probe_t [Banks-1:0] port_probe;
+  logic [Banks-1:0] port_probe_ready;
+  logic [Banks-1:0] port_probe_done;
+  csl_pair_t [Banks-1:0] pair_event;
+
+  // Slice results seen behind the banks, without pair copies
+  csl_e3_t [Banks-1:0] e3_unit;
+  csl_e4_t [Banks-1:0] e4_unit;
 
   // Store commit path
   logic [Banks-1:0] wb_valid;
@@ -231,6 +248,9 @@ module csl_lsu
   lq_id_t [Banks-1:0] order_lq_id;
   sq_id_t [Banks-1:0] order_sq_id;
 
+  assign bank_map = MAP_FULL;
+  assign pair_active = pairs_replicated(Cfg, bank_map);
+
   // Accept a dispatch group whole
   assign dispatch_ready_o = lq_dispatch_ready & stb2_dispatch_ready & amo_dispatch_ready;
   assign dispatch_fire = dispatch_valid_i & dispatch_ready_o;
@@ -251,7 +271,7 @@ module csl_lsu
       .dispatch_i       (dispatch_i),
       .dispatch_rsp_i   (dispatch_rsp_o),
       .predict_o        (predict_o),
-      .e3_i             (e3),
+      .e3_i             (e3_unit),
       .check_rsp_valid_i(check_rsp_valid),
       .check_rsp_i      (check_rsp),
       .order_valid_i    (order_valid),
@@ -349,15 +369,51 @@ module csl_lsu
         .e4_o             (e4[bank]),
         .flush_valid_i    (flush_valid_i),
         .flush_i          (flush_i),
-        .stb1_purge_i     (1'b0)
+        .stb1_purge_i     (1'b0),
+        .pair_active_i    (pair_active),
+        .pair_i           (pair_event[bank^1]),
+        .pair_o           (pair_event[bank])
     );
+
+    // Give a replicated pair the fills and probes of its lower bank
+    if (Cfg.variant == VARIANT_B && (bank % 2) == 1) begin : g_upper
+      assign fill_valid[bank] = pair_active ? stage_valid[bank-1] : stage_valid[bank];
+      assign fill[bank] = pair_active ? stage_fill[bank-1] : stage_fill[bank];
+      assign probe_valid[bank] = pair_active ? port_probe_valid[bank-1] : port_probe_valid[bank];
+      assign probe[bank] = pair_active ? port_probe[bank-1] : port_probe[bank];
+      assign stage_ready[bank] = !pair_active && fill_ready[bank];
+      assign stage_done[bank] = !pair_active && fill_done[bank];
+      assign port_probe_ready[bank] = !pair_active && probe_ready[bank];
+      assign port_probe_done[bank] = !pair_active && probe_done[bank];
+    end else begin : g_own
+      assign fill_valid[bank] = stage_valid[bank];
+      assign fill[bank] = stage_fill[bank];
+      assign probe_valid[bank] = port_probe_valid[bank];
+      assign probe[bank] = port_probe[bank];
+      assign stage_ready[bank] = fill_ready[bank];
+      assign stage_done[bank] = fill_done[bank];
+      assign port_probe_ready[bank] = probe_ready[bank];
+      assign port_probe_done[bank] = probe_done[bank];
+    end
+
+    // Hide the upper half of a pair-issued store from the units behind the banks
+    always_comb begin
+      e3_unit[bank] = e3[bank];
+      e4_unit[bank] = e4[bank];
+      if (e3[bank].uop.pair_copy) begin
+        e3_unit[bank].valid = 1'b0;
+      end
+      if (e4[bank].uop.pair_copy) begin
+        e4_unit[bank].valid = 1'b0;
+      end
+    end
 
     // Form the miss request from E3
     assign miss_valid[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_LOAD) &&
         e3[bank].tlb.hit && !e3[bank].tlb.fault && !e3[bank].uop.agu_fault && !e3[bank].hit;
     assign miss_req[bank].lq_id = e3[bank].uop.lq_id;
     assign miss_req[bank].line = e3[bank].tlb.pa[PA_W-1:LINE_OFFSET_W];
-    assign miss_req[bank].alias_bits = alias_of(e3[bank].uop.va, Cfg.banks);
+    assign miss_req[bank].alias_bits = alias_of(e3[bank].uop.va, map_banks(Cfg, bank_map));
 
     // Drive the load data port in E4
     assign load_data_valid_o[bank] = e4[bank].valid && (e4[bank].uop.kind != UOP_STORE);
@@ -369,7 +425,7 @@ module csl_lsu
         (sq_replay_valid[bank] && sq_replay_ready[bank]);
     assign ev_miss[bank] = miss_valid[bank];
     assign ev_load[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_LOAD);
-    assign ev_store[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_STORE);
+    assign ev_store[bank] = e3_unit[bank].valid && (e3_unit[bank].uop.kind == UOP_STORE);
     assign ev_check_wait[bank] = check_rsp_valid[bank] && check_rsp[bank].wait_store;
   end
 
@@ -383,7 +439,7 @@ module csl_lsu
       .dispatch_i        (dispatch_i),
       .dispatch_ready_o  (stb2_dispatch_ready),
       .dispatch_sq_id_o  (dispatch_sq_id),
-      .e3_i              (e3),
+      .e3_i              (e3_unit),
       .ssbd_i            (ssbd),
       .release_valid_o   (release_valid),
       .release_o         (release_data),
@@ -415,7 +471,7 @@ module csl_lsu
     snoop_valid = 1'b0;
     snoop_line  = '0;
     for (int bank = 0; bank < Banks; bank++) begin
-      if (probe_done[bank]) begin
+      if (port_probe_done[bank]) begin
         snoop_valid = 1'b1;
         snoop_line  = probe[bank].line;
       end
@@ -432,8 +488,8 @@ module csl_lsu
       .dispatch_i          (dispatch_i),
       .dispatch_ready_o    (lq_dispatch_ready),
       .dispatch_lq_id_o    (dispatch_lq_id),
-      .e3_i                (e3),
-      .e4_i                (e4),
+      .e3_i                (e3_unit),
+      .e4_i                (e4_unit),
       .ssbd_i              (ssbd),
       .release_valid_i     (release_valid),
       .release_i           (release_data),
@@ -495,10 +551,10 @@ module csl_lsu
       .fill_rsp_valid_i  (fill_rsp_valid),
       .fill_rsp_ready_o  (fill_rsp_ready),
       .fill_rsp_i        (fill_rsp),
-      .fill_valid_o      (fill_valid),
-      .fill_o            (fill),
-      .fill_ready_i      (fill_ready),
-      .fill_done_i       (fill_done),
+      .fill_valid_o      (stage_valid),
+      .fill_o            (stage_fill),
+      .fill_ready_i      (stage_ready),
+      .fill_done_i       (stage_done),
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
       .mshr_freed_o      (mshr_freed)
@@ -557,10 +613,10 @@ module csl_lsu
       .fill_o        (fill_rsp),
       .write_ack_o   (write_ack),
       .write_error_o (write_ack_error),
-      .probe_valid_o (probe_valid),
-      .probe_o       (probe),
-      .probe_ready_i (probe_ready),
-      .probe_done_i  (probe_done)
+      .probe_valid_o (port_probe_valid),
+      .probe_o       (port_probe),
+      .probe_ready_i (port_probe_ready),
+      .probe_done_i  (port_probe_done)
   );
 
   // Atomics and fences
@@ -581,8 +637,8 @@ module csl_lsu
       .dispatch_lq_id_i      (dispatch_lq_id),
       .dispatch_sq_id_i      (dispatch_sq_id),
       .dispatch_ready_o      (amo_dispatch_ready),
-      .e3_i                  (e3),
-      .e4_i                  (e4),
+      .e3_i                  (e3_unit),
+      .e4_i                  (e4_unit),
       .load_ok_i             (load_ok),
       .walk_done_valid_i     (walk_done_valid),
       .walk_done_id_i        (walk_done_id),
@@ -701,5 +757,55 @@ module csl_lsu
       .ev_replay_i         (ev_replay),
       .ev_miss_i           (ev_miss)
   );
+
+`ifndef SYNTHESIS
+  // Count probes taken from the channel against their acknowledgements
+  logic [1:0] probes_open_q;
+  logic probe_taken;
+  assign probe_taken = l2_rsp_valid_i && l2_rsp_ready_o && (l2_rsp_i.op == L2_PROBE);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probes_open_q <= '0;
+    end else begin
+      probes_open_q <= probes_open_q + 2'(probe_taken) - 2'(probe_ack_o);
+    end
+  end
+
+  // One acknowledgement per probe, and at most one probe open
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_ack_o |-> probes_open_q != '0)
+  else $error("probe acknowledged twice");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probes_open_q <= 2'd1)
+  else $error("probe taken before the last one was acknowledged");
+
+  // Replicated pairs take fills and probes in the same slots and keep the same lines
+  if (Cfg.variant == VARIANT_B) begin : g_pair_check
+    for (genvar pair = 0; pair < Banks / 2; pair++) begin : g_pair
+      localparam int unsigned Lower = 2 * pair;
+      localparam int unsigned Upper = 2 * pair + 1;
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pair_active |-> (fill_ready[Lower] == fill_ready[Upper]) &&
+          (fill_done[Lower] == fill_done[Upper]))
+      else $error("pair %0d took a fill in different slots", pair);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pair_active |-> (probe_ready[Lower] == probe_ready[Upper]) &&
+          (probe_done[Lower] == probe_done[Upper]))
+      else $error("pair %0d took a probe in different slots", pair);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pair_active |-> (g_bank[Lower].u_dbank.valid_q == g_bank[Upper].u_dbank.valid_q) &&
+          (g_bank[Lower].u_dbank.plru_q == g_bank[Upper].u_dbank.plru_q))
+      else $error("pair %0d valid bits or replacement state differ", pair);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          pair_active && fill_ready[Lower] |->
+          (g_bank[Lower].u_dbank.fill_way == g_bank[Upper].u_dbank.fill_way) &&
+          (g_bank[Lower].u_dbank.e2_set_q == g_bank[Upper].u_dbank.e2_set_q) &&
+          (g_bank[Lower].u_dbank.e2_tag_q == g_bank[Upper].u_dbank.e2_tag_q))
+      else $error("pair %0d wrote a fill into different ways", pair);
+    end
+  end
+`endif
 
 endmodule

@@ -46,7 +46,7 @@ module csl_mshr
   localparam int unsigned Ports = SLICES;
   localparam int unsigned Banks = SLICES;
   localparam int unsigned BankW = SLICE_W;
-  localparam int unsigned BankBits = (Cfg.banks == 4) ? 2 : 1;
+  localparam int unsigned MapBanks = map_banks(Cfg, MAP_FULL);
   localparam int unsigned RankW = $clog2(Ports + 1);
   localparam int unsigned FreeW = $clog2(Entries + 1);
   localparam int unsigned IndexW = (Entries > 1) ? $clog2(Entries) : 1;
@@ -66,10 +66,6 @@ module csl_mshr
     STAGE_WAIT = 2'd2,
     STAGE_WAKE = 2'd3
   } stage_state_e;
-
-  function automatic logic [BankW-1:0] line_bank(logic [BankBits-1:0] low);
-    return BankW'(low);
-  endfunction
 
   // MSHR table
   mshr_state_e [Entries-1:0] state_q;
@@ -291,7 +287,7 @@ module csl_mshr
 
   // Accept a fill when the staging of its bank is free
   assign fill_id = index_t'(fill_rsp_i.mshr_id);
-  assign fill_bank = line_bank(line_q[fill_id][BankBits-1:0]);
+  assign fill_bank = line_home_bank(Cfg, MAP_FULL, line_q[fill_id]);
 
   for (genvar b = 0; b < Banks; b++) begin : g_stage_free
     assign stage_free[b] = (stage_state_q[b] == STAGE_IDLE) || (stage_state_q[b] == STAGE_WAKE);
@@ -337,7 +333,7 @@ module csl_mshr
         stage_id_q[b] <= fill_id;
         stage_error_q[b] <= fill_rsp_i.error;
         stage_line_q[b] <= line_q[fill_id];
-        stage_set_q[b] <= set_of_line(line_q[fill_id], alias_q[fill_id], Cfg.banks);
+        stage_set_q[b] <= set_of_line(line_q[fill_id], alias_q[fill_id], MapBanks);
         stage_data_q[b] <= fill_rsp_i.data;
       end
     end

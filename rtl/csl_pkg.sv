@@ -403,6 +403,7 @@ package csl_pkg;
     logic                          skip_stb1;
     logic                          nfs;
     logic                          agu_fault;
+    logic                          pair_copy;
   } csl_uop_t;
 
   // Translation result, registered into E3
@@ -573,5 +574,37 @@ package csl_pkg;
   function automatic logic [ALIAS_W-1:0] alias_of(logic [XLEN-1:0] va, int unsigned banks);
     return (banks == 4) ? va[13:12] : {1'b0, va[12]};
   endfunction
+
+  // Bank that takes the replays, fills and probes of an address. In variant B it is the lower
+  // bank of the pair, which both maps keep active.
+  function automatic logic [SLICE_W-1:0] home_bank(csl_cfg_t cfg, csl_bank_map_e map,
+                                                   logic [XLEN-1:0] va);
+    if (cfg.variant == VARIANT_B) return {va[6], 1'b0};
+    return bank_of(va, map_banks(cfg, map));
+  endfunction
+
+  function automatic logic [SLICE_W-1:0] line_home_bank(csl_cfg_t cfg, csl_bank_map_e map,
+                                                        line_t line);
+    if (cfg.variant == VARIANT_B) return {line[0], 1'b0};
+    return (map_banks(cfg, map) == 4) ? line[1:0] : {1'b0, line[0]};
+  endfunction
+
+  // Both banks of each variant B pair hold the same lines
+  function automatic logic pairs_replicated(csl_cfg_t cfg, csl_bank_map_e map);
+    return (cfg.variant == VARIANT_B) && (map == MAP_FULL);
+  endfunction
+
+  // Replacement and slot events exchanged by the two banks of a replicated pair
+  typedef struct packed {
+    logic             fill_ok;
+    logic             probe_ok;
+    logic [WAY_W-1:0] victim;
+    logic             touch;
+    logic [SET_W-1:0] touch_set;
+    logic [WAY_W-1:0] touch_way;
+    logic             inval;
+    logic [SET_W-1:0] inval_set;
+    logic [WAY_W-1:0] inval_way;
+  } csl_pair_t;
 
 endpackage

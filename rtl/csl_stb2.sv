@@ -396,7 +396,7 @@ module csl_stb2
       out_targets[slot] = target_banks(record.va);
       out_record[slot].sq_id = {wrap_q[entry], entry};
       out_record[slot].pa = record.pa;
-      out_record[slot].alias_bits = alias_of(record.va, Cfg.banks);
+      out_record[slot].alias_bits = alias_of(record.va, map_banks(Cfg, MAP_FULL));
       out_record[slot].mask = record.mask;
       out_record[slot].data = record.data;
       out_record[slot].barrier = 1'b0;

@@ -50,7 +50,7 @@ module csl_stb2_replay
       for (int unsigned index = 0; index < Depth; index++) begin
         for (int unsigned piece = 0; piece < Parts; piece++) begin
           ready[index*Parts+piece] = due_i[index*Parts+piece] &&
-              (bank_of(va_i[index][piece], Cfg.banks) == SLICE_W'(bank));
+              (home_bank(Cfg, MAP_FULL, va_i[index][piece]) == SLICE_W'(bank));
         end
       end
     end
@@ -114,8 +114,8 @@ module csl_stb2_replay
     ));
 
     // Offer each store to its own bank
-    assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> bank_of(
-        replay_uop_o[bank].va, Cfg.banks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> home_bank(
+        Cfg, MAP_FULL, replay_uop_o[bank].va
     ) == SLICE_W'(bank));
 
     // Offer only parts that are due
