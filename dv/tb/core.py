@@ -1,5 +1,6 @@
 # Core model: dispatch, issue, commit and recovery
 
+import os
 from dataclasses import dataclass, field
 
 from .env import Component
@@ -60,6 +61,9 @@ class CoreConfig:
     # Follow predict_o on issue; otherwise the core keeps its own bank choice
     # and the predictions are only counted
     use_predictions: bool = False
+    # Variant B: issue each store that may forward on both ports of its pair
+    variant: str = field(default_factory=lambda: os.environ.get("CSL_VARIANT", "a"))
+    pair_issue: bool = True
 
 
 @dataclass
@@ -86,12 +90,13 @@ class CoreUop:
     cause: int = 0
     tval: int = 0
     redispatches: int = 0
-    issue_word: int = 0
     dispatch_cycle: int | None = None
     commit_cycle: int | None = None
     prediction: object = None
     nfs: bool = False
     any_port: bool = False
+    pair: bool = False
+    issue_words: dict = field(default_factory=dict)
     issues: list = field(default_factory=list)
     cycle4: str | None = None
     cycle4_data: int | None = None
@@ -118,6 +123,13 @@ def bank_of(va, banks):
     if banks == 4:
         return (va >> 6) & 3
     return (va >> 6) & 1
+
+
+def home_port(va, variant):
+    """The port of an access's bank, or the lower port of its pair in variant B."""
+    if variant == "b":
+        return 2 * ((va >> 6) & 1)
+    return (va >> 6) & 3
 
 
 class CoreModel(Component):
@@ -182,6 +194,7 @@ class CoreModel(Component):
         self.commit_filter = None
         self.predict_group = None
         self.offered = None
+        self.issue_valid = 0
 
     # State queries
     def done(self):
@@ -370,7 +383,8 @@ class CoreModel(Component):
         bus.set("dispatch_valid_i", 1)
         bus.set("dispatch_i", pack_array(slots, DISPATCH_SLOT.width))
 
-    def _issue_fields(self, uop):
+    def _issue_fields(self, uop, ports):
+        """The issue word of each port that carries the µop."""
         va = uop.op.va
         offset = 0
         if self.config.offset_mode == "signed":
@@ -378,19 +392,23 @@ class CoreModel(Component):
         elif self.config.offset_mode == "unsigned":
             offset = self.rng.randint(0, 4095)
         base = (va - offset) & MASK64
-        return ISSUE.pack(
-            is_store=int(uop.op.is_store),
-            size=SIZE_CODE[uop.op.size],
-            is_unsigned=int(uop.op.is_unsigned),
-            lq_id=uop.lq_id,
-            sq_id=uop.sq_id,
-            base=base,
-            offset=offset & 0xFFF,
-            store_data=uop.op.data if uop.op.is_store else 0,
-            pred_bank=uop.pred_bank,
-            skip_stb1=int(uop.skip_stb1 and uop.is_load),
-            nfs=int(uop.nfs),
-        )
+        words = {}
+        for port in ports:
+            words[port] = ISSUE.pack(
+                is_store=int(uop.op.is_store),
+                size=SIZE_CODE[uop.op.size],
+                is_unsigned=int(uop.op.is_unsigned),
+                lq_id=uop.lq_id,
+                sq_id=uop.sq_id,
+                base=base,
+                offset=offset & 0xFFF,
+                store_data=uop.op.data if uop.op.is_store else 0,
+                pred_bank=port if uop.pair else uop.pred_bank,
+                skip_stb1=int(uop.skip_stb1 and uop.is_load),
+                pair_issue=int(uop.pair),
+                nfs=int(uop.nfs),
+            )
+        return words
 
     def _flushed_by_now(self, uop, index=None):
         if self.flush_now is None:
@@ -409,21 +427,41 @@ class CoreModel(Component):
             if uop is None and self.rng.random() < self.config.issue_rate:
                 if candidates is None:
                     candidates = self._issue_candidates()
-                mine = [c for c in candidates if c.port == port or c.any_port]
+                pair_free = port % 2 == 0 and port + 1 < SLICES and self.ports[port + 1] is None
+                mine = [c for c in candidates if (c.port == port and (not c.pair or pair_free)) or c.any_port]
                 if mine:
                     uop = self.rng.choice(mine)
                     candidates.remove(uop)
                     if uop.any_port:
                         uop.port = port
-                    self.ports[port] = uop
-                    uop.issue_word = self._issue_fields(uop)
+                    held = [port, port + 1] if uop.pair else [port]
+                    for each in held:
+                        self.ports[each] = uop
+                    uop.issue_words = self._issue_fields(uop, held)
             if uop is not None:
                 valid |= 1 << port
-                words.append(uop.issue_word)
+                words.append(uop.issue_words[port])
             else:
                 words.append(0)
+        self.issue_valid = valid
         bus.set("issue_valid_i", valid)
         bus.set("issue_i", pack_array(words, ISSUE.width))
+
+    def _settle_pairs(self):
+        """Offer a pair-issued store only in a cycle in which both of its ports are ready."""
+        if self.env.in_reset or not self.enabled:
+            return
+        ready = self.bus.get("issue_ready_o")
+        valid = self.issue_valid
+        for port in range(0, SLICES, 2):
+            uop = self.ports[port]
+            if uop is None or not uop.pair or self.ports[port + 1] is not uop:
+                continue
+            if not ((ready >> port) & 1 and (ready >> (port + 1)) & 1):
+                valid &= ~(3 << port)
+        if valid != self.issue_valid:
+            self.issue_valid = valid
+            self.bus.set("issue_valid_i", valid)
 
     def _issue_candidates(self):
         on_port = {id(uop) for uop in self.ports if uop is not None}
@@ -503,6 +541,7 @@ class CoreModel(Component):
         Called once the outputs of this cycle have settled, because a request
         that rises in this cycle forbids load commits in this same cycle.
         """
+        self._settle_pairs()
         loads, stores = self.commit_now
         if not loads or self.env.in_reset or not self.enabled or not self.bus.get("redispatch_valid_o"):
             return
@@ -563,7 +602,7 @@ class CoreModel(Component):
             nfs_store = uop.op.is_store and prediction.nfs
             if not nfs_store:
                 self.stats["bank_predictions"] += 1
-                if prediction.bank == bank_of(uop.op.va, self.config.banks):
+                if prediction.bank == home_port(uop.op.va, self.config.variant):
                     self.stats["bank_predictions_right"] += 1
             if not self.config.use_predictions:
                 continue
@@ -574,13 +613,11 @@ class CoreModel(Component):
             if nfs_store:
                 self.stats["nfs_predictions"] += 1
                 uop.nfs = True
+                uop.pair = False
                 uop.any_port = uop.state == DISPATCHED
                 uop.pred_bank = prediction.bank
                 continue
-            uop.port = prediction.bank
-            if self.port_filter is not None:
-                uop.port = self.port_filter(self, uop, uop.port)
-            uop.pred_bank = uop.port
+            self._choose_port(uop, prediction.bank)
 
     def _sample_dispatch(self):
         bus = self.bus
@@ -600,20 +637,33 @@ class CoreModel(Component):
                 # A fence is never issued and waits for the go at the head
                 uop.state = ISSUED
                 continue
-            bank = bank_of(uop.op.va, self.config.banks)
-            uop.port = bank
+            bank = home_port(uop.op.va, self.config.variant)
             if self.rng.random() < self.config.mispredict:
-                uop.port = self.rng.choice([p for p in range(SLICES) if p != bank])
+                if self.config.variant == "b":
+                    bank = 2 - bank
+                else:
+                    bank = self.rng.choice([p for p in range(SLICES) if p != bank])
                 self.stats["mispredicts"] += 1
-            if self.port_filter is not None:
-                uop.port = self.port_filter(self, uop, uop.port)
-            uop.pred_bank = uop.port
+            self._choose_port(uop, bank)
         self.dispatch_ptr += len(self.group)
         self.stats["dispatched"] += len(self.group)
         self.predict_group = self.group
         self.group = None
         self.env.progress()
         self._schedule_wrong_path()
+
+    def _choose_port(self, uop, bank):
+        """Issue on the port of the bank, or in variant B on the pair that holds it."""
+        if self.config.variant == "b":
+            uop.pair = uop.op.is_store and self.config.pair_issue and not uop.nfs
+            uop.port = bank if uop.pair else bank + self.rng.randrange(2)
+        else:
+            uop.port = bank
+        if self.port_filter is not None:
+            uop.port = self.port_filter(self, uop, uop.port)
+            if uop.pair:
+                uop.port &= 2
+        uop.pred_bank = uop.port
 
     def _check_ids(self, uop):
         if uop.is_fence:
@@ -644,6 +694,12 @@ class CoreModel(Component):
             uop = self.ports[port]
             if uop is None or not (fired >> port) & 1:
                 continue
+            if uop.pair:
+                if port % 2:
+                    continue
+                if not (fired >> (port + 1)) & 1:
+                    self.env.error(f"{uop.describe()} accepted on port {port} without port {port + 1} of its pair")
+                self.ports[port + 1] = None
             uop.state = ISSUED
             uop.issue_cycle = self.env.cycle
             uop.data = None

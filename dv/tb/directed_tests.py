@@ -231,7 +231,11 @@ async def reroute_one_bank(dut):
     )
     core = harness.new_phase(program, streams.plain_stream(program), core=config)
 
+    # Variant B keeps the low port bit on a reroute, so there a load goes to a port of the other pair
     def wrong_port(core, uop, port):
+        if core.config.variant == "b":
+            pair = (uop.op.va >> 6) & 1
+            return 2 * (1 - pair) + core.rng.randrange(2)
         bank = (uop.op.va >> 6) & 3
         return core.rng.choice([0, 1, 3]) if bank == 2 else 2
 

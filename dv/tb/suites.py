@@ -1,6 +1,7 @@
 # Top-level cocotb test modules and their tests
 
 import importlib
+import os
 import pathlib
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -18,9 +19,20 @@ def tests_of(module):
     return [(test, known.get(test)) for test in loaded.TESTS]
 
 
-def cases():
-    """(module, test, known-failure reason or None) for every top-level test."""
-    return [(module, test, reason) for module in modules() for test, reason in tests_of(module)]
+def variants_of(module):
+    """The variants a module applies to; a module without VARIANTS applies to both."""
+    return getattr(importlib.import_module(f"dv.tb.{module}"), "VARIANTS", ("a", "b"))
+
+
+def cases(variant=None):
+    """(module, test, known-failure reason or None) for every top-level test of a variant."""
+    variant = variant or os.environ.get("CSL_VARIANT", "a")
+    return [
+        (module, test, reason)
+        for module in modules()
+        if variant in variants_of(module)
+        for test, reason in tests_of(module)
+    ]
 
 
 def seed_of(module, test):

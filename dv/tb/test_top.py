@@ -184,7 +184,7 @@ def run_simulator(variant, module, name, seed):
 def params():
     found = []
     for variant in VARIANTS:
-        for module, name, reason in cases():
+        for module, name, reason in cases(variant):
             marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
             found.append(pytest.param(variant, module, name, id=f"{variant}-{module}.{name}", marks=marks))
     return found
