@@ -1,0 +1,237 @@
+# Replicated bank pairs of variant B
+
+import random
+
+import cocotb
+
+from ..model.refmodel import LOAD, STORE, MemOp
+from . import streams
+from .core import CoreConfig
+from .directed_tests import line_of, value_bytes
+from .top_tests import drain, finish, make, start, until, warm
+
+# Both banks of pair p sit on ports 2p and 2p + 1
+PAIR_SET_STRIDE = 0x2000
+REGION = streams.DATA_BASE + 0x7_0000
+
+
+def pair_line(pair, index, set_index=5):
+    """A line of one pair and set, with a tag of its own."""
+    return REGION + PAIR_SET_STRIDE * index + 128 * set_index + 64 * pair
+
+
+def both_ports(pair):
+    """Port filter that sends the first load of each two to the lower bank of the pair."""
+
+    def choose(core, uop, port):
+        return 2 * pair + (uop.seq % 2)
+
+    return choose
+
+
+async def load_on_both(harness, va, pair, what):
+    """Load va on both ports of its pair in one cycle; return the cycle-4 outcome of each."""
+    program = [MemOp(LOAD, va, 8), MemOp(LOAD, va, 8)]
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, group_sizes=(2,), offset_mode="zero")
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    core.port_filter = both_ports(pair)
+    await until(harness, core.done, 5000, what)
+    lower, upper = core.retired_loads[0], core.retired_loads[1]
+    if lower.issues[0][1] != 2 * pair or upper.issues[0][1] != 2 * pair + 1:
+        raise AssertionError(f"{what}: loads issued on ports {lower.issues[0][1]} and {upper.issues[0][1]}, not on pair {pair}")
+    if lower.issue_cycle != upper.issue_cycle:
+        raise AssertionError(f"{what}: the two loads issued in cycles {lower.issue_cycle} and {upper.issue_cycle}, not together")
+    outcome = (lower.cycle4 or "rerouted", upper.cycle4 or "rerouted")
+    harness.log.info("%s: lower bank %s, upper bank %s in cycle 4", what, *outcome)
+    return outcome
+
+
+@cocotb.test()
+async def pair_replacement(dut):
+    """A line is filled into both banks of its pair and later evicted from both."""
+    harness = make(dut, 61, [], core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+    lines = [pair_line(0, index) for index in range(5)]
+
+    # Fill the first line and hit it in both banks
+    first = await load_on_both(harness, lines[0], 0, "first load of line 0")
+    again = await load_on_both(harness, lines[0], 0, "second load of line 0")
+    if first != ("cancel", "cancel"):
+        raise AssertionError(f"a cold line returned {first} in cycle 4, expected a miss in both banks")
+    if again != ("data", "data"):
+        raise AssertionError(f"a line filled once returned {again}, expected a hit in both banks")
+
+    # Fill four more lines of the set, so one of the five is evicted
+    for index in range(1, 5):
+        outcome = await load_on_both(harness, lines[index], 0, f"fill of line {index}")
+        if outcome != ("cancel", "cancel"):
+            raise AssertionError(f"cold line {index} returned {outcome}, expected a miss in both banks")
+
+    # Both banks must agree on every line, and at least one line must be gone from both
+    missed = []
+    for index, line in enumerate(lines):
+        outcome = await load_on_both(harness, line, 0, f"sweep of line {index}")
+        if outcome[0] != outcome[1]:
+            raise AssertionError(f"line {index} is {outcome[0]} in the lower bank and {outcome[1]} in the upper bank")
+        if outcome == ("cancel", "cancel"):
+            missed.append(index)
+    harness.log.info("pair replacement: lines %s were evicted from both banks of the pair", missed)
+    if not missed:
+        raise AssertionError("five lines of one set all hit in four ways")
+    await drain(harness)
+    finish(harness, "pair_replacement")
+
+
+@cocotb.test()
+async def pair_issued_stores(dut):
+    """A pair-issued store forwards from the STB1 of either bank of its pair."""
+    rng = random.Random(62)
+    harness = make(dut, 62, [], core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+
+    # Store to a line that is not cached, then load it on both ports of the pair
+    program = []
+    for index in range(12):
+        pair = index % 2
+        va = pair_line(pair, 8 + index, set_index=index % 8) + 8 * rng.randrange(8)
+        program.append(MemOp(STORE, va, 8, rng.getrandbits(64)))
+        program.append(MemOp(LOAD, va, 8))
+        program.append(MemOp(LOAD, va, 8))
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, group_sizes=(3,), offset_mode="zero")
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+
+    def port_of(core, uop, port):
+        pair = (uop.op.va >> 6) & 1
+        return 2 * pair + (0 if uop.op.is_store else (uop.seq % 3) - 1)
+
+    def after_store(core, uop):
+        if uop.op.is_store:
+            return True
+        store = core._find_seq(uop.seq - uop.seq % 3)
+        return store.issue_cycle is not None and harness.env.cycle > store.issue_cycle
+
+    def hold_store(core, uop):
+        if not uop.op.is_store:
+            return True
+        index = core.index_of(uop)
+        return all(load.state == "completed" for load in core.window[index + 1 : index + 3])
+
+    core.port_filter = port_of
+    core.issue_filter = after_store
+    core.commit_filter = hold_store
+    await until(harness, core.done, 20000, "retirement of the stores and loads")
+
+    # Every load must take the store's bytes from the STB1 of the bank it used
+    stores = [core.retired_stores[seq] for seq in range(0, len(program), 3)]
+    loads = [core.retired_loads[seq] for seq in range(len(program)) if seq % 3]
+    unpaired = [store.describe() for store in stores if not store.pair]
+    if unpaired:
+        raise AssertionError(f"stores not pair-issued: {unpaired[:3]}")
+    served = {0: 0, 1: 0}
+    for load in loads:
+        port = load.issues[0][1]
+        if load.redispatches or load.cycle4 != "data":
+            raise AssertionError(
+                f"{load.describe()} on port {port}: cycle 4 {load.cycle4}, {load.redispatches} redispatches; "
+                "expected its store's bytes from the STB1 of its bank"
+            )
+        served[port % 2] += 1
+    harness.log.info(
+        "pair-issued stores: %d stores, %d loads from the lower STB1 and %d from the upper STB1 in cycle 4",
+        len(stores), served[0], served[1],
+    )
+    await drain(harness)
+    finish(harness, "pair_issued_stores")
+
+
+@cocotb.test()
+async def pair_probe(dut):
+    """A probe invalidates the line in both banks of its pair and is acknowledged once."""
+    rng = random.Random(63)
+    harness = make(dut, 63, [], core=CoreConfig(mispredict=0.0))
+    acks = []
+    harness.l2.listeners.append(lambda event, *args: acks.append(args[0]) if event == "probe_ack" else None)
+    await start(dut, harness)
+    line = pair_line(1, 20, set_index=9)
+
+    # Cache the line in both banks
+    await load_on_both(harness, line, 1, "fill of the line")
+    cached = await load_on_both(harness, line, 1, "hit on the line")
+    if cached != ("data", "data"):
+        raise AssertionError(f"the filled line returned {cached}, expected a hit in both banks")
+
+    # Write other bytes of the line from another agent
+    remote = value_bytes(line + 32, 8, rng.getrandbits(64))
+    probes_before = harness.l2.stats["probes"]
+    acks_before = len(acks)
+    state = {"done": False}
+
+    def performed(write):
+        for pa, value in write.values.items():
+            harness.model.remote_write(pa, value)
+        state["done"] = True
+
+    harness.l2.remote_write(remote, on_done=performed)
+    await until(harness, lambda: state["done"], 2000, "the remote write")
+    probes = harness.l2.stats["probes"] - probes_before
+    acked = [entry for entry in acks[acks_before:]]
+    harness.log.info("pair probe: %d probes sent, %d acknowledged", probes, len(acked))
+    if probes != 1 or acked != [line_of(line)]:
+        raise AssertionError(f"{probes} probes and acknowledgements {acked} for one remote write")
+
+    # Both banks must miss and return the remote bytes
+    after = await load_on_both(harness, line + 32, 1, "load after the probe")
+    if after != ("cancel", "cancel"):
+        raise AssertionError(f"the probed line returned {after}, expected a miss in both banks")
+    await drain(harness)
+    finish(harness, "pair_probe")
+
+
+@cocotb.test()
+async def pair_sustained_loads(dut):
+    """Loads per cycle on a conflict-free stream, two loads a pair a cycle."""
+    lines = [REGION + 0x4_0000 + 64 * index for index in range(32)]
+    harness = make(dut, 64, [], core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+    await warm(harness, lines)
+
+    # Put the loads of ports 0 and 1 in pair 0 and those of ports 2 and 3 in pair 1
+    program = []
+    for index in range(3200):
+        port = index % 4
+        line = lines[2 * ((index // 4) % 16) + port // 2]
+        program.append(MemOp(LOAD, line + 8 * (index % 8), 8))
+    config = CoreConfig(
+        mispredict=0.0,
+        dispatch_rate=1.0,
+        issue_rate=1.0,
+        commit_rate=1.0,
+        group_sizes=(4,),
+        load_commit_limits=(4,),
+        offset_mode="zero",
+    )
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    core.port_filter = lambda core, uop, port: uop.seq % 4
+    await until(harness, core.done, 40000, "retirement of the stream")
+    issues = sorted(core.issue_cycles)
+    middle = issues[len(issues) // 4 : 3 * len(issues) // 4]
+    window = middle[-1] - middle[0] + 1
+    rate = len(middle) / window
+    harness.log.info("pair sustained loads: %d loads issued in %d cycles, %.3f loads per cycle (target 4)", len(middle), window, rate)
+    if rate < 4.0:
+        harness.env.soft_error(f"sustained {rate:.3f} loads per cycle in variant B, target 4")
+    finish(harness, "pair_sustained_loads")
+
+
+# Tests of this module, in the order that gives each its simulator seed
+TESTS = [
+    "pair_replacement",
+    "pair_issued_stores",
+    "pair_probe",
+    "pair_sustained_loads",
+]
+
+KNOWN_FAILURES = {}
+
+# The pairs exist only in variant B
+VARIANTS = ("b",)
