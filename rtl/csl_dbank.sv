@@ -52,10 +52,11 @@ module csl_dbank
     output csl_e3_t      e3_o,
     output csl_e4_t      e4_o,
 
-    // Flush and STB1 purge
-    input logic       flush_valid_i,
-    input csl_flush_t flush_i,
-    input logic       stb1_purge_i,
+    // Flush, STB1 purge and the bank map
+    input logic          flush_valid_i,
+    input csl_flush_t    flush_i,
+    input logic          stb1_purge_i,
+    input csl_bank_map_e bank_map_i,
 
     // Partner bank of a replicated pair
     input  logic      pair_active_i,
@@ -134,9 +135,10 @@ module csl_dbank
     return value;
   endfunction
 
-  // Bank map in force
-  csl_bank_map_e bank_map;
+  // Address banks of the map in force
   int unsigned map_count;
+
+  assign map_count = map_banks(Cfg, bank_map_i);
 
   // Arbiter
   logic running;
@@ -234,9 +236,6 @@ module csl_dbank
   logic [GRANULE_BYTES-1:0][7:0] stb1_data;
   logic [GRANULE_BYTES-1:0] stb1_take;
   logic all_stb1;
-
-  assign bank_map = MAP_FULL;
-  assign map_count = map_banks(Cfg, bank_map);
 
   // Arbitrate the slot
   assign write_slot = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
@@ -387,6 +386,7 @@ module csl_dbank
   ) u_wb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .bank_map_i       (bank_map_i),
       .enable_i         (running),
       .store_valid_i    (wb_valid_i),
       .store_i          (wb_i),

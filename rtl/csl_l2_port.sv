@@ -41,7 +41,10 @@ module csl_l2_port
     output logic       [SLICES-1:0] probe_valid_o,
     output csl_probe_t [SLICES-1:0] probe_o,
     input  logic       [SLICES-1:0] probe_ready_i,
-    input  logic       [SLICES-1:0] probe_done_i
+    input  logic       [SLICES-1:0] probe_done_i,
+
+    // Bank map in force
+    input csl_bank_map_e bank_map_i
 );
 
   localparam int unsigned Banks = SLICES;
@@ -156,7 +159,7 @@ module csl_l2_port
   assign probe_take = response_live && (l2_rsp_i.op == L2_PROBE) && probe_free;
 
   // Run one probe at a time and acknowledge it after its bank is done
-  assign probe_bank = line_home_bank(Cfg, MAP_FULL, probe_line_q);
+  assign probe_bank = line_home_bank(Cfg, bank_map_i, probe_line_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

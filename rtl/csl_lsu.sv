@@ -80,8 +80,7 @@ module csl_lsu
 
   localparam int unsigned Banks = SLICES;
 
-  // Bank map in force
-  csl_bank_map_e bank_map;
+  // Replicated pairs of variant B
   logic pair_active;
 
   // Dispatch handshake
@@ -242,13 +241,13 @@ module csl_lsu
   logic [Banks-1:0] ev_check_wait;
   logic ev_order_violation;
   logic ev_redispatch;
+  csl_bank_map_e bank_map;
 
   // Ordering violations for the store-set predictor
   logic [Banks-1:0] order_valid;
   lq_id_t [Banks-1:0] order_lq_id;
   sq_id_t [Banks-1:0] order_sq_id;
 
-  assign bank_map = MAP_FULL;
   assign pair_active = pairs_replicated(Cfg, bank_map);
 
   // Accept a dispatch group whole
@@ -280,7 +279,8 @@ module csl_lsu
       .commit_loads_i   (commit_i.loads),
       .commit_stores_i  (commit_i.stores),
       .flush_valid_i    (flush_valid_i),
-      .flush_sq_id_i    (flush_i.sq_id)
+      .flush_sq_id_i    (flush_i.sq_id),
+      .bank_map_i       (bank_map)
   );
 
   // Address generation, bank check and reroute
@@ -300,6 +300,7 @@ module csl_lsu
       .reroute_pop_i  (reroute_pop),
       .flush_valid_i  (flush_valid_i),
       .flush_i        (flush_i),
+      .bank_map_i     (bank_map),
       .ev_reroute_o   (ev_reroute)
   );
 
@@ -370,6 +371,7 @@ module csl_lsu
         .flush_valid_i    (flush_valid_i),
         .flush_i          (flush_i),
         .stb1_purge_i     (1'b0),
+        .bank_map_i       (bank_map),
         .pair_active_i    (pair_active),
         .pair_i           (pair_event[bank^1]),
         .pair_o           (pair_event[bank])
@@ -463,7 +465,8 @@ module csl_lsu
       .visible_sq_id_o   (visible_sq_id),
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
-      .flush_i           (flush_i)
+      .flush_i           (flush_i),
+      .bank_map_i        (bank_map)
   );
 
   // Search the LQ in the cycle the probe's bank is done
@@ -526,7 +529,8 @@ module csl_lsu
       .order_lq_id_o       (order_lq_id),
       .order_sq_id_o       (order_sq_id),
       .ev_order_violation_o(ev_order_violation),
-      .ev_redispatch_o     (ev_redispatch)
+      .ev_redispatch_o     (ev_redispatch),
+      .bank_map_i          (bank_map)
   );
 
   // Miss handling
@@ -557,7 +561,8 @@ module csl_lsu
       .fill_done_i       (stage_done),
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
-      .mshr_freed_o      (mshr_freed)
+      .mshr_freed_o      (mshr_freed),
+      .bank_map_i        (bank_map)
   );
 
   // Write-through drain
@@ -616,7 +621,8 @@ module csl_lsu
       .probe_valid_o (port_probe_valid),
       .probe_o       (port_probe),
       .probe_ready_i (port_probe_ready),
-      .probe_done_i  (port_probe_done)
+      .probe_done_i  (port_probe_done),
+      .bank_map_i    (bank_map)
   );
 
   // Atomics and fences
@@ -688,7 +694,8 @@ module csl_lsu
       .redispatch_o          (amo_redispatch),
       .complete_valid_o      (amo_complete_valid),
       .complete_ready_i      (amo_complete_ready),
-      .complete_o            (amo_complete)
+      .complete_o            (amo_complete),
+      .bank_map_i            (bank_map)
   );
 
   assign drain_write_ack = write_ack && !amo_write_ack_taken;
@@ -744,6 +751,7 @@ module csl_lsu
       .drain_point_o       (drain_point),
       .drain_barrier_o     (drain_barrier),
       .drain_switch_acked_i(drain_switch_acked),
+      .bank_map_o          (bank_map),
       .link_up_i           (link_up),
       .stb2_empty_i        (stb2_empty),
       .drain_acked_i       (drain_acked),

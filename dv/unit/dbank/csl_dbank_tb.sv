@@ -95,7 +95,11 @@ module csl_dbank_tb;
       .e4_o             (e4_o),
       .flush_valid_i    (flush_valid_i),
       .flush_i          (flush_i),
-      .stb1_purge_i     (stb1_purge_i)
+      .stb1_purge_i     (stb1_purge_i),
+      .bank_map_i       (MAP_FULL),
+      .pair_active_i    (1'b0),
+      .pair_i           ('0),
+      .pair_o           ()
   );
 
   csl_dbank_ref model;
