@@ -132,6 +132,11 @@ def home_port(va, variant):
     return (va >> 6) & 3
 
 
+def port_home(port, variant):
+    """The bank a port serves, or the lower port of its pair in variant B."""
+    return port & 2 if variant == "b" else port
+
+
 class CoreModel(Component):
     """Dispatches a stream in order, issues out of order, commits in order.
 

@@ -7,7 +7,7 @@ import cocotb
 
 from ..model.refmodel import LOAD, STORE, MemOp
 from . import streams
-from .core import COMPLETED, ISSUED, PENDING, CoreConfig, bank_of
+from .core import COMPLETED, ISSUED, PENDING, CoreConfig, home_port
 from .forwarding import DATA_CYCLE, REUSE_CYCLES, STB1_ENTRIES, Discipline, HoldStores, RoundWindow, crossing_of, overlaps
 from .top_tests import drain, finish, make, start, until, warm
 
@@ -77,6 +77,10 @@ def within_stb1(program, core, size, rounds):
     the rounds around its own, which keeps them within the 16 entries of STB1.
     """
     discipline = Discipline(program, core.outcomes, gap=DATA_CYCLE, hold_younger_stores=True)
+
+    # Halve the open rounds in variant B, where the stores of two banks share the STB1s of a pair
+    if core.config.variant == "b":
+        rounds = max(1, rounds // 2)
     window = RoundWindow(program, size, rounds)
     return lambda core, uop: window(core, uop) and discipline(core, uop)
 
@@ -247,8 +251,10 @@ async def reroute_during_stb1_purge(dut):
 
     # Send wrong-path stores and half of the others to a wrong port
     def wrong_port(core, uop, port):
-        bank = bank_of(uop.op.va, 4)
+        bank = home_port(uop.op.va, core.config.variant)
         if uop.op.is_store and (uop.wrong_path or core.rng.random() < 0.5):
+            if core.config.variant == "b":
+                return 2 - bank
             return (bank + core.rng.randint(1, 3)) % 4
         return port
 

@@ -1,8 +1,12 @@
 # Forwarding monitor and issue discipline
 
+import os
 from dataclasses import dataclass, field
 
-from .core import COMPLETED, DISPATCHED, PENDING, bank_of
+from .core import COMPLETED, DISPATCHED, PENDING, home_port, port_home
+
+# The STB1 that a store fills is that of its bank, or of both banks of its pair in variant B
+VARIANT = os.environ.get("CSL_VARIANT", "a")
 
 # Cycles from a load's issue to its data slot
 DATA_CYCLE = 4
@@ -19,8 +23,8 @@ def overlaps(first, second):
 
 
 def banks_of(op):
-    """Bank of each part of an access, one part per granule it touches."""
-    return tuple(bank_of(granule << 3, 4) for granule in sorted({op.va >> 3, (op.va + op.size - 1) >> 3}))
+    """STB1 bank of each part of an access, one part per granule it touches."""
+    return tuple(home_port(granule << 3, VARIANT) for granule in sorted({op.va >> 3, (op.va + op.size - 1) >> 3}))
 
 
 def crossing_of(op):
@@ -110,7 +114,7 @@ class ForwardMonitor:
             if uop.op.is_store and uop.wrong_path and uop.state != PENDING and uop.issues:
                 self.removed_stores.append((now, uop))
         for uop in core.window:
-            if uop.op.is_store and uop.issue_cycle is not None and now - uop.issue_cycle <= 3 and uop.port != bank_of(uop.op.va, 4):
+            if uop.op.is_store and uop.issue_cycle is not None and now - uop.issue_cycle <= 3 and port_home(uop.port, VARIANT) != home_port(uop.op.va, VARIANT):
                 self.reroutes_at_flush.append((now, kind, uop.wrong_path))
                 for listener in self.listeners:
                     listener("reroute_at_flush", kind, uop)
@@ -119,7 +123,7 @@ class ForwardMonitor:
         """Name what the ports showed before a redispatch request for load."""
         core = self.core
         issue_cycle, port, _ = load.issues[-1]
-        bank = bank_of(load.op.va, 4)
+        bank = home_port(load.op.va, VARIANT)
         parts = ["STB2 check failed" if skip_stb1 else "no skip_stb1"]
         outcome = core.outcomes[load.seq]
         for store in core.window:
@@ -184,7 +188,7 @@ class ForwardMonitor:
         outcome = core.outcomes[uop.seq]
         judged, flushed = self.judged_issue(uop)
         first_cycle, first_port, _ = uop.issues[judged]
-        bank = bank_of(uop.op.va, 4)
+        bank = home_port(uop.op.va, VARIANT)
 
         # Find the source stores and whether they were in flight at the first issue
         in_flight = []
@@ -272,7 +276,7 @@ class ForwardMonitor:
             parts.append("issued with skip_stb1 set after an earlier redispatch")
         if None in issued_cycles:
             parts.append("a source store issued after the load")
-        if record.port != record.bank:
+        if port_home(record.port, VARIANT) != record.bank:
             parts.append(f"issued on port {record.port} for bank {record.bank}, rerouted")
         if record.bank_stores >= STB1_ENTRIES:
             parts.append(f"{record.bank_stores} STB1 allocations in bank {record.bank} since the source store")
