@@ -99,10 +99,14 @@ under any alias.
      - Bank
      - Set
      - Alias
-   * - Four banks (variants A and B in this release)
+   * - Four banks (variant A)
      - VA[7:6]
      - VA[13:8]
      - VA[13:12]
+   * - Two replicated pairs (variant B)
+     - pair VA[6], either bank of the pair
+     - VA[12:7]
+     - VA[12]
    * - Two banks, 0 and 1 (after a bank fence, not in this release)
      - VA[6]
      - VA[12:7]
@@ -891,12 +895,59 @@ translation after it.
 Variant B
 ---------
 
-Variant B pairs banks 0 with 1 and 2 with 3, each pair holding the same
-lines, for 32 KiB effective. Replication is not in this release, and the
-variant B build uses the four-bank map of variant A. The rule settled for
-it is that each pair keeps one replacement state, and installs, evictions and
-invalidations are made in both banks of the pair in the same slots, so that
-the two banks never choose different victims.
+Variant B pairs banks 0 with 1 and 2 with 3, and both banks of a pair hold
+the same lines, for 32 KiB effective. A load can use either bank of its
+pair, so two loads a pair, four in all, are served per cycle. The address
+unit checks the pair bit VA[6] with the A+B=K test and keeps the low bit of
+the slice on a reroute. ``home_bank`` in ``csl_pkg`` names the lower bank of
+the pair, which takes the LQ and STB2 replays, the fills of the MSHRs and
+the probes of the L2 port. ``csl_lsu`` hands each fill and probe of a lower
+bank to its upper bank as well.
+
+The two banks keep one replacement state by exchanging their events
+(``csl_pair_t``) every cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Rule
+   * - Fill
+     - Granted in both banks in the same slot. Each arbiter offers the fill
+       slot (``fill_ok``) and grants it only when the partner offers it too.
+       The lower bank's victim is written in both banks.
+   * - Probe
+     - Granted in both banks in the same slot in the same way
+       (``probe_ok``), so no load of the pair reads the line in the probe's
+       slot. Only the lower bank reports it done, and it is acknowledged
+       once.
+   * - Load hit
+     - Both banks apply every pseudo-LRU touch of the pair, the lower bank's
+       first.
+   * - Invalidation by a probe or a write-buffer alias lookup
+     - Both banks clear the valid bit of the way in the same cycle.
+
+While a fill or probe waits for the partner, the bank starts no two-slot
+write-buffer update, so that the two write halves cannot keep the banks out
+of step. Assertions in ``csl_lsu`` check that the two banks of a pair take
+each fill and probe in one slot, write the same tag into the same way, and
+always hold the same valid bits and pseudo-LRU state.
+
+Committed stores leave STB2 only when both write buffers of the pair accept
+them, so each bank applies every store to its own array. A store that may
+forward is issued on both ports of its pair in one cycle and allocates an
+entry in both STB1s. The address unit marks the upper half
+(``pair_copy``) when both halves are accepted together with one SQ id.
+The upper half translates in its bank to write the PA of its STB1 entry,
+and ``csl_lsu`` hides it from STB2, the LQ, the predictors and the atomics
+unit, so the store executes once. Both STB1 entries are invalidated when the
+store enters the write buffers. A store that misses the DTLB replays through
+the lower bank only, and its upper entry is lost, which costs forwarding
+only.
+
+The fenced map of variant B keeps banks 0 and 2 and stops the replication
+(``pairs_replicated`` is false).
 
 Reset and errors
 ----------------
@@ -922,6 +973,9 @@ Targets
    * - Loads per cycle in variant A on a conflict-free stream
      - 4
      - ``make test``
+   * - Loads per cycle in variant B on a conflict-free stream, two a pair
+     - 4
+     - ``CSL_VARIANTS=b make test-top`` (``pair_sustained_loads``)
    * - STB2 check after the bank access
      - within 4 cycles
      - ``make test``

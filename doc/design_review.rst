@@ -182,8 +182,13 @@ row whose feature is not in this release says so.
      - High
      - One replacement state per pair. Installs, evictions and invalidations
        are made in both banks of the pair in the same slots.
-     - Pair replacement test (``dv/unit/dbank``)
-     - planned, replication not in this release
+     - ``pair_replacement`` in ``dv/tb/pair_tests.py`` (variant B), and the
+       pair assertions of ``csl_lsu`` (same slots, same ways and tags, same
+       valid bits and pseudo-LRU state)
+     - run: ``pair_replacement`` passes. Five lines of one set are filled
+       through both banks, both banks give the same hit or miss in every
+       later load, and the evicted lines miss in both. No unit test of the
+       pair exists
    * - 14
      - A load takes all its bytes from a store buffer while its line is not
        in the L1, so the L2 records no copy. A remote write to the line then

@@ -94,8 +94,8 @@ Parameters
    * - ``variant``
      - ``VARIANT_A``
      - ``VARIANT_B``
-     - Read back in CONFIG. Replication of variant B is not in this release,
-       so both variants use the four-bank map.
+     - Read back in CONFIG. Variant B holds its lines in two replicated
+       pairs of banks (see Replicated pairs)
    * - ``banks``
      - 4
      - 4
@@ -469,10 +469,11 @@ Issue
 -----
 
 Each slice *s* has its own issue port. The core issues a load on the port of
-its predicted bank, which is VA[7:6] in the four-bank map. A store with
-``nfs`` set is predicted not to forward and may be issued on any port. A
-µop whose prediction is wrong is rerouted inside the LSU and the core is not
-involved.
+its predicted bank, which is VA[7:6] in the four-bank map of variant A. In
+variant B it issues a load on either port of its predicted pair (see
+Replicated pairs). A store with ``nfs`` set is predicted not to forward and
+may be issued on any port. A µop whose prediction is wrong is rerouted
+inside the LSU and the core is not involved.
 
 .. list-table:: ``csl_issue_t`` (``issue_i[s]``)
    :header-rows: 1
@@ -514,7 +515,8 @@ involved.
        request with ``skip_stb1`` set
    * - ``pair_issue``
      - 1
-     - Variant B pair issue of a store. Must be 0 in this release
+     - Pair issue of a store in variant B (see Replicated pairs). Must be 0
+       in variant A, for a load and with ``nfs`` set
    * - ``nfs``
      - 1
      - Store predicted not to forward. It is never written into STB1, so
@@ -537,6 +539,47 @@ address-misaligned exception and is not performed. An
 access that crosses an
 aligned 8-byte granule is performed as two parts, which may lie in two lines,
 two banks or two pages.
+
+Replicated pairs
+~~~~~~~~~~~~~~~~
+
+In variant B, banks 0 and 1 form pair 0 and banks 2 and 3 form pair 1. Both
+banks of a pair hold the same lines, so the cache holds 32 KiB. VA[6]
+selects the pair, VA[12:7] the set and VA[12] the alias (see Bank fences).
+The A+B=K check tests the pair bit only, so a µop issued on either port of
+the right pair is not rerouted. A rerouted µop moves to the bank of the
+right pair that has its port's low bit (port 1 to bank 3, for example).
+
+A load reads only the bank of the port it was issued on, and takes STB1
+bytes only from that bank's STB1. Apart from STB1, either bank of the pair
+returns the same data.
+
+A store that may forward is pair-issued: you offer it on both ports of its
+pair (ports 0 and 1, or 2 and 3) in the same cycle, with ``pair_issue`` = 1
+and identical fields except ``pred_bank``, which names each port. Offer it
+only in a cycle in which ``issue_ready_o`` of both ports is high, and assert
+``issue_valid_i`` on both. The two halves are then accepted together and
+the store is written into both STB1s of the pair. It is one store for
+everything else: it writes STB2 once, searches the LQ once, completes once
+on ``complete_o.other`` and counts once in COUNTER1.
+
+When only one of the two ports is ready, hold the store. If you offer it on
+one port only, or while one port is not ready, the half accepted alone
+executes as an ordinary store of that port and is written into the STB1 of
+that bank only. You must then not issue it again on the other port. A load
+of the other bank cannot take its bytes from STB1 and is redispatched with
+``skip_stb1`` set if it needs them, which costs time only.
+
+A store with ``nfs`` set is issued on one port with ``pair_issue`` = 0 and
+is written into neither STB1. Loads, LR, SC and AMO always have
+``pair_issue`` = 0. In the fenced map only banks 0 and 2 are active, and
+every store is issued on one port with ``pair_issue`` = 0.
+
+Fills, probes, evictions and write-buffer updates reach both banks of a
+pair, and each line is installed, evicted and invalidated in both banks in
+the same cycle. A probe takes one slot in both banks together and is
+acknowledged once. Replays, split-load returns and STB2 store replays use
+the lower bank of the pair (bank 0 or 2).
 
 Load data
 ---------
@@ -591,7 +634,8 @@ fault it. A load sees a store of its bank
 when it is issued on the bank's port one cycle or more after the store
 (issue distance 1). A µop that was rerouted counts from the cycle in which
 it reached its bank, which is no earlier than it would have been without the
-reroute.
+reroute. In variant B a pair-issued store is a store of both banks of its
+pair, so a load sees it on either port of the pair.
 
 A load whose bytes come partly from STB1 and whose line misses returns
 ``cancel`` = 1 in cycle 4 and takes its data after the fill, when the STB1
@@ -1413,8 +1457,9 @@ MSHRs busy against a 20-cycle L2.
 Probes and squashes
 ~~~~~~~~~~~~~~~~~~~
 
-A probe takes a slot of its bank, invalidates the line in the set of its
-alias and searches the LQ for loads of the line. It does so for every probe,
+A probe takes a slot of its bank, or the same slot of both banks of its
+pair in variant B, invalidates the line in the set of its alias and
+searches the LQ for loads of the line. It does so for every probe,
 whether or not the L1 holds the line. The probe's slot comes after the
 cycle in which the PROBE is taken from the response channel, and the probe
 is acknowledged on ``probe_ack_o`` exactly three cycles after its slot.
@@ -1623,8 +1668,10 @@ outcome may be observed, and a test must accept both.
      - The copy under the other alias is invalidated or updated, so no alias
        keeps the old bytes.
    * - Two misses to one line
-     - The second merges into the MSHR of the first. Two accesses to one
-       line never reach E3 in one cycle, because a line lives in one bank.
+     - The second merges into the MSHR of the first. In variant A two
+       accesses to one line never reach E3 in one cycle, because a line
+       lives in one bank. In variant B the two banks of a pair can both miss
+       on a line in one cycle, and the second merges.
    * - Two misses to one line under different aliases
      - The second merges. After the fill it replays, misses in the set of its
        own alias and sends a new READ, before whose FILL the L2 probes the
@@ -1662,6 +1709,13 @@ outcome may be observed, and a test must accept both.
    * - WRITE and remote write to one line
      - Ordered by the L2 by acceptance against the probe acknowledgement.
        The LSU never reorders them.
+   * - Pair-issued store offered while only one of its two ports is ready
+     - The half accepted alone executes as an ordinary store of its port and
+       is written into one STB1 (see Replicated pairs).
+   * - Fill or probe of a variant B pair while one of its banks has its slot
+       taken
+     - Both banks wait and take it together in a later slot. Issue readiness
+       of both ports is withheld from the next cycle until they do.
    * - Two issued µops for one bank in one cycle
      - The µop on the bank's own port takes the E2 slot. The others wait in
        the bank's reroute queue, in an order that is free.
@@ -1771,8 +1825,3 @@ LR, SC and AMO
    accept them yet, and the core must not dispatch them. FENCE and
    FENCE.TSO are accepted and execute as specified, including the squash
    of younger performed loads by a probe while a fence is incomplete.
-
-Variant B replication
-   The replicated pairs of variant B with ``pair_issue``. Until the pairs
-   are built, variant B uses the four-bank map, so a µop issued on the bank
-   that its pair prediction names is rerouted unless VA[7:6] is 0.

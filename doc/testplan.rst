@@ -300,6 +300,8 @@ its target fails its test.
      - 4 for every load
    * - Sustained loads per cycle
      - Loads accepted per cycle over the middle half of the stream
+       (``sustained_loads``, and ``pair_sustained_loads`` with two loads a
+       pair a cycle in variant B)
      - 4
    * - STB2 check after the bank access
      - Completion cycle minus issue cycle minus 2
@@ -491,6 +493,38 @@ switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
 pending, and a probe that invalidates a performed, unretired load during a
 switch to TSO.
 
+Pair tests
+----------
+
+The tests in ``dv/tb/pair_tests.py`` run in variant B only, because variant
+A has no pairs. Each issues two loads of one address on both ports of a pair
+in the same cycle and compares their cycle-4 returns, which must agree
+because both banks hold the same lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - pair_replacement
+     - A cold line misses in both banks and then hits in both. Four more
+       lines of the same set miss in both. A sweep over the five lines must
+       give the same result in both banks for every line, and at least one
+       line must miss in both
+   * - pair_issued_stores
+     - Twelve stores to lines that are not cached are pair-issued, and each
+       is read by a load on each port of its pair one or more cycles later.
+       Every load must return the store's bytes in cycle 4 without a
+       redispatch, which only an STB1 entry in its own bank allows
+   * - pair_probe
+     - A line cached in both banks is written by another agent. Exactly one
+       probe is sent and acknowledged, and loads on both ports then miss and
+       return the new bytes
+   * - pair_sustained_loads
+     - Loads of cached lines, two a pair in every group of four, issued four
+       a cycle. The rate over the middle half of the stream is printed
+
 Directed tests
 --------------
 
@@ -603,6 +637,8 @@ Run the top-level tests under Verilator with::
 
 The Verilator model is built once, in ``build/tb/verilator_a``, and each test
 runs in its own simulation. Set ``CSL_VARIANT=b`` to build and test variant B.
+In variant B the core model issues a load on either port of its pair and
+pair-issues every store that is not predicted not to forward.
 Each test's log is in ``build/tb/run``. Two environment variables help you
 diagnose a failure: ``CSL_RAND_RESET=0`` starts the model from zero state
 instead of random state, and ``CSL_COMMIT_DELAY=N`` makes the core wait *N*
@@ -631,8 +667,9 @@ on the Interface and Design pages.
      - Alias case of ``dv/unit/dbank``, and ``alias_probe`` at the top
      - Both pass
    * - Replicated banks of variant B choose different victims
-     - Pair replacement case of ``dv/unit/dbank`` with variant B
-     - Planned, replication not in this release
+     - ``pair_replacement`` in ``dv/tb/pair_tests.py``, with the pair
+       assertions of ``csl_lsu``
+     - Passes in variant B
    * - A remote write sends no probe for a line that was only forwarded
      - The L2 model probes before every remote write; ``remote_writes_and_probes``
      - The L2 model follows the rule, and ``corr_hammer_rvwmo`` passes with squashes

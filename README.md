@@ -36,6 +36,11 @@ Viñals, Llabería), sections 2.3 and 5.
   `fakeram7_64x256` macros behind the project's single-port RAM wrapper,
   four ways, 64-byte lines, pseudo-LRU, fill port, probe lookup and an
   8-entry coalescing write buffer.
+- Variant B: two pairs of replicated banks, 32 KiB effective. Both banks of
+  a pair take every fill and probe in the same slot, share one pseudo-LRU
+  state and evict the same way, and a load can use either bank of its pair.
+  A store that may forward is issued on both ports of its pair and written
+  into both STB1s, and counts as one store everywhere else.
 - A 16-entry STB1 in every bank: allocation when a store executes, a free
   entry first and otherwise the least recently allocated one, search by
   virtual address with the newest covering entry supplying each byte, and
@@ -72,8 +77,8 @@ Viñals, Llabería), sections 2.3 and 5.
 
 LR, SC and AMO are built in the atomics unit and pass its unit testbench,
 but this build refuses them at dispatch because their paths to the L2 port,
-MSHRs, STB2 and LQ are not connected. Bank fencing and the replicated pairs
-of variant B are not built (see Known issues).
+MSHRs, STB2 and LQ are not connected. Bank fencing is not built (see Known
+issues).
 
 ## Building and testing
 
@@ -130,6 +135,7 @@ requirements' figures.
 | Load-to-use latency of an L1 hit | 4 cycles from issue | 4 cycles (64 of 64 loads) | `make test` (`load_to_use_latency`) |
 | Load-to-use latency of an STB1 forward | 4 cycles from issue | 4 cycles (48 of 48 loads) | `make test` (`forward_latency`) |
 | Sustained loads on a conflict-free stream, variant A | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
+| Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `CSL_VARIANTS=b make test-top` (`pair_sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged | within 32 cycles | at most 5 cycles over 85 switches (unit test); 3 cycles at the top where the testbench's measurement holds (see Known issues) | `make test` (`dv/unit/ctl`, `switch_time`) |
