@@ -3,7 +3,7 @@
 module tb_csl_agu;
   import csl_pkg::*;
 
-  localparam csl_cfg_t Cfg = CslCfgA;
+  localparam csl_cfg_t Cfg = CslCfgDefault;
   localparam int Slices = SLICES;
   localparam int LqDepth = 160;
   localparam int SqDepth = 112;
@@ -137,6 +137,12 @@ module tb_csl_agu;
     return !((va[63:47] == '0) || (va[63:47] == '1));
   endfunction
 
+  // Bank of an address, or in variant B the bank of its pair on the slice's side
+  function automatic int target_of(logic [63:0] va, int slice);
+    if (Cfg.variant == VARIANT_B) return int'({va[6], 1'(slice % 2)});
+    return int'(va[7:6]);
+  endfunction
+
   // Expected parts of one accepted µop
   function automatic void add_parts(op_t op, longint accept);
     logic [63:0] va;
@@ -175,7 +181,7 @@ module tb_csl_agu;
       part.uop.skip_stb1 = op.issue.skip_stb1;
       part.uop.nfs = op.issue.nfs;
       part.uop.agu_fault = non_canonical(part.uop.va);
-      part.target = nfs_store ? op.slice : int'(part.uop.va[7:6]);
+      part.target = nfs_store ? op.slice : target_of(part.uop.va, op.slice);
       if (part.target != op.slice) rerouted++;
       expect_parts[key_of(op.issue.is_store, op.issue.is_store?9'(op.issue.sq_id) : op.issue.lq_id,
                           p)] = part;
@@ -192,7 +198,7 @@ module tb_csl_agu;
         got.sq_id != want.uop.sq_id || got.va != want.uop.va || got.mask != want.uop.mask ||
         got.split != want.uop.split || got.part != want.uop.part ||
         got.skip_stb1 != want.uop.skip_stb1 || got.nfs != want.uop.nfs ||
-        got.agu_fault != want.uop.agu_fault ||
+        got.agu_fault != want.uop.agu_fault || got.pair_copy != want.uop.pair_copy ||
         (want.uop.kind == UOP_STORE && got.data != want.uop.data);
     if (bad) begin
       $display("cycle %0d %s: seq %0d part %0d", cycle, where, want.seq, want.part);
@@ -249,7 +255,10 @@ module tb_csl_agu;
       va[2:0] = va[2:0] & ~3'((1 << op.issue.size) - 1);
     end
     if (forced_bank >= 0) va[7:6] = 2'(forced_bank);
-    else if ($urandom_range(99) < correct_percent) va[7:6] = 2'(slice);
+    else if ($urandom_range(99) < correct_percent) begin
+      if (Cfg.variant == VARIANT_B) va[6] = 1'(slice / 2);
+      else va[7:6] = 2'(slice);
+    end
     op.issue.base = va - {{52{op.issue.offset[11]}}, op.issue.offset};
     op.issue.pred_bank = 2'(slice);
     op.slice = slice;
