@@ -95,6 +95,48 @@ the current translation mode (a page fault under Sv48) and the µop completes
 with that fault. In bare mode and in M mode the DTLB reports an access fault
 for an address with any of bits 63 to 56 set.
 
+Replicated pairs
+----------------
+
+In variant B with the full map (``pairs_replicated``), each bank takes
+``pair_i`` from its partner (bank *b* XOR 1) and drives ``pair_o`` to it in
+every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field of ``csl_pair_t``
+     - Contract
+   * - ``fill_ok``, ``probe_ok``
+     - This bank can take a fill or a probe into the slot of this cycle.
+       ``fill_ok`` depends on this bank alone, and ``probe_ok`` on the
+       partner only through its ``fill_ok``, so the two banks form no loop.
+       A bank grants a fill or probe only when the partner's flag is also
+       set, so both take it in the same slot
+   * - ``victim``
+     - The way this bank would fill in the write slot. The upper bank
+       writes the lower bank's victim
+   * - ``touch``, ``touch_set``, ``touch_way``
+     - A load hit in E3. Both banks apply both touches, the lower bank's
+       first
+   * - ``inval``, ``inval_set``, ``inval_way``
+     - A probe or write-buffer alias lookup cleared a way in E3. Both banks
+       clear it
+
+The MSHRs and the L2 port address fills and probes to the lower bank of a
+pair (``line_home_bank``), and ``csl_lsu`` gives them to the upper bank as
+well. Only the lower bank's ``fill_ready_o``, ``fill_done_o``,
+``probe_ready_o`` and ``probe_done_o`` reach the MSHRs, the L2 port and the
+LQ probe search. The LQ and STB2 replay pickers use ``home_bank``, the lower
+bank of the pair.
+
+The address unit sets ``pair_copy`` on the parts of the upper half of a
+pair-issued store. The bank treats such a part as a store, allocates and
+translates its STB1 entry, and reports it in ``e3_o``. ``csl_lsu`` clears
+``valid`` of such ``e3_o`` and ``e4_o`` records before STB2, the LQ, the
+predictors and the atomics unit see them.
+
 Translation
 -----------
 
