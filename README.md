@@ -190,10 +190,28 @@ listed under `KNOWN_FAILURES` in their test module.
   not coded as top-level tests.
 - Bank fencing is not built, and the bank configuration register has no
   address.
-- Variant B is linted and elaborated, but its replicated pairs are not built
-  and its top-level tests do not pass, so CI runs the top-level tests on
-  variant A only (`CSL_VARIANTS="a b"` adds variant B). Its pair prediction
-  names bank {pair, 0}, which the four-bank map then reroutes.
+- CI runs the top-level tests on variant A only, to keep to its time
+  budget, so use case 4 (both variants pass the same suite) is not checked
+  by CI. `CSL_VARIANTS="a b"` adds variant B, and the pair tests in
+  `dv/tb/pair_tests.py` run in variant B only.
+- In variant B every LQ replay, split-load return and STB2 store replay uses
+  the lower bank of its pair, so the upper banks take none and replay
+  bandwidth is half that of variant A.
+- A pair-issued store that misses the DTLB replays through the lower bank
+  only, and its entry in the upper bank's STB1 is dropped. A load of the
+  upper bank that needs it is redispatched with `skip_stb1`, which costs
+  time only.
+- No unit testbench holds a pair of banks. The pair rules are checked by the
+  top-level pair tests and the pair assertions of `csl_lsu` only, and the
+  address unit's variant B testbench (`dv/unit/agu_b`) never pair-issues.
+  That testbench shares its source with `dv/unit/agu`, whose edits
+  `run_unit.sh` does not see when it decides whether to rebuild `agu_b`.
+- The exchange between the banks of a pair adds two paths that have not
+  been timed: the lower bank's victim into the upper bank's fill write, and
+  each bank's free-slot flags into its partner's slot grant.
+- The atomics unit maps its reservation with `bank_of` of the pair map,
+  which names bank 0 or 1, not the banks of a variant B pair. LR and SC are
+  not connected in this build.
 - A failed check's redispatch request reaches the port in cycle 7, one cycle
   later than the architecture's stage plan gives. Passing loads complete in
   cycle 6.
@@ -216,5 +234,5 @@ listed under `KNOWN_FAILURES` in their test module.
   built.
 - The retire-in-the-same-cycle mask of the redispatch pick adds a path from
   `commit_i.loads` through the 160-entry pick, which has not been timed.
-- `csl_dbank.sv` holds about 690 lines with its assertions and is not yet
+- `csl_dbank.sv` holds about 760 lines with its assertions and is not yet
   split.
