@@ -563,12 +563,14 @@ the store is written into both STB1s of the pair. It is one store for
 everything else: it writes STB2 once, searches the LQ once, completes once
 on ``complete_o.other`` and counts once in COUNTER1.
 
-When only one of the two ports is ready, hold the store. If you offer it on
-one port only, or while one port is not ready, the half accepted alone
-executes as an ordinary store of that port and is written into the STB1 of
-that bank only. You must then not issue it again on the other port. A load
-of the other bank cannot take its bytes from STB1 and is redispatched with
-``skip_stb1`` set if it needs them, which costs time only.
+When only one of the two ports is ready, hold the store back. A half that
+is accepted alone (offered on one port only, or while the other port was not
+ready) executes as an ordinary store of its port and is written into the
+STB1 of that bank only. Withdraw the other half then, which is an exception
+to the rule that valid is held until the transfer, and never issue it
+again. A load of the other bank cannot take the store's bytes from STB1 and
+is redispatched with ``skip_stb1`` set if it needs them, which costs time
+only.
 
 A store with ``nfs`` set is issued on one port with ``pair_issue`` = 0 and
 is written into neither STB1. Loads, LR, SC and AMO always have
