@@ -514,9 +514,11 @@ module csl_agu
     assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_q[s] |-> abk_match[s] == sum_match)
     else $error("slice %0d bank check differs from the sum", s);
 
-    // Issue is held stable until accepted, unless flushed
+    // Issue is held stable until accepted, unless flushed or the other half of a pair-issued
+    // store went alone
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        live_q && issue_valid_i[s] && !issue_ready_o[s] && !flush_valid_i
+        live_q && issue_valid_i[s] && !issue_ready_o[s] && !flush_valid_i &&
+        !(issue_i[s].pair_issue && issued[s^1])
         |=> issue_valid_i[s] && $stable(
         issue_i[s]
     ))
