@@ -64,6 +64,8 @@ class CoreConfig:
     # Variant B: issue each store that may forward on both ports of its pair
     variant: str = field(default_factory=lambda: os.environ.get("CSL_VARIANT", "a"))
     pair_issue: bool = True
+    # Offer a pair-issued store on the lower port of its pair only
+    pair_lone: bool = False
 
 
 @dataclass
@@ -432,14 +434,14 @@ class CoreModel(Component):
             if uop is None and self.rng.random() < self.config.issue_rate:
                 if candidates is None:
                     candidates = self._issue_candidates()
-                pair_free = port % 2 == 0 and port + 1 < SLICES and self.ports[port + 1] is None
+                pair_free = self.config.pair_lone or port % 2 == 0 and port + 1 < SLICES and self.ports[port + 1] is None
                 mine = [c for c in candidates if (c.port == port and (not c.pair or pair_free)) or c.any_port]
                 if mine:
                     uop = self.rng.choice(mine)
                     candidates.remove(uop)
                     if uop.any_port:
                         uop.port = port
-                    held = [port, port + 1] if uop.pair else [port]
+                    held = [port, port + 1] if uop.pair and not self.config.pair_lone else [port]
                     for each in held:
                         self.ports[each] = uop
                     uop.issue_words = self._issue_fields(uop, held)
@@ -699,7 +701,7 @@ class CoreModel(Component):
             uop = self.ports[port]
             if uop is None or not (fired >> port) & 1:
                 continue
-            if uop.pair:
+            if uop.pair and not self.config.pair_lone:
                 if port % 2:
                     continue
                 if not (fired >> (port + 1)) & 1:

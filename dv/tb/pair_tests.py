@@ -145,6 +145,65 @@ async def pair_issued_stores(dut):
 
 
 @cocotb.test()
+async def pair_store_alone(dut):
+    """A pair-issued store offered on one port only is a store of that bank alone."""
+    rng = random.Random(65)
+    harness = make(dut, 65, [], core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+
+    # Offer each store on the lower port of its pair, then load it on both ports
+    program = []
+    for index in range(8):
+        pair = index % 2
+        va = pair_line(pair, 40 + index, set_index=index % 8) + 8 * rng.randrange(8)
+        program.append(MemOp(STORE, va, 8, rng.getrandbits(64)))
+        program.append(MemOp(LOAD, va, 8))
+        program.append(MemOp(LOAD, va, 8))
+    config = CoreConfig(
+        mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, group_sizes=(3,), offset_mode="zero", pair_lone=True
+    )
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+
+    def port_of(core, uop, port):
+        pair = (uop.op.va >> 6) & 1
+        return 2 * pair + (0 if uop.op.is_store else (uop.seq % 3) - 1)
+
+    def after_store(core, uop):
+        if uop.op.is_store:
+            return True
+        store = core._find_seq(uop.seq - uop.seq % 3)
+        return store.issue_cycle is not None and harness.env.cycle > store.issue_cycle
+
+    # Hold a store until the load of its own bank completes; the other load waits for the store
+    def hold_store(core, uop):
+        if not uop.op.is_store:
+            return True
+        lower = core._find_seq(uop.seq + 1)
+        return lower is not None and lower.state == "completed"
+
+    core.port_filter = port_of
+    core.issue_filter = after_store
+    core.commit_filter = hold_store
+    await until(harness, core.done, 20000, "retirement of the stores and loads")
+
+    # The lower load forwards in cycle 4, the upper load finds no entry in its STB1
+    lower = [core.retired_loads[seq] for seq in range(1, len(program), 3)]
+    upper = [core.retired_loads[seq] for seq in range(2, len(program), 3)]
+    for load in lower:
+        if load.redispatches or load.cycle4 != "data":
+            raise AssertionError(f"{load.describe()}: cycle 4 {load.cycle4}, {load.redispatches} redispatches, expected an STB1 forward")
+    forwarded = [load.describe() for load in upper if load.cycle4 == "data" and not load.redispatches]
+    if forwarded:
+        raise AssertionError(f"loads of the other bank forwarded from a store issued alone: {forwarded[:3]}")
+    harness.log.info(
+        "pair store alone: %d loads forwarded in the store's bank, %d loads of the other bank redispatched or cancelled",
+        len(lower), len(upper),
+    )
+    await drain(harness)
+    finish(harness, "pair_store_alone")
+
+
+@cocotb.test()
 async def pair_probe(dut):
     """A probe invalidates the line in both banks of its pair and is acknowledged once."""
     rng = random.Random(63)
@@ -228,6 +287,7 @@ TESTS = [
     "pair_replacement",
     "pair_issued_stores",
     "pair_probe",
+    "pair_store_alone",
     "pair_sustained_loads",
 ]
 
