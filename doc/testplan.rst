@@ -517,6 +517,10 @@ because both banks hold the same lines.
        is read by a load on each port of its pair one or more cycles later.
        Every load must return the store's bytes in cycle 4 without a
        redispatch, which only an STB1 entry in its own bank allows
+   * - pair_store_alone
+     - Eight stores are offered with ``pair_issue`` set on the lower port of
+       their pair only. A load on that port must forward in cycle 4, and a
+       load on the upper port must not take the store's bytes from STB1
    * - pair_probe
      - A line cached in both banks is written by another agent. Exactly one
        probe is sent and acknowledged, and loads on both ports then miss and
