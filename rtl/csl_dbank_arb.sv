@@ -139,7 +139,11 @@ module csl_dbank_arb #(
   assign idle = !e1_valid_i && !fill_valid_i && !wake_valid_i && !probe_valid_i &&
       !reroute_valid_i && !lq_valid_i && !sq_valid_i;
   assign wb_want_d = wb_valid_i && !grant_wb_o && (wb_want_q || idle);
-  assign waiting = (fill_valid_i && !grant_fill_o) || (wake_valid_i && !grant_wake_o) ||
+
+  // A woken load hides any replay queued behind it on the LQ port, so issue is withheld while one
+  // is offered, granted or not. Otherwise slots promised during a wake burst would push that
+  // replay past its bound.
+  assign waiting = (fill_valid_i && !grant_fill_o) || wake_valid_i ||
       (probe_valid_i && !grant_probe_o) || (reroute_valid_i && !grant_reroute_o) ||
       (lq_valid_i && !grant_lq_o) || (sq_valid_i && !grant_sq_o) ||
       (wb_valid_i && !grant_wb_o && wb_forced_i) || wb_want_d;
