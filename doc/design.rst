@@ -214,7 +214,9 @@ write-buffer update gives way after one read-modify-write.
 A slice computes its issue readiness one cycle ahead from registered state.
 It withholds readiness when another source will take the next slot, or when
 a reroute queue could overflow, and it never takes back a slot it has
-promised to a µop it has accepted.
+promised to a µop it has accepted. It also withholds readiness while a load
+woken by a fill is offered, even when that load takes the slot, because the
+LQ replay port can hold another replay behind it.
 
 Reroute
 -------
