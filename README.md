@@ -195,6 +195,12 @@ listed under `KNOWN_FAILURES` in their test module.
   budget, so use case 4 (both variants pass the same suite) is not checked
   by CI. `CSL_VARIANTS="a b"` adds variant B, and the pair tests in
   `dv/tb/pair_tests.py` run in variant B only.
+- `fill_error` fails in variant B: load #205 commits without the load
+  access fault that the reference model expects for its error line. Its
+  byte comes from store #202, three µops older, so it can take every byte
+  from STB1 and send no READ, which the interface allows without a fault,
+  while the model faults every load of an error line. That this is the
+  path taken was reasoned from the program, not traced.
 - In variant B every LQ replay, split-load return and STB2 store replay uses
   the lower bank of its pair, so the upper banks take none and replay
   bandwidth is half that of variant A.
