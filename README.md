@@ -201,6 +201,10 @@ listed under `KNOWN_FAILURES` in their test module.
   from STB1 and send no READ, which the interface allows without a fault,
   while the model faults every load of an error line. That this is the
   path taken was reasoned from the program, not traced.
+- `sustained_loads` fails in variant B with 3.516 loads a cycle (target 4),
+  because the core model picks either bank of a load's pair at random, so
+  two loads of a group can meet in one bank. With two loads a pair on the
+  four ports, `pair_sustained_loads` measures 4.000.
 - In variant B every LQ replay, split-load return and STB2 store replay uses
   the lower bank of its pair, so the upper banks take none and replay
   bandwidth is half that of variant A.
