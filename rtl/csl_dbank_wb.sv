@@ -71,11 +71,12 @@ module csl_dbank_wb
 
   // Lines whose fills this bank writes, none for a bank outside the map
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic owns_line(logic [SLICE_W-1:0] line_low, int unsigned banks);
-    if (Bank >= banks) begin
-      return 1'b0;
-    end
-    return (banks == 4) ? (line_low == SLICE_W'(Bank)) : (line_low[0] == Bank[0]);
+  function automatic logic owns_line(line_t line, csl_bank_map_e map);
+    logic [SLICE_W-1:0] home;
+    logic [SLICE_W-1:0] own;
+    home = line_home_bank(Cfg, map, line);
+    own  = SLICE_W'(Bank);
+    return (Cfg.variant == VARIANT_B) ? (home[1] == own[1]) : (home == own);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -175,7 +176,7 @@ module csl_dbank_wb
   assign store_fire = store_valid_i && store_ready_o;
 
   // Decide whether a new entry waits for the fill of its line
-  assign sent_own = read_sent_valid_i && owns_line(read_sent_line_i[SLICE_W-1:0], map_count);
+  assign sent_own = read_sent_valid_i && owns_line(read_sent_line_i, bank_map_i);
   assign store_sent = sent_own && (read_sent_line_i == store_line);
   always_comb begin
     read_pending = 1'b0;

@@ -72,10 +72,6 @@ module csl_l2_port
     PROBE_ACK  = 2'd3
   } probe_state_e;
 
-  function automatic logic [BankW-1:0] line_bank(logic [BankW-1:0] low, int unsigned banks);
-    return (banks == 4) ? low : {1'b0, low[0]};
-  endfunction
-
   // Link state
   logic link_active_q;
   logic link_up_q;
@@ -200,7 +196,7 @@ module csl_l2_port
   assign inval_take = inval_valid_i && inval_ready_o;
 
   // Run one probe at a time and acknowledge it after its bank is done
-  assign probe_bank = line_bank(probe_line_q[BankW-1:0], map_banks(Cfg, bank_map_i));
+  assign probe_bank = line_home_bank(Cfg, bank_map_i, probe_line_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -74,10 +74,6 @@ module csl_mshr
     STAGE_WAKE = 2'd3
   } stage_state_e;
 
-  function automatic logic [BankW-1:0] line_bank(logic [BankW-1:0] low, int unsigned banks);
-    return (banks == 4) ? low : {1'b0, low[0]};
-  endfunction
-
   // Address banks of the map in force
   int unsigned map_count;
 
@@ -314,7 +310,7 @@ module csl_mshr
 
   // Accept a fill when the staging of its bank is free
   assign fill_id = index_t'(fill_rsp_i.mshr_id);
-  assign fill_bank = line_bank(line_q[fill_id][BankW-1:0], map_count);
+  assign fill_bank = line_home_bank(Cfg, bank_map_i, line_q[fill_id]);
 
   for (genvar b = 0; b < Banks; b++) begin : g_stage_free
     assign stage_free[b] = (stage_state_q[b] == STAGE_IDLE) || (stage_state_q[b] == STAGE_WAKE);

@@ -104,13 +104,12 @@ module csl_stb2
     return index >= reference[SQ_IDX_W-1:0];
   endfunction
 
-  // Variant B writes both banks of the pair
-  function automatic logic [Banks-1:0] target_banks(va_t va, int unsigned banks);
+  // Write both banks of a replicated pair, otherwise the bank of the line
+  function automatic logic [Banks-1:0] target_banks(va_t va, csl_bank_map_e map);
     logic [Banks-1:0] targets;
-    if (Cfg.variant == VARIANT_B) begin
-      targets = va[6] ? Banks'(4'b1100) : Banks'(4'b0011);
-    end else begin
-      targets = Banks'(1) << bank_of(va, banks);
+    targets = Banks'(1) << home_bank(Cfg, map, va);
+    if (pairs_replicated(Cfg, map)) begin
+      targets = targets | (targets << 1);
     end
     return targets;
   endfunction
@@ -437,7 +436,7 @@ module csl_stb2
       out_ready[slot] = valid_q[entry] && committed_q[entry];
       out_sc[slot] = sc_q[entry];
       out_targets[slot] = (sc_q[entry] && !sc_success_q[entry]) ? '0 :
-          target_banks(record.va, map_count);
+          target_banks(record.va, bank_map_i);
       out_record[slot].sq_id = {wrap_q[entry], entry};
       out_record[slot].pa = record.pa;
       out_record[slot].alias_bits = alias_of(record.va, map_count);

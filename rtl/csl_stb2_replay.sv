@@ -54,7 +54,7 @@ module csl_stb2_replay
       for (int unsigned index = 0; index < Depth; index++) begin
         for (int unsigned piece = 0; piece < Parts; piece++) begin
           ready[index*Parts+piece] = due_i[index*Parts+piece] &&
-              (bank_of(va_i[index][piece], map_banks(Cfg, bank_map_i)) == SLICE_W'(bank));
+              (home_bank(Cfg, bank_map_i, va_i[index][piece]) == SLICE_W'(bank));
         end
       end
     end
@@ -118,8 +118,8 @@ module csl_stb2_replay
     ));
 
     // Offer each store to its own bank
-    assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> bank_of(
-        replay_uop_o[bank].va, map_banks(Cfg, bank_map_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> home_bank(
+        Cfg, bank_map_i, replay_uop_o[bank].va
     ) == SLICE_W'(bank));
 
     // Offer only parts that are due

@@ -1,5 +1,6 @@
 # Core model: dispatch, issue, commit and recovery
 
+import os
 from dataclasses import dataclass, field
 
 from .env import Component
@@ -83,6 +84,11 @@ class CoreConfig:
     hold_behind_sc: bool = False
     # Cycles the core waits after an LR, SC, AMO or fence reaches the head before the go
     go_delay: tuple = (0, 0)
+    # Variant B: issue each store that may forward on both ports of its pair
+    variant: str = field(default_factory=lambda: os.environ.get("CSL_VARIANT", "a"))
+    pair_issue: bool = True
+    # Offer a pair-issued store on the lower port of its pair only
+    pair_lone: bool = False
 
 
 @dataclass
@@ -109,12 +115,13 @@ class CoreUop:
     cause: int = 0
     tval: int = 0
     redispatches: int = 0
-    issue_word: int = 0
     dispatch_cycle: int | None = None
     commit_cycle: int | None = None
     prediction: object = None
     nfs: bool = False
     any_port: bool = False
+    pair: bool = False
+    issue_words: dict = field(default_factory=dict)
     issues: list = field(default_factory=list)
     cycle4: str | None = None
     cycle4_data: int | None = None
@@ -171,6 +178,18 @@ def bank_of(va, banks):
     if banks == 4:
         return (va >> 6) & 3
     return (va >> 6) & 1
+
+
+def home_port(va, variant):
+    """The port of an access's bank, or the lower port of its pair in variant B."""
+    if variant == "b":
+        return 2 * ((va >> 6) & 1)
+    return (va >> 6) & 3
+
+
+def port_home(port, variant):
+    """The bank a port serves, or the lower port of its pair in variant B."""
+    return port & 2 if variant == "b" else port
 
 
 class CoreModel(Component):
@@ -237,6 +256,7 @@ class CoreModel(Component):
         self.commit_filter = None
         self.predict_group = None
         self.offered = None
+        self.issue_valid = 0
 
     # State queries
     def done(self):
@@ -451,7 +471,8 @@ class CoreModel(Component):
             pc = 0x8000_0000 + 4 * (uop.seq if uop.seq is not None else 0x10000 + uop.block)
         return pc & MASK64
 
-    def _issue_fields(self, uop):
+    def _issue_fields(self, uop, ports):
+        """The issue word of each port that carries the µop."""
         va = uop.op.va
         offset = 0
         if self.config.offset_mode == "signed":
@@ -459,19 +480,23 @@ class CoreModel(Component):
         elif self.config.offset_mode == "unsigned":
             offset = self.rng.randint(0, 4095)
         base = (va - offset) & MASK64
-        return ISSUE.pack(
-            is_store=int(uop.issues_as_store),
-            size=SIZE_CODE[uop.op.size],
-            is_unsigned=int(uop.op.is_unsigned),
-            lq_id=uop.lq_id,
-            sq_id=uop.sq_id,
-            base=base,
-            offset=offset & 0xFFF,
-            store_data=uop.op.data if uop.issues_as_store else 0,
-            pred_bank=uop.pred_bank,
-            skip_stb1=int(uop.skip_stb1 and uop.kind in ("load", "lr")),
-            nfs=int(uop.nfs),
-        )
+        words = {}
+        for port in ports:
+            words[port] = ISSUE.pack(
+                is_store=int(uop.issues_as_store),
+                size=SIZE_CODE[uop.op.size],
+                is_unsigned=int(uop.op.is_unsigned),
+                lq_id=uop.lq_id,
+                sq_id=uop.sq_id,
+                base=base,
+                offset=offset & 0xFFF,
+                store_data=uop.op.data if uop.issues_as_store else 0,
+                pred_bank=port if uop.pair else uop.pred_bank,
+                skip_stb1=int(uop.skip_stb1 and uop.kind in ("load", "lr")),
+                pair_issue=int(uop.pair),
+                nfs=int(uop.nfs),
+            )
+        return words
 
     def _flushed_by_now(self, uop, index=None):
         if self.flush_now is None:
@@ -490,21 +515,41 @@ class CoreModel(Component):
             if uop is None and self.rng.random() < self.config.issue_rate:
                 if candidates is None:
                     candidates = self._issue_candidates()
-                mine = [c for c in candidates if c.port == port or c.any_port]
+                pair_free = self.config.pair_lone or port % 2 == 0 and port + 1 < SLICES and self.ports[port + 1] is None
+                mine = [c for c in candidates if (c.port == port and (not c.pair or pair_free)) or c.any_port]
                 if mine:
                     uop = self.rng.choice(mine)
                     candidates.remove(uop)
                     if uop.any_port:
                         uop.port = port
-                    self.ports[port] = uop
-                    uop.issue_word = self._issue_fields(uop)
+                    held = [port, port + 1] if uop.pair and not self.config.pair_lone else [port]
+                    for each in held:
+                        self.ports[each] = uop
+                    uop.issue_words = self._issue_fields(uop, held)
             if uop is not None:
                 valid |= 1 << port
-                words.append(uop.issue_word)
+                words.append(uop.issue_words[port])
             else:
                 words.append(0)
+        self.issue_valid = valid
         bus.set("issue_valid_i", valid)
         bus.set("issue_i", pack_array(words, ISSUE.width))
+
+    def _settle_pairs(self):
+        """Offer a pair-issued store only in a cycle in which both of its ports are ready."""
+        if self.env.in_reset or not self.enabled:
+            return
+        ready = self.bus.get("issue_ready_o")
+        valid = self.issue_valid
+        for port in range(0, SLICES, 2):
+            uop = self.ports[port]
+            if uop is None or not uop.pair or self.ports[port + 1] is not uop:
+                continue
+            if not ((ready >> port) & 1 and (ready >> (port + 1)) & 1):
+                valid &= ~(3 << port)
+        if valid != self.issue_valid:
+            self.issue_valid = valid
+            self.bus.set("issue_valid_i", valid)
 
     def _issue_candidates(self):
         on_port = {id(uop) for uop in self.ports if uop is not None}
@@ -618,6 +663,7 @@ class CoreModel(Component):
         Called once the outputs of this cycle have settled, because a request
         that rises in this cycle forbids load commits in this same cycle.
         """
+        self._settle_pairs()
         loads, stores = self.commit_now
         if not loads or self.env.in_reset or not self.enabled or not self.bus.get("redispatch_valid_o"):
             return
@@ -678,7 +724,7 @@ class CoreModel(Component):
             nfs_store = uop.op.is_store and prediction.nfs
             if not nfs_store:
                 self.stats["bank_predictions"] += 1
-                if prediction.bank == bank_of(uop.op.va, self.config.banks):
+                if prediction.bank == home_port(uop.op.va, self.config.variant):
                     self.stats["bank_predictions_right"] += 1
             if not self.config.use_predictions:
                 continue
@@ -689,15 +735,13 @@ class CoreModel(Component):
             if nfs_store:
                 self.stats["nfs_predictions"] += 1
                 uop.nfs = True
+                uop.pair = False
                 uop.any_port = uop.state == DISPATCHED
                 uop.pred_bank = prediction.bank
                 continue
             if not self.config.follow_bank_predictions:
                 continue
-            uop.port = prediction.bank
-            if self.port_filter is not None:
-                uop.port = self.port_filter(self, uop, uop.port)
-            uop.pred_bank = uop.port
+            self._choose_port(uop, prediction.bank)
 
     def _sample_dispatch(self):
         bus = self.bus
@@ -717,24 +761,40 @@ class CoreModel(Component):
                 # A fence is never issued and waits for the go at the head
                 uop.state = ISSUED
                 continue
-            bank = bank_of(uop.op.va, self.config.banks)
-            uop.port = bank
+            if self.config.variant == "b":
+                bank = home_port(uop.op.va, self.config.variant)
+            else:
+                bank = bank_of(uop.op.va, self.config.banks)
 
             # An SC or AMO may take any port, and half of them do
             if uop.kind in ("sc", "amo") and self.rng.random() < 0.5:
                 uop.any_port = True
             elif self.rng.random() < self.config.mispredict:
-                uop.port = self.rng.choice([p for p in range(self.config.banks) if p != bank])
+                if self.config.variant == "b":
+                    bank = 2 - bank
+                else:
+                    bank = self.rng.choice([p for p in range(self.config.banks) if p != bank])
                 self.stats["mispredicts"] += 1
-            if self.port_filter is not None:
-                uop.port = self.port_filter(self, uop, uop.port)
-            uop.pred_bank = uop.port
+            self._choose_port(uop, bank)
         self.dispatch_ptr += len(self.group)
         self.stats["dispatched"] += len(self.group)
         self.predict_group = self.group
         self.group = None
         self.env.progress()
         self._schedule_wrong_path()
+
+    def _choose_port(self, uop, bank):
+        """Issue on the port of the bank, or in variant B on the pair that holds it."""
+        if self.config.variant == "b":
+            uop.pair = uop.kind == "store" and self.config.pair_issue and not uop.nfs
+            uop.port = bank if uop.pair else bank + self.rng.randrange(2)
+        else:
+            uop.port = bank
+        if self.port_filter is not None:
+            uop.port = self.port_filter(self, uop, uop.port)
+            if uop.pair:
+                uop.port &= 2
+        uop.pred_bank = uop.port
 
     def _check_ids(self, uop):
         if uop.is_fence:
@@ -765,6 +825,12 @@ class CoreModel(Component):
             uop = self.ports[port]
             if uop is None or not (fired >> port) & 1:
                 continue
+            if uop.pair and not self.config.pair_lone:
+                if port % 2:
+                    continue
+                if not (fired >> (port + 1)) & 1:
+                    self.env.error(f"{uop.describe()} accepted on port {port} without port {port + 1} of its pair")
+                self.ports[port + 1] = None
             uop.state = ISSUED
             uop.issue_cycle = self.env.cycle
             uop.data = None

@@ -100,7 +100,10 @@ module csl_dbank_tb;
       .fence_freeze_i   (1'b0),
       .fence_clear_i    (1'b0),
       .uop_idle_o       (),
-      .idle_o           ()
+      .idle_o           (),
+      .pair_active_i    (1'b0),
+      .pair_i           ('0),
+      .pair_o           ()
   );
 
   csl_dbank_ref model;

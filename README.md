@@ -36,6 +36,11 @@ Viñals, Llabería), sections 2.3 and 5.
   `fakeram7_64x256` macros behind the project's single-port RAM wrapper,
   four ways, 64-byte lines, pseudo-LRU, fill port, probe lookup and an
   8-entry coalescing write buffer.
+- Variant B: two pairs of replicated banks, 32 KiB effective. Both banks of
+  a pair take every fill and probe in the same slot, share one pseudo-LRU
+  state and evict the same way, and a load can use either bank of its pair.
+  A store that may forward is issued on both ports of its pair and written
+  into both STB1s, and counts as one store everywhere else.
 - A 16-entry STB1 in every bank: allocation when a store executes, a free
   entry first and otherwise the least recently allocated one, search by
   virtual address with the newest covering entry supplying each byte, and
@@ -76,7 +81,7 @@ Viñals, Llabería), sections 2.3 and 5.
 - A register block with ID, configuration, status, MODE, sticky error and
   eight 64-bit event counters (`include/csl_regs.h`).
 
-Bank fencing and the replicated pairs of variant B are not built (see Known
+XXREADMEXX
 issues).
 
 ## Building and testing
@@ -153,8 +158,10 @@ requirements' figures.
 | Load-to-use latency of an L1 hit | 4 cycles from issue | 4 cycles (64 of 64 loads) | `make test` (`load_to_use_latency`) |
 | Load-to-use latency of an STB1 forward | 4 cycles from issue | 4 cycles (48 of 48 loads) | `make test` (`forward_latency`) |
 | Sustained loads on a conflict-free stream, variant A | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
+| Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `CSL_VARIANTS=b make test-top` (`pair_sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,129 loads (stream seed 41); every miss is printed | `CSL_VARIANTS=b make test-top` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged | within 32 cycles | at most 5 cycles over 85 switches (unit test); 3 cycles at the top where the testbench's measurement holds (see Known issues) | `make test` (`dv/unit/ctl`, `switch_time`) |
 | Bank fence with all MSHRs busy, 20-cycle L2 | 3,000 cycles | not measured, bank fencing not built | none |
 | Line coverage of the RTL, unit and top-level tests | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
@@ -253,10 +260,38 @@ listed under `KNOWN_FAILURES` in their test module.
   in the MSHRs' READ selection, and the READs of other lines wait behind it.
 - Bank fencing is not built, and the bank configuration register has no
   address.
-- Variant B is linted and elaborated, but its replicated pairs are not built
-  and its top-level tests do not pass, so CI runs the top-level tests on
-  variant A only (`CSL_VARIANTS="a b"` adds variant B). Its pair prediction
-  names bank {pair, 0}, which the four-bank map then reroutes.
+- CI runs the top-level tests on variant A only, to keep to its time
+  budget, so use case 4 (both variants pass the same suite) is not checked
+  by CI. `CSL_VARIANTS="a b"` adds variant B, and the pair tests in
+  `dv/tb/pair_tests.py` run in variant B only.
+- `fill_error` fails in variant B: load #205 commits without the load
+  access fault that the reference model expects for its error line. Its
+  byte comes from store #202, three µops older, so it can take every byte
+  from STB1 and send no READ, which the interface allows without a fault,
+  while the model faults every load of an error line. That this is the
+  path taken was reasoned from the program, not traced.
+- `sustained_loads` fails in variant B with 3.516 loads a cycle (target 4),
+  because the core model picks either bank of a load's pair at random, so
+  two loads of a group can meet in one bank. With two loads a pair on the
+  four ports, `pair_sustained_loads` measures 4.000.
+- In variant B every LQ replay, split-load return and STB2 store replay uses
+  the lower bank of its pair, so the upper banks take none and replay
+  bandwidth is half that of variant A.
+- A pair-issued store that misses the DTLB replays through the lower bank
+  only, and its entry in the upper bank's STB1 is dropped. A load of the
+  upper bank that needs it is redispatched with `skip_stb1`, which costs
+  time only.
+- No unit testbench holds a pair of banks. The pair rules are checked by the
+  top-level pair tests and the pair assertions of `csl_lsu` only, and the
+  address unit's variant B testbench (`dv/unit/agu_b`) never pair-issues.
+  That testbench shares its source with `dv/unit/agu`, whose edits
+  `run_unit.sh` does not see when it decides whether to rebuild `agu_b`.
+- The exchange between the banks of a pair adds two paths that have not
+  been timed: the lower bank's victim into the upper bank's fill write, and
+  each bank's free-slot flags into its partner's slot grant.
+- The atomics unit maps its reservation with `bank_of` of the pair map,
+  which names bank 0 or 1, not the banks of a variant B pair. LR and SC are
+  not connected in this build.
 - A failed check's redispatch request reaches the port in cycle 7, one cycle
   later than the architecture's stage plan gives. Passing loads complete in
   cycle 6.
@@ -290,5 +325,5 @@ listed under `KNOWN_FAILURES` in their test module.
   refused at dispatch and variant B is not run by `make coverage`.
 - The retire-in-the-same-cycle mask of the redispatch pick adds a path from
   `commit_i.loads` through the 160-entry pick, which has not been timed.
-- `csl_dbank.sv` holds about 690 lines with its assertions and is not yet
+- `csl_dbank.sv` holds about 760 lines with its assertions and is not yet
   split.
