@@ -12,10 +12,16 @@ def modules():
     return sorted(path.stem for path in HERE.glob("*_tests.py"))
 
 
-def tests_of(module):
-    """(test, known-failure reason or None) for each test of one module."""
+def tests_of(module, variant=None):
+    """(test, known-failure reason or None) for each test of one module.
+
+    KNOWN_FAILURES applies to every variant, and KNOWN_FAILURES_A or
+    KNOWN_FAILURES_B to that variant only.
+    """
     loaded = importlib.import_module(f"dv.tb.{module}")
-    known = getattr(loaded, "KNOWN_FAILURES", {})
+    known = dict(getattr(loaded, "KNOWN_FAILURES", {}))
+    if variant:
+        known.update(getattr(loaded, f"KNOWN_FAILURES_{variant.upper()}", {}))
     return [(test, known.get(test)) for test in loaded.TESTS]
 
 
@@ -31,7 +37,7 @@ def cases(variant=None):
         (module, test, reason)
         for module in modules()
         if variant in variants_of(module)
-        for test, reason in tests_of(module)
+        for test, reason in tests_of(module, variant)
     ]
 
 

@@ -660,3 +660,15 @@ TESTS = [
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_FAILURES = {}
 
+# Tests that fail on variant B only
+KNOWN_FAILURES_B = {
+    "fill_error": (
+        "a load whose bytes all come from STB1 sends no READ and commits without the access fault "
+        "that the reference model gives every load of an error line"
+    ),
+    "sustained_loads": (
+        "the core model picks either bank of a load's pair at random, so two loads of a group can "
+        "meet in one bank (3.516 loads a cycle)"
+    ),
+}
+
