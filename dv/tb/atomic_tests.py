@@ -28,17 +28,15 @@ from .core import COMPLETED, ISSUED, PENDING, CoreConfig
 from .l2 import OP_NAMES, L2Config, RemoteStep, RemoteThread
 from .litmus_tests import (
     MODE_ADDRESS,
-    MODE_SSBD,
-    STATUS_SSBD,
     LitmusRun,
     Observer,
-    Switcher,
     decode,
     drained,
     enter_mode,
     judge,
     pattern,
 )
+from .reconfig import MODE_SSBD, STATUS_SSBD, Reconfigurer
 from .structs import L2_WRITE_ACK
 from .top_tests import STATUS, cycles, finish, make, register, run_program, start, until
 
@@ -501,7 +499,7 @@ async def lr_sc_across_mode_switch(dut):
     rng = random.Random(seed_of(name))
     warm = [MemOp(LOAD, BASE + 0xE_0000 + 0x1000 * index, 8) for index in range(24)]
     harness = watch(make(dut, seed_of(name), warm, core=CoreConfig(hold_behind_sc=True)))
-    switcher = Switcher(harness)
+    switcher = Reconfigurer(harness)
     await start(dut, harness)
     await enter_mode(harness, RVWMO)
     await until(harness, harness.core.done, 20000, "warm-up loads")
