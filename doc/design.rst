@@ -958,6 +958,18 @@ READs of the line until the AMO_RESP arrives, invalidates the line in every
 alias set of its bank through the probe path, which also searches the LQ,
 and then sends the AMO request.
 
+An AMO travels through the slices as a store whose SQ id is its store
+boundary, so a flush of a younger load with the same boundary discards it in
+the slices although its record stays. The unit marks each AMO record from its
+accepted issue until its first part reaches E3. A flush that keeps a marked
+record flags the AMO for redispatch, as a DTLB miss does, and the
+AMO asks for it once it is at the head with ``go``. Its barrier waits until
+the AMO is translated, so an AMO that is redispatched or faults leaves none.
+
+The unit watches every redispatch request that the core takes. When one
+removes the head, the head does not start again, although the core may hold
+its ``go``, and the flush that follows may remove it at any step.
+
 A flush cannot tell a fence from the µop that follows it when no LQ or STB2
 operation lies between them, because both carry the same identifiers. Such a
 fence is kept and marked. A marked fence is dropped when its ROB id is

@@ -1532,11 +1532,15 @@ completes no later than two cycles after the last older WRITE_ACK, if that
 is later. Add one cycle for each cycle in which all four
 ``complete_o.other`` slots carry stores.
 
-Two cases end in a redispatch request that names the µop itself, after
-``go``: an LR whose line was probed after it read (see Reservation), and an
-AMO whose translation missed the DTLB, because no unit replays an AMO. The
-core answers as for any redispatch, dispatches the µop again and gives it
-``go`` again.
+Three cases end in a redispatch request that names the µop itself, after
+``go``. They are an LR whose line was probed after it read (see
+Reservation), an AMO whose translation missed the DTLB, and an AMO that was
+accepted on an issue port but had not reached E3 when a flush with
+``flush_i.sq_id`` equal to its store boundary kept it. The slices cannot
+tell such an AMO from a younger store and discard it, and no unit replays an
+AMO. The core answers as for any redispatch, dispatches the µop again and
+gives it ``go`` again. Once the core has taken a request that names the µop,
+the µop neither starts nor sends an L2 request until the flush.
 
 An LR, SC or AMO that raises an exception (misaligned, translation fault)
 completes with it as soon as it is known, without waiting for ``go``, and

@@ -304,6 +304,13 @@ completions take the first ``complete_o.other`` slot that STB2 leaves free.
      - redispatch port, ahead of the LQ
      - Redispatch request for the LR or AMO at the head. The LQ's request
        stays in front when it names the same LR
+   * - ``redispatch_taken_i``, ``port_redispatch_i``
+     - top level
+     - The core takes the request on ``redispatch_o`` of the top level in
+       this cycle, from either source
+   * - ``issue_ready_i``
+     - issue ports (``issue_ready_o``)
+     - With ``issue_store_i``, an AMO is accepted on the port in this cycle
    * - ``l2_req_valid_o``, ``l2_req_ready_i``
      - L2 port (``amo_valid_i``, ``amo_ready_o``)
      - The AMO request or the WRITE of an SC. Ready means that the L2 has

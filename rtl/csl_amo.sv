@@ -30,6 +30,7 @@ module csl_amo
     output logic               [SLICES-1:0] store_complete_taken_o,
     output logic               [SLICES-1:0] e3_amo_o,
     input  logic               [SLICES-1:0] issue_store_i,
+    input  logic               [SLICES-1:0] issue_ready_i,
     input  lq_id_t             [SLICES-1:0] issue_lq_id_i,
     input  sq_id_t             [SLICES-1:0] issue_sq_id_i,
     output logic               [SLICES-1:0] issue_atomic_o,
@@ -84,10 +85,12 @@ module csl_amo
     output sq_id_t sc_done_sq_id_o,
     output logic   sc_done_success_o,
 
-    // Redispatch of an LR or AMO at the head
+    // Redispatch of an LR or AMO at the head, and every request the core takes
     output logic            redispatch_valid_o,
     input  logic            redispatch_ready_i,
     output csl_redispatch_t redispatch_o,
+    input  logic            redispatch_taken_i,
+    input  csl_redispatch_t port_redispatch_i,
 
     // Completion
     output logic               complete_valid_o,
@@ -144,6 +147,7 @@ module csl_amo
   logic start;
   logic drop_head;
   logic head_removed;
+  logic flush_owed_q;
 
   // Reservation
   logic resv_valid_q;
@@ -193,6 +197,7 @@ module csl_amo
       .store_complete_taken_o(store_complete_taken_o),
       .e3_amo_o              (e3_amo_o),
       .issue_store_i         (issue_store_i),
+      .issue_ready_i         (issue_ready_i),
       .issue_lq_id_i         (issue_lq_id_i),
       .issue_sq_id_i         (issue_sq_id_i),
       .issue_atomic_o        (issue_atomic_o),
@@ -220,16 +225,20 @@ module csl_amo
   assign probe_on_head = probe_ack_i && (probe_ack_line_i == head_line);
   assign lr_ready = head.unit_done && head.lr_read;
   assign exception_known = head.misaligned || head.fault;
+  // An AMO counts its address as known once translated, so a walk that ends in a fault leaves
+  // no barrier behind
   assign address_known = is_fence_op(
       head.op
-  ) || ((head.op == MEM_AMO) ? head.va_seen : head.unit_done);
+  ) || ((head.op == MEM_AMO) ? head.translated : head.unit_done);
   assign sc_success = resv_valid_q && (resv_line_q == head_line) && !probe_on_head;
   assign operand = XLEN'(head.data >> {head.pa[2:0], 3'b000});
   assign old_line = amo_rsp_i.data >> {head.pa[LINE_OFFSET_W-1:0], 3'b000};
 
-  // Start the head once go names it, and drop a kept fence that go passes over
+  // Start the head once go names it, and drop a kept fence that go passes over. A head that
+  // the core owes a flush to stays idle, even while the core holds its go.
   assign start = (state_q == EXEC_IDLE) && go_pending_q && head_valid && head.live &&
-      !head.exc_sent && !exception_known && (head.rob_id == go_rob_q) && !flush_valid_i;
+      !head.exc_sent && !exception_known && (head.rob_id == go_rob_q) && !flush_valid_i &&
+      !flush_owed_q;
   assign drop_head = (state_q == EXEC_IDLE) && head_valid && !flush_valid_i &&
       (!head.live || (head.uncertain && go_pending_q && (head.rob_id != go_rob_q)));
 
@@ -251,12 +260,15 @@ module csl_amo
           unique case (head.op)
             MEM_LR:  state_d = head.rl ? EXEC_BARRIER : EXEC_LR;
             MEM_SC:  state_d = head.rl ? EXEC_BARRIER : EXEC_ACKS;
+            MEM_AMO: state_d = head.reissue ? EXEC_REDISPATCH : EXEC_BARRIER;
             default: state_d = EXEC_BARRIER;
           endcase
         end
       end
       EXEC_BARRIER: begin
-        if (barrier_valid_o && barrier_ready_i) begin
+        if ((head.op == MEM_AMO) && head.reissue) begin
+          state_d = EXEC_REDISPATCH;
+        end else if (barrier_valid_o && barrier_ready_i) begin
           state_d = (is_fence_op(head.op) && !write_then_read) ? EXEC_DONE : EXEC_ACKS;
         end
       end
@@ -380,6 +392,19 @@ module csl_amo
       end else if (write_ack_i) begin
         sc_ack_pending_q <= 1'b0;
       end
+    end
+  end
+
+  // Note a redispatch request that removes the head, which the core answers with a flush
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_owed_q <= 1'b0;
+    end else if (flush_valid_i) begin
+      flush_owed_q <= 1'b0;
+    end else if (redispatch_taken_i && head_valid && removed_by(
+            head, port_redispatch_i.lq_id, port_redispatch_i.sq_id
+        )) begin
+      flush_owed_q <= 1'b1;
     end
   end
 
@@ -514,9 +539,15 @@ module csl_amo
   assert property (@(posedge clk_i) disable iff (reset_active)
     (state_q == EXEC_WRITE) |-> !sc_ack_pending_q);
 
+  // The core flushes a started head only to answer a redispatch request that removes it
   a_no_head_flush_after_go :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    head_removed |-> (state_q == EXEC_IDLE) || (state_q == EXEC_REDISPATCH) || head.exc_sent);
+    head_removed |-> (state_q == EXEC_IDLE) || (state_q == EXEC_REDISPATCH) || head.exc_sent ||
+      flush_owed_q);
+
+  a_no_request_when_flush_owed :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    flush_owed_q |-> !l2_req_valid_o && !inval_valid_o && !sc_done_valid_o);
 
   a_inval_done_expected :
   assert property (@(posedge clk_i) disable iff (reset_active)

@@ -31,6 +31,7 @@ package csl_amo_pkg;
     pa_t                           pa;
     logic [GRANULE_BYTES-1:0][7:0] data;
     logic [GRANULE_BYTES-1:0]      mask;
+    logic                          issued;
     logic                          walk_wait;
     walk_id_t                      walk_id;
     logic                          reissue;
@@ -50,6 +51,18 @@ package csl_amo_pkg;
 
   function automatic logic is_fence_op(mem_op_e op);
     return (op == MEM_FENCE) || (op == MEM_FENCE_TSO);
+  endfunction
+
+  // Whether a flush or redispatch to these identifiers removes the record. A fence whose two
+  // boundaries equal them is kept, since it may be older than the first removed µop.
+  function automatic logic removed_by(amo_record_t rec, lq_id_t lq_id, sq_id_t sq_id);
+    logic removed;
+    unique case (rec.op)
+      MEM_LR, MEM_AMO: removed = !lq_entry_older(rec.lq_id, lq_id);
+      MEM_SC: removed = !sq_entry_older(rec.sq_id, sq_id);
+      default: removed = lq_older(lq_id, rec.lq_id) || sq_older(sq_id, rec.sq_id);
+    endcase
+    return removed;
   endfunction
 
   // Sign-extend the low bytes of a word or doubleword

@@ -30,6 +30,7 @@ module csl_amo_queue
 
     // Issued stores that are an SC or AMO
     input  logic   [SLICES-1:0] issue_store_i,
+    input  logic   [SLICES-1:0] issue_ready_i,
     input  lq_id_t [SLICES-1:0] issue_lq_id_i,
     input  sq_id_t [SLICES-1:0] issue_sq_id_i,
     output logic   [SLICES-1:0] issue_atomic_o,
@@ -77,6 +78,8 @@ module csl_amo_queue
   logic [Entries-1:0] removed;
   logic [Entries-1:0] exc_ready;
   logic [Entries-1:0] holds_order;
+  logic [Entries-1:0] issuing;
+  logic [Entries-1:0] address_seen;
   amo_idx_t exc_index;
   logic exc_found;
   amo_ptr_t kept;
@@ -107,18 +110,11 @@ module csl_amo_queue
     end
   end
 
-  // Decide which entries a flush removes. A fence whose two boundaries equal the flush
-  // identifiers is kept, since it may be older than the first removed µop.
+  // Decide which entries a flush removes
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      unique case (record_q[e].op)
-        MEM_LR, MEM_AMO: removed[e] = !lq_entry_older(record_q[e].lq_id, flush_i.lq_id);
-        MEM_SC: removed[e] = !sq_entry_older(record_q[e].sq_id, flush_i.sq_id);
-        default:
-        removed[e] = lq_older(flush_i.lq_id, record_q[e].lq_id) ||
-            sq_older(flush_i.sq_id, record_q[e].sq_id);
-      endcase
-      removed[e] = flush_valid_i && in_queue[e] && removed[e];
+      removed[e] = flush_valid_i && in_queue[e] &&
+          removed_by(record_q[e], flush_i.lq_id, flush_i.sq_id);
     end
   end
 
@@ -129,12 +125,31 @@ module csl_amo_queue
     end
   end
 
+  // Note AMOs accepted on an issue port
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      issuing[e] = 1'b0;
+      for (int k = 0; k < SLICES; k++) begin
+        if (in_queue[e] && record_q[e].live && (record_q[e].op == MEM_AMO) && issue_store_i[k] &&
+            issue_ready_i[k] && (issue_lq_id_i[k] == record_q[e].lq_id) &&
+            (issue_sq_id_i[k] == record_q[e].sq_id)) begin
+          issuing[e] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Update the records
   always_comb begin
     record_d = record_q;
+    address_seen = '0;
 
     for (int e = 0; e < Entries; e++) begin
       automatic amo_record_t rec = record_q[e];
+
+      if (issuing[e]) begin
+        record_d[e].issued = 1'b1;
+      end
 
       for (int b = 0; b < SLICES; b++) begin
         automatic csl_e3_t e3 = e3_i[b];
@@ -152,6 +167,8 @@ module csl_amo_queue
         // Capture the address of a part
         if (in_queue[e] && rec.live && (hit_lr || hit_store)) begin
           if (first_part) begin
+            address_seen[e] = 1'b1;
+            record_d[e].issued = 1'b0;
             record_d[e].va_seen = 1'b1;
             record_d[e].va = e3.uop.va;
             record_d[e].misaligned = e3.uop.split || misaligned_at(e3.uop.va[2:0], rec.size);
@@ -234,6 +251,18 @@ module csl_amo_queue
               rec.op
           ) && (rec.lq_id == flush_i.lq_id) && (rec.sq_id == flush_i.sq_id)) begin
         record_d[e].uncertain = 1'b1;
+      end
+
+      // The slices discard an issued AMO on a flush whose store identifier equals its store
+      // boundary, because they take it for a store. The record stays when the AMO is older
+      // than the flush, so the AMO has to be dispatched again.
+      if (flush_valid_i && in_queue[e] && !removed[e] && (rec.op == MEM_AMO) &&
+          (rec.issued || issuing[e]) && !address_seen[e] &&
+          !sq_entry_older(
+              rec.sq_id, flush_i.sq_id
+          )) begin
+        record_d[e].issued  = 1'b0;
+        record_d[e].reissue = 1'b1;
       end
 
       if (removed[e]) begin

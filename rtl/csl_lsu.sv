@@ -229,6 +229,7 @@ module csl_lsu
   logic lq_ev_redispatch;
   logic amo_redispatch_first;
   logic amo_redispatch_ready;
+  logic redispatch_taken;
 
   // Control
   logic tso_mode;
@@ -586,6 +587,7 @@ module csl_lsu
   assign amo_redispatch_ready = redispatch_ready_i && amo_redispatch_valid &&
       (redispatch_o.lq_id == amo_redispatch.lq_id);
   assign ev_redispatch = lq_ev_redispatch || (amo_redispatch_first && redispatch_ready_i);
+  assign redispatch_taken = redispatch_valid_o && redispatch_ready_i;
 
   // Miss handling
   csl_mshr #(
@@ -728,6 +730,7 @@ module csl_lsu
       .store_complete_taken_o(stb2_complete_taken),
       .e3_amo_o              (amo_e3_claim),
       .issue_store_i         (issue_store),
+      .issue_ready_i         (issue_ready_o),
       .issue_lq_id_i         (issue_lq_id),
       .issue_sq_id_i         (issue_sq_id),
       .issue_atomic_o        (issue_atomic),
@@ -770,6 +773,8 @@ module csl_lsu
       .redispatch_valid_o    (amo_redispatch_valid),
       .redispatch_ready_i    (amo_redispatch_ready),
       .redispatch_o          (amo_redispatch),
+      .redispatch_taken_i    (redispatch_taken),
+      .port_redispatch_i     (redispatch_o),
       .complete_valid_o      (amo_complete_valid),
       .complete_ready_i      (amo_complete_ready),
       .complete_o            (amo_complete),

@@ -135,6 +135,10 @@ module tb_csl_amo;
   logic complete_ready;
   csl_complete_slot_t complete;
 
+  // The issue ports carry identifiers only, never an accepted µop that goes on to E3, so no
+  // issued AMO is lost to a flush here
+  localparam logic [Slices-1:0] IssueReady = '0;
+
   csl_amo #(
       .Cfg(Cfg)
   ) dut (
@@ -156,6 +160,7 @@ module tb_csl_amo;
       .store_complete_taken_o(store_complete_taken),
       .e3_amo_o              (e3_amo),
       .issue_store_i         (issue_store),
+      .issue_ready_i         (IssueReady),
       .issue_lq_id_i         (issue_lq_id),
       .issue_sq_id_i         (issue_sq_id),
       .issue_atomic_o        (issue_atomic),
@@ -198,6 +203,8 @@ module tb_csl_amo;
       .redispatch_valid_o    (redispatch_valid),
       .redispatch_ready_i    (redispatch_ready),
       .redispatch_o          (redispatch),
+      .redispatch_taken_i    (redispatch_valid && redispatch_ready),
+      .port_redispatch_i     (redispatch),
       .complete_valid_o      (complete_valid),
       .complete_ready_i      (complete_ready),
       .complete_o            (complete),
