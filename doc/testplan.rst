@@ -724,9 +724,9 @@ the retry that the program would then take.
    * - lr_sc_pairs
      - 160 LR/SC pairs, some broken by an LR of another line or an earlier
        SC, some with a store to the line in between, each followed by a load
-     - Fails (known issue). Values and memory match, but an assertion of
-       the atomics unit fires when the core flushes an LR after its ``go``
-       to answer a redispatch that names it
+     - Passes (``CSL_SEED`` unset and 1 to 3). The run without
+       ``CSL_SEED`` flushes two LRs after their ``go`` to answer redispatch
+       requests for failed checks
    * - sc_failure_no_write
      - 150 rounds of an SC without an LR, after an LR of another line, after
        a successful SC, after a later LR, and a successful SC. No WRITE may
@@ -778,9 +778,7 @@ the retry that the program would then take.
    * - amo_litmus_early_rvwmo
      - The stream of amo_litmus_rvwmo, with the other threads started up to
        300 cycles after the instance's first op is dispatched
-     - Fails (known issue): an AMO dispatched again after a redispatch
-       flush keeps its ``go`` at the head for 4,000 cycles and never sends
-       its request
+     - Passes (seeds 1 to 3)
    * - amo_after_squash_flush
      - 40 rounds of an AMO and a younger load of another line that has its
        data before the AMO's ``go``. Another agent then writes that line, so

@@ -61,13 +61,7 @@ TESTS = [
     "amo_litmus_early_rvwmo",
 ]
 
-KNOWN_FAILURES = {
-    "lr_sc_pairs": "the atomics unit asserts that the µop at the head is never flushed after its go, but the core "
-    "may flush an LR there to answer a redispatch that names it (Interface, Commit), and the LSU asks for one when "
-    "the LR fails its STB2 check",
-    "amo_litmus_early_rvwmo": "an AMO dispatched again after a redispatch flush keeps its go at the head and never "
-    "sends its request, so the watchdog fires",
-}
+KNOWN_FAILURES = {}
 
 
 def seed_of(name):
