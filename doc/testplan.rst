@@ -778,7 +778,7 @@ the retry that the program would then take.
    * - amo_litmus_early_rvwmo
      - The stream of amo_litmus_rvwmo, with the other threads started up to
        300 cycles after the instance's first op is dispatched
-     - Passes (seeds 1 to 3)
+     - Passes (``CSL_SEED`` 1 to 3)
    * - amo_after_squash_flush
      - 40 rounds of an AMO and a younger load of another line that has its
        data before the AMO's ``go``. Another agent then writes that line, so
@@ -786,6 +786,14 @@ the retry that the program would then take.
        has its ``go`` after the write. The AMO and the load must return the
        model's values
      - Passes (40 of 40 loads squashed)
+   * - amo_in_flight_flush
+     - 48 rounds of an AMO followed by a wrong-path load that the core
+       flushes 2 to 4 cycles after dispatch, so the flush carries the AMO's
+       store boundary while the AMO is in the slices. The pages are warmed
+       first, so no AMO misses the DTLB. Every AMO must return the model's
+       value, and at least one must be redispatched
+     - Passes (``CSL_SEED`` 1 to 3, with 1 or 2 AMOs redispatched a run).
+       An AMO that is discarded and not redispatched hangs the test
    * - store_load_race
      - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,

@@ -59,6 +59,7 @@ TESTS = [
     "ssbd_latency",
     "amo_after_squash_flush",
     "amo_litmus_early_rvwmo",
+    "amo_in_flight_flush",
 ]
 
 KNOWN_FAILURES = {}
@@ -414,6 +415,41 @@ async def amo_after_squash_flush(dut):
     await run_atomics(dut, harness, name)
     hits = sum(1 for amo, (younger, _) in rounds.items() if squashed[younger])
     harness.log.info("%s: %d remote writes before an AMO's go, %d younger loads squashed", name, len(writes), hits)
+
+
+@cocotb.test()
+async def amo_in_flight_flush(dut):
+    """A wrong-path load right behind an AMO is flushed while the AMO is still in the slices.
+
+    The flush carries the AMO's store boundary, so the slices discard the AMO
+    although it stays. The AMO must be redispatched from the head and still
+    return the model's old value.
+    """
+    name = "amo_in_flight_flush"
+    rng = random.Random(seed_of(name))
+    rounds = 48
+    pages = [BASE + 0x3_0000 + 0x1000 * page for page in range(rounds * 0x200 // 0x1000)]
+    program = [MemOp(LOAD, page, 8) for page in pages]
+    stream = streams.plain_stream(program)
+    amos = set()
+    for index in range(rounds):
+        line = BASE + 0x3_0000 + 0x200 * index
+        amos.add(len(program))
+        program.append(word_op(rng, AMO, line + 8 * rng.randrange(8), 8, amo_op=rng.choice((AMO_ADD, AMO_SWAP))))
+        stream.append((program[-1], len(program) - 1, None))
+        stream.append((MemOp(LOAD, line + 0x100 + 8 * rng.randrange(8), 8), None, index))
+        program.append(MemOp(LOAD, line + 8 * rng.randrange(8), 8))
+        stream.append((program[-1], len(program) - 1, None))
+    config = CoreConfig(issue_rate=1.0, wrong_path_flush_delay=(2, 4))
+    harness = watch(make(dut, seed_of(name), program, stream, core=config))
+    redispatched = collections.Counter()
+    harness.core.listeners.append(
+        lambda event, uop, detail: redispatched.update([uop.seq]) if event == "redispatch" and uop.seq in amos else None
+    )
+    await run_atomics(dut, harness, name)
+    hits = sum(redispatched.values())
+    harness.log.info("%s: %d of %d AMOs redispatched after a flush behind them", name, len(redispatched), rounds)
+    assert hits > 0, "no AMO was in the slices when the wrong-path load behind it was flushed"
 
 
 # Reservation rules at the top level
