@@ -49,7 +49,7 @@ row whose feature is not in this release says so.
        load while an older FENCE, AMO or acquire is incomplete.
      - SB litmus test with fences in both modes, with drain backpressure and
        delayed write acknowledgements (``test_litmus``)
-     - run: ``sb_fences_rvwmo`` and ``sb_fences_tso`` in ``dv/tb`` pass (160 instances each, random L2 latency and backpressure), and the drain tasks of ``make formal`` hold the pair order across a barrier for 8 cycles. Delayed write acknowledgements are not injected separately
+     - run: ``sb_fences_rvwmo`` and ``sb_fences_tso`` in ``dv/tb`` pass (160 instances each, random L2 latency and backpressure), and the drain tasks of ``make formal`` hold the pair order across a barrier for 8 cycles. ``sb_fences_delayed_acks_rvwmo`` and ``sb_fences_delayed_acks_tso`` in ``dv/tb/atomic_tests.py`` add held WRITE_ACKs and drain backpressure, and every fence completes after every older acknowledgement
    * - 3
      - ``sw flag=0; sw data=1; fence w,w; sw flag=1`` with the L2 stalled.
        The last store merges into the older unsent entry of flag, which is
@@ -92,7 +92,9 @@ row whose feature is not in this release says so.
        a load of the AMO's word
      - run: ``amo_younger_loads`` passes. The AMO is sent after the FILL of
        the outstanding READ, and the next READ of the line follows its
-       AMO_RESP. The acceptance test on the stream core is not written
+       AMO_RESP. ``amo_after_miss`` in ``dv/tb/atomic_tests.py`` passes on
+       the stream core, with 60 of 60 AMOs given their go while a READ of
+       their line was outstanding
    * - 6
      - The LSU is reset alone while MSHR 0 has a READ outstanding and a probe
        is unacknowledged. After reset MSHR 0 is reused for another line and
@@ -209,8 +211,11 @@ row whose feature is not in this release says so.
      - High
      - Each LQ entry records the mode at dispatch, and the stricter of it and
        the current mode applies until the load retires.
-     - ``test_mode_switch``: probe during a switch with loads in flight
-     - built: ``csl_lq_snoop`` records the mode at dispatch. ``tso_switch_invalidation`` in ``dv/tb`` is the test, and it does not yet run to its first switch (known issue)
+     - ``rvwmo_switch_keeps_tso`` and ``tso_switch_invalidation`` in
+       ``dv/tb/litmus_tests.py``: probes of performed loads while a switch
+       is pending, with older loads held
+     - run: both pass. In every round the probe squashed the younger
+       performed load while the switch was pending
    * - 16
      - A walk is outstanding when an SFENCE.VMA is accepted. Its response,
        read from the old page table, is installed after the SFENCE.VMA and
@@ -232,7 +237,8 @@ row whose feature is not in this release says so.
        squashes younger performed loads of the line. A successful SC does
        the same.
      - ``amo_younger_loads`` and ``amo_each_op`` in
-       ``dv/tb/amo_smoke_tests.py``: loads of an AMO's word issued before
-       the AMO
-     - run: both pass, and the younger loads that performed before the AMO
-       are squashed by its invalidation and return the value after it
+       ``dv/tb/amo_smoke_tests.py`` and ``amo_younger_load_first`` in
+       ``dv/tb/atomic_tests.py``: loads of an AMO's word issued before the
+       AMO
+     - run: all three pass, and the younger loads that performed before the
+       AMO are squashed by its invalidation and return the value after it
