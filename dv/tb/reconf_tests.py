@@ -25,10 +25,7 @@ FENCE_TESTS = [
 ]
 TESTS = FENCE_TESTS + ["switch_while_pending"]
 
-KNOWN_FAILURES = {
-    "fence_under_traffic": "the probe handshake assertion a_probe_stable in csl_l2_port fires in the last cycle of "
-    "a fence to the two-bank map while probes arrive",
-}
+KNOWN_FAILURES = {}
 
 
 def reads_in_flight(harness):
