@@ -1,7 +1,8 @@
-// STB2 stimulus, reference model and checks
+// STB2 stimulus and scoreboard
 
 module tb_stb2_env
   import csl_pkg::*;
+  import tb_stb2_model_pkg::*;
   import tb_stb2_pkg::*;
 #(
     parameter csl_cfg_t Cfg = CslCfgA,
@@ -14,13 +15,12 @@ module tb_stb2_env
 );
 
   localparam int Depth = int'(Cfg.stb2_entries);
-  localparam int Banks = SLICES;
-  localparam int CompleteBound = 64;
-  localparam int ReplayBound = 600;
+  localparam int Banks = int'(Cfg.banks);
 
   // Device under test
 
   logic rst_n;
+  logic dispatch_offer;
   logic dispatch_valid;
   csl_dispatch_t dispatch;
   logic dispatch_ready;
@@ -50,6 +50,9 @@ module tb_stb2_env
   logic empty;
   logic flush_valid;
   csl_flush_t flush;
+
+  // The top level passes a group on only when every unit takes it
+  assign dispatch_valid = dispatch_offer && dispatch_ready;
 
   csl_stb2 #(
       .Cfg(Cfg)
@@ -87,30 +90,30 @@ module tb_stb2_env
       .flush_i           (flush)
   );
 
-  // Model state
+  // Reference model and stimulus state
+
+  stb2_model model;
 
   tb_store stores[int];
-  tb_left_t left_parts[$];
-  int head_seq;
   int commit_seq;
   int tail_seq;
   int now;
-  int reset_cycle;
   bit walk_active[4];
+  int rob_counter;
+  int lq_cursor;
+  int n_resets;
 
-  // Releases expected in the next cycle
-  bit expect_release_valid[SLICES];
-  bit expect_release[SLICES];
+  // Group held on the dispatch port until it is taken
+  bit group_pending;
+  csl_dispatch_t group;
 
-  // Check results expected three cycles after E3
+  // Replays granted by the banks, back in E3 two cycles later
   typedef struct {
-    int     due;
-    lq_id_t lq_id;
-    bit     pass;
-    bit     wait_store;
-    int     wait_seq;
-  } tb_check_t;
-  tb_check_t expect_checks[SLICES][$];
+    int due;
+    int bank;
+    csl_uop_t uop;
+  } tb_return_t;
+  tb_return_t returns[$];
 
   // Knobs of the current phase
   int p_dispatch;
@@ -127,87 +130,62 @@ module tb_stb2_env
   int p_replay_ready;
   int p_flush;
   int p_near;
+  int p_forward;
   int p_ssbd_toggle;
-
-  // Activity counters
-  int n_dispatched;
-  int n_committed;
-  int n_left;
-  int n_checks;
-  int n_fails;
-  int n_stb1_pass;
-  int n_skip_waits;
-  int n_ssbd_holds;
-  int n_released;
-  int n_modelled;
-  int n_checks_ssbd;
-  int n_released_ssbd;
-  int n_waits;
-  int n_window_waits;
-  int n_replays;
-  int n_flushes;
-  int n_faults;
-  int n_splits;
-  int n_same_cycle_walks;
-  int n_wraps;
-  int n_full;
-  int n_pending_completes;
-  int n_resets;
 
   function automatic bit chance(int percent);
     return $urandom_range(99, 0) < percent;
   endfunction
 
-  function automatic sq_id_t id_of(int seq);
-    sq_id_t id;
-    id[SQ_IDX_W-1:0] = SQ_IDX_W'(seq % Depth);
-    id[SQ_ID_W-1] = ((seq / Depth) % 2) != 0;
-    return id;
-  endfunction
-
   function automatic int bank_of_va(va_t va);
-    return (Cfg.banks == 4) ? int'(va[7:6]) : int'(va[6]);
+    return (Banks == 4) ? int'(va[7:6]) : int'(va[6]);
   endfunction
 
-  function automatic logic [ALIAS_W-1:0] alias_of_va(va_t va);
-    return (Cfg.banks == 4) ? va[13:12] : {1'b0, va[12]};
-  endfunction
-
+  // The four alias pages of a VA share one physical page, and some frames have PA bit 55 set
   function automatic pa_t pa_of(va_t va);
     logic [PPN_W-1:0] frame;
-    frame = PPN_W'(va[47:12] * 36'h0_9E37_79B1 + 36'h0_0012_3457);
+    frame = PPN_W'(va[47:14] * 36'h0_9E37_79B1 + 36'h0_0012_3457);
+    frame = {frame[PPN_W-1:2], 2'b00};
     return {frame, va[11:0]};
   endfunction
 
-  function automatic bit lq_is_older(lq_id_t a, lq_id_t b);
-    if (a[LQ_ID_W-1] == b[LQ_ID_W-1]) return a[LQ_IDX_W-1:0] < b[LQ_IDX_W-1:0];
-    return a[LQ_IDX_W-1:0] > b[LQ_IDX_W-1:0];
+  // LQ ids come from a window behind a slowly moving cursor, so the ids of
+  // loads in flight and of a flush are always less than the LQ depth apart
+  function automatic lq_id_t lq_id_at(int position);
+    lq_id_t id;
+    int entries;
+    entries = int'(Cfg.lq_entries);
+    id[LQ_IDX_W-1:0] = LQ_IDX_W'(position % entries);
+    id[LQ_ID_W-1] = ((position / entries) % 2) != 0;
+    return id;
   endfunction
 
   function automatic lq_id_t random_lq_id();
-    lq_id_t id;
-    id[LQ_IDX_W-1:0] = LQ_IDX_W'($urandom_range(int'(Cfg.lq_entries) - 1, 0));
-    id[LQ_ID_W-1] = 1'($urandom_range(1, 0));
-    return id;
+    return lq_id_at(lq_cursor - $urandom_range(int'(Cfg.lq_entries) / 2 - 1, 0));
+  endfunction
+
+  function automatic lq_id_t flush_lq_id();
+    return lq_id_at(lq_cursor + 1 - $urandom_range(int'(Cfg.lq_entries) / 2 - 2, 0));
   endfunction
 
   function automatic va_t random_va();
     va_t base;
     base = 64'h0000_0010_0000_0000;
+    if (chance(5)) base = 64'h0000_7E00_0000_0000;
     if (chance(70)) return base + va_t'($urandom_range(511, 0));
     return base + va_t'($urandom_range(16383, 0));
   endfunction
 
-  function automatic int find_seq(sq_id_t id);
-    foreach (stores[seq]) begin
-      if (id_of(seq) == id) return seq;
+  function automatic logic [GRANULE_BYTES-1:0] random_mask();
+    int bytes;
+    int low;
+    bytes = 1 << $urandom_range(3, 0);
+    low   = $urandom_range(GRANULE_BYTES - bytes, 0);
+    if (chance(30)) begin
+      low   = $urandom_range(GRANULE_BYTES - 1, 0);
+      bytes = $urandom_range(GRANULE_BYTES - low, 1);
     end
-    return -1;
-  endfunction
-
-  function automatic void fail(string message);
-    $display("[%0t] %s: cycle %0d: MISMATCH: %s", $time, Name, now, message);
-    $fatal(1, "%s: %s", Name, message);
+    return 8'(((1 << bytes) - 1) << low);
   endfunction
 
   // Give a new store its address, data and parts
@@ -232,23 +210,39 @@ module tb_stb2_env
     end
   endfunction
 
-  function automatic void model_reset();
-    stores.delete();
-    left_parts.delete();
-    head_seq   = 0;
-    commit_seq = 0;
-    tail_seq   = 0;
-    for (int walk = 0; walk < 4; walk++) walk_active[walk] = 1'b0;
-    for (int slot = 0; slot < SLICES; slot++) begin
-      expect_release_valid[slot] = 1'b0;
-      expect_checks[slot].delete();
+  function automatic rob_id_t free_rob_id();
+    bit used;
+    rob_id_t rob;
+    do begin
+      rob = rob_id_t'(rob_counter * 5 + 17);
+      rob_counter++;
+      used = 1'b0;
+      foreach (stores[seq]) if (stores[seq].rob_id == rob) used = 1'b1;
+    end while (used);
+    return rob;
+  endfunction
+
+  // Sequence number of a store id that the stimulus holds
+  function automatic int find_seq(sq_id_t id);
+    for (int seq = tail_seq; seq >= tail_seq - 2 * Depth + 1; seq--) begin
+      if (model.id_of(seq) == id) return seq;
     end
+    return -1;
+  endfunction
+
+  function automatic void stimulus_reset();
+    stores.delete();
+    returns.delete();
+    commit_seq = 0;
+    tail_seq = 0;
+    group_pending = 1'b0;
+    for (int walk = 0; walk < 4; walk++) walk_active[walk] = 1'b0;
   endfunction
 
   // Input drivers
 
   function automatic void idle_inputs();
-    dispatch_valid = 1'b0;
+    dispatch_offer = 1'b0;
     dispatch = '0;
     e3 = '0;
     replay_ready = '0;
@@ -263,39 +257,39 @@ module tb_stb2_env
     flush = '0;
   endfunction
 
-  // Switch speculative store bypass now and then
-  function automatic void random_ssbd();
-    if (chance(p_ssbd_toggle)) ssbd = !ssbd;
-  endfunction
-
-  // Put one part of a store into E3 with the given translation outcome
+  // Place one part of a store in E3: outcome 0 hit, 1 miss, 2 fault, 3 non-canonical
   function automatic void put_store(int slot, tb_store store, int part, int outcome, int walk,
                                     logic [CAUSE_W-1:0] cause);
+    e3[slot] = '0;
     e3[slot].valid = 1'b1;
     e3[slot].uop.kind = UOP_STORE;
     e3[slot].uop.size = store.size;
-    e3[slot].uop.is_unsigned = 1'b0;
     e3[slot].uop.lq_id = store.lq_id;
-    e3[slot].uop.sq_id = id_of(store.seq);
+    e3[slot].uop.sq_id = model.id_of(store.seq);
     e3[slot].uop.va = store.va[part];
     e3[slot].uop.mask = store.mask[part];
     e3[slot].uop.data = store.data[part];
     e3[slot].uop.split = store.parts == 2;
     e3[slot].uop.part = part[0];
-    e3[slot].uop.skip_stb1 = store.skip_stb1;
     e3[slot].uop.nfs = store.nfs;
-    e3[slot].uop.agu_fault = 1'b0;
+    set_translation(slot, outcome, walk, cause);
+  endfunction
+
+  function automatic void set_translation(int slot, int outcome, int walk,
+                                          logic [CAUSE_W-1:0] cause);
     e3[slot].tlb = '0;
     e3[slot].tlb.walk_id = walk_id_t'($urandom_range(3, 0));
     e3[slot].tlb.pa = pa_t'({$urandom(), $urandom()});
+    e3[slot].uop.agu_fault = 1'b0;
     case (outcome)
       0: begin
         e3[slot].tlb.hit = 1'b1;
-        e3[slot].tlb.pa  = pa_of(store.va[part]);
+        e3[slot].tlb.pa  = pa_of(e3[slot].uop.va);
       end
       1: begin
         e3[slot].tlb.miss = 1'b1;
         e3[slot].tlb.walk_id = walk_id_t'(walk);
+        walk_active[walk] = 1'b1;
       end
       default: begin
         e3[slot].tlb.fault = 1'b1;
@@ -305,44 +299,51 @@ module tb_stb2_env
     endcase
   endfunction
 
+  // Choose hit, miss or fault for a store part in E3
+  function automatic void random_outcome(int slot);
+    if (chance(p_fault)) begin
+      if (chance(20)) set_translation(slot, 3, 0, CauseStorePage);
+      else set_translation(slot, 2, 0, chance(50) ? CauseStorePage : CauseStoreAccess);
+      return;
+    end
+    if (chance(p_miss)) begin
+      set_translation(slot, 1, $urandom_range(3, 0), '0);
+      return;
+    end
+    set_translation(slot, 0, 0, '0);
+  endfunction
+
   function automatic void put_load(int slot, va_t va, logic [GRANULE_BYTES-1:0] mask, int boundary,
-                                   lq_id_t lq_id, bit translated);
+                                   lq_id_t lq_id);
+    e3[slot] = '0;
     e3[slot].valid = 1'b1;
-    e3[slot].uop = '0;
     e3[slot].uop.kind = UOP_LOAD;
     e3[slot].uop.size = SIZE_D;
     e3[slot].uop.lq_id = lq_id;
-    e3[slot].uop.sq_id = id_of(boundary);
+    e3[slot].uop.sq_id = model.id_of(boundary);
     e3[slot].uop.va = va;
     e3[slot].uop.mask = mask;
-    e3[slot].tlb = '0;
+    e3[slot].tlb.hit = 1'b1;
     e3[slot].tlb.pa = pa_of(va);
-    if (translated) begin
-      e3[slot].tlb.hit = 1'b1;
-    end else if (chance(50)) begin
-      e3[slot].tlb.miss = 1'b1;
-    end else begin
-      e3[slot].tlb.fault = 1'b1;
-      e3[slot].tlb.cause = CauseLoadPage;
-    end
-    e3[slot].hit = chance(50);
+    e3[slot].hit = 1'b1;
+  endfunction
 
-    // Take some bytes from STB1, mostly from the right store
-    e3[slot].uop.skip_stb1 = chance(25);
+  // STB1 bytes for a load, mostly from the right store
+  function automatic void random_forward(int slot, int boundary);
+    logic [PA_W-1:3] granule;
+    granule = e3[slot].tlb.pa[PA_W-1:3];
     e3[slot].fwd = '0;
-    if (!e3[slot].uop.skip_stb1 && chance(50)) begin
-      for (int byte_index = 0; byte_index < GRANULE_BYTES; byte_index++) begin
-        int youngest;
-        if (!mask[byte_index] || !chance(70)) continue;
-        youngest = youngest_covering(pa_of(va) >> 3, 8'(1 << byte_index), boundary);
-        e3[slot].fwd.stb1[byte_index] = 1'b1;
-        if (youngest >= 0 && chance(85)) begin
-          e3[slot].fwd.sq_id[byte_index] = id_of(youngest);
-        end else if (youngest > head_seq && chance(50)) begin
-          e3[slot].fwd.sq_id[byte_index] = id_of($urandom_range(youngest - 1, head_seq));
-        end else begin
-          e3[slot].fwd.sq_id[byte_index] = sq_id_t'($urandom());
-        end
+    for (int byte_index = 0; byte_index < GRANULE_BYTES; byte_index++) begin
+      int source;
+      if (!e3[slot].uop.mask[byte_index]) continue;
+      source = model.stb1_source(granule, byte_index, boundary);
+      if (source >= 0 && chance(90)) begin
+        e3[slot].fwd.stb1[byte_index]  = 1'b1;
+        e3[slot].fwd.sq_id[byte_index] = model.id_of(source);
+        if (chance(8)) e3[slot].fwd.sq_id[byte_index] = model.id_of(source - 1);
+      end else if (chance(6)) begin
+        e3[slot].fwd.stb1[byte_index]  = 1'b1;
+        e3[slot].fwd.sq_id[byte_index] = model.id_of($urandom_range(tail_seq + 2, commit_seq));
       end
     end
   endfunction
@@ -353,24 +354,39 @@ module tb_stb2_env
     int count;
     count = 0;
     for (int seq = commit_seq; seq < tail_seq && count < COMMIT_STORES; seq++) begin
-      if (!stores.exists(seq)) break;
-      if (!stores[seq].completed || stores[seq].has_fault()) break;
+      if (!stores.exists(seq) || !stores[seq].completed || stores[seq].exception) break;
       if (stores[seq].complete_cycle >= now) break;
       count++;
     end
     return count;
   endfunction
 
-  function automatic logic [GRANULE_BYTES-1:0] random_mask();
-    int bytes;
-    int low;
-    bytes = 1 << $urandom_range(3, 0);
-    low   = $urandom_range(GRANULE_BYTES - bytes, 0);
-    if (chance(30)) begin
-      low   = $urandom_range(GRANULE_BYTES - 1, 0);
-      bytes = $urandom_range(GRANULE_BYTES - low, 1);
+  function automatic void random_group();
+    group = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (slot > 0 && !group.slot[slot-1].valid) break;
+      group.slot[slot].valid = chance(85);
+      if (chance(p_store)) begin
+        group.slot[slot].op = chance(95) ? MEM_STORE : MEM_SC;
+      end else begin
+        case ($urandom_range(
+            9, 0
+        ))
+          6: group.slot[slot].op = MEM_LR;
+          7: group.slot[slot].op = MEM_AMO;
+          8: group.slot[slot].op = MEM_FENCE;
+          9: group.slot[slot].op = MEM_FENCE_TSO;
+          default: group.slot[slot].op = MEM_LOAD;
+        endcase
+      end
+      group.slot[slot].size = mem_size_e'($urandom_range(3, 0));
+      group.slot[slot].rob_id = rob_id_t'($urandom());
+      group.slot[slot].pc = {$urandom(), $urandom()};
+      if (group.slot[slot].op == MEM_STORE || group.slot[slot].op == MEM_SC) begin
+        group.slot[slot].rob_id = free_rob_id();
+      end
     end
-    return 8'(((1 << bytes) - 1) << low);
+    group_pending = group.slot[0].valid;
   endfunction
 
   function automatic void random_inputs();
@@ -381,9 +397,12 @@ module tb_stb2_env
 
     for (int slot = 0; slot < SLICES; slot++) slot_used[slot] = 1'b0;
 
-    // Readiness of the bank side
+    // Move the LQ window on now and then, never in a flush cycle
+    if (chance(20)) lq_cursor++;
+
+    // Readiness of the banks and the drain
     drain_ready = chance(p_drain_ready);
-    for (int bank = 0; bank < Banks; bank++) begin
+    for (int bank = 0; bank < SLICES; bank++) begin
       wb_ready[bank] = chance(p_wb_ready);
       replay_ready[bank] = chance(p_replay_ready);
     end
@@ -398,7 +417,7 @@ module tb_stb2_env
     if (stores.exists(
             commit_seq + commit_count
         ) && stores[commit_seq+commit_count].completed &&
-            stores[commit_seq+commit_count].has_fault() && chance(
+            stores[commit_seq+commit_count].exception && chance(
             40
         )) begin
       flush_seq = commit_seq + commit_count;
@@ -407,70 +426,44 @@ module tb_stb2_env
     end
     if (flush_seq >= 0) begin
       flush_valid = 1'b1;
-      flush.sq_id = id_of(flush_seq);
-      flush.lq_id = random_lq_id();
+      flush.sq_id = model.id_of(flush_seq);
+      flush.lq_id = flush_lq_id();
     end
 
-    // Dispatch a group of up to four operations
-    if (!flush_valid && dispatch_ready && chance(p_dispatch)) begin
-      int next;
-      next = tail_seq;
-      dispatch_valid = 1'b1;
-      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-        dispatch.slot[slot].valid = chance(85);
-        if (chance(p_store)) begin
-          dispatch.slot[slot].op = chance(95) ? MEM_STORE : MEM_SC;
-        end else begin
-          case ($urandom_range(
-              9, 0
-          ))
-            6: dispatch.slot[slot].op = MEM_LR;
-            7: dispatch.slot[slot].op = MEM_AMO;
-            8: dispatch.slot[slot].op = MEM_FENCE;
-            9: dispatch.slot[slot].op = MEM_FENCE_TSO;
-            default: dispatch.slot[slot].op = MEM_LOAD;
-          endcase
-        end
-        dispatch.slot[slot].size = mem_size_e'($urandom_range(3, 0));
-        dispatch.slot[slot].rob_id = rob_id_t'($urandom());
-        dispatch.slot[slot].pc = {$urandom(), $urandom()};
+    // Offer a group, never in a flush cycle
+    if (!group_pending && chance(p_dispatch)) random_group();
+    if (group_pending && !flush_valid) begin
+      dispatch_offer = 1'b1;
+      dispatch = group;
+    end
 
-        // Keep the ROB ids of stores in flight distinct
-        if (dispatch.slot[slot].valid &&
-            (dispatch.slot[slot].op == MEM_STORE || dispatch.slot[slot].op == MEM_SC)) begin
-          dispatch.slot[slot].rob_id = rob_id_t'((next + n_resets * 64) * 5 + 17);
-          next++;
-        end
+    // Return granted replays to E3
+    foreach (returns[index]) begin
+      if (returns[index].due == now) begin
+        int bank;
+        bank = returns[index].bank;
+        slot_used[bank] = 1'b1;
+        e3[bank] = '0;
+        e3[bank].valid = 1'b1;
+        e3[bank].uop = returns[index].uop;
+        random_outcome(bank);
       end
     end
 
-    // Return accepted replays to their bank two cycles later
-    foreach (stores[seq]) begin
-      for (int part = 0; part < stores[seq].parts; part++) begin
-        if (stores[seq].state[part] == PART_IN_PIPE && stores[seq].pipe_cycle[part] == now) begin
-          int bank;
-          bank = stores[seq].pipe_bank[part];
-          if (slot_used[bank]) fail("two replays return to one bank");
-          slot_used[bank] = 1'b1;
-          random_store_outcome(bank, stores[seq], part);
-        end
-      end
-    end
-
-    // Execute stores that have not run yet
-    foreach (stores[seq]) begin
-      if (!stores[seq].committed) seqs.push_back(seq);
-    end
+    // Execute stores that have not run yet, nfs stores on any slice
+    foreach (stores[seq]) if (!stores[seq].committed) seqs.push_back(seq);
     seqs.shuffle();
     foreach (seqs[index]) begin
       tb_store store;
       store = stores[seqs[index]];
       for (int part = 0; part < store.parts; part++) begin
-        int bank;
-        bank = bank_of_va(store.va[part]);
-        if (store.state[part] == PART_NOT_RUN && !slot_used[bank] && chance(p_execute)) begin
-          slot_used[bank] = 1'b1;
-          random_store_outcome(bank, store, part);
+        int slot;
+        slot = store.nfs ? $urandom_range(SLICES - 1, 0) : bank_of_va(store.va[part]);
+        if (!store.issued[part] && !slot_used[slot] && chance(p_execute)) begin
+          slot_used[slot] = 1'b1;
+          store.issued[part] = 1'b1;
+          put_store(slot, store, part, 0, 0, '0);
+          random_outcome(slot);
         end
       end
     end
@@ -479,25 +472,38 @@ module tb_stb2_env
     for (int attempt = 0; attempt < SLICES; attempt++) begin
       va_t va;
       logic [GRANULE_BYTES-1:0] mask;
-      int bank;
-      int low_boundary;
+      int slot;
+      int boundary;
       if (!chance(p_load)) continue;
       va   = random_va();
       mask = random_mask();
       if (chance(p_near)) near_address(va, mask);
-      bank = bank_of_va(va);
-      if (slot_used[bank]) continue;
-      slot_used[bank] = 1'b1;
-      low_boundary = commit_seq + commit_count;
-      put_load(bank, va, mask, $urandom_range(tail_seq, low_boundary), random_lq_id(), chance(92));
+      if (chance(10)) va[13:12] = 2'($urandom_range(3, 0));
+      slot = bank_of_va(va);
+      if (slot_used[slot]) continue;
+      slot_used[slot] = 1'b1;
+      boundary = $urandom_range(tail_seq, commit_seq + commit_count);
+      put_load(slot, va, mask, boundary, random_lq_id());
+      e3[slot].hit = chance(70);
+      e3[slot].uop.split = chance(8);
+      e3[slot].uop.skip_stb1 = chance(25);
+      if (!e3[slot].uop.skip_stb1 && chance(p_forward)) random_forward(slot, boundary);
+      if (chance(6)) begin
+        e3[slot].tlb.hit  = 1'b0;
+        e3[slot].tlb.miss = 1'b1;
+      end else if (chance(4)) begin
+        e3[slot].tlb.hit   = 1'b0;
+        e3[slot].tlb.fault = 1'b1;
+        e3[slot].tlb.cause = CauseLoadPage;
+      end else if (chance(2)) begin
+        e3[slot].uop.kind = UOP_RETURN;
+      end
     end
 
     // End one walk
     if (chance(p_walk_done)) begin
       int walks[$];
-      for (int walk = 0; walk < 4; walk++) begin
-        if (walk_active[walk]) walks.push_back(walk);
-      end
+      for (int walk = 0; walk < 4; walk++) if (walk_active[walk]) walks.push_back(walk);
       if (walks.size() > 0) begin
         walks.shuffle();
         walk_done_valid = 1'b1;
@@ -508,580 +514,78 @@ module tb_stb2_env
         end
       end
     end
+
+    if (chance(p_ssbd_toggle)) ssbd = !ssbd;
   endfunction
 
-  // Pick a load address that meets a store in STB2 or one that has just left
+  // Pick a load address that meets a store in flight or one that has just left
   function automatic void near_address(inout va_t va, inout logic [GRANULE_BYTES-1:0] mask);
     int keys[$];
+    tb_store store;
+    int part;
     foreach (stores[seq]) keys.push_back(seq);
     if (keys.size() == 0) return;
     keys.shuffle();
+    store = stores[keys[0]];
+    part = $urandom_range(store.parts - 1, 0);
+    va = {store.va[part][XLEN-1:3], 3'($urandom_range(7, 0))};
+    if (chance(70)) mask = store.mask[part] | random_mask();
+  endfunction
+
+  // Monitor: follow the transfers that the stimulus reacts to
+
+  function automatic void observe();
+    // Replays granted now come back two cycles later
+    for (int bank = 0; bank < SLICES; bank++) begin
+      if (replay_valid[bank] && replay_ready[bank]) begin
+        returns.push_back('{due: now + 2, bank: bank, uop: replay_uop[bank]});
+      end
+    end
+
+    // Forget the replays placed in E3 in this cycle
     begin
-      tb_store store;
-      int part;
-      store = stores[keys[0]];
-      part = $urandom_range(store.parts - 1, 0);
-      va = {store.va[part][XLEN-1:3], 3'($urandom_range(7, 0))};
-      if (chance(70)) mask = store.mask[part] | random_mask();
-    end
-  endfunction
-
-  // Choose hit, miss or fault for a store part placed in E3
-  function automatic void random_store_outcome(int slot, tb_store store, int part);
-    int walk;
-    if (chance(p_fault)) begin
-      if (chance(20)) begin
-        put_store(slot, store, part, 3, 0, CauseStorePage);
-      end else begin
-        put_store(slot, store, part, 2, 0, chance(50) ? CauseStorePage : CauseStoreAccess);
-      end
-      return;
-    end
-    if (chance(p_miss)) begin
-      int walks[$];
-      for (int index = 0; index < 4; index++) begin
-        if (walk_active[index] || chance(50)) walks.push_back(index);
-      end
-      if (walks.size() > 0) begin
-        walks.shuffle();
-        walk = walks[0];
-        walk_active[walk] = 1'b1;
-        put_store(slot, store, part, 1, walk, '0);
-        return;
-      end
-    end
-    put_store(slot, store, part, 0, 0, '0);
-  endfunction
-
-  // Checks and model update, once a cycle after the inputs settle
-
-  function automatic bit invisible(int seq, int part, int cycle);
-    tb_store store;
-    store = stores[seq];
-    if (store.state[part] != PART_DONE || store.fault[part]) return 1'b0;
-    if (store.known_cycle[part] >= cycle) return 1'b0;
-    return store.left_cycle[part] < 0;
-  endfunction
-
-  // Youngest older store covering any of the bytes that the load cannot
-  // see, in STB2 or among the stores that left in the previous cycle
-  function automatic int youngest_covering(logic [PA_W-1:3] granule, logic [GRANULE_BYTES-1:0] mask,
-                                           int boundary);
-    int youngest;
-    youngest = -1;
-    foreach (stores[seq]) begin
-      if (seq >= boundary) continue;
-      for (int part = 0; part < stores[seq].parts; part++) begin
-        if (invisible(
-                seq, part, now
-            ) && stores[seq].pa[part][PA_W-1:3] == granule &&
-                (stores[seq].mask[part] & mask) != 0 && seq > youngest) begin
-          youngest = seq;
-        end
-      end
-    end
-    foreach (left_parts[index]) begin
-      if (left_parts[index].left_cycle >= now - 1 && left_parts[index].seq < boundary &&
-          left_parts[index].granule == granule && (left_parts[index].mask & mask) != 0 &&
-          left_parts[index].seq > youngest) begin
-        youngest = left_parts[index].seq;
-      end
-    end
-    return youngest;
-  endfunction
-
-  // A store has its address once each part is translated or has left
-  function automatic bit addressed(int seq);
-    tb_store store;
-    store = stores[seq];
-    for (int part = 0; part < store.parts; part++) begin
-      if (store.left_cycle[part] >= 0 && store.left_cycle[part] < now) continue;
-      if (store.state[part] != PART_DONE || store.fault[part] || store.known_cycle[part] >= now) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit in_window(int seq);
-    foreach (left_parts[index]) begin
-      if (left_parts[index].seq == seq && left_parts[index].left_cycle >= now - 1) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Expected release and check result of a load in E3
-  function automatic void model_check(int slot);
-    logic [PA_W-1:3] granule;
-    logic [GRANULE_BYTES-1:0] mask;
-    int boundary;
-    int hold;
-    bit bytes_pass;
-    bit any_stb1;
-    bit any_unknown;
-    tb_check_t result;
-    granule = e3[slot].tlb.pa[PA_W-1:3];
-    mask = e3[slot].uop.mask;
-    boundary = -1;
-    for (int seq = head_seq; seq <= tail_seq; seq++) begin
-      if (id_of(seq) == e3[slot].uop.sq_id) boundary = seq;
-    end
-    if (boundary < 0) fail("load boundary outside the queue");
-
-    // Apply the byte rule
-    bytes_pass = 1'b1;
-    any_stb1   = 1'b0;
-    for (int byte_index = 0; byte_index < GRANULE_BYTES; byte_index++) begin
-      int youngest;
-      if (!mask[byte_index]) continue;
-      youngest = youngest_covering(granule, 8'(1 << byte_index), boundary);
-      if (e3[slot].fwd.stb1[byte_index]) begin
-        any_stb1 = 1'b1;
-        if (youngest < 0 || e3[slot].fwd.sq_id[byte_index] != id_of(youngest)) bytes_pass = 1'b0;
-      end else if (youngest >= 0) begin
-        bytes_pass = 1'b0;
-      end
+      tb_return_t waiting[$];
+      foreach (returns[index]) if (returns[index].due > now) waiting.push_back(returns[index]);
+      returns = waiting;
     end
 
-    // Find the store to wait on, under SSBD also one without an address
-    hold = youngest_covering(granule, mask, boundary);
-    any_unknown = 1'b0;
-    foreach (stores[seq]) begin
-      if (seq >= boundary) continue;
-      if (!addressed(seq)) begin
-        any_unknown = 1'b1;
-        if (ssbd && seq > hold) hold = seq;
-      end
-    end
+    // Walks that end are free again
+    if (walk_done_valid) walk_active[walk_done_id] = 1'b0;
 
-    expect_release_valid[slot] = 1'b1;
-    expect_release[slot] = ssbd ?
-        (youngest_covering(granule, mask, boundary) < 0 && !any_unknown && !any_stb1) :
-        (youngest_covering(granule, mask, boundary) < 0 || any_stb1);
-
-    result.due = now + 3;
-    result.lq_id = e3[slot].uop.lq_id;
-    result.wait_seq = hold;
-    if (e3[slot].uop.skip_stb1) begin
-      result.wait_store = hold >= 0;
-    end else if (!bytes_pass) begin
-      result.wait_store = 1'b0;
-    end else begin
-      result.wait_store = (hold >= 0) && ssbd;
-    end
-    result.pass = (e3[slot].uop.skip_stb1 || bytes_pass) && !result.wait_store;
-    if (!(flush_valid && !lq_is_older(result.lq_id, flush.lq_id))) begin
-      expect_checks[slot].push_back(result);
-    end
-
-    if (!result.pass && !result.wait_store) n_fails++;
-    if (result.pass && any_stb1) n_stb1_pass++;
-    if (result.wait_store && e3[slot].uop.skip_stb1) n_skip_waits++;
-    if (result.wait_store && ssbd && !e3[slot].uop.skip_stb1) n_ssbd_holds++;
-    n_modelled++;
-    if (ssbd) n_checks_ssbd++;
-    if (expect_release[slot] && ssbd) n_released_ssbd++;
-    if (expect_release[slot] && !ssbd) n_released++;
-    if (result.wait_store && hold >= 0 && in_window(hold)) n_window_waits++;
-  endfunction
-
-  function automatic csl_store_commit_t record_of(tb_store store, int part);
-    csl_store_commit_t record;
-    record.sq_id = id_of(store.seq);
-    record.pa = store.pa[part];
-    record.alias_bits = alias_of_va(store.va[part]);
-    record.mask = store.mask[part];
-    record.data = store.data[part];
-    record.barrier = 1'b0;
-    return record;
-  endfunction
-
-  function automatic void check_outputs();
-    // Readiness, visibility and emptiness from the state at the start of the cycle
-    if (now > reset_cycle + 1 && dispatch_ready != ((Depth - (tail_seq - head_seq)) >= 4)) begin
-      fail($sformatf("dispatch_ready %0d with %0d stores held", dispatch_ready, tail_seq - head_seq
-           ));
-    end
-    if (visible_sq_id != id_of(head_seq)) begin
-      fail($sformatf("visible_sq_id %0h, expected %0h", visible_sq_id, id_of(head_seq)));
-    end
-    if (empty != (stores.size() == 0)) fail($sformatf("empty %0d", empty));
-
-    // Identifiers given at dispatch
-    begin
-      int next;
-      next = tail_seq;
-      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-        if (dispatch.slot[slot].valid && dispatch_sq_id[slot] != id_of(next)) begin
-          fail($sformatf(
-               "dispatch slot %0d id %0h, expected %0h", slot, dispatch_sq_id[slot], id_of(next)));
-        end
-        if (dispatch.slot[slot].valid &&
-            (dispatch.slot[slot].op == MEM_STORE || dispatch.slot[slot].op == MEM_SC)) begin
-          next++;
-        end
-      end
-    end
-
-    // Releases due this cycle
-    for (int slot = 0; slot < SLICES; slot++) begin
-      if (release_valid[slot] != expect_release_valid[slot] ||
-          (expect_release_valid[slot] && release_data[slot] != expect_release[slot])) begin
-        fail($sformatf(
-             "release[%0d] valid %0d value %0d, expected valid %0d value %0d",
-             slot,
-             release_valid[slot],
-             release_data[slot],
-             expect_release_valid[slot],
-             expect_release[slot]
-             ));
-      end
-    end
-
-    // Drop the checks that a flush removes before they are due
-    if (flush_valid) begin
-      for (int slot = 0; slot < SLICES; slot++) begin
-        tb_check_t kept[$];
-        foreach (expect_checks[slot][index]) begin
-          if (expect_checks[slot][index].due <= now || lq_is_older(
-                  expect_checks[slot][index].lq_id, flush.lq_id
-              )) begin
-            kept.push_back(expect_checks[slot][index]);
-          end
-        end
-        expect_checks[slot] = kept;
-      end
-    end
-
-    // Check results due this cycle
-    for (int slot = 0; slot < SLICES; slot++) begin
-      bit due;
-      tb_check_t expected;
-      due = expect_checks[slot].size() > 0 && expect_checks[slot][0].due == now;
-      if (check_rsp_valid[slot] != due) begin
-        fail($sformatf("check_rsp_valid[%0d] %0d, expected %0d", slot, check_rsp_valid[slot], due));
-      end
-      if (due) begin
-        expected = expect_checks[slot].pop_front();
-        n_checks++;
-        if (check_rsp[slot].lq_id != expected.lq_id || check_rsp[slot].pass != expected.pass ||
-            check_rsp[slot].wait_store != expected.wait_store ||
-            (expected.wait_store && check_rsp[slot].wait_sq_id != id_of(
-                expected.wait_seq
-            ))) begin
-          fail($sformatf(
-               "check slot %0d: lq %0h pass %0d wait %0d id %0h, expected pass %0d wait %0d id %0h",
-               slot,
-               check_rsp[slot].lq_id,
-               check_rsp[slot].pass,
-               check_rsp[slot].wait_store,
-               check_rsp[slot].wait_sq_id,
-               expected.pass,
-               expected.wait_store,
-               id_of(
-                   expected.wait_seq
-               )
-               ));
-        end
-        if (expected.wait_store) n_waits++;
-      end
-    end
-
-    // Completions
+    // Completions seen by the core
     for (int slot = 0; slot < SLICES; slot++) begin
       if (complete[slot].valid) begin
-        int seq;
-        tb_store store;
-        int part;
-        seq = -1;
-        foreach (stores[key]) begin
-          if (stores[key].expect_complete && !stores[key].completed &&
-              stores[key].rob_id == complete[slot].rob_id) begin
-            seq = key;
+        foreach (stores[seq]) begin
+          if (stores[seq].rob_id == complete[slot].rob_id && !stores[seq].completed) begin
+            stores[seq].completed = 1'b1;
+            stores[seq].complete_cycle = now;
+            stores[seq].exception = complete[slot].exception;
           end
         end
-        if (seq < 0) fail($sformatf("unexpected completion of rob %0h", complete[slot].rob_id));
-        store = stores[seq];
-        part  = store.fault_part();
-        if (store.expect_exact && (now != store.due || !store.slots[slot])) begin
-          fail($sformatf(
-               "store %0d completed in cycle %0d slot %0d, expected cycle %0d slots %b",
-               seq,
-               now,
-               slot,
-               store.due,
-               store.slots
-               ));
-        end
-        if (complete[slot].exception != store.has_fault() ||
-            (store.has_fault() && complete[slot].cause != store.cause[part]) ||
-            complete[slot].tval != store.va[part]) begin
-          fail($sformatf(
-               "store %0d completion exception %0d cause %0d tval %0h",
-               seq,
-               complete[slot].exception,
-               complete[slot].cause,
-               complete[slot].tval
-               ));
-        end
-        store.completed = 1'b1;
-        store.complete_cycle = now;
-      end
-    end
-    foreach (stores[seq]) begin
-      if (stores[seq].expect_complete && !stores[seq].completed && now >= stores[seq].due +
-          (stores[seq].expect_exact ? 0 : CompleteBound)) begin
-        fail($sformatf("store %0d has not completed", seq));
-      end
-    end
-
-    // Replays offered to the banks
-    for (int bank = 0; bank < Banks; bank++) begin
-      if (replay_valid[bank]) begin
-        int seq;
-        int part;
-        tb_store store;
-        seq = find_seq(replay_uop[bank].sq_id);
-        if (seq < 0) fail($sformatf("replay of a store not held, id %0h", replay_uop[bank].sq_id));
-        store = stores[seq];
-        part  = (store.parts == 2) ? int'(replay_uop[bank].part) : 0;
-        if (store.state[part] != PART_READY) fail($sformatf("replay of store %0d not due", seq));
-        if (replay_uop[bank].kind != UOP_STORE || replay_uop[bank].va != store.va[part] ||
-            replay_uop[bank].mask != store.mask[part] ||
-            replay_uop[bank].data != store.data[part] ||
-            replay_uop[bank].split != (store.parts == 2) ||
-            replay_uop[bank].size != store.size || replay_uop[bank].lq_id != store.lq_id ||
-            replay_uop[bank].nfs != store.nfs || replay_uop[bank].skip_stb1 != store.skip_stb1 ||
-            replay_uop[bank].agu_fault || bank_of_va(
-                store.va[part]
-            ) != bank) begin
-          fail($sformatf("replay of store %0d part %0d carries wrong fields", seq, part));
-        end
-      end
-    end
-    foreach (stores[seq]) begin
-      for (int part = 0; part < stores[seq].parts; part++) begin
-        if (stores[seq].state[part] == PART_READY &&
-            now > stores[seq].ready_cycle[part] + ReplayBound) begin
-          fail($sformatf("store %0d part %0d waits too long for its replay", seq, part));
-        end
-      end
-    end
-
-    check_write_out();
-  endfunction
-
-  // Parts leave in program order into the drain and their write buffer
-  function automatic void check_write_out();
-    int seq_of_slot[COMMIT_STORES];
-    int part_of_slot[COMMIT_STORES];
-    bit go[COMMIT_STORES];
-    logic [SLICES-1:0] targets[COMMIT_STORES];
-    logic [SLICES-1:0] expect_wb;
-    int found;
-
-    found = 0;
-    for (int seq = head_seq; seq < tail_seq && found < COMMIT_STORES; seq++) begin
-      for (int part = 0; part < stores[seq].parts && found < COMMIT_STORES; part++) begin
-        if (stores[seq].left_cycle[part] < 0) begin
-          seq_of_slot[found]  = seq;
-          part_of_slot[found] = part;
-          found++;
-        end
-      end
-    end
-
-    expect_wb = '0;
-    for (int slot = 0; slot < COMMIT_STORES; slot++) begin
-      go[slot] = 1'b0;
-      targets[slot] = '0;
-      if (slot < found) begin
-        tb_store store;
-        store = stores[seq_of_slot[slot]];
-        targets[slot] = SLICES'(1) << bank_of_va(store.va[part_of_slot[slot]]);
-        go[slot] = store.committed && drain_ready &&
-            ((targets[slot] & ~wb_ready) == '0) && (slot == 0 || go[0]) &&
-            (slot == 0 || (targets[0] & targets[slot]) == '0);
-        if (drain_valid[slot] && (!store.committed || drain[slot] != record_of(
-                store, part_of_slot[slot]
-            ))) begin
-          fail($sformatf("drain slot %0d offers a wrong or uncommitted store %0d", slot, store.seq
-               ));
-        end
-        if (go[slot]) expect_wb |= targets[slot];
-      end
-      if (slot >= found && drain_valid[slot])
-        fail($sformatf("drain slot %0d offers nothing", slot));
-      if ((drain_valid[slot] && drain_ready) != go[slot]) begin
-        fail($sformatf(
-             "drain slot %0d fire %0d, expected %0d",
-             slot,
-             drain_valid[slot] && drain_ready,
-             go[slot]
-             ));
-      end
-    end
-    if ((wb_valid & wb_ready) != expect_wb) begin
-      fail($sformatf("write buffers fire %b, expected %b", wb_valid & wb_ready, expect_wb));
-    end
-    for (int slot = 0; slot < COMMIT_STORES; slot++) begin
-      if (go[slot]) begin
-        tb_store store;
-        int bank;
-        store = stores[seq_of_slot[slot]];
-        bank  = bank_of_va(store.va[part_of_slot[slot]]);
-        if (wb[bank] != record_of(store, part_of_slot[slot])) begin
-          fail($sformatf("write buffer %0d carries the wrong record for store %0d", bank, store.seq
-               ));
-        end
-        store.left_cycle[part_of_slot[slot]] = now;
-        left_parts.push_back('{seq: store.seq, left_cycle: now,
-                             granule: store.pa[part_of_slot[slot]][PA_W-1:3],
-                             mask: store.mask[part_of_slot[slot]]});
-        n_left++;
-      end
-    end
-  endfunction
-
-  // Resolve a part and note how its store completes
-  function automatic void resolve(tb_store store, int part, bit fault, logic [CAUSE_W-1:0] cause,
-                                  int slot);
-    store.state[part] = PART_DONE;
-    store.fault[part] = fault;
-    store.cause[part] = cause;
-    if (fault) n_faults++;
-    if (slot >= 0) store.resolved_slots[slot] = 1'b1;
-    else store.resolved_by_walk = 1'b1;
-  endfunction
-
-  function automatic void update_model();
-    int commit_count;
-    int keys[$];
-
-    // Replays taken by the banks
-    for (int bank = 0; bank < Banks; bank++) begin
-      if (replay_valid[bank] && replay_ready[bank]) begin
-        int seq;
-        int part;
-        seq = find_seq(replay_uop[bank].sq_id);
-        part = (stores[seq].parts == 2) ? int'(replay_uop[bank].part) : 0;
-        stores[seq].state[part] = PART_IN_PIPE;
-        stores[seq].pipe_bank[part] = bank;
-        stores[seq].pipe_cycle[part] = now + 2;
-        n_replays++;
-      end
-    end
-
-    // Stores in E3
-    foreach (stores[seq]) begin
-      stores[seq].resolved_slots   = '0;
-      stores[seq].resolved_by_walk = 1'b0;
-    end
-    for (int slot = 0; slot < SLICES; slot++) begin
-      if (e3[slot].valid && e3[slot].uop.kind == UOP_STORE) begin
-        int seq;
-        int part;
-        tb_store store;
-        seq = find_seq(e3[slot].uop.sq_id);
-        store = stores[seq];
-        part = int'(e3[slot].uop.part);
-        store.pa[part] = e3[slot].tlb.pa;
-        if (store.parts == 2) n_splits++;
-        if (e3[slot].tlb.fault) begin
-          resolve(store, part, 1'b1, e3[slot].tlb.cause, slot);
-        end else if (e3[slot].tlb.miss) begin
-          if (walk_done_valid && walk_done_id == e3[slot].tlb.walk_id) begin
-            n_same_cycle_walks++;
-            if (walk_done_fault || walk_done_access) begin
-              resolve(store, part, 1'b1, walk_done_access ? CauseStoreAccess : CauseStorePage,
-                      slot);
-            end else begin
-              store.state[part] = PART_READY;
-              store.ready_cycle[part] = now;
-            end
-          end else begin
-            store.state[part] = PART_WALK;
-            store.walk[part]  = int'(e3[slot].tlb.walk_id);
-          end
-        end else begin
-          resolve(store, part, 1'b0, '0, slot);
-          store.known_cycle[part] = now;
-        end
-      end
-    end
-
-    // Walks that end
-    if (walk_done_valid) begin
-      walk_active[walk_done_id] = 1'b0;
-      foreach (stores[seq]) begin
-        for (int part = 0; part < stores[seq].parts; part++) begin
-          if (stores[seq].state[part] == PART_WALK &&
-              stores[seq].walk[part] == int'(walk_done_id)) begin
-            if (walk_done_fault || walk_done_access) begin
-              resolve(stores[seq], part, 1'b1, walk_done_access ? CauseStoreAccess : CauseStorePage,
-                      -1);
-            end else begin
-              stores[seq].state[part] = PART_READY;
-              stores[seq].ready_cycle[part] = now;
-            end
-          end
-        end
-      end
-    end
-
-    // Expect a completion for every store resolved in this cycle
-    foreach (stores[seq]) begin
-      tb_store store;
-      store = stores[seq];
-      if (store.resolved() && !store.expect_complete &&
-          (store.resolved_slots != '0 || store.resolved_by_walk)) begin
-        store.expect_complete = 1'b1;
-        store.expect_exact = !store.resolved_by_walk;
-        store.slots = store.resolved_slots;
-        store.due = now + 3;
-        if (store.resolved_by_walk) n_pending_completes++;
       end
     end
 
     // Commits
-    commit_count = int'(commit_stores);
-    for (int step = 0; step < commit_count; step++) begin
-      if (!stores.exists(
-              commit_seq
-          ) || !stores[commit_seq].completed || stores[commit_seq].has_fault()) begin
-        fail("commit of a store that has not completed");
-      end
+    for (int count = 0; count < int'(commit_stores); count++) begin
       stores[commit_seq].committed = 1'b1;
       commit_seq++;
-      n_committed++;
     end
 
-    // Drop the stores that have fully left
-    while (stores.exists(
-        head_seq
-    ) && stores[head_seq].all_left()) begin
-      stores.delete(head_seq);
-      head_seq++;
-    end
-    while (left_parts.size() > 0 && left_parts[0].left_cycle < now - 2) begin
-      void'(left_parts.pop_front());
-    end
-
-    // Flush back to the given store
+    // Drop what the flush removes
     if (flush_valid) begin
       int flush_seq;
-      flush_seq = -1;
-      for (int seq = commit_seq; seq <= tail_seq; seq++) begin
-        if (id_of(seq) == flush.sq_id) flush_seq = seq;
+      tb_return_t kept[$];
+      flush_seq = find_seq(flush.sq_id);
+      foreach (returns[index]) begin
+        if (find_seq(returns[index].uop.sq_id) < flush_seq) kept.push_back(returns[index]);
       end
-      if (flush_seq < 0) fail("flush outside the uncommitted stores");
+      returns = kept;
       for (int seq = flush_seq; seq < tail_seq; seq++) stores.delete(seq);
       tail_seq = flush_seq;
-      n_flushes++;
     end
 
-    // Dispatch
-    if (dispatch_valid) begin
+    // Create the stores of a group that was taken
+    if (dispatch_valid && dispatch_ready) begin
       for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
         if (dispatch.slot[slot].valid &&
             (dispatch.slot[slot].op == MEM_STORE || dispatch.slot[slot].op == MEM_SC)) begin
@@ -1091,90 +595,114 @@ module tb_stb2_env
           store.size = dispatch.slot[slot].size;
           store.lq_id = random_lq_id();
           store.nfs = chance(30);
-          store.skip_stb1 = chance(10);
           shape_store(store, random_va());
           stores[tail_seq] = store;
-          if (tail_seq > 0 && id_of(tail_seq) [SQ_IDX_W-1:0] == '0) n_wraps++;
           tail_seq++;
-          n_dispatched++;
         end
       end
+      group_pending = 1'b0;
     end
-    if (Depth - (tail_seq - head_seq) < 4) n_full++;
+
+    // Forget the stores that have left
+    foreach (stores[seq]) begin
+      if (seq < model.head_seq) stores.delete(seq);
+    end
+  endfunction
+
+  function automatic stb2_ports_t sample ();
+    stb2_ports_t p;
+    p.rst_n = rst_n;
+    p.dispatch_offer = dispatch_offer;
+    p.dispatch_valid = dispatch_valid;
+    p.dispatch = dispatch;
+    p.dispatch_ready = dispatch_ready;
+    p.dispatch_sq_id = dispatch_sq_id;
+    p.e3 = e3;
+    p.ssbd = ssbd;
+    p.release_valid = release_valid;
+    p.release_data = release_data;
+    p.check_rsp_valid = check_rsp_valid;
+    p.check_rsp = check_rsp;
+    p.complete = complete;
+    p.replay_valid = replay_valid;
+    p.replay_uop = replay_uop;
+    p.replay_ready = replay_ready;
+    p.walk_done_valid = walk_done_valid;
+    p.walk_done_id = walk_done_id;
+    p.walk_done_fault = walk_done_fault;
+    p.walk_done_access = walk_done_access;
+    p.commit_stores = commit_stores;
+    p.drain_valid = drain_valid;
+    p.drain = drain;
+    p.drain_ready = drain_ready;
+    p.wb_valid = wb_valid;
+    p.wb = wb;
+    p.wb_ready = wb_ready;
+    p.visible_sq_id = visible_sq_id;
+    p.empty = empty;
+    p.flush_valid = flush_valid;
+    p.flush = flush;
+    return p;
   endfunction
 
   // Cycle engine
 
-  // The stimulus drives the inputs right after the falling edge and the
-  // monitor checks and updates the model one time step later.
+  // The stimulus drives the inputs right after the falling edge, and the
+  // monitor runs the model one time step later, before the rising edge.
   bit monitor_on;
-
-  function automatic void monitor_cycle();
-    check_outputs();
-    for (int slot = 0; slot < SLICES; slot++) expect_release_valid[slot] = 1'b0;
-    for (int slot = 0; slot < SLICES; slot++) begin
-      if (e3[slot].valid && e3[slot].uop.kind == UOP_LOAD && e3[slot].tlb.hit &&
-          !e3[slot].tlb.fault && !e3[slot].uop.agu_fault) begin
-        model_check(slot);
-      end
-    end
-    update_model();
-  endfunction
 
   always @(negedge clk_i) begin
     if (monitor_on) begin
       #1;
-      monitor_cycle();
+      model.step(sample (), now);
+      if (rst_n) observe();
     end
   end
+
+  bit reset_done;
 
   task automatic begin_cycle();
     @(negedge clk_i);
     now++;
     idle_inputs();
+    if (reset_done) begin
+      rst_n = 1'b1;
+      reset_done = 1'b0;
+    end
   endtask
 
   task automatic end_cycle();
     #2;
   endtask
 
-  // Run random cycles, or until STB2 is empty when asked
-  task automatic random_cycles(int count, bit until_empty = 1'b0);
+  task automatic idle_cycles(int count);
     for (int cycle = 0; cycle < count; cycle++) begin
-      if (until_empty && stores.size() == 0) break;
       begin_cycle();
-      random_inputs();
-      random_ssbd();
       end_cycle();
     end
   endtask
 
-  // Hold reset for a few cycles while checking that nothing is offered
+  task automatic random_cycles(int count, bit until_empty = 1'b0);
+    for (int cycle = 0; cycle < count; cycle++) begin
+      if (until_empty && model.held() == 0 && !group_pending) break;
+      begin_cycle();
+      random_inputs();
+      end_cycle();
+    end
+  endtask
+
+  // Hold reset for some cycles; the next cycle runs out of reset
   task automatic apply_reset(int cycles);
-    begin_cycle();
-    #2;
-    monitor_on = 1'b0;
-    rst_n = 1'b0;
+    stimulus_reset();
     for (int cycle = 0; cycle < cycles; cycle++) begin
-      @(negedge clk_i);
-      now++;
-      idle_inputs();
+      begin_cycle();
+      rst_n = 1'b0;
       drain_ready = 1'b1;
       wb_ready = '1;
-      #1;
-      if (dispatch_ready || |replay_valid || |check_rsp_valid || |release_valid || |drain_valid ||
-          |wb_valid) begin
-        fail("an output offers a transfer during reset");
-      end
-      for (int slot = 0; slot < SLICES; slot++) begin
-        if (complete[slot].valid) fail("completion during reset");
-      end
+      replay_ready = '1;
+      end_cycle();
     end
-    #2;
-    rst_n = 1'b1;
-    model_reset();
-    monitor_on  = 1'b1;
-    reset_cycle = now;
+    reset_done = 1'b1;
     n_resets++;
   endtask
 
@@ -1194,257 +722,11 @@ module tb_stb2_env
     p_replay_ready = 60;
     p_flush = flush_rate;
     p_near = 50;
+    p_forward = 60;
     p_ssbd_toggle = 2;
   endfunction
 
-  function automatic void report(string phase);
-    $display("%s: %s cycle %0d: dispatched %0d committed %0d left %0d held %0d", Name, phase, now,
-             n_dispatched, n_committed, n_left, tail_seq - head_seq);
-    $display("%s: %s checks %0d waits %0d (window %0d) replays %0d flushes %0d faults %0d", Name,
-             phase, n_checks, n_waits, n_window_waits, n_replays, n_flushes, n_faults);
-    $display("%s: %s fails %0d STB1 passes %0d skip waits %0d SSBD holds %0d", Name, phase,
-             n_fails, n_stb1_pass, n_skip_waits, n_ssbd_holds);
-    $display("%s: %s data released in cycle 4: %0d of %0d loads without SSBD, %0d of %0d with SSBD",
-             Name, phase, n_released, n_modelled - n_checks_ssbd, n_released_ssbd, n_checks_ssbd);
-  endfunction
-
-  // Directed sequence with literal expectations
-
-  task automatic directed_load(va_t va, logic [GRANULE_BYTES-1:0] mask, int boundary, lq_id_t lq_id,
-                               bit skip_stb1, csl_fwd_t fwd);
-    begin_cycle();
-    put_load(bank_of_va(va), va, mask, boundary, lq_id, 1'b1);
-    e3[bank_of_va(va)].uop.skip_stb1 = skip_stb1;
-    e3[bank_of_va(va)].fwd = fwd;
-    end_cycle();
-  endtask
-
-  // Look at the result that leaves C4 the given number of cycles later
-  task automatic directed_result(string what, int cycles, bit pass, bit wait_store,
-                                 sq_id_t wait_sq_id);
-    int slot;
-    slot = bank_of_va(64'h0000_0010_0000_0100);
-    for (int cycle = 1; cycle < cycles; cycle++) begin
-      begin_cycle();
-      end_cycle();
-    end
-    begin_cycle();
-    #1;
-    if (!check_rsp_valid[slot] || check_rsp[slot].pass != pass ||
-        check_rsp[slot].wait_store != wait_store ||
-        (wait_store && check_rsp[slot].wait_sq_id != wait_sq_id)) begin
-      fail($sformatf("directed check of %s", what));
-    end
-    end_cycle();
-  endtask
-
-  task automatic directed();
-    va_t base;
-    tb_store first;
-    tb_store second;
-    tb_store third;
-
-    // Right after reset a dispatch may wait one cycle for readiness
-    begin_cycle();
-    end_cycle();
-
-    // Dispatch store, load, store, store and read back the identifiers
-    begin_cycle();
-    if (!dispatch_ready) fail("not ready after reset");
-    dispatch_valid = 1'b1;
-    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      dispatch.slot[slot].valid  = 1'b1;
-      dispatch.slot[slot].rob_id = rob_id_t'(slot + 1);
-    end
-    dispatch.slot[0].op   = MEM_STORE;
-    dispatch.slot[0].size = SIZE_W;
-    dispatch.slot[1].op   = MEM_LOAD;
-    dispatch.slot[1].size = SIZE_D;
-    dispatch.slot[2].op   = MEM_STORE;
-    dispatch.slot[2].size = SIZE_D;
-    dispatch.slot[3].op   = MEM_SC;
-    dispatch.slot[3].size = SIZE_W;
-    #1;
-    if (dispatch_sq_id[0] != 8'h00 || dispatch_sq_id[1] != 8'h01 || dispatch_sq_id[2] != 8'h01 ||
-        dispatch_sq_id[3] != 8'h02) begin
-      fail("directed dispatch identifiers");
-    end
-    end_cycle();
-
-    // Place the stores: words at 0x00 and 0x04 of one granule, a double elsewhere
-    base   = 64'h0000_0010_0000_0100;
-    first  = stores[0];
-    second = stores[1];
-    third  = stores[2];
-    shape_store(first, base);
-    shape_store(second, base + 64'h40);
-    shape_store(third, base + 64'h4);
-
-    begin_cycle();
-    put_store(bank_of_va(first.va[0]), first, 0, 0, 0, '0);
-    put_store(bank_of_va(second.va[0]), second, 0, 0, 0, '0);
-    end_cycle();
-    begin_cycle();
-    put_store(bank_of_va(third.va[0]), third, 0, 0, 0, '0);
-    end_cycle();
-
-    // Check loads against the known stores
-    directed_load(base, 8'hFF, 3, 9'h010, 1'b1, '0);
-    directed_result("whole granule", 3, 1'b0, 1'b1, 8'h02);
-    directed_load(base, 8'h0F, 1, 9'h011, 1'b1, '0);
-    directed_result("behind the first store", 3, 1'b0, 1'b1, 8'h00);
-    directed_load(base, 8'hF0, 2, 9'h012, 1'b1, '0);
-    directed_result("disjoint bytes", 3, 1'b1, 1'b0, 8'h00);
-
-    // Without skip_stb1 a cache byte behind a store fails, STB1 bytes pass
-    directed_load(base, 8'h0F, 3, 9'h015, 1'b0, '0);
-    directed_result("cache bytes behind a store", 3, 1'b0, 1'b0, 8'h00);
-    begin
-      csl_fwd_t fwd;
-      fwd = '0;
-      fwd.stb1 = 8'hF0;
-      for (int byte_index = 4; byte_index < 8; byte_index++) fwd.sq_id[byte_index] = 8'h02;
-      directed_load(base, 8'hF0, 3, 9'h016, 1'b0, fwd);
-      directed_result("STB1 bytes of the youngest store", 3, 1'b1, 1'b0, 8'h00);
-      for (int byte_index = 4; byte_index < 8; byte_index++) fwd.sq_id[byte_index] = 8'h00;
-      directed_load(base, 8'hF0, 3, 9'h017, 1'b0, fwd);
-      directed_result("STB1 bytes of an older store", 3, 1'b0, 1'b0, 8'h00);
-    end
-
-    // Commit the first two, let them leave, and check the window
-    begin_cycle();
-    commit_stores = 2'd2;
-    end_cycle();
-    begin_cycle();
-    drain_ready = 1'b1;
-    wb_ready = '1;
-    #1;
-    if (drain_valid != 2'b11 || drain[0].sq_id != 8'h00 || drain[1].sq_id != 8'h01) begin
-      fail("directed write-out of two stores");
-    end
-    end_cycle();
-    begin_cycle();
-    if (visible_sq_id != 8'h02) fail("directed visible identifier");
-    put_load(bank_of_va(base), base, 8'h0F, 2, 9'h013, 1'b1);
-    e3[bank_of_va(base)].uop.skip_stb1 = 1'b1;
-    e3[bank_of_va(base)].fwd = '0;
-    end_cycle();
-    directed_load(base, 8'h0F, 2, 9'h014, 1'b1, '0);
-    directed_result("against the window", 2, 1'b0, 1'b1, 8'h00);
-    directed_result("after the window", 1, 1'b1, 1'b0, 8'h00);
-    directed_high_pa(base);
-    directed_ssbd(base);
-    $display("%s: directed sequence passed", Name);
-  endtask
-
-  // Let a store with PA bit 55 set leave and load from both halves of the PA space
-  task automatic directed_high_pa(va_t base);
-    localparam pa_t HighPa = pa_t'(1) << (PA_W - 1);
-    tb_store fourth;
-    va_t va;
-    va_t other;
-    int slot;
-
-    // Dispatch one more store
-    begin_cycle();
-    dispatch_valid = 1'b1;
-    dispatch.slot[0].valid = 1'b1;
-    dispatch.slot[0].op = MEM_STORE;
-    dispatch.slot[0].size = SIZE_W;
-    dispatch.slot[0].rob_id = rob_id_t'(5);
-    end_cycle();
-
-    // Translate it with PA bit 55 set
-    fourth = stores[3];
-    va = base + 64'hC0;
-    other = base + 64'h200;
-    slot = bank_of_va(va);
-    shape_store(fourth, va);
-    begin_cycle();
-    put_store(slot, fourth, 0, 0, 0, '0);
-    e3[slot].tlb.pa = pa_of(va) | HighPa;
-    end_cycle();
-
-    // Wait for its completion
-    for (int cycle = 0; cycle < 4; cycle++) begin
-      begin_cycle();
-      end_cycle();
-    end
-
-    // Commit the last two stores and let them leave
-    begin_cycle();
-    commit_stores = 2'd2;
-    end_cycle();
-    begin_cycle();
-    drain_ready = 1'b1;
-    wb_ready = '1;
-    end_cycle();
-    if (fourth.left_cycle[0] != now) fail("directed store with PA bit 55 did not leave");
-
-    // Load the same granule with and without PA bit 55
-    begin_cycle();
-    put_load(slot, va, 8'h0F, 4, 9'h020, 1'b1);
-    e3[slot].uop.skip_stb1 = 1'b1;
-    e3[slot].fwd = '0;
-    e3[slot].tlb.pa = pa_of(va) | HighPa;
-    put_load(bank_of_va(other), other, 8'h0F, 4, 9'h021, 1'b1);
-    e3[bank_of_va(other)].uop.skip_stb1 = 1'b1;
-    e3[bank_of_va(other)].fwd = '0;
-    e3[bank_of_va(other)].tlb.pa = pa_of(va) & ~HighPa;
-    end_cycle();
-    if (!expect_checks[slot][$].wait_store || expect_checks[slot][$].wait_seq != 3) begin
-      fail("directed load with PA bit 55 does not meet the window in the model");
-    end
-    for (int cycle = 0; cycle < 4; cycle++) begin
-      begin_cycle();
-      end_cycle();
-    end
-  endtask
-
-  // Time the data release under SSBD, and hold back STB1 bytes
-  task automatic directed_ssbd(va_t base);
-    int slot;
-    int e3_cycle;
-    int latency;
-    csl_fwd_t fwd;
-
-    ssbd = 1'b1;
-    slot = bank_of_va(base + 64'h200);
-    begin_cycle();
-    put_load(slot, base + 64'h200, 8'hFF, tail_seq, 9'h022, 1'b1);
-    e3[slot].hit = 1'b1;
-    e3[slot].uop.skip_stb1 = 1'b0;
-    e3[slot].fwd = '0;
-    e3_cycle = now;
-    end_cycle();
-    if (!expect_release[slot]) fail("directed SSBD load is not expected to release");
-    latency = -1;
-    for (int cycle = 0; cycle < 4; cycle++) begin
-      begin_cycle();
-      #1;
-      if (latency < 0 && release_valid[slot] && release_data[slot]) latency = 3 + now - e3_cycle;
-      end_cycle();
-    end
-    if (latency != 4) fail($sformatf("load-to-use with SSBD on is %0d cycles", latency));
-    $display("%s: load-to-use with SSBD on: %0d cycles from issue", Name, latency);
-
-    // A byte from STB1 keeps the data back under SSBD
-    fwd = '0;
-    fwd.stb1 = 8'h01;
-    fwd.sq_id[0] = 8'h05;
-    begin_cycle();
-    put_load(slot, base + 64'h200, 8'hFF, tail_seq, 9'h023, 1'b1);
-    e3[slot].hit = 1'b1;
-    e3[slot].uop.skip_stb1 = 1'b0;
-    e3[slot].fwd = fwd;
-    end_cycle();
-    if (expect_release[slot]) fail("directed SSBD load with an STB1 byte is expected to release");
-    for (int cycle = 0; cycle < 4; cycle++) begin
-      begin_cycle();
-      end_cycle();
-    end
-    ssbd = 1'b0;
-  endtask
+  `include "tb_stb2_directed.svh"
 
   // Test sequence
 
@@ -1454,59 +736,58 @@ module tb_stb2_env
     monitor_on = 1'b0;
     rst_n = 1'b0;
     now = 0;
-    reset_cycle = 0;
+    n_resets = 0;
+    reset_done = 1'b0;
+    rob_counter = 0;
     idle_inputs();
-    ssbd = 1'b0;
-    model_reset();
+    ssbd  = 1'b0;
+    model = new(Name, Cfg);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed * 7919 + SeedOffset));
-    $display("%s: %0d entries, %0d banks, seed %0d", Name, Depth, Cfg.banks, seed);
-
+    $display("%s: %0d entries, %0d banks, seed %0d", Name, Depth, Banks, seed);
+    monitor_on = 1'b1;
     apply_reset(4);
+
     directed();
 
     set_knobs(50, 40, 60, 80, 10, 3, 1);
     random_cycles(RandomCycles);
-    report("balanced");
+    $display("%s: balanced phase done at cycle %0d", Name, now);
 
     // Fill the queue behind a stalled write-out
     set_knobs(90, 40, 20, 5, 5, 1, 0);
     random_cycles(RandomCycles / 4);
-    report("fill");
+    $display("%s: fill phase done at cycle %0d", Name, now);
 
     // Run with many misses, faults and flushes
     set_knobs(50, 50, 60, 70, 40, 10, 6);
     random_cycles(RandomCycles / 2);
-    report("misses");
+    $display("%s: miss phase done at cycle %0d", Name, now);
 
     // Reset in the middle of traffic and start again at once
     apply_reset(3);
     set_knobs(70, 50, 70, 90, 10, 3, 2);
     random_cycles(RandomCycles / 2);
-    report("restart");
+    $display("%s: restart phase done at cycle %0d", Name, now);
 
     // Drain everything that is left
     set_knobs(0, 80, 100, 100, 5, 0, 0);
-    p_walk_done  = 60;
-    p_walk_fault = 0;
+    p_walk_done   = 60;
+    p_walk_fault  = 0;
+    group_pending = 1'b0;
     random_cycles(5000, 1'b1);
+    idle_cycles(4);
+    model.report();
+    if (model.held() != 0 || !empty) model.mismatch("drain", "stores left after the drain phase");
 
-    // Let the checks in flight leave C4, then stop the monitor
-    for (int cycle = 0; cycle < 4; cycle++) begin
-      begin_cycle();
-      end_cycle();
-    end
-    report("drain");
-    if (stores.size() != 0 || !empty) fail("stores left after the drain phase");
-
-    // Every feature must have been reached
-    $display("%s: splits %0d same-cycle walks %0d wraps %0d full %0d walk completions %0d", Name,
-             n_splits, n_same_cycle_walks, n_wraps, n_full, n_pending_completes);
-    if (n_waits == 0 || n_window_waits == 0 || n_replays == 0 || n_flushes == 0 ||
-        n_fails == 0 || n_stb1_pass == 0 || n_skip_waits == 0 || n_ssbd_holds == 0 ||
-        n_faults == 0 || n_splits == 0 || n_same_cycle_walks == 0 || n_wraps < 2 ||
-        n_full == 0 || n_pending_completes == 0 || n_resets < 2) begin
-      fail("a feature was not reached by the stimulus");
+    // Every rule must have been reached
+    if (model.n_fail == 0 || model.n_wait == 0 || model.n_window_wait == 0 ||
+        model.n_stb1_pass == 0 || model.n_skip_wait == 0 || model.n_ssbd_wait == 0 ||
+        model.n_ssbd_unknown_wait == 0 || model.n_replays == 0 || model.n_flushes == 0 ||
+        model.n_killed_checks == 0 || model.n_fault_completions == 0 ||
+        model.n_walk_completions == 0 || model.n_wraps < 2 || model.n_refused_groups == 0 ||
+        model.n_dual_left == 0 || model.n_variant_loads == 0 || n_resets < 2) begin
+      $fatal(1, "%s: a rule was not reached by the stimulus", Name);
     end
     monitor_on = 1'b0;
     done_o = 1'b1;
