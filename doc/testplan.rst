@@ -613,6 +613,194 @@ seconds. The self-tests run the whole testbench against a behavioural LSU
 written for that purpose, and also check that the testbench catches a
 missing forward, a lost store and two writes sent out of order.
 
+Unit testbenches of STB2 and the atomics unit
+---------------------------------------------
+
+STB2 and the atomics unit have SystemVerilog testbenches of their own in
+``dv/unit/stb2`` and ``dv/unit/amo``. Each drives every input of its unit
+from stimulus, and a reference model predicts every output cycle by cycle
+from the Unit boundaries, Design and Interface pages alone. Neither model
+reads the RTL or its internal signals. You run one seed with::
+
+   VERILATOR_JOBS=2 dv/unit/run_unit.sh stb2 1
+
+or in the four-state simulator with ``tools/sim_unit.sh stb2 1``. ``make
+test`` runs seeds 1 and 2 of both. A run ends with ``TEST PASSED`` and the
+model's counts, and a mismatch prints the check, the cycle and both values.
+
+STB2
+~~~~
+
+The STB2 testbench runs two instances side by side, ``CslCfgA`` (112 entries,
+four banks) and ``CslCfgFormal`` (8 entries, two banks), so the small one
+wraps its identifiers and fills up every few cycles. The stimulus plays the
+core (dispatch, commit, flush), the slices (stores and loads in E3 with
+DTLB hits, misses and faults, STB1 bytes from the right store, a wrong one
+or none), the walker, the drain and the write buffers, and it returns each
+granted replay to E3 two cycles later. The top level passes a dispatch group
+on only when every unit is ready, so the testbench does the same. LQ ids are
+drawn from a window less than the LQ depth wide, so every pair in flight
+has a defined order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - The model expects
+   * - ``dispatch_ready``, ``dispatch_id``
+     - Ready from the fourth cycle after reset whenever four or more entries
+       are free, never a group with more stores than free entries, and the
+       next SQ id for each slot. An entry is free from the cycle after its
+       last part leaves or a flush removes it.
+   * - ``release``
+     - A release in the cycle after C1 for every load that translated
+       without a fault. For a load that hit and is not split, the value of
+       the Data release rule with and without SSBD.
+   * - ``check_result``, ``check_flush``
+     - Pass, wait (with the youngest store to wait on) or fail three cycles
+       after C1, by the byte rule of the Load check. A check sees the stores
+       whose address was written before its C1 cycle and that had not left
+       before its E2 cycle. A store in E3 together with the load may or may
+       not be seen, and both results are accepted. A flush in C1 to C3
+       removes the result, and a result in the flush cycle itself is not
+       judged.
+   * - ``completion``
+     - Exactly once, three cycles after the last part translated, on any
+       slot, with the cause and ``tval`` of the first faulting part and a
+       value of 0. A store whose walk ends in a fault completes within 64
+       cycles, because the specification gives no bound there.
+   * - ``replay``, ``replay_offer``
+     - Only parts whose walk ended, with the fields of their E3 record, on
+       the port of their bank. A port is offered a part no later than two
+       cycles after its walk ended (the replay bound less four lost slots
+       and the cycle to E2), except for one cycle after an offer is taken
+       or flushed.
+   * - ``write_out``, ``write_out_rate``
+     - Committed parts leave in program order, the oldest on slot 0, only
+       when the drain and their bank both take them, one a bank a cycle. A
+       part committed in an earlier cycle must leave when both are ready.
+   * - ``visible_sq_id``, ``empty``
+     - The id of the oldest store not yet in its write buffer, and an empty
+       STB2, from the cycle after the last part leaves.
+
+The directed cases come first, in both configurations, and each one also
+checks that the model sees the case as intended:
+
+* a load built from two older stores and cache bytes, with STB1 giving both
+  stores, one of them, a wrong one or neither, with ``skip_stb1``, and
+  against the written-store window;
+* a store with PA bit 55 set in the window, against loads with and without
+  that bit;
+* STB1 having lost the store a load needs, giving an older or a younger
+  store instead, and the retry with ``skip_stb1`` before and after the store
+  leaves;
+* identifiers wrapping inside a group, and flushes back across the wrap to
+  the last index and to index 0, with the next dispatch taking the flushed
+  id;
+* a full STB2 holding a group of four stores against three free entries and
+  taking it once an entry frees;
+* SSBD holding loads behind a store without an address and behind a covering
+  store, including the STB1 byte that is released only with SSBD off.
+
+Random traffic then runs balanced, filling, miss-heavy and restarted phases,
+with a reset in mid-traffic and a final drain that must leave STB2 empty.
+The run fails if any rule above was never reached, for example a window
+wait, an SSBD wait on an unknown address, a result removed by a flush or two
+parts leaving in one cycle.
+
+Atomics unit
+~~~~~~~~~~~~
+
+The atomics testbench runs a program of loads, stores, LR, SC, AMO and
+fences through a core model that dispatches with wrong-path blocks, gives
+``go`` at the head, traps on exceptions and answers redispatches. Around it,
+models of STB2, the drain, the MSHRs, the probe path and the L2 answer the
+unit's requests with random delays. The L2 model performs each WRITE and
+AMO from the request fields. The program starts with directed µops: LR and
+SC of one word, a FENCE rw,rw, an AMO whose line has an MSHR open, an SC
+without a reservation, an AMO with ``aq`` and ``rl`` behind a store, LR.aq
+and SC.rl of one doubleword, FENCE.TSO, FENCE w,w, and a misaligned AMO and
+LR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - The model expects
+   * - ``claim``
+     - The LQ completion of every LR and the STB2 completion of every SC are
+       taken, and plain load and store completions are not. An AMO's E3
+       result is claimed by both identifiers and a store kind.
+   * - ``barrier``
+     - One barrier for each fence, AMO and µop with ``rl``, after ``go`` and
+       once every older store has left STB2, and none for other µops.
+   * - ``amo``
+     - After ``go`` and the acknowledgement of every older store, the first
+       invalidation only with no MSHR open for the line, READs of the line
+       blocked from then until the AMO_RESP, every alias invalidated once,
+       and then the AMO request with its line, offset, operation, size,
+       ``aq``, ``rl`` and operand.
+   * - ``sc``, ``ack_hold``, ``sc_reservation``
+     - The SC decides after ``go`` and the older acknowledgements, succeeds
+       exactly when the reservation names its line, sends a WRITE of its
+       bytes only on success, holds probe acknowledgements of the line while
+       the WRITE waits, and searches the LQ in the cycle the WRITE is
+       accepted or the next.
+   * - ``lr``, ``lr_probe``
+     - The LR's value is its first return that is not cancelled, and it
+       completes after its LQ completion and not after a probe of its line
+       acknowledged two or more cycles after the read. A probe in the
+       cycle of the read or of the completion may go either way.
+   * - ``redispatch``
+     - Only for an LR probed after its read or an AMO that missed the DTLB,
+       after ``go``, with the µop's own identifiers.
+   * - ``exception``, ``exception_effect``
+     - Misaligned µops complete with cause 4 or 6 and ``tval`` at their
+       address, translation faults with their cause, an AMO_RESP error with
+       cause 7, without waiting for ``go``, and with no other effect.
+   * - ``fence``, ``fence_time``
+     - A FENCE with W before and R after completes only after the older
+       acknowledgements, and every fence is offered for completion within
+       the bound of the Interface page, plus the cycles its barrier was
+       refused.
+   * - ``order_hold``, ``write_ack``
+     - Loads younger than the oldest incomplete fence, AMO or acquire are
+       marked (a kept fence may mark more), and only the WRITE_ACK of an SC
+       WRITE is claimed.
+
+Known failures
+~~~~~~~~~~~~~~
+
+A check listed below reports each mismatch as ``KNOWN ISSUE`` and the run
+goes on, so CI stays green while the failure is visible. Every other check
+stops the run at its first mismatch. The seeds are those of
+``tools/sim_unit.sh amo SEED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Reason
+   * - ``exception_effect``
+     - A misaligned AMO that has ``go`` places a barrier after its exception
+       completion (seed 1). The Interface page allows no other effect.
+   * - ``lr_probe``
+     - An LR completes in the cycle after a probe of its line is
+       acknowledged, with its old value, instead of asking for a redispatch
+       (seeds 8 and 11).
+   * - ``sc_reservation``
+     - A probe acknowledged in the cycle before an LR completes can clear
+       the new reservation, also when it names the old line, and the SC then
+       fails (seeds 15 and 23).
+   * - ``fence_time``
+     - Exception completions of younger atomics take the unit's completion
+       port ahead of a fence, which is then one or two cycles late (seeds 21
+       and 25). The Interface page counts only cycles in which all four
+       completion slots carry stores.
+
 Cases from the second review
 ----------------------------
 
