@@ -190,7 +190,7 @@ package tb_amo_model_pkg;
     int alias_count;
     amo_record records[$];
 
-    // Reservation as the specification keeps it
+    // Reservation of one line
     bit reservation;
     line_t reservation_line;
     int reservation_bank;

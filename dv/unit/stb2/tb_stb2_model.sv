@@ -887,7 +887,7 @@ package tb_stb2_model_pkg;
                  e3.uop.sq_id);
         end
 
-        // A store of an older slot in E3 in this cycle may or may not be seen
+        // A store in E3 in this cycle may or may not be seen
         same_cycle_store = 1'b0;
         for (int other = 0; other < SLICES; other++) begin
           csl_e3_t store_e3;
