@@ -739,6 +739,7 @@ module tb_stb2_env
     n_resets = 0;
     reset_done = 1'b0;
     rob_counter = 0;
+    lq_cursor = 1000;
     idle_inputs();
     ssbd  = 1'b0;
     model = new(Name, Cfg);
