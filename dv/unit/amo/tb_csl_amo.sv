@@ -28,6 +28,7 @@ module tb_csl_amo;
     bit        split;
     bit        tlb_miss;
     bit        fault;
+    bit        probe_after;
   } prog_t;
 
   // µop in flight, in program order
@@ -225,6 +226,8 @@ module tb_csl_amo;
   bit inval_busy;
   longint walk_at[$];
   walk_id_t walk_ids[$];
+  bit forced_probe;
+  line_t forced_probe_line;
 
   // Flush decided in one cycle and driven in the next
   rob_id_t flush_rob;
@@ -262,6 +265,7 @@ module tb_csl_amo;
     p.split = 1'b0;
     p.tlb_miss = 1'b0;
     p.fault = 1'b0;
+    p.probe_after = 1'b0;
     return p;
   endfunction
 
@@ -564,6 +568,7 @@ module tb_csl_amo;
     $display("amo: seed %0d", seed);
     model = new("amo", Cfg);
     model.known_issues = '{"fence_time", "lr_probe", "sc_reservation", "exception_effect"};
+    forced_probe = 1'b0;
     next_lq = '0;
     next_sq = '0;
     next_rob = '0;
@@ -638,6 +643,18 @@ module tb_csl_amo;
       p.op   = MEM_FENCE;
       p.pred = 4'b0001;
       p.succ = 4'b0001;
+      program_q.push_back(p);
+      // A probe of the line between LR and SC makes the SC fail
+      p = blank_prog();
+      p.op = MEM_LR;
+      p.size = SIZE_W;
+      p.pa = {lines[2], 6'h30};
+      p.va = {8'h00, p.pa};
+      p.probe_after = 1'b1;
+      program_q.push_back(p);
+      p.op = MEM_SC;
+      p.probe_after = 1'b0;
+      p.data = 64'h0000_0000_5555_aaaa;
       program_q.push_back(p);
       // Misaligned AMO and LR
       p = blank_prog();
@@ -809,7 +826,11 @@ module tb_csl_amo;
       int i = find_rob(complete.rob_id);
       if (i >= 0 && i < flush_from) begin
         fl[i].completed = 1'b1;
-        last_progress   = cycle;
+        if (fl[i].p.probe_after) begin
+          forced_probe = 1'b1;
+          forced_probe_line = fl[i].p.pa[PA_W-1:6];
+        end
+        last_progress = cycle;
       end
     end
 
@@ -1098,7 +1119,11 @@ module tb_csl_amo;
 
     // Probe acknowledgements, held for the line of a successful SC
     probe_ack   = 1'b0;
-    if ($urandom_range(24) == 0) begin
+    if (forced_probe && !(ack_hold && ack_hold_line == forced_probe_line)) begin
+      probe_ack = 1'b1;
+      probe_ack_line = forced_probe_line;
+      forced_probe = 1'b0;
+    end else if ($urandom_range(24) == 0) begin
       line_t l = lines[$urandom_range(LineCount-1)];
       if (!(ack_hold && ack_hold_line == l)) begin
         probe_ack = 1'b1;
