@@ -720,8 +720,8 @@ unit's requests with random delays. The L2 model performs each WRITE and
 AMO from the request fields. The program starts with directed µops: LR and
 SC of one word, a FENCE rw,rw, an AMO whose line has an MSHR open, an SC
 without a reservation, an AMO with ``aq`` and ``rl`` behind a store, LR.aq
-and SC.rl of one doubleword, FENCE.TSO, FENCE w,w, and a misaligned AMO and
-LR.
+and SC.rl of one doubleword, FENCE.TSO, FENCE w,w, an LR and SC with a probe
+of their line acknowledged in between, and a misaligned AMO and LR.
 
 .. list-table::
    :header-rows: 1
@@ -774,8 +774,8 @@ Known failures
 ~~~~~~~~~~~~~~
 
 A check listed below reports each mismatch as ``KNOWN ISSUE`` and the run
-goes on, so CI stays green while the failure is visible. Every other check
-stops the run at its first mismatch. The seeds are those of
+goes on, so CI stays green while the failure is visible. A mismatch of any
+other check fails the run. The seeds are those of
 ``tools/sim_unit.sh amo SEED``.
 
 .. list-table::
@@ -785,20 +785,21 @@ stops the run at its first mismatch. The seeds are those of
    * - Check
      - Reason
    * - ``exception_effect``
-     - A misaligned AMO that has ``go`` places a barrier after its exception
-       completion (seed 1). The Interface page allows no other effect.
+     - An AMO, or an LR or SC with ``rl``, that has ``go`` places a barrier
+       after its exception completion (seeds 5, 11 and 22). The Interface
+       page allows no other effect.
    * - ``lr_probe``
-     - An LR completes in the cycle after a probe of its line is
+     - An LR completes one or two cycles after a probe of its line is
        acknowledged, with its old value, instead of asking for a redispatch
-       (seeds 8 and 11).
+       (seeds 19 and 53).
    * - ``sc_reservation``
-     - A probe acknowledged in the cycle before an LR completes can clear
-       the new reservation, also when it names the old line, and the SC then
-       fails (seeds 15 and 23).
+     - A probe acknowledged shortly before an LR completes can clear the
+       new reservation, also when it names the line of the old one, and the
+       SC then fails (seeds 32, 53 and 57).
    * - ``fence_time``
      - Exception completions of younger atomics take the unit's completion
-       port ahead of a fence, which is then one or two cycles late (seeds 21
-       and 25). The Interface page counts only cycles in which all four
+       port ahead of a fence, which is then one or two cycles late (seeds 32
+       and 40). The Interface page counts only cycles in which all four
        completion slots carry stores.
 
 Cases from the second review
