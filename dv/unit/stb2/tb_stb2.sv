@@ -6,6 +6,7 @@ module tb_stb2;
   logic clk;
   logic done_full;
   logic done_small;
+  logic done_fenced;
 
   initial begin
     clk = 1'b0;
@@ -33,8 +34,20 @@ module tb_stb2;
       .done_o(done_small)
   );
 
+  // Full size under the two-bank map of a bank fence
+  tb_stb2_env #(
+      .Cfg         (CslCfgA),
+      .BankMap     (MAP_FENCED),
+      .SeedOffset  (2),
+      .Name        ("stb2 fenced"),
+      .RandomCycles(3000)
+  ) u_fenced (
+      .clk_i (clk),
+      .done_o(done_fenced)
+  );
+
   initial begin
-    wait (done_full && done_small);
+    wait (done_full && done_small && done_fenced);
     $display("TEST PASSED");
     $finish;
   end

@@ -6,6 +6,7 @@ module tb_stb2_env
   import tb_stb2_pkg::*;
 #(
     parameter csl_cfg_t Cfg = CslCfgA,
+    parameter csl_bank_map_e BankMap = MAP_FULL,
     parameter int unsigned SeedOffset = 0,
     parameter string Name = "stb2",
     parameter int unsigned RandomCycles = 4000
@@ -15,7 +16,7 @@ module tb_stb2_env
 );
 
   localparam int Depth = int'(Cfg.stb2_entries);
-  localparam int Banks = int'(Cfg.banks);
+  localparam int Banks = (BankMap == MAP_FENCED) ? 2 : int'(Cfg.banks);
 
   // Device under test
 
@@ -53,6 +54,8 @@ module tb_stb2_env
   logic sc_done_valid;
   sq_id_t sc_done_sq_id;
   logic sc_done_success;
+  logic replay_hold;
+  int hold_left;
 
   // The top level passes a group on only when every unit takes it
   assign dispatch_valid = dispatch_offer && dispatch_ready;
@@ -91,8 +94,8 @@ module tb_stb2_env
       .empty_o           (empty),
       .flush_valid_i     (flush_valid),
       .flush_i           (flush),
-      .bank_map_i        (MAP_FULL),
-      .replay_hold_i     (1'b0),
+      .bank_map_i        (BankMap),
+      .replay_hold_i     (replay_hold),
       .sc_done_valid_i   (sc_done_valid),
       .sc_done_sq_id_i   (sc_done_sq_id),
       .sc_done_success_i (sc_done_success)
@@ -141,6 +144,7 @@ module tb_stb2_env
   int p_forward;
   int p_ssbd_toggle;
   int p_sc_decide;
+  int p_hold;
 
   function automatic bit chance(int percent);
     return $urandom_range(99, 0) < percent;
@@ -267,6 +271,7 @@ module tb_stb2_env
     sc_done_valid = 1'b0;
     sc_done_sq_id = '0;
     sc_done_success = 1'b0;
+    replay_hold = 1'b0;
   endfunction
 
   // Place one part of a store in E3: outcome 0 hit, 1 miss, 2 fault, 3 non-canonical
@@ -546,6 +551,13 @@ module tb_stb2_env
     end
 
     if (chance(p_ssbd_toggle)) ssbd = !ssbd;
+
+    // Hold replays for a while, as a bank fence does
+    if (hold_left == 0 && chance(p_hold)) hold_left = $urandom_range(24, 1);
+    if (hold_left > 0) begin
+      replay_hold = 1'b1;
+      hold_left--;
+    end
   endfunction
 
   // Pick a load address that meets a store in flight or one that has just left
@@ -689,6 +701,7 @@ module tb_stb2_env
     p.sc_done_valid = sc_done_valid;
     p.sc_done_sq_id = sc_done_sq_id;
     p.sc_done_success = sc_done_success;
+    p.replay_hold = replay_hold;
     return p;
   endfunction
 
@@ -772,6 +785,7 @@ module tb_stb2_env
     p_forward = 60;
     p_ssbd_toggle = 2;
     p_sc_decide = 40;
+    p_hold = 2;
   endfunction
 
   // Give STB2 the outcome of the SC at the commit point
@@ -795,9 +809,10 @@ module tb_stb2_env
     reset_done = 1'b0;
     rob_counter = 0;
     lq_cursor = 1000;
+    hold_left = 0;
     idle_inputs();
     ssbd  = 1'b0;
-    model = new(Name, Cfg);
+    model = new(Name, Cfg, Banks);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed * 7919 + SeedOffset));
     $display("%s: %0d entries, %0d banks, seed %0d", Name, Depth, Banks, seed);
@@ -830,6 +845,8 @@ module tb_stb2_env
     set_knobs(0, 80, 100, 100, 5, 0, 0);
     p_walk_done   = 60;
     p_walk_fault  = 0;
+    p_hold        = 0;
+    hold_left     = 0;
     group_pending = 1'b0;
     random_cycles(5000, 1'b1);
     idle_cycles(4);
@@ -843,7 +860,8 @@ module tb_stb2_env
         model.n_killed_checks == 0 || model.n_fault_completions == 0 ||
         model.n_walk_completions == 0 || model.n_wraps < 2 || model.n_refused_groups == 0 ||
         model.n_dual_left == 0 || model.n_variant_loads == 0 || model.n_sc_left_success == 0 ||
-        model.n_sc_left_fail == 0 || model.n_sc_alone == 0 || n_resets < 2) begin
+        model.n_sc_left_fail == 0 || model.n_sc_alone == 0 || model.n_hold_cycles == 0 ||
+        n_resets < 2) begin
       $fatal(1, "%s: a rule was not reached by the stimulus", Name);
     end
     monitor_on = 1'b0;

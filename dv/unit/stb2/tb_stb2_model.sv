@@ -42,6 +42,7 @@ package tb_stb2_model_pkg;
     logic sc_done_valid;
     sq_id_t sc_done_sq_id;
     logic sc_done_success;
+    logic replay_hold;
   } stb2_ports_t;
 
   typedef enum int {
@@ -175,6 +176,12 @@ package tb_stb2_model_pkg;
     // A replay port may rest for one cycle after its offer is taken or flushed
     int offer_ended[SLICES];
 
+    // Last cycle with replay_hold_i high, and the offers of the cycle before
+    int hold_cycle;
+    logic [SLICES-1:0] last_offer_valid;
+    logic [SLICES-1:0] last_offer_taken;
+    csl_uop_t [SLICES-1:0] last_offer;
+
     // A failed SC leaves without a transfer, so leaving in its commit cycle shows only a cycle later
     int sc_maybe_left;
 
@@ -211,11 +218,12 @@ package tb_stb2_model_pkg;
     int n_sc_left_success;
     int n_sc_left_fail;
     int n_sc_alone;
+    int n_hold_cycles;
 
-    function new(string model_name, csl_cfg_t cfg);
+    function new(string model_name, csl_cfg_t cfg, int banks);
       name = model_name;
       depth = int'(cfg.stb2_entries);
-      address_banks = int'(cfg.banks);
+      address_banks = banks;
       lq_entries = int'(cfg.lq_entries);
       walk_complete_bound = 64;
       errors = 0;
@@ -248,6 +256,7 @@ package tb_stb2_model_pkg;
       n_sc_left_success = 0;
       n_sc_left_fail = 0;
       n_sc_alone = 0;
+      n_hold_cycles = 0;
       now = 0;
       reset();
     endfunction
@@ -278,6 +287,10 @@ package tb_stb2_model_pkg;
       reset_cycle = now;
       sc_maybe_left = -1;
       for (int bank = 0; bank < SLICES; bank++) offer_ended[bank] = -1;
+      hold_cycle = -10;
+      last_offer_valid = '0;
+      last_offer_taken = '0;
+      last_offer = '0;
     endfunction
 
     // Identifier arithmetic from the wrap-bit definition
@@ -773,7 +786,17 @@ package tb_stb2_model_pkg;
             end
           end
         end
-        if (due != "" && !p.replay_valid[bank] && offer_ended[bank] != now - 1) begin
+        if (p.replay_valid[bank] && hold_cycle == now - 1 &&
+            (!last_offer_valid[bank] || last_offer_taken[bank] ||
+             last_offer[bank] != p.replay_uop[bank])) begin
+          mismatch("replay_hold", $sformatf(
+                   "bank %0d loads a new replay offer of %0h under the hold",
+                   bank,
+                   p.replay_uop[bank].sq_id
+                   ));
+        end
+        if (due != "" && !p.replay_valid[bank] && offer_ended[bank] != now - 1 &&
+            hold_cycle < now - 2) begin
           mismatch("replay_offer", $sformatf("bank %0d offers no replay for %s", bank, due));
         end
         if (p.replay_valid[bank]) begin
@@ -1082,6 +1105,14 @@ package tb_stb2_model_pkg;
 
     // Move the model past this cycle
     function void update(stb2_ports_t p);
+      if (p.replay_hold) begin
+        hold_cycle = now;
+        n_hold_cycles++;
+      end
+      last_offer_valid = p.replay_valid;
+      last_offer_taken = p.replay_valid & p.replay_ready;
+      last_offer = p.replay_uop;
+
       // Take the granted replays
       for (int bank = 0; bank < SLICES; bank++) begin
         if (p.replay_valid[bank] && (p.replay_ready[bank] || p.flush_valid)) begin
@@ -1279,6 +1310,7 @@ package tb_stb2_model_pkg;
           "%s: model: %0d completions (%0d faults, %0d after a walk), %0d replays, %0d parts left (%0d on slot 1), %0d checks removed by flushes",
           name, n_completions, n_fault_completions, n_walk_completions, n_replays, n_left,
           n_dual_left, n_killed_checks);
+      $display("%s: model: %0d cycles with replays held", name, n_hold_cycles);
       $display("%s: model: %0d SC outcomes, %0d left to the write buffer, %0d failed, %0d alone",
                name, n_sc_decided, n_sc_left_success, n_sc_left_fail, n_sc_alone);
       foreach (known_hits[check]) begin
