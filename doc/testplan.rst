@@ -777,13 +777,18 @@ model's counts, and a mismatch prints the check, the cycle and both values.
 STB2
 ~~~~
 
-The STB2 testbench runs two instances side by side, ``CslCfgA`` (112 entries,
-four banks) and ``CslCfgFormal`` (8 entries, two banks), so the small one
-wraps its identifiers and fills up every few cycles. The stimulus plays the
+The STB2 testbench runs three instances side by side, ``CslCfgA`` (112
+entries, four banks), ``CslCfgA`` under the fenced two-bank map and
+``CslCfgFormal`` (8 entries, two banks), so the small one wraps its
+identifiers and fills up every few cycles. The stimulus plays the
 core (dispatch, commit, flush), the slices (stores and loads in E3 with
 DTLB hits, misses and faults, STB1 bytes from the right store, a wrong one
 or none), the walker, the drain and the write buffers, and it returns each
-granted replay to E3 two cycles later. The top level passes a dispatch group
+granted replay to E3 two cycles later. It plays the atomics unit too. An SC
+is issued with ``nfs`` set and never supplies STB1 bytes, and its outcome
+comes once it is at the commit point with every older store gone and before
+its commit. Replay offers are held for up to 24 cycles at a time, as in a
+bank fence. The top level passes a dispatch group
 on only when every unit is ready, so the testbench does the same. LQ ids are
 drawn from a window less than the LQ depth wide, so every pair in flight
 has a defined order.
@@ -821,7 +826,14 @@ has a defined order.
        the port of their bank. A port is offered a part no later than two
        cycles after its walk ended (the replay bound less four lost slots
        and the cycle to E2), except for one cycle after an offer is taken
-       or flushed.
+       or flushed, or for two cycles after ``replay_hold_i``.
+   * - ``replay_hold``
+     - No new replay offer in the cycle after ``replay_hold_i``. An offer
+       already shown stays until it is taken.
+   * - ``sc_write_out``
+     - A committed SC leaves alone, on slot 0, never on the drain. A
+       successful SC goes to its write buffer only, and a failed one leaves
+       without any transfer, seen by ``visible_sq_id`` moving past it.
    * - ``write_out``, ``write_out_rate``
      - Committed parts leave in program order, the oldest on slot 0, only
        when the drain and their bank both take them, one a bank a cycle. A
@@ -847,13 +859,17 @@ checks that the model sees the case as intended:
 * a full STB2 holding a group of four stores against three free entries and
   taking it once an entry frees;
 * SSBD holding loads behind a store without an address and behind a covering
-  store, including the STB1 byte that is released only with SSBD off.
+  store, including the STB1 byte that is released only with SSBD off;
+* a successful and a failed SC, each committed together with the store
+  behind it, which leaves a cycle later, and loads of the SC bytes that
+  wait or fail while the SC is held.
 
 Random traffic then runs balanced, filling, miss-heavy and restarted phases,
 with a reset in mid-traffic and a final drain that must leave STB2 empty.
 The run fails if any rule above was never reached, for example a window
-wait, an SSBD wait on an unknown address, a result removed by a flush or two
-parts leaving in one cycle.
+wait, an SSBD wait on an unknown address, a result removed by a flush, two
+parts leaving in one cycle, an SC of each outcome leaving ahead of a
+committed store, or a held replay cycle.
 
 Atomics unit
 ~~~~~~~~~~~~
@@ -879,6 +895,11 @@ of their line acknowledged in between, and a misaligned AMO and LR.
      - The LQ completion of every LR and the STB2 completion of every SC are
        taken, and plain load and store completions are not. An AMO's E3
        result is claimed by both identifiers and a store kind.
+   * - ``issue_match``
+     - ``issue_atomic_o`` on a port whose store carries both identifiers of
+       an SC or AMO in flight, and on no other port. Identifiers of a record
+       that has completed are not judged, because the core never issues them
+       again.
    * - ``barrier``
      - One barrier for each fence, AMO and µop with ``rl``, after ``go`` and
        once every older store has left STB2, and none for other µops.
@@ -930,23 +951,17 @@ other check fails the run. The seeds are those of
 
    * - Check
      - Reason
-   * - ``exception_effect``
-     - An AMO, or an LR or SC with ``rl``, that has ``go`` places a barrier
-       after its exception completion (seeds 5, 11 and 22). The Interface
-       page allows no other effect.
-   * - ``lr_probe``
-     - An LR completes one or two cycles after a probe of its line is
-       acknowledged, with its old value, instead of asking for a redispatch
-       (seeds 19 and 53).
    * - ``sc_reservation``
-     - A probe acknowledged shortly before an LR completes can clear the
-       new reservation, also when it names the line of the old one, and the
-       SC then fails (seeds 32, 53 and 57).
-   * - ``fence_time``
-     - Exception completions of younger atomics take the unit's completion
-       port ahead of a fence, which is then one or two cycles late (seeds 32
-       and 40). The Interface page counts only cycles in which all four
-       completion slots carry stores.
+     - An SC fails although the reservation of its line was set by an LR
+       that completed a few cycles earlier and no probe of the line was
+       acknowledged since (Verilator seeds 3 and 43 of
+       ``dv/unit/run_unit.sh amo``). The Interface page says the SC succeeds
+       when the reservation names its line.
+
+The checks ``exception_effect``, ``lr_probe`` and ``fence_time`` were known
+failures before and have passed since. They fired on none of Verilator
+seeds 1 to 100 and four-state seeds 1 to 80. The testbench does not count
+how often it reaches those three cases.
 
 Cases from the second review
 ----------------------------

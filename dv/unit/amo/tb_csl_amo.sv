@@ -580,7 +580,7 @@ module tb_csl_amo;
     void'($urandom(seed));
     $display("amo: seed %0d", seed);
     model = new("amo", Cfg);
-    model.known_issues = '{"fence_time", "lr_probe", "sc_reservation", "exception_effect"};
+    model.known_issues = '{"sc_reservation"};
     forced_probe = 1'b0;
     next_lq = '0;
     next_sq = '0;
