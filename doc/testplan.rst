@@ -942,8 +942,7 @@ Known failures
 
 A check listed below reports each mismatch as ``KNOWN ISSUE`` and the run
 goes on, so CI stays green while the failure is visible. A mismatch of any
-other check fails the run. The seeds are those of
-``tools/sim_unit.sh amo SEED``.
+other check fails the run.
 
 .. list-table::
    :header-rows: 1
