@@ -60,6 +60,10 @@ Viñals, Llabería), sections 2.3 and 5.
   register, in program order at the dispatch point, with the drain's
   barrier and the stricter mode applied until older stores are
   acknowledged.
+- Bank fencing from four banks to two and back through the BANKS register.
+  Issue stops, the slices, banks and MSHRs empty, the write buffers are
+  dropped, every line and every STB1 entry is invalidated and the new map
+  is put in force, while dispatch, commit, STB2, the LQ and the drain go on.
 - FENCE and FENCE.TSO through the atomics unit, with drain barriers and the
   wait for acknowledgements of a FENCE with W before R.
 - LR, SC and AMO at the head of the ROB: LR through the load path with a
@@ -69,7 +73,8 @@ Viñals, Llabería), sections 2.3 and 5.
   searched the LQ. The old value of an AMO, the value of an LR and the
   result of an SC come on `complete_o.other`.
 - The bank, store-set and non-forwarding store predictors on `predict_o`,
-  trained at retire.
+  trained at retire. The skewed bank predictor indexes its tables with the
+  PC and a path history of PC bits in dispatch order.
 - Four address slices with a 64-bit add, the carry-free A+B=K bank check,
   3-deep reroute queues, registered issue readiness and the split of
   accesses that cross an aligned 8-byte granule.
@@ -81,8 +86,7 @@ Viñals, Llabería), sections 2.3 and 5.
 - A register block with ID, configuration, status, MODE, sticky error and
   eight 64-bit event counters (`include/csl_regs.h`).
 
-XXREADMEXX
-issues).
+Place and route is not built (see Known issues).
 
 ## Building and testing
 
@@ -107,12 +111,18 @@ parallel, one process a core (`JOBS=N` sets the count):
   and checks the assertions (`tools/sim_tb.sh`). Tests listed under
   `KNOWN_FAILURES` in their module run as expected failures.
 
+CI runs the top-level tests on variant A. `CSL_VARIANTS="a b"` adds the
+whole suite on variant B, and `CSL_VARIANTS=b` runs it alone, outside CI,
+because the second variant doubles the top-level run time and CI must also
+finish on a two-core machine. Tests that fail on one variant only are listed
+under `KNOWN_FAILURES_B` in their module.
+
 `make test-top-verilator` runs the same top-level tests on the Verilator
-build from random initial state, and `CSL_VARIANTS="a b"` adds variant B,
-both outside CI. On variant A it passes 70 tests, with
-`tso_switch_invalidation` as its one expected failure, the same as the
-four-state runs. No test fails on Verilator alone. The build and the run
-took 94 minutes with `VERILATOR_JOBS=3 JOBS=3` on a loaded machine.
+build from random initial state, outside CI. It was last run on commit
+bba2852, before bank fencing, the variant B pairs and the atomics paths were
+merged: 70 tests passed with `tso_switch_invalidation` as the one expected
+failure, and no test failed on Verilator alone. That build and run took 94
+minutes with `VERILATOR_JOBS=3 JOBS=3` on a loaded machine.
 `make model` runs the two Murphi models outside CI.
 `make synth` synthesizes the whole block at the slow ASAP7 corner. The
 sign-off tool commands live in `tools/`; see `tools/README.rst`.
