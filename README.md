@@ -172,10 +172,16 @@ requirements' figures.
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
 | STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,129 loads (stream seed 41); every miss is printed | `CSL_VARIANTS=b make test-top` (`stb1_coverage`) |
-| Mode or bypass switch after older stores are acknowledged | within 32 cycles | at most 5 cycles over 85 switches (unit test); 3 cycles at the top where the testbench's measurement holds (see Known issues) | `make test` (`dv/unit/ctl`, `switch_time`) |
-| Bank fence with all MSHRs busy, 20-cycle L2 | 3,000 cycles | not measured, bank fencing not built | none |
-| Line coverage of the RTL, unit and top-level tests | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
-| Branch coverage of the RTL, unit and top-level tests | 90% | 97.7% (1,176 of 1,204 arms) | `make coverage` |
+| Mode or bypass switch after older stores are acknowledged | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 12 (`switch_time`); at most 5 cycles over 85 switches in the ctl unit test; 34 cycles once, when a bank fence follows the write (see Known issues) | `make test` |
+| Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 76 cycles over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
+| Load-to-use latency with SSBD on, isolated hits | 4 cycles | 4 cycles (48 of 48 loads), and 4 with SSBD off | `make test` (`ssbd_latency`) |
+| Load-to-use latency with SSBD on, behind a store with no address | none | 23 cycles (48 of 48 loads), 4 with SSBD off | `make test` (`ssbd_latency`) |
+| Bank prediction accuracy, one load PC with a fixed bank | none | 93.0% (186 of 200) | `make test` (`predicted_fixed_bank`) |
+| Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 17.2% (849 of 4,931), 0.829 loads a cycle | `make test` (`predicted_loop`) |
+| Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.9% (3,137 of 13,127), 0.578 loads a cycle | `make test` (`predicted_stream`) |
+| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,297 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
+| Line coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 97.7% (1,176 of 1,204 arms) | `make coverage` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,860,213 cells (208,394 registers), area 303,318 µm², clock missed by 653 ps by the layout estimate and by 1,054 ps at the worst endpoint (commit bba2852) | `make synth` |
 
 The Murphi models (`make model`) pass in all four configurations: the L2
@@ -184,7 +190,9 @@ store pipeline with 208,562 states and, with two lines, a remote write and a
 mode switch, 2,423,472 states. Each configuration ran in under three minutes
 on a loaded machine.
 
-The coverage figures come from seeds 1 and 2 of every unit testbench except
+The coverage figures were taken on commit bba2852, before bank fencing, the
+variant B pairs and the atomics paths were merged, and have not been taken
+since. They come from seeds 1 and 2 of every unit testbench except
 the LQ's and from every top-level test of variant A on Verilator. The
 exclusions are the three packages, in which Verilator places no points, and
 the RAM wrapper, whose macro branch holds no statements. By unit they are:
@@ -216,25 +224,37 @@ and 12 of the 28 hart threads of top.litmus.hart_thread.
 
 Each line names a test that fails, a target that is missed or a feature that
 is not built, with its reason. Failing tests stay in the suite and are
-listed under `KNOWN_FAILURES` in their test module.
+listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
+their test module.
 
-- `tso_switch_invalidation` fails on a testbench fault: it holds the older
-  load of every round from the start, so the first switch waits for stores
-  dispatched behind the second round's held load, and the watchdog fires.
-  The corner case of an invalidation hitting a performed, unretired load
-  during a switch to TSO is therefore not yet reached at the top level.
-- `switch_time` and `mode_switch_during_litmus` print negative switch times
-  for some switches, with STATUS showing the new mode before the testbench
-  sees every older store acknowledged. Either the testbench counts stores
-  that the specification does not count as older, or the switch ends early.
-  The ctl unit test, which tracks each store, never saw an early end.
-- The LQ probe search reads the fence hold and the older-load state when it
-  records the probe, two cycles after the probe's bank slot, where the
-  interface specification names the probe's slot. The probe is acknowledged
-  after the record, so the remote write cannot be seen earlier, but the
-  search can squash fewer loads than the wording requires. The RTL or the
-  specification must be brought together.
-- Synthesis of commit bba2852 misses 400 MHz. The layout estimate of the
+- `split_forwarding` fails: since the bank arbiters withhold issue while
+  loads woken by a fill take the slot (which keeps the LQ replay bound), one
+  load of a split store fails its STB2 check 13 cycles after the store and
+  is redispatched with `skip_stb1` (seed 4). Its value and the final memory
+  are right. The cause has not been analysed.
+- `spike_misaligned_fencing` fails: a MODE write two cycles before a BANKS
+  write, with no older store unacknowledged, shows its end in STATUS 34
+  cycles after the write (seed 16), where the interface allows 32. The
+  interplay of the mode switch with the bank fence in `csl_ctl` and the
+  drain has not been analysed.
+- Variant B fails `fill_error`, where a load whose bytes all come from STB1
+  sends no READ and commits without the access fault that the reference
+  model gives every load of an error line, and `sustained_loads`, with 3.516
+  loads a cycle, because the core model picks either bank of a pair at
+  random. With two loads a pair, `pair_sustained_loads` measures 4.000.
+- CI runs the top-level tests on variant A only, because the second
+  variant doubles their run time and CI must also finish on a two-core
+  machine, so use case 4 (both variants pass the same suite) is checked
+  outside CI with `CSL_VARIANTS="a b"`. The Verilator top-level run
+  (`make test-top-verilator`) is outside CI too and was last run on commit
+  bba2852.
+- A store that crosses an aligned 8-byte granule inside one line leaves the
+  drain in two WRITEs of that line, so another hart can see half of it. The
+  interface text asks for one WRITE that covers its bytes, and a binary
+  translation of x86 code needs such a store to appear whole under TSO.
+- Synthesis of commit bba2852 misses 400 MHz. That commit came before bank
+  fencing, the variant B pairs and the atomics paths were merged, and the
+  block has not been synthesized since. The layout estimate of the
   latest paths puts the miss at 653 ps, and the endpoint report gives a
   worst slack of -1,054 ps and a total negative slack of -23,214 ns. Because
   the worst path misses by far, synthesis relaxes its aim for the whole
@@ -256,84 +276,71 @@ listed under `KNOWN_FAILURES` in their test module.
   makes about a fifth of the gates, 9% of all of them in the indexed read
   of its entries at `csl_stb2.sv` line 153. The run took about 87 minutes
   on a loaded machine with three threads.
-- `make formal` fails on the LQ flush task: a flush to the tail of a full LQ
-  removes the head entry, because `lq_older` is ambiguous when head and tail
-  share an index. The proofs are bounded only (the drain at 4 entries for 8
-  cycles, the LQ at 8 entries for 12 cycles), STB2 has none, and
-  `make formal` runs outside CI.
-- LR, SC and AMO are tested at the top level only by the smoke tests in
-  `dv/tb/amo_smoke_tests.py`, which run on an in-order core of their own.
-  Model counterexample M4 and the LR/SC part of M2 are not coded as
-  top-level tests, and the stream core of the testbench does not yet
-  dispatch atomics.
+- The bounded proofs are shallow (the drain at 4 entries for 8 cycles, the
+  LQ flush and replay tasks at 12 cycles, the LQ completion task at 10,
+  because the eleventh cycle ran past 900 s), STB2 has none, and
+  `make formal` runs outside CI. Its figures come from running each task
+  alone.
+- Model counterexample M4 and the LR/SC part of M2 are not coded as
+  top-level tests.
+- `amo_in_flight_flush` reaches the case of an AMO discarded in the slices
+  by a flush only once or twice in 48 rounds, and neither the top-level
+  litmus and squash tests nor the atomics unit testbench reach it.
+- The atomics unit testbench's `sc_reservation` check fails on Verilator
+  seeds 3 and 43: an SC fails although its line's reservation was set a few
+  cycles earlier and not probed since, where the interface says it
+  succeeds. It is listed among that testbench's known failures and does not
+  fail the run.
 - From an AMO's invalidation until its AMO_RESP, a READ of its line is held
   in the MSHRs' READ selection, and the READs of other lines wait behind it.
-- Bank fencing is not built, and the bank configuration register has no
-  address.
-- CI runs the top-level tests on variant A only, to keep to its time
-  budget, so use case 4 (both variants pass the same suite) is not checked
-  by CI. `CSL_VARIANTS="a b"` adds variant B, and the pair tests in
-  `dv/tb/pair_tests.py` run in variant B only.
-- `fill_error` fails in variant B: load #205 commits without the load
-  access fault that the reference model expects for its error line. Its
-  byte comes from store #202, three µops older, so it can take every byte
-  from STB1 and send no READ, which the interface allows without a fault,
-  while the model faults every load of an error line. That this is the
-  path taken was reasoned from the program, not traced.
-- `sustained_loads` fails in variant B with 3.516 loads a cycle (target 4),
-  because the core model picks either bank of a load's pair at random, so
-  two loads of a group can meet in one bank. With two loads a pair on the
-  four ports, `pair_sustained_loads` measures 4.000.
+- The Spike programs with atomics hold every µop younger than an open SC
+  and drop wrong-path blocks between an LR and its SC, because a fill into
+  the reserved set may legally fail an SC and a Spike trace cannot follow
+  the program's retry.
+- In variant B the atomics unit maps its reservation with the pair map,
+  which names the wrong bank, so an eviction of the reserved line may not
+  clear the reservation. Probes of the line still clear it.
 - In variant B every LQ replay, split-load return and STB2 store replay uses
-  the lower bank of its pair, so the upper banks take none and replay
-  bandwidth is half that of variant A.
-- A pair-issued store that misses the DTLB replays through the lower bank
-  only, and its entry in the upper bank's STB1 is dropped. A load of the
-  upper bank that needs it is redispatched with `skip_stb1`, which costs
-  time only.
+  the lower bank of its pair, so replay bandwidth is half that of variant A,
+  and a pair-issued store that misses the DTLB loses its entry in the upper
+  bank's STB1, which costs time only.
 - No unit testbench holds a pair of banks. The pair rules are checked by the
-  top-level pair tests and the pair assertions of `csl_lsu` only, and the
-  address unit's variant B testbench (`dv/unit/agu_b`) never pair-issues.
-  That testbench shares its source with `dv/unit/agu`, whose edits
-  `run_unit.sh` does not see when it decides whether to rebuild `agu_b`.
+  top-level pair tests and the pair assertions of `csl_lsu` only, and
+  `dv/unit/agu_b` never pair-issues.
 - The exchange between the banks of a pair adds two paths that have not
   been timed: the lower bank's victim into the upper bank's fill write, and
   each bank's free-slot flags into its partner's slot grant.
-- The atomics unit maps its reservation with `bank_of` of the pair map,
-  which names bank 0 or 1, not the banks of a variant B pair. LR and SC are
-  not connected in this build.
+- The LQ's own replay bound assertion (2,610 busy cycles) does not exclude
+  the cycles of a bank fence, during which replays are held. Fences seen so
+  far take under 300 cycles.
+- Bank prediction is near chance on the generated forwarding stream because
+  every µop of that stream has a PC of its own, so no PC-indexed table can
+  learn it. On a loop whose arrays advance 8 bytes an iteration, the
+  prediction trails each change of bank by about the distance from dispatch
+  to retire, which is close to the 8 iterations that a bank lasts, so it is
+  worse than chance. A single PC with a fixed bank is predicted right 93%
+  of the time. Variant B predicts its pair right 50.4% of the time on the
+  generated stream. On the generated stream no store is predicted NFS, for
+  the same reason, so the NFS figure above does not exercise NFS stores.
 - A failed check's redispatch request reaches the port in cycle 7, one cycle
   later than the architecture's stage plan gives. Passing loads complete in
   cycle 6.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
   bank arbiters.
-- When the core model follows `predict_o` on the generated forwarding stream
-  (`predicted_stream`), bank prediction accuracy is 23.7%, near chance for
-  four banks, and loads fall to 0.563 a cycle. Whether the stream's PCs or
-  the predictor is at fault has not been analysed.
-- The reference models of the STB2, predictor and atomics unit testbenches
-  were written by the units' designers, so they are not independent.
-- The mutant table was first run before it was committed. The mutants of
-  agu, dtlb, mshr, l2_port, drain, ctl and dbank run in CI
-  (`dv/mutants/ci_units.txt`); those of stb2, lq, stb1, pred and amo do
-  not. A directed STB2 case now catches mutant 33 (the written-store window
-  ignoring PA bit 55) on a copy, but the table's runner has not confirmed
-  the kill yet.
+- The reference model of the predictor unit testbench, and the probe rule
+  and flush ordering of the LQ unit testbench's model, were written by the
+  units' designers, so they are not independent.
+- Mutant 40 is waived as equivalent by a hand argument (the held bit of a
+  written drain entry is never read before it is written again), with no
+  eqy or mcy run. The LQ and STB2 mutants run their unit testbenches in the
+  four-state simulator, whose stimulus for a seed differs from the
+  Verilator run of the same testbench. The mutant table was first run
+  before it was committed.
 - Place and route is not built.
 - Line coverage from Verilator counts the lines of statement blocks only, so
-  continuous assignments are not measured. Toggle coverage, which would
-  measure them, is not collected because of the size of the top-level
-  build.
-- The LQ unit testbench has not been run with coverage, because its
-  coverage build had not finished when the figures were taken, so the LQ
-  figures come from the top-level tests alone. The coverage runs took about
-  two hours on a loaded machine, which is past the CI budget, so
-  `make coverage` runs outside CI.
-- The LR and SC completion paths of `csl_lsu` and the variant B bank and
-  pair selection of `csl_agu` are never reached, because LR and SC are
-  refused at dispatch and variant B is not run by `make coverage`.
-- The retire-in-the-same-cycle mask of the redispatch pick adds a path from
-  `commit_i.loads` through the 160-entry pick, which has not been timed.
+  continuous assignments are not measured. Toggle coverage is not
+  collected. The LQ unit testbench has not been run with coverage, and
+  `make coverage` runs outside CI because its runs took about two hours.
 - `csl_dbank.sv` holds about 760 lines with its assertions and is not yet
   split.
