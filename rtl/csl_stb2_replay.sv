@@ -102,6 +102,7 @@ module csl_stb2_replay
         replay_uop_o[bank].skip_stb1 <= skip_i[entry];
         replay_uop_o[bank].nfs <= nfs_i[entry];
         replay_uop_o[bank].agu_fault <= 1'b0;
+        replay_uop_o[bank].pair_copy <= 1'b0;
       end
     end
   end

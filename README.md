@@ -283,9 +283,11 @@ their test module.
   alone.
 - Model counterexample M4 and the LR/SC part of M2 are not coded as
   top-level tests.
-- `amo_in_flight_flush` reaches the case of an AMO discarded in the slices
-  by a flush only once or twice in 48 rounds, and neither the top-level
-  litmus and squash tests nor the atomics unit testbench reach it.
+- `amo_in_flight_flush` fails its own reach check: the stream reaches the
+  case of an AMO discarded in the slices by a flush only once or twice in
+  48 rounds, and with the seed of the CI run not at all. Neither the
+  top-level litmus and squash tests nor the atomics unit testbench reach
+  that case.
 - The atomics unit testbench's `sc_reservation` check fails on Verilator
   seeds 3 and 43: an SC fails although its line's reservation was set a few
   cycles earlier and not probed since, where the interface says it
