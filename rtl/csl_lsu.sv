@@ -154,7 +154,9 @@ module csl_lsu
   logic [Banks-1:0] port_probe_done;
   csl_pair_t [Banks-1:0] pair_event;
 
-  // Slice results seen behind the banks, without pair copies
+  // Slice results seen behind the banks: pair copies hidden from every unit,
+  // and AMOs also hidden from STB2, the LQ and the predictors
+  csl_e3_t [Banks-1:0] e3_pair;
   csl_e3_t [Banks-1:0] e3_unit;
   csl_e4_t [Banks-1:0] e4_unit;
 
@@ -211,7 +213,6 @@ module csl_lsu
   sq_id_t [SLICES-1:0] issue_sq_id;
   logic [SLICES-1:0] issue_atomic;
   issue_t [SLICES-1:0] agu_issue;
-  csl_e3_t [Banks-1:0] e3_pair;
   line_t amo_mshr_query_line;
   logic amo_mshr_line_open;
   logic amo_read_block_valid;
@@ -219,7 +220,6 @@ module csl_lsu
   logic mshr_read_held;
   logic amo_ack_hold;
   line_t amo_ack_hold_line;
-  logic amo_probe_ack;
   line_t amo_probe_ack_line;
   logic amo_inval_valid;
   logic amo_inval_ready;
@@ -555,7 +555,7 @@ module csl_lsu
       if (port_probe_done[bank]) begin
         probe_snoop = 1'b1;
         snoop_valid = 1'b1;
-        snoop_line  = probe[bank].line;
+        snoop_line  = port_probe[bank].line;
       end
     end
     if (!probe_snoop && sc_snoop_pending_q) begin
@@ -753,8 +753,6 @@ module csl_lsu
       .bank_map_i      (bank_map)
   );
 
-  assign amo_probe_ack = probe_ack_o;
-
   // Atomics and fences
   for (genvar bank = 0; bank < Banks; bank++) begin : g_fill_seen
     assign fill_seen[bank] = fill_valid[bank] && fill_ready[bank];
@@ -802,7 +800,7 @@ module csl_lsu
       .mshr_line_open_i      (amo_mshr_line_open),
       .read_block_valid_o    (amo_read_block_valid),
       .read_block_line_o     (amo_read_block_line),
-      .probe_ack_i           (amo_probe_ack),
+      .probe_ack_i           (probe_ack_o),
       .probe_ack_line_i      (amo_probe_ack_line),
       .ack_hold_o            (amo_ack_hold),
       .ack_hold_line_o       (amo_ack_hold_line),
