@@ -22,13 +22,15 @@ elab:
 	done
 	@echo "elab: clean"
 
-# Synthesis of the whole block at the slow corner
+# Synthesis at the slow corner, of the whole block unless SYNTH_TOP names a unit
+SYNTH_TOP ?= csl_lsu
+SYNTH_NAME := $(if $(filter csl_lsu,$(SYNTH_TOP)),$(SYNTH_VARIANT),$(SYNTH_TOP)_$(SYNTH_VARIANT))
 synth:
 	@mkdir -p $(BUILD)/synth
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	gatesyn tools/synth.tcl csl_lsu rtl/csl_lsu_$(SYNTH_VARIANT).f $(BUILD)/synth/$(SYNTH_VARIANT) \
+	gatesyn tools/synth.tcl $(SYNTH_TOP) rtl/csl_lsu_$(SYNTH_VARIANT).f $(BUILD)/synth/$(SYNTH_NAME) \
 	  $(SYNTH_THREADS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
-	  2>&1 | tee $(BUILD)/synth/synth_$(SYNTH_VARIANT).log
-	@grep -q . $(BUILD)/synth/$(SYNTH_VARIANT)/csl_lsu.v || { echo "synth: no netlist"; exit 1; }
-	@grep -q "^synth: worst endpoints" $(BUILD)/synth/synth_$(SYNTH_VARIANT).log || { echo "synth: no timing report"; exit 1; }
+	  2>&1 | tee $(BUILD)/synth/synth_$(SYNTH_NAME).log
+	@grep -q . $(BUILD)/synth/$(SYNTH_NAME)/$(SYNTH_TOP).v || { echo "synth: no netlist"; exit 1; }
+	@grep -q "^synth: worst endpoints" $(BUILD)/synth/synth_$(SYNTH_NAME).log || { echo "synth: no timing report"; exit 1; }
 include tools/cocotb_sim.mk
