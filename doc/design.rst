@@ -670,9 +670,11 @@ line.
 A fill takes two slots of its bank and writes the victim way chosen by
 pseudo-LRU. The loads of the MSHR then replay in the next slots of that bank,
 ahead of any probe to the same line, so a stream of remote writes cannot
-starve them. The woken loads reach the slot arbiter three cycles after the
-fill write, so the bank holds a probe to the filled line out of arbitration
-from the write slot for those three cycles. A FILL with ``error`` set is not
+starve them. The bank holds a probe to the filled line out of arbitration
+from the write slot for three cycles. The first woken load reaches the slot
+arbiter four cycles after the fill write, one of them spent in the LQ pick
+stage, and outranks the probe from then on, because the LQ offers the woken
+loads of a bank back to back until the last is granted. A FILL with ``error`` set is not
 written, and its loads complete with a load access fault.
 
 Replay
@@ -700,7 +702,21 @@ event and then replays. The events are:
 
 The replay picker of the LQ sends at most one load a bank a cycle, oldest
 first. Loads woken by a fill use rank 2 of the slot table and other replays
-rank 7, or rank 5 once aged. A split load returns its assembled data through
+rank 7, or rank 5 once aged.
+
+The pick takes a cycle of its own, because a search of 160 entries followed
+by the bank arbitration and the write of the granted entry does not fit one
+cycle. In each cycle the picker of a bank ranks the parts that wait for that
+bank: woken by a fill first, then the oldest, then part 0 ahead of part 1 of
+one load, and a split load's return with the other loads. It leaves out the
+part on offer and loads its winner, with the fields the bank needs, into
+the bank's offer register when the offer is granted, when the offered part
+no longer waits for the bank, or when the winner ranks above the offered
+part. The part on offer in cycle *t* is therefore the part that ranked first
+in cycle *t* - 1, leaving out one granted in cycle *t* - 1. It is withdrawn
+in cycle *t* when its load has halted or has been removed, and when the
+flush of cycle *t* removes it. A part stays in its waiting state until its
+grant, so a withdrawn part is simply picked again later. A split load returns its assembled data through
 one more replay slot (``UOP_RETURN``), on the port of the bank that gives the
 slot. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
 once aged.
@@ -723,8 +739,14 @@ most four slots of its bank to sources other than those counted in *n*: two
 before it ages, which also cover the slots promised to issued µops before
 the replay arrived, one to the aged replay of the other source and one to the
 write half of an idle write-buffer update. The bank arbiter asserts this
-limit. The rest is the pipeline from the event to the offer and from the
-grant to E2.
+limit. The rest is the pipeline from the event to the offer, which includes
+the pick stage, and from the grant to E2.
+
+An older load on offer that halts before its grant (a fault, or a failed
+check of its other part) is withdrawn. The port is then idle for a cycle and
+the next offer starts its aging again, so each such load adds at most five
+cycles to the bound of the loads behind it. The LQ's replay bound assertion
+allows for this.
 
 Completion
 ----------
@@ -732,7 +754,11 @@ Completion
 The LQ completes a load when its check has passed and no part is
 outstanding, so no forwarded or unchecked value retires. A load that is not
 split completes in C4, on the completion slot of its slice. Split loads and
-faults complete from their LQ entry on a slot that C4 leaves free. STB2 completes a
+faults complete from their LQ entry on a slot that C4 leaves free. The slots
+are placed without looking at a flush of the same cycle, and a completion
+that this flush removes is then dropped from its slot, which stays empty.
+This keeps the flush compare next to the port, on identifiers that come
+from registers. STB2 completes a
 store one cycle after its last part was translated. Faults complete the µop
 at once with the cause of its kind.
 

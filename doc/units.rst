@@ -81,6 +81,11 @@ more entries wait, rerouted µop, LQ replay, STB2 replay, issued µop. The
 write buffer takes any slot left idle. A fill and a write-buffer update each
 hold two back-to-back slots, reserved one cycle ahead.
 
+The LQ offers each bank at most one replay a cycle from a register, picked
+in the cycle before, and the bank's ready grants it in the same cycle. An
+offer can be withdrawn before its grant (see Replay on the Design page), so
+the bank must not expect an offer to stay until it is granted.
+
 ``reroute_valid_o[b]`` shows the head of the reroute queue of bank b and
 ``reroute_pop_i[b]`` removes it in the cycle the bank takes it. The address
 unit withholds issue, from registered state, so that no accepted µop finds
@@ -219,7 +224,9 @@ The LQ completes a load on ``complete_o.load`` once its check has passed
 and no part is outstanding. ``commit_i.loads`` retires the oldest entries,
 which must have completed, and is zero in every cycle in which
 ``redispatch_valid_o`` is high. A load that passes in C4 completes on the
-slot of its slice in cycle 6. Other completions take the slots left free. A store that finds a younger performed load that
+slot of its slice in cycle 6. Other completions take the slots left free. A
+completion that the flush of the same cycle removes is dropped, and its slot
+stays empty in that cycle. A store that finds a younger performed load that
 overlaps it asks for a redispatch from the oldest such load. The core
 answers every redispatch with a flush to the load's identifiers.
 

@@ -6,12 +6,15 @@ module csl_lq
 #(
     parameter csl_cfg_t Cfg = CslCfgDefault,
     // A woken part has at most 2 * lq_entries - 1 older parts of its bank
-    // ahead of it in the picker. The bank grants an offered LQ replay within
-    // four lost slots plus those taken by fills, woken loads, probes and
-    // forced write-buffer updates, and the bound allows 8 cycles a grant. The
-    // rest covers the pipeline from grant to check result (6 cycles) and the
-    // completion slot, which serves lq_entries / 4 entries.
-    parameter int unsigned ReplayBound = 2 * Cfg.lq_entries * 8 + 6 + Cfg.lq_entries / 4 + 4
+    // ahead of it in the picker, and one younger part can be granted from the
+    // offer register in the cycle in which it is picked. The bank grants an
+    // offered LQ replay within four lost slots plus those taken by fills,
+    // woken loads, probes and forced write-buffer updates, and the bound
+    // allows 8 cycles a grant, which also covers an older offer that is
+    // withdrawn when its load halts. The rest covers the pick stage, the
+    // pipeline from grant to check result (6 cycles) and the completion
+    // slot, which serves lq_entries / 4 entries.
+    parameter int unsigned ReplayBound = (2 * Cfg.lq_entries + 1) * 8 + 7 + Cfg.lq_entries / 4 + 4
 ) (
     input logic clk_i,
     // The assertions also sample the reset
@@ -186,6 +189,7 @@ module csl_lq
   lq_check_t [SLICES-1:0] check;
   logic [SLICES-1:0] fast_valid;
   csl_complete_slot_t [SLICES-1:0] fast_info;
+  lq_id_t [SLICES-1:0] fast_lq_id;
   logic [Entries-1:0] fast_sent;
 
   // Replay grants
@@ -193,6 +197,7 @@ module csl_lq
   logic [SLICES-1:0][Entries-1:0] grant;
   logic [SLICES-1:0] grant_part;
   logic [SLICES-1:0] grant_return;
+  lq_replay_source_t [Entries-1:0] replay_source;
 
   // Ordering, completion and redispatch
   logic [Entries-1:0] violation;
@@ -513,11 +518,11 @@ module csl_lq
     end
 
     assign index = follow_id_q[1][LQ_IDX_W-1:0];
+    // A flush in this cycle removes the entry whatever the check does to it, and
+    // the completion slot drops it, which keeps the flush off this decision.
     assign live = follow_valid_q[1] && check_rsp_valid_i[b] && entry_valid[index] &&
         (entry_wrap[index] == follow_id_q[1][LQ_ID_W-1]) && !entry_halted[index] &&
-        part_checking[index][follow_part_q[1]] && !flushes(
-        follow_id_q[1], flush_valid_i, flush_i.lq_id
-    );
+        part_checking[index][follow_part_q[1]];
     assign visible = sq_older(check_rsp_i[b].wait_sq_id, visible_sq_id_i);
 
     // Turn the check result into the next state of the part
@@ -546,6 +551,8 @@ module csl_lq
       fast_info[b].valid = 1'b1;
       fast_info[b].rob_id = completion_info[index].rob_id;
     end
+
+    assign fast_lq_id[b] = follow_id_q[1];
   end
 
   always_comb begin
@@ -555,103 +562,44 @@ module csl_lq
     end
   end
 
-  // Replay pickers
-  for (genvar b = 0; b < SLICES; b++) begin : g_replay
-    logic valid;
-    logic [Entries-1:0] entry_grant;
-    logic part;
-    logic is_return;
-    logic wake;
-    va_t addr;
-    mem_size_e size;
-    logic is_unsigned;
-    lq_id_t id;
-    sq_id_t sq_id;
-    logic skip_stb1;
-    logic split;
-    granule_data_t value;
-    byte_mask_t [Parts-1:0] mask;
-    logic [XLEN-1:0] extended;
-    logic flushed;
+  // Replay pickers, one offer register a bank
+  for (genvar i = 0; i < Entries; i++) begin : g_source
+    assign replay_source[i].id = entry_id[i];
+    assign replay_source[i].addr = entry_addr[i];
+    assign replay_source[i].size = entry_size[i];
+    assign replay_source[i].is_unsigned = entry_unsigned[i];
+    assign replay_source[i].sq_id = entry_sq_id[i];
+    assign replay_source[i].skip_stb1 = entry_skip_stb1[i];
+    assign replay_source[i].split = entry_split[i];
+    assign replay_source[i].mask = part_mask[i];
+    assign replay_source[i].value = entry_value[i];
+  end
 
+  for (genvar b = 0; b < SLICES; b++) begin : g_replay
     csl_lq_replay #(
         .Cfg (Cfg),
         .Bank(b)
     ) u_replay (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .head_i  (head_q[LQ_IDX_W-1:0]),
-        .ready_i (part_ready),
-        .woken_i (part_woken),
-        .bank_i  (part_bank),
-        .return_i(return_ready),
-        .valid_o (valid),
-        .grant_o (entry_grant),
-        .part_o  (part),
-        .return_o(is_return),
-        .wake_o  (wake)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .head_i       (head_q[LQ_IDX_W-1:0]),
+        .ready_i      (part_ready),
+        .woken_i      (part_woken),
+        .bank_i       (part_bank),
+        .return_i     (return_ready),
+        .source_i     (replay_source),
+        .flush_valid_i(flush_valid_i),
+        .flush_lq_id_i(flush_i.lq_id),
+        .valid_o      (replay_valid_o[b]),
+        .uop_o        (replay_uop_o[b]),
+        .wake_o       (replay_wake_o[b]),
+        .taken_i      (replay_ready_i[b]),
+        .grant_o      (grant[b]),
+        .part_o       (grant_part[b]),
+        .return_o     (grant_return[b])
     );
 
-    // Read the granted entry
-    always_comb begin
-      addr = '0;
-      size = SIZE_B;
-      is_unsigned = 1'b0;
-      id = '0;
-      sq_id = '0;
-      skip_stb1 = 1'b0;
-      split = 1'b0;
-      value = '0;
-      mask = '0;
-      for (int i = 0; i < Entries; i++) begin
-        if (entry_grant[i]) begin
-          addr = addr | entry_addr[i];
-          size = mem_size_e'(size | entry_size[i]);
-          is_unsigned = is_unsigned | entry_unsigned[i];
-          id = id | entry_id[i];
-          sq_id = sq_id | entry_sq_id[i];
-          skip_stb1 = skip_stb1 | entry_skip_stb1[i];
-          split = split | entry_split[i];
-          value = value | entry_value[i];
-          mask = mask | part_mask[i];
-        end
-      end
-    end
-
-    // Extend the assembled value of a split load
-    always_comb begin
-      unique case (size)
-        SIZE_B:  extended = {{(XLEN - 8) {!is_unsigned && value[0][7]}}, value[0]};
-        SIZE_H:  extended = {{(XLEN - 16) {!is_unsigned && value[1][7]}}, value[1:0]};
-        SIZE_W:  extended = {{(XLEN - 32) {!is_unsigned && value[3][7]}}, value[3:0]};
-        default: extended = value;
-      endcase
-    end
-
-    // Hold back an entry that the flush of this cycle removes
-    assign flushed = flush_valid_i && !lq_entry_older(id, flush_i.lq_id);
-
-    assign replay_valid_o[b] = valid && !flushed;
-    assign replay_wake_o[b] = wake;
     assign grant_fire[b] = replay_valid_o[b] && replay_ready_i[b];
-    assign grant[b] = entry_grant;
-    assign grant_part[b] = part;
-    assign grant_return[b] = is_return;
-
-    always_comb begin
-      replay_uop_o[b] = '0;
-      replay_uop_o[b].kind = is_return ? UOP_RETURN : UOP_LOAD;
-      replay_uop_o[b].size = size;
-      replay_uop_o[b].is_unsigned = is_unsigned;
-      replay_uop_o[b].lq_id = id;
-      replay_uop_o[b].sq_id = sq_id;
-      replay_uop_o[b].va = part ? {addr[XLEN-1:3] + (XLEN - 3)'(1), 3'b000} : addr;
-      replay_uop_o[b].mask = mask[part];
-      replay_uop_o[b].data = is_return ? extended : '0;
-      replay_uop_o[b].split = split;
-      replay_uop_o[b].part = part;
-      replay_uop_o[b].skip_stb1 = skip_stb1;
-    end
   end
 
   // Store ordering search
@@ -716,6 +664,7 @@ module csl_lq
       .rst_ni       (rst_ni),
       .fast_valid_i (fast_valid),
       .fast_i       (fast_info),
+      .fast_lq_id_i (fast_lq_id),
       .pending_i    (completion_pending),
       .info_i       (completion_info),
       .lq_id_i      (entry_id),

@@ -12,6 +12,7 @@ module csl_lq_complete
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [ SLICES-1:0] fast_valid_i,
     input  csl_complete_slot_t [ SLICES-1:0] fast_i,
+    input  lq_id_t             [ SLICES-1:0] fast_lq_id_i,
     input  logic               [Entries-1:0] pending_i,
     input  csl_complete_slot_t [Entries-1:0] info_i,
     input  lq_id_t             [Entries-1:0] lq_id_i,
@@ -25,6 +26,8 @@ module csl_lq_complete
   localparam int unsigned SlotW = $clog2(SLICES);
 
   logic [SLICES-1:0] group_request;
+  logic [SLICES-1:0] group_flushed;
+  logic [SLICES-1:0] fast_flushed;
   csl_complete_slot_t [SLICES-1:0] group_info;
   logic [SLICES-1:0][GroupSize-1:0] group_first;
   logic [SLICES-1:0] placed;
@@ -51,8 +54,9 @@ module csl_lq_complete
       end
     end
 
-    // Drop a completion that the flush of this cycle removes
-    assign group_request[k] = |pending && !(flush_valid_i && !lq_entry_older(id, flush_lq_id_i));
+    assign group_request[k] = |pending;
+    assign group_flushed[k] = flush_valid_i && !lq_entry_older(id, flush_lq_id_i);
+    assign fast_flushed[k]  = flush_valid_i && !lq_entry_older(fast_lq_id_i[k], flush_lq_id_i);
   end
 
   // Place the group picks on the slots that the check leaves free
@@ -72,16 +76,20 @@ module csl_lq_complete
     end
   end
 
+  // Place first, then drop a completion that the flush of this cycle removes.
+  // The slot of a dropped completion stays empty, which keeps the flush
+  // compare next to the port.
   always_comb begin
     for (int slot = 0; slot < SLICES; slot++) begin
       complete_o[slot] = '0;
       if (fast_valid_i[slot]) begin
         complete_o[slot] = fast_i[slot];
+        complete_o[slot].valid = !fast_flushed[slot];
       end
       for (int k = 0; k < SLICES; k++) begin
         if (placed[k] && (placed_slot[k] == SlotW'(slot))) begin
           complete_o[slot] = group_info[k];
-          complete_o[slot].valid = 1'b1;
+          complete_o[slot].valid = !group_flushed[k];
         end
       end
     end
@@ -107,14 +115,19 @@ module csl_lq_complete
     assign slot_valid[k] = complete_o[k].valid;
   end
 
+  // Every placed completion fills one slot, and those that the flush removes leave it empty
   a_sent_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(sent_o) == $countones(placed));
+
+  a_kept_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      sent_o
+      placed & ~group_flushed
   ) + $countones(
-      fast_valid_i
+      fast_valid_i & ~fast_flushed
   ) == $countones(
       slot_valid
   ));
+
   a_sent_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_o & ~pending_i) == '0);
 `endif

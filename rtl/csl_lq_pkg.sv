@@ -45,6 +45,19 @@ package csl_lq_pkg;
     granule_data_t       data;
   } lq_result_t;
 
+  // Entry fields that a replay reads
+  typedef struct packed {
+    lq_id_t                    id;
+    va_t                       addr;
+    mem_size_e                 size;
+    logic                      is_unsigned;
+    sq_id_t                    sq_id;
+    logic                      skip_stb1;
+    logic                      split;
+    byte_mask_t [LQ_PARTS-1:0] mask;
+    granule_data_t             value;
+  } lq_replay_source_t;
+
   // STB2 check result of one slice in cycle 6
   typedef struct packed {
     logic                valid;

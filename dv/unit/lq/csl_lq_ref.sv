@@ -138,6 +138,13 @@ module csl_lq_ref
   bit                     r_walk_fault   [SLICES];
   bit                     r_walk_access  [SLICES];
 
+  // Replay picks made last cycle, offered in this one
+  bit                     p_valid        [SLICES];
+  int                     p_entry        [SLICES];
+  int                     p_part         [SLICES];
+  bit                     p_ret          [SLICES];
+  bit                     p_woken        [SLICES];
+
   // Parts waiting for their check result, one and two cycles after cycle 4
   bit                     f_valid        [SLICES] [2];
   lq_id_t                 f_id           [SLICES] [2];
@@ -225,8 +232,9 @@ module csl_lq_ref
     $fatal(1, "lq ref: cycle %0d: %s", cycle, what);
   endfunction
 
-  // Expected replay offer of one bank
-  function automatic void expected_offer(int bank, output bit valid, output int entry,
+  // Replay pick of one bank, leaving out a part granted in this cycle
+  function automatic void expected_offer(int bank, bit skip_valid, int skip_entry, int skip_part,
+                                         bit skip_ret, output bit valid, output int entry,
                                          output int part, output bit ret, output bit woken);
     bit found_woken;
     bit found_other;
@@ -246,6 +254,7 @@ module csl_lq_ref
       for (int p = 0; p < 2; p++) begin
         if (m_state[i][p] != S_READY || bank_of(part_va(i, p), Cfg.banks) != SLICE_W'(bank))
           continue;
+        if (skip_valid && !skip_ret && skip_entry == i && skip_part == p) continue;
         if (m_woken[i][p]) begin
           if (!found_woken) begin
             found_woken = 1;
@@ -259,7 +268,8 @@ module csl_lq_ref
           other_ret   = 0;
         end
       end
-      if (!found_other && m_split[i] && !m_ret_sent[i] && m_state[i][0] == S_DONE &&
+      if (!found_other && !(skip_valid && skip_ret && skip_entry == i) && m_split[i] &&
+          !m_ret_sent[i] && m_state[i][0] == S_DONE &&
           m_state[i][1] == S_DONE && bank_of(
               m_addr[i], Cfg.banks
           ) == SLICE_W'(bank)) begin
@@ -300,6 +310,7 @@ module csl_lq_ref
     m_ev_order = 0;
     for (int b = 0; b < SLICES; b++) begin
       r_valid[b] = 0;
+      p_valid[b] = 0;
       f_valid[b][0] = 0;
       f_valid[b][1] = 0;
     end
@@ -436,11 +447,23 @@ module csl_lq_ref
         fail($sformatf("bank %0d load_ok %0b, expected %0b", b, load_ok_i[b], exp_ok));
     end
 
-    // Replay offers
+    // Replay offers: last cycle's pick, while its part still asks for the bank
     for (int b = 0; b < SLICES; b++) begin
       bit v, ret, woken;
       int e, p;
-      expected_offer(b, v, e, p, ret, woken);
+      v = p_valid[b];
+      e = p_entry[b];
+      p = p_part[b];
+      ret = p_ret[b];
+      woken = p_woken[b];
+      if (v && !(m_valid[e] && !m_halted[e])) v = 0;
+      if (v && !ret && !(m_state[e][p] == S_READY && bank_of(
+              part_va(e, p), Cfg.banks
+          ) == SLICE_W'(b)))
+        v = 0;
+      if (v && ret && !(m_split[e] && !m_ret_sent[e] && m_state[e][0] == S_DONE &&
+                        m_state[e][1] == S_DONE && bank_of(m_addr[e], Cfg.banks) == SLICE_W'(b)))
+        v = 0;
       if (v && flushed(id_of(e))) v = 0;
       offer_valid[b] = v;
       offer_entry[b] = e;
@@ -483,6 +506,14 @@ module csl_lq_ref
           fail($sformatf("return data %h, expected %h", u.data, assembled(e)));
         end
       end
+    end
+
+    // Pick for the next cycle from the state at the start of this one
+    for (int b = 0; b < SLICES; b++) begin
+      bit granted;
+      granted = offer_valid[b] && replay_ready_i[b];
+      expected_offer(b, granted, offer_entry[b], offer_part[b], offer_ret[b], p_valid[b],
+                     p_entry[b], p_part[b], p_ret[b], p_woken[b]);
     end
 
     // Check results of cycle 6, and the loads they complete at once

@@ -31,7 +31,7 @@ module csl_lq_tb;
   localparam int N = Cfg.lq_entries;
   localparam int SqDepth = Cfg.stb2_entries;
   localparam int GrantGap = 8;
-  localparam int unsigned ReplayBound = 2 * N * GrantGap + 6 + N / 4 + 4;
+  localparam int unsigned ReplayBound = (2 * N + 1) * GrantGap + 7 + N / 4 + 4;
   localparam int MshrCount = 4;
   localparam int Walks = 4;
 
