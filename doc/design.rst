@@ -959,7 +959,12 @@ into its set, and by any SC.
 Only the head record executes. Its barrier waits until its address is known,
 and a record whose exception is known neither starts nor places a barrier.
 The head's completion takes the ``complete_o.other`` slot ahead of the
-exception completions of younger records. An SC decides in one cycle, which also clears
+exception completions of younger records. Both leave from registers. The
+head's completion is formed as the head enters its done state, so it is
+offered in the first cycle of that state. An exception found in the record
+queue in cycle *x* is offered from cycle *x* + 1, and the queue marks it sent
+at the end of the cycle in which the port takes it, so the next exception
+is offered two cycles later at the earliest. An SC decides in one cycle, which also clears
 the reservation, and a successful SC holds the probe acknowledgements of its
 line from the next cycle until its WRITE is accepted.
 

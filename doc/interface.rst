@@ -1590,8 +1590,11 @@ gives it ``go`` again. Once the core has taken a request that names the µop,
 the µop neither starts nor sends an L2 request until the flush.
 
 An LR, SC or AMO that raises an exception (misaligned, translation fault)
-completes with it as soon as it is known, without waiting for ``go``, and
-has no other effect. An AMO whose AMO_RESP carries ``error`` completes with a
+completes with it without waiting for ``go``, and has no other effect. The
+completion is offered no earlier than two cycles after the LSU learns of the
+exception (the E3 of the µop, or the completion of an LR or SC by the LQ or
+STB2), and later while the head µop or an older exception takes the unit's
+turn. An AMO whose AMO_RESP carries ``error`` completes with a
 store access fault (cause 7).
 
 Reservation

@@ -130,7 +130,11 @@ module csl_amo
   logic pop;
   logic exc_valid;
   csl_complete_slot_t exc_slot;
+  amo_idx_t exc_index;
   logic exc_taken;
+  logic exc_offer_valid_q;
+  csl_complete_slot_t exc_offer_q;
+  amo_idx_t exc_offer_index_q;
 
   // Execution state
   exec_state_e state_q;
@@ -211,7 +215,9 @@ module csl_amo
       .pop_i                 (pop),
       .exc_valid_o           (exc_valid),
       .exc_o                 (exc_slot),
+      .exc_index_o           (exc_index),
       .exc_taken_i           (exc_taken),
+      .exc_taken_index_i     (exc_offer_index_q),
       .order_hold_valid_o    (queue_hold_valid),
       .order_hold_lq_id_o    (queue_hold_lq_id)
   );
@@ -492,23 +498,43 @@ module csl_amo
   assign redispatch_o.sq_id = head.sq_id;
   assign redispatch_o.skip_stb1 = 1'b0;
 
-  // Complete the head first, so that its stated bound holds, then exceptions
-  assign exc_taken = exc_valid && complete_ready_i && (state_q != EXEC_DONE);
+  // Register the completions. The head's completion is formed on the way
+  // into EXEC_DONE and offered in that state. An exception is offered in the
+  // cycle after the queue finds it, but not in the cycle after it was taken,
+  // because the queue marks it sent only at the end of that cycle.
+  csl_complete_slot_t done_q;
+  csl_complete_slot_t done_d;
 
   always_comb begin
-    complete_valid_o = exc_valid || (state_q == EXEC_DONE);
-    if (state_q != EXEC_DONE) begin
-      complete_o = exc_slot;
+    done_d = '0;
+    done_d.valid = 1'b1;
+    done_d.rob_id = head.rob_id;
+    done_d.exception = error_d;
+    done_d.cause = error_d ? CauseStoreAccess : '0;
+    done_d.tval = error_d ? head.va : '0;
+    done_d.value = error_d ? '0 : value_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+      exc_offer_valid_q <= 1'b0;
+      exc_offer_q <= '0;
+      exc_offer_index_q <= '0;
     end else begin
-      complete_o = '0;
-      complete_o.valid = state_q == EXEC_DONE;
-      complete_o.rob_id = head.rob_id;
-      complete_o.exception = error_q;
-      complete_o.cause = error_q ? CauseStoreAccess : '0;
-      complete_o.tval = error_q ? head.va : '0;
-      complete_o.value = error_q ? '0 : value_q;
+      if (state_d == EXEC_DONE) begin
+        done_q <= done_d;
+      end
+      exc_offer_valid_q <= exc_valid && !exc_taken && !flush_valid_i;
+      exc_offer_q <= exc_slot;
+      exc_offer_index_q <= exc_index;
     end
   end
+
+  // Complete the head first, so that its stated bound holds, then exceptions
+  assign exc_taken = exc_offer_valid_q && complete_ready_i && (state_q != EXEC_DONE);
+  assign complete_valid_o = exc_offer_valid_q || (state_q == EXEC_DONE);
+  assign complete_o = (state_q == EXEC_DONE) ? done_q : exc_offer_q;
 
   // Assertions
 `ifndef SYNTHESIS

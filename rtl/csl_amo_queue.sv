@@ -52,7 +52,9 @@ module csl_amo_queue
     // Exception completions
     output logic               exc_valid_o,
     output csl_complete_slot_t exc_o,
+    output amo_idx_t           exc_index_o,
     input  logic               exc_taken_i,
+    input  amo_idx_t           exc_taken_index_i,
 
     // Older fence, AMO or acquire not complete
     output logic   order_hold_valid_o,
@@ -234,7 +236,7 @@ module csl_amo_queue
         end
       end
 
-      if (exc_taken_i && exc_found && (amo_idx_t'(e) == exc_index)) begin
+      if (exc_taken_i && (amo_idx_t'(e) == exc_taken_index_i)) begin
         record_d[e].exc_sent = 1'b1;
       end
 
@@ -356,6 +358,7 @@ module csl_amo_queue
     automatic amo_record_t rec = record_q[exc_index];
     automatic logic load_kind = rec.op == MEM_LR;
     exc_valid_o = exc_found;
+    exc_index_o = exc_index;
     exc_o = '0;
     exc_o.valid = exc_found;
     exc_o.rob_id = rec.rob_id;
