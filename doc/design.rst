@@ -241,11 +241,12 @@ write-buffer updates and aged replays.
 Predictors
 ----------
 
-``csl_pred`` reads the PC of every slot of an accepted group, looks up three
-predictors and registers the result onto ``predict_o`` for the next cycle.
-It keeps a record for every LQ and SQ id, filled at dispatch and while the
-µop executes, and trains the predictors from that record when the µop
-retires. Every table is a flop array that is reset, so a given µop stream
+``csl_pred`` registers the table keys, kinds and identifiers of every slot
+of an accepted group, looks up three predictors in the next cycle and drives
+``predict_o`` from that lookup. It keeps a record for every LQ and SQ id,
+filled at dispatch and while the µop executes, and trains the predictors
+from that record when the µop retires. The votes of a record are written
+with the lookup, one cycle after the rest. Every table is a flop array that is reset, so a given µop stream
 always gets the same predictions. The predictions are hints, and nothing
 else in the LSU reads them.
 
@@ -391,9 +392,20 @@ Retire timing
 ~~~~~~~~~~~~~
 
 The records of the µops that ``commit_i`` retires in cycle *c* are read in
-cycle *c* and registered. The counters, histories and the SSIT are updated
-at the end of cycle *c* + 1, so a group dispatched in cycle *c* + 2 or later
-sees them. Only the LFST clear happens at the end of cycle *c*.
+cycle *c* and registered. The counters, histories and the SSIT behave as if
+they were updated at the end of cycle *c* + 1, so a group dispatched in
+cycle *c* + 2 or later sees them. The LFST clears by commit and flush behave
+as if they happened at the end of cycle *c*.
+
+Because the tables are read one cycle after dispatch, every table update
+lands one cycle later than stated above: the training ports at the end of
+cycle *c* + 2, the LFST writes of a group at the end of the cycle after its
+dispatch, and the LFST clears at the end of cycle *c* + 1. The lookup for a
+group dispatched in cycle *t* therefore sees the tables exactly as they
+stood at the start of cycle *t*. This keeps the table index and read off
+the dispatch port. The path history is not a table and is still shifted at
+dispatch. A µop that retires in the cycle after its dispatch, which the core
+never does, takes its votes straight from the lookup.
 
 A flush needs no rollback in the records, because every record is written
 again when its id is dispatched, and retire never reaches a removed id

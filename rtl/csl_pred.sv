@@ -48,11 +48,19 @@ module csl_pred
   typedef logic [KeyW-1:0] key_t;
   typedef logic [BankBits-1:0] bank_bits_t;
 
+  typedef logic [BankBits-1:0][2:0] vote_t;
+
+  // Index of a µop at dispatch
+  typedef struct packed {
+    key_t             key;
+    logic [BankW-1:0] history;
+  } trace_t;
+
   // What a µop saw at dispatch
   typedef struct packed {
-    key_t                     key;
-    logic [BankW-1:0]         history;
-    logic [BankBits-1:0][2:0] vote;
+    key_t             key;
+    logic [BankW-1:0] history;
+    vote_t            vote;
   } note_t;
 
   // A retiring µop
@@ -83,20 +91,21 @@ module csl_pred
   logic [DISPATCH_WIDTH-1:0] slot_lq;
   logic [DISPATCH_WIDTH-1:0] slot_sq;
   key_t [DISPATCH_WIDTH-1:0] slot_key;
-  note_t [DISPATCH_WIDTH-1:0] slot_note;
+  trace_t [DISPATCH_WIDTH-1:0] slot_trace;
   logic [DISPATCH_WIDTH-1:0][BankBits-1:0] slot_bank;
   logic [DISPATCH_WIDTH-1:0] slot_nfs;
   logic [DISPATCH_WIDTH-1:0] slot_wait;
   sq_id_t [DISPATCH_WIDTH-1:0] slot_wait_sq_id;
   predict_t predict_d;
-  predict_t predict_q;
 
   // Records per LQ and SQ id, flop arrays
-  note_t [LqEntries-1:0] lq_note;
+  trace_t [LqEntries-1:0] lq_trace;
+  vote_t [LqEntries-1:0] lq_vote;
   logic [LqEntries-1:0] lq_train;
   logic [LqEntries-1:0] lq_resolved;
   bank_bits_t [LqEntries-1:0] lq_bank;
-  note_t [SqEntries-1:0] sq_note;
+  trace_t [SqEntries-1:0] sq_trace;
+  vote_t [SqEntries-1:0] sq_vote;
   logic [SqEntries-1:0] sq_train;
   logic [SqEntries-1:0] sq_resolved;
   bank_bits_t [SqEntries-1:0] sq_bank;
@@ -131,6 +140,17 @@ module csl_pred
   key_t [COMMIT_STORES-1:0] load_key_d;
   key_t [COMMIT_STORES-1:0] load_key_q;
 
+  // Table updates one cycle late
+  retire_t [TrainPorts-1:0] retire_late_q;
+  logic [COMMIT_STORES-1:0] nfs_train_late_q;
+  logic [COMMIT_STORES-1:0] needed_late_q;
+  logic [COMMIT_STORES-1:0] set_train_late_q;
+  key_t [COMMIT_STORES-1:0] load_key_late_q;
+  logic [COMMIT_STORES-1:0] commit_late_q;
+  sq_id_t [COMMIT_STORES-1:0] commit_sq_id_late_q;
+  logic flush_late_q;
+  sq_id_t flush_sq_id_late_q;
+
   // Decode the group
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_slot
     // Only the kind and the PC of a slot are used
@@ -144,7 +164,7 @@ module csl_pred
     assign slot_lq[k] = slot.valid && (slot.op inside {MEM_LOAD, MEM_LR, MEM_AMO});
     assign slot_sq[k] = slot.valid && (slot.op inside {MEM_STORE, MEM_SC});
     assign slot_key[k] = key_of(slot.pc);
-    assign slot_note[k].key = slot_key[k];
+    assign slot_trace[k].key = slot_key[k];
   end
 
   // Path history, one PC parity bit for every load and store in dispatch order
@@ -160,7 +180,7 @@ module csl_pred
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_path
     assign slot_history[k+1] = (slot_load[k] || slot_store[k]) ?
         {slot_history[k][BankW-2:0], ^dispatch_i.slot[k].pc[PathBitsHigh:2]} : slot_history[k];
-    assign slot_note[k].history = slot_history[k];
+    assign slot_trace[k].history = slot_history[k];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,6 +188,47 @@ module csl_pred
       path_history_q <= '0;
     end else if (dispatch_fire_i) begin
       path_history_q <= slot_history[DISPATCH_WIDTH];
+    end
+  end
+
+  // Register the group for the table lookups of the next cycle. Every table
+  // update is delayed by one cycle as well, so the lookup sees the tables as
+  // they stood at the start of the dispatch cycle. This keeps the table
+  // index and read off the dispatch port.
+  logic group_fire_q;
+  logic [DISPATCH_WIDTH-1:0] group_load_q;
+  logic [DISPATCH_WIDTH-1:0] group_store_q;
+  logic [DISPATCH_WIDTH-1:0] group_lq_q;
+  logic [DISPATCH_WIDTH-1:0] group_sq_q;
+  trace_t [DISPATCH_WIDTH-1:0] group_trace_q;
+  lq_id_t [DISPATCH_WIDTH-1:0] group_lq_id_q;
+  sq_id_t [DISPATCH_WIDTH-1:0] group_sq_id_q;
+  csl_bank_map_e group_map_q;
+  vote_t [DISPATCH_WIDTH-1:0] group_vote;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_fire_q  <= 1'b0;
+      group_load_q  <= '0;
+      group_store_q <= '0;
+      group_lq_q    <= '0;
+      group_sq_q    <= '0;
+      group_map_q   <= MAP_FULL;
+    end else begin
+      group_fire_q  <= dispatch_fire_i;
+      group_load_q  <= slot_load;
+      group_store_q <= slot_store;
+      group_lq_q    <= slot_lq;
+      group_sq_q    <= slot_sq;
+      group_map_q   <= bank_map_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      group_trace_q[k] <= slot_trace[k];
+      group_lq_id_q[k] <= dispatch_rsp_i.slot[k].lq_id;
+      group_sq_id_q[k] <= dispatch_rsp_i.slot[k].sq_id;
     end
   end
 
@@ -183,18 +244,18 @@ module csl_pred
     logic [TrainPorts-1:0] train_outcome;
 
     for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_read
-      assign read_key[k] = slot_key[k][BankW-1:0];
-      assign read_history[k] = slot_history[k];
-      assign slot_note[k].vote[j] = read_vote[k];
+      assign read_key[k] = group_trace_q[k].key[BankW-1:0];
+      assign read_history[k] = group_trace_q[k].history;
+      assign group_vote[k][j] = read_vote[k];
       assign slot_bank[k][j] = majority(read_vote[k]);
     end
 
     for (genvar port = 0; port < TrainPorts; port++) begin : g_train
-      assign train_valid[port] = retire_q[port].bank_valid;
-      assign train_key[port] = retire_q[port].note.key[BankW-1:0];
-      assign train_history[port] = retire_q[port].note.history;
-      assign train_vote[port] = retire_q[port].note.vote[j];
-      assign train_outcome[port] = retire_q[port].bank[j];
+      assign train_valid[port] = retire_late_q[port].bank_valid;
+      assign train_key[port] = retire_late_q[port].note.key[BankW-1:0];
+      assign train_history[port] = retire_late_q[port].note.history;
+      assign train_vote[port] = retire_late_q[port].note.vote[j];
+      assign train_outcome[port] = retire_late_q[port].bank[j];
     end
 
     csl_pred_bank #(
@@ -220,11 +281,11 @@ module csl_pred
   logic [ COMMIT_STORES-1:0][NfsW-1:0] nfs_train_key;
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_nfs_read
-    assign nfs_read_key[k] = slot_key[k][NfsW-1:0];
+    assign nfs_read_key[k] = group_trace_q[k].key[NfsW-1:0];
   end
 
   for (genvar c = 0; c < COMMIT_STORES; c++) begin : g_nfs_train
-    assign nfs_train_key[c] = retire_q[COMMIT_LOADS+c].note.key[NfsW-1:0];
+    assign nfs_train_key[c] = retire_late_q[COMMIT_LOADS+c].note.key[NfsW-1:0];
   end
 
   csl_pred_nfs #(
@@ -236,9 +297,9 @@ module csl_pred
       .rst_ni        (rst_ni),
       .read_key_i    (nfs_read_key),
       .read_nfs_o    (slot_nfs),
-      .train_valid_i (nfs_train_q),
+      .train_valid_i (nfs_train_late_q),
       .train_key_i   (nfs_train_key),
-      .train_needed_i(needed_q)
+      .train_needed_i(needed_late_q)
   );
 
   // Store-set predictor
@@ -248,13 +309,13 @@ module csl_pred
   logic [COMMIT_STORES-1:0][SetIndexW-1:0] set_store_key;
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_set_read
-    assign set_read_key[k] = slot_key[k][SetIndexW-1:0];
-    assign slot_sq_id[k]   = dispatch_rsp_i.slot[k].sq_id;
+    assign set_read_key[k] = group_trace_q[k].key[SetIndexW-1:0];
+    assign slot_sq_id[k]   = group_sq_id_q[k];
   end
 
   for (genvar c = 0; c < COMMIT_STORES; c++) begin : g_set_train
-    assign set_load_key[c]  = load_key_q[c][SetIndexW-1:0];
-    assign set_store_key[c] = retire_q[COMMIT_LOADS+c].note.key[SetIndexW-1:0];
+    assign set_load_key[c]  = load_key_late_q[c][SetIndexW-1:0];
+    assign set_store_key[c] = retire_late_q[COMMIT_LOADS+c].note.key[SetIndexW-1:0];
   end
 
   csl_pred_ssp #(
@@ -262,29 +323,29 @@ module csl_pred
   ) u_ssp (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .dispatch_valid_i (dispatch_fire_i),
-      .slot_load_i      (slot_load),
-      .slot_store_i     (slot_store),
+      .dispatch_valid_i (group_fire_q),
+      .slot_load_i      (group_load_q),
+      .slot_store_i     (group_store_q),
       .slot_key_i       (set_read_key),
       .slot_sq_id_i     (slot_sq_id),
       .wait_valid_o     (slot_wait),
       .wait_sq_id_o     (slot_wait_sq_id),
-      .commit_valid_i   (retire_store),
-      .commit_sq_id_i   (retire_sq_id),
-      .flush_valid_i    (flush_valid_i),
-      .flush_sq_id_i    (flush_sq_id_i),
-      .train_valid_i    (set_train_q),
+      .commit_valid_i   (commit_late_q),
+      .commit_sq_id_i   (commit_sq_id_late_q),
+      .flush_valid_i    (flush_late_q),
+      .flush_sq_id_i    (flush_sq_id_late_q),
+      .train_valid_i    (set_train_late_q),
       .train_load_key_i (set_load_key),
       .train_store_key_i(set_store_key)
   );
 
-  // Register the predictions of the group
+  // Drive the predictions of the registered group
   always_comb begin
     predict_d = '0;
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-      if (dispatch_fire_i && (slot_load[k] || slot_store[k])) begin
+      if (group_fire_q && (group_load_q[k] || group_store_q[k])) begin
         predict_d.slot[k].valid = 1'b1;
-        if (BankBits == 2 && map_banks(Cfg, bank_map_i) == 2) begin
+        if (BankBits == 2 && map_banks(Cfg, group_map_q) == 2) begin
           predict_d.slot[k].bank = {1'b0, slot_bank[k][0]};
         end else if (BankBits == 2) begin
           predict_d.slot[k].bank = SLICE_W'(slot_bank[k]);
@@ -293,22 +354,14 @@ module csl_pred
         end else begin
           predict_d.slot[k].bank = {1'b0, slot_bank[k][0]};
         end
-        predict_d.slot[k].nfs = slot_store[k] && slot_nfs[k];
+        predict_d.slot[k].nfs = group_store_q[k] && slot_nfs[k];
         predict_d.slot[k].wait_valid = slot_wait[k];
         predict_d.slot[k].wait_sq_id = slot_wait_sq_id[k];
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      predict_q <= '0;
-    end else begin
-      predict_q <= predict_d;
-    end
-  end
-
-  assign predict_o = predict_q;
+  assign predict_o = predict_d;
 
   // Gather the stores that loads took bytes from or waited for
   for (genvar b = 0; b < SLICES; b++) begin : g_fwd
@@ -327,7 +380,7 @@ module csl_pred
 
     assign order_owned[b] = order_valid_i[b] &&
         (sq_wrap[order_sq_id_i[b][SQ_IDX_W-1:0]] == order_sq_id_i[b][SQ_ID_W-1]);
-    assign order_load_key[b] = lq_note[order_lq_id_i[b][LQ_IDX_W-1:0]].key;
+    assign order_load_key[b] = lq_trace[order_lq_id_i[b][LQ_IDX_W-1:0]].key;
   end
 
   // Count evidence only for the store that holds the id now
@@ -364,7 +417,12 @@ module csl_pred
     end
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
       if (dispatch_fire_i && slot_lq[k]) begin
-        lq_note[dispatch_rsp_i.slot[k].lq_id[LQ_IDX_W-1:0]] <= slot_note[k];
+        lq_trace[dispatch_rsp_i.slot[k].lq_id[LQ_IDX_W-1:0]] <= slot_trace[k];
+      end
+    end
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (group_fire_q && group_lq_q[k]) begin
+        lq_vote[group_lq_id_q[k][LQ_IDX_W-1:0]] <= group_vote[k];
       end
     end
   end
@@ -417,7 +475,12 @@ module csl_pred
     end
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
       if (dispatch_fire_i && slot_sq[k]) begin
-        sq_note[dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0]] <= slot_note[k];
+        sq_trace[dispatch_rsp_i.slot[k].sq_id[SQ_IDX_W-1:0]] <= slot_trace[k];
+      end
+    end
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      if (group_fire_q && group_sq_q[k]) begin
+        sq_vote[group_sq_id_q[k][SQ_IDX_W-1:0]] <= group_vote[k];
       end
     end
   end
@@ -433,13 +496,40 @@ module csl_pred
     assign retire_sq_id[c] = sq_inc(retire_sq_id[c-1], SqEntries);
   end
 
+  // Take the votes of a group still being written from the lookup
+  vote_t [ COMMIT_LOADS-1:0] lq_vote_now;
+  vote_t [COMMIT_STORES-1:0] sq_vote_now;
+
+  always_comb begin
+    for (int j = 0; j < COMMIT_LOADS; j++) begin
+      lq_vote_now[j] = lq_vote[retire_lq_id[j][LQ_IDX_W-1:0]];
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (group_fire_q && group_lq_q[k] &&
+            (group_lq_id_q[k][LQ_IDX_W-1:0] == retire_lq_id[j][LQ_IDX_W-1:0])) begin
+          lq_vote_now[j] = group_vote[k];
+        end
+      end
+    end
+    for (int c = 0; c < COMMIT_STORES; c++) begin
+      sq_vote_now[c] = sq_vote[retire_sq_id[c][SQ_IDX_W-1:0]];
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (group_fire_q && group_sq_q[k] &&
+            (group_sq_id_q[k][SQ_IDX_W-1:0] == retire_sq_id[c][SQ_IDX_W-1:0])) begin
+          sq_vote_now[c] = group_vote[k];
+        end
+      end
+    end
+  end
+
   // Read their records, loads first, then stores
   for (genvar j = 0; j < COMMIT_LOADS; j++) begin : g_retire_load
     logic [LQ_IDX_W-1:0] index;
 
     assign index = retire_lq_id[j][LQ_IDX_W-1:0];
     assign retire_d[j].bank_valid = (3'(j) < commit_loads_i) && lq_train[index] && lq_resolved[index];
-    assign retire_d[j].note = lq_note[index];
+    assign retire_d[j].note.key = lq_trace[index].key;
+    assign retire_d[j].note.history = lq_trace[index].history;
+    assign retire_d[j].note.vote = lq_vote_now[j];
     assign retire_d[j].bank = lq_bank[index];
   end
 
@@ -450,7 +540,9 @@ module csl_pred
     assign retire_store[c] = (2'(c) < commit_stores_i);
     assign retire_d[COMMIT_LOADS+c].bank_valid = retire_store[c] && sq_train[index] &&
         sq_resolved[index];
-    assign retire_d[COMMIT_LOADS+c].note = sq_note[index];
+    assign retire_d[COMMIT_LOADS+c].note.key = sq_trace[index].key;
+    assign retire_d[COMMIT_LOADS+c].note.history = sq_trace[index].history;
+    assign retire_d[COMMIT_LOADS+c].note.vote = sq_vote_now[c];
     assign retire_d[COMMIT_LOADS+c].bank = sq_bank[index];
     assign nfs_train_d[c] = retire_store[c] && sq_train[index];
     assign needed_d[c] = sq_needed[index];
@@ -483,6 +575,31 @@ module csl_pred
     end
   end
 
+  // Delay every table update by one more cycle, to match the late lookup
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_late_q <= '0;
+      nfs_train_late_q <= '0;
+      needed_late_q <= '0;
+      set_train_late_q <= '0;
+      load_key_late_q <= '0;
+      commit_late_q <= '0;
+      commit_sq_id_late_q <= '0;
+      flush_late_q <= 1'b0;
+      flush_sq_id_late_q <= '0;
+    end else begin
+      retire_late_q <= retire_q;
+      nfs_train_late_q <= nfs_train_q;
+      needed_late_q <= needed_q;
+      set_train_late_q <= set_train_q;
+      load_key_late_q <= load_key_q;
+      commit_late_q <= retire_store;
+      commit_sq_id_late_q <= retire_sq_id;
+      flush_late_q <= flush_valid_i;
+      flush_sq_id_late_q <= flush_sq_id_i;
+    end
+  end
+
   // Assertions
 
 `ifndef SYNTHESIS
@@ -494,16 +611,16 @@ module csl_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch_fire_i && flush_valid_i));
 
   a_predict_after_dispatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (predict_d != '0) |-> dispatch_fire_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (predict_o != '0) |-> group_fire_q);
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_predict_check
     a_nfs_for_stores :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        predict_d.slot[k].nfs |-> slot_store[k]);
+        predict_d.slot[k].nfs |-> group_store_q[k]);
 
     a_wait_for_loads :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        predict_d.slot[k].wait_valid |-> slot_load[k]);
+        predict_d.slot[k].wait_valid |-> group_load_q[k]);
   end
 `endif
 
