@@ -415,8 +415,11 @@ either. The LFST drops the flushed stores as stated above.
 Stores
 ------
 
-A store gets its STB2 entry at dispatch. When it executes, E3 writes its PA,
-byte mask and data into STB2 and the store completes a cycle later. A store
+A store gets its SQ id at dispatch, and STB2 writes its entry in the next
+cycle from registered dispatch slots, so that the entry decode does not
+follow the dispatch port. A flush in that cycle drops the allocations it
+removes. When the store executes, E3 writes its PA, byte mask and data into
+STB2 and the store completes three cycles later. A store
 that misses the DTLB waits in STB2 for its walk and replays from there. A
 split store writes both parts into its entry and completes when both are
 translated.
@@ -745,8 +748,9 @@ The LQ completes a load when its check has passed and no part is
 outstanding, so no forwarded or unchecked value retires. A load that is not
 split completes in C4, on the completion slot of its slice. Split loads and
 faults complete from their LQ entry on a slot that C4 leaves free. STB2 completes a
-store one cycle after its last part was translated. Faults complete the µop
-at once with the cause of its kind.
+store three cycles after its last part was translated. It reads the entry
+in the second of those cycles and drives ``complete_o`` from a register.
+Faults complete the µop at once with the cause of its kind.
 
 Drain
 -----

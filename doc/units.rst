@@ -30,7 +30,10 @@ gives both for every slot.
 
 The LQ allocates an entry for ``MEM_LOAD``, ``MEM_LR`` and ``MEM_AMO``. STB2
 allocates an entry for ``MEM_STORE`` and ``MEM_SC``. Other operations take
-no entry.
+no entry. STB2 gives the SQ ids in the dispatch cycle and writes the entries
+in the next cycle, so a store may reach E3, and a load may name it as older,
+no earlier than the second cycle after its dispatch. The slice pipeline
+allows E3 from the fourth.
 
 Slice pipeline
 --------------

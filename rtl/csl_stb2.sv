@@ -182,6 +182,31 @@ module csl_stb2
 
   assign dispatch_ready_o = dispatch_ready_q;
 
+  // Register the stores of the group. Their entries are written in the next
+  // cycle, which keeps the entry decode off the dispatch port.
+  logic [DISPATCH_WIDTH-1:0] alloc_slot_q;
+  sq_id_t [DISPATCH_WIDTH-1:0] alloc_sq_id_q;
+  rob_id_t [DISPATCH_WIDTH-1:0] alloc_rob_q;
+  mem_size_e [DISPATCH_WIDTH-1:0] alloc_size_q;
+  logic [DISPATCH_WIDTH-1:0] alloc_sc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_slot_q <= '0;
+    end else begin
+      alloc_slot_q <= {DISPATCH_WIDTH{dispatch_valid_i && !flush_valid_i}} & slot_store;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_sq_id_q[slot] <= dispatch_sq_id_o[slot];
+      alloc_rob_q[slot] <= dispatch_i.slot[slot].rob_id;
+      alloc_size_q[slot] <= dispatch_i.slot[slot].size;
+      alloc_sc_q[slot] <= dispatch_i.slot[slot].op == MEM_SC;
+    end
+  end
+
   // Stores in E3
 
   logic [Banks-1:0] store_valid;
@@ -230,6 +255,17 @@ module csl_stb2
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       removed[entry] = flush_valid_i && valid_q[entry] && !committed_q[entry] &&
           !commit_mark[entry] && !entry_older(wrap_q[entry], SQ_IDX_W'(entry), flush_i.sq_id);
+    end
+  end
+
+  // Drop a registered allocation that the flush removes
+  logic [DISPATCH_WIDTH-1:0] alloc_take;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      alloc_take[slot] = alloc_slot_q[slot] &&
+          !(flush_valid_i && !entry_older(alloc_sq_id_q[slot][SQ_ID_W-1],
+                                          alloc_sq_id_q[slot][SQ_IDX_W-1:0], flush_i.sq_id));
     end
   end
 
@@ -295,39 +331,52 @@ module csl_stb2
   end
 
   // Hold completions two more cycles, so that the LQ ordering search of a
-  // store has raised its redispatch before the core can commit a younger load
-  logic [Banks-1:0] hold_valid_q[2];
-  logic [Banks-1:0][SQ_IDX_W-1:0] hold_index_q[2];
+  // store has raised its redispatch before the core can commit a younger
+  // load. The entry is read in the first hold cycle and the port is driven
+  // from a register.
+  logic [Banks-1:0] hold_valid_q;
+  logic [Banks-1:0][SQ_IDX_W-1:0] hold_index_q;
+  csl_complete_slot_t [Banks-1:0] complete_q;
+  csl_complete_slot_t [Banks-1:0] complete_d;
+  va_t fault_va[Depth];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q[0] <= '0;
-      hold_valid_q[1] <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        hold_valid_q[0][bank] <= complete_valid_q[bank] && !removed[complete_index_q[bank]];
-        hold_valid_q[1][bank] <= hold_valid_q[0][bank] && !removed[hold_index_q[0][bank]];
-      end
+  // Select the faulting part of every entry once for all read ports
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      fault_va[entry] = part_q[entry][exc_part_q[entry]].va;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    hold_index_q[0] <= complete_index_q;
-    hold_index_q[1] <= hold_index_q[0];
   end
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       logic [SQ_IDX_W-1:0] entry;
-      entry = hold_index_q[1][bank];
-      complete_o[bank].valid = hold_valid_q[1][bank];
-      complete_o[bank].rob_id = rob_q[entry];
-      complete_o[bank].exception = exc_q[entry];
-      complete_o[bank].cause = exc_q[entry] ? cause_q[entry] : '0;
-      complete_o[bank].tval = part_q[entry][exc_part_q[entry]].va;
-      complete_o[bank].value = '0;
+      entry = hold_index_q[bank];
+      complete_d[bank].valid = hold_valid_q[bank] && !removed[entry];
+      complete_d[bank].rob_id = rob_q[entry];
+      complete_d[bank].exception = exc_q[entry];
+      complete_d[bank].cause = exc_q[entry] ? cause_q[entry] : '0;
+      complete_d[bank].tval = fault_va[entry];
+      complete_d[bank].value = '0;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= '0;
+      complete_q   <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        hold_valid_q[bank] <= complete_valid_q[bank] && !removed[complete_index_q[bank]];
+      end
+      complete_q <= complete_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hold_index_q <= complete_index_q;
+  end
+
+  assign complete_o = complete_q;
 
   // Replay
   logic [Depth*Parts-1:0] replay_due;
@@ -400,9 +449,9 @@ module csl_stb2
       sc_success_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-        if (dispatch_valid_i && !flush_valid_i && slot_store[slot]) begin
-          sc_q[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] <= dispatch_i.slot[slot].op == MEM_SC;
-          sc_success_q[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] <= 1'b0;
+        if (alloc_take[slot]) begin
+          sc_q[alloc_sq_id_q[slot][SQ_IDX_W-1:0]] <= alloc_sc_q[slot];
+          sc_success_q[alloc_sq_id_q[slot][SQ_IDX_W-1:0]] <= 1'b0;
         end
       end
       if (sc_done_valid_i && (wrap_q[sc_done_sq_id_i[SQ_IDX_W-1:0]] == sc_done_sq_id_i[SQ_ID_W-1]))
@@ -412,9 +461,15 @@ module csl_stb2
     end
   end
 
-  // Offer the head part and the part after it
+  // Offer the head part and the part after it. Both parts of the head entry
+  // and the first part of the next one are read by entry alone, which is
+  // cheaper than two reads by entry and part.
   always_comb begin
     logic [SQ_IDX_W-1:0] next;
+    part_t head_first;
+    part_t head_second;
+    part_t next_first;
+    part_t [COMMIT_STORES-1:0] offered;
     next = sq_add(head_q, 3'd1) [SQ_IDX_W-1:0];
     out_index[0] = head_q[SQ_IDX_W-1:0];
     out_part[0] = head_part_q;
@@ -428,11 +483,16 @@ module csl_stb2
       out_part[1]  = 1'b1;
       out_last[1]  = 1'b1;
     end
+    head_first  = part_q[out_index[0]][0];
+    head_second = part_q[out_index[0]][1];
+    next_first  = part_q[next][0];
+    offered[0]  = head_part_q ? head_second : head_first;
+    offered[1]  = out_last[0] ? next_first : head_second;
     for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
       logic [SQ_IDX_W-1:0] entry;
       part_t record;
       entry = out_index[slot];
-      record = part_q[entry][out_part[slot]];
+      record = offered[slot];
       out_ready[slot] = valid_q[entry] && committed_q[entry];
       out_sc[slot] = sc_q[entry];
       out_targets[slot] = (sc_q[entry] && !sc_success_q[entry]) ? '0 :
@@ -567,9 +627,9 @@ module csl_stb2
     alloc = '0;
     alloc_wrap = '0;
     for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      if (dispatch_valid_i && !flush_valid_i && slot_store[slot]) begin
-        alloc[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] = 1'b1;
-        alloc_wrap[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] = dispatch_sq_id_o[slot][SQ_ID_W-1];
+      if (alloc_take[slot]) begin
+        alloc[alloc_sq_id_q[slot][SQ_IDX_W-1:0]] = 1'b1;
+        alloc_wrap[alloc_sq_id_q[slot][SQ_IDX_W-1:0]] = alloc_sq_id_q[slot][SQ_ID_W-1];
       end
     end
   end
@@ -727,12 +787,12 @@ module csl_stb2
     end
   end
 
-  // Payload written at dispatch and in E3
+  // Payload written after dispatch and in E3
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      if (dispatch_valid_i && !flush_valid_i && slot_store[slot]) begin
-        rob_q[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]]  <= dispatch_i.slot[slot].rob_id;
-        size_q[dispatch_sq_id_o[slot][SQ_IDX_W-1:0]] <= dispatch_i.slot[slot].size;
+      if (alloc_take[slot]) begin
+        rob_q[alloc_sq_id_q[slot][SQ_IDX_W-1:0]]  <= alloc_rob_q[slot];
+        size_q[alloc_sq_id_q[slot][SQ_IDX_W-1:0]] <= alloc_size_q[slot];
       end
     end
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -832,7 +892,11 @@ module csl_stb2
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed_count <= occupancy);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (head_q[SQ_IDX_W-1:0] < SQ_IDX_W'(Depth)) && (tail_q[SQ_IDX_W-1:0] < SQ_IDX_W'(Depth)));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) == 32'(occupancy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      valid_q
+  ) + $countones(
+      alloc_slot_q
+  ) == 32'(occupancy));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
       committed_q & valid_q
   ) == 32'(committed_count));

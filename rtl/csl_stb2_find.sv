@@ -11,42 +11,59 @@ module csl_stb2_find #(
     output logic [IndexW-1:0] index_o
 );
 
+  // Keep the lowest set bit, with a prefix OR of logarithmic depth
+  function automatic logic [Width-1:0] lowest(logic [Width-1:0] vector);
+    logic [Width-1:0] lower;
+    lower = vector << 1;
+    for (int unsigned shift = 1; shift < Width; shift = shift * 2) begin
+      lower = lower | (lower << shift);
+    end
+    return vector & ~lower;
+  endfunction
+
+  // Keep the highest set bit
+  function automatic logic [Width-1:0] highest(logic [Width-1:0] vector);
+    logic [Width-1:0] higher;
+    higher = vector >> 1;
+    for (int unsigned shift = 1; shift < Width; shift = shift * 2) begin
+      higher = higher | (higher >> shift);
+    end
+    return vector & ~higher;
+  endfunction
+
+  // Encode a one-hot vector
+  function automatic logic [IndexW-1:0] encode(logic [Width-1:0] onehot);
+    logic [IndexW-1:0] index;
+    index = '0;
+    for (int unsigned i = 0; i < Width; i++) begin
+      index = index | ({IndexW{onehot[i]}} & IndexW'(i));
+    end
+    return index;
+  endfunction
+
+  logic [Width-1:0] part;
+  logic [Width-1:0] pick;
+
   assign found_o = |req_i;
 
   if (Backward) begin : g_backward
-    // Find the last request below start_i, else the last request overall
-    logic [ Width-1:0] below;
-    logic [IndexW-1:0] last_below;
-    logic [IndexW-1:0] last_any;
-
+    // Take the last request below start_i, else the last request overall
     always_comb begin
-      last_below = '0;
-      last_any   = '0;
       for (int unsigned i = 0; i < Width; i++) begin
-        below[i] = req_i[i] && (IndexW'(i) < start_i);
-        if (below[i]) last_below = IndexW'(i);
-        if (req_i[i]) last_any = IndexW'(i);
+        part[i] = req_i[i] && (IndexW'(i) < start_i);
       end
+      pick = (|part) ? highest(part) : highest(req_i);
     end
-
-    assign index_o = (|below) ? last_below : last_any;
   end else begin : g_forward
-    // Find the first request at or above start_i, else the first overall
-    logic [ Width-1:0] above;
-    logic [IndexW-1:0] first_above;
-    logic [IndexW-1:0] first_any;
-
+    // Take the first request at or above start_i, else the first overall
     always_comb begin
-      first_above = '0;
-      first_any   = '0;
-      for (int i = Width - 1; i >= 0; i--) begin
-        above[i] = req_i[i] && (IndexW'(i) >= start_i);
-        if (above[i]) first_above = IndexW'(i);
-        if (req_i[i]) first_any = IndexW'(i);
+      for (int unsigned i = 0; i < Width; i++) begin
+        part[i] = req_i[i] && (IndexW'(i) >= start_i);
       end
+      pick = (|part) ? lowest(part) : lowest(req_i);
     end
-
-    assign index_o = (|above) ? first_above : first_any;
   end
+
+  assign index_o = encode(pick);
 
 endmodule

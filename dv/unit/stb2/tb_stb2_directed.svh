@@ -18,6 +18,9 @@ task automatic d_dispatch(mem_op_e ops[$], mem_size_e sizes[$], output int first
     dispatch = group;
     end_cycle();
   end
+
+  // STB2 writes the entries in the next cycle
+  idle_cycles(1);
 endtask
 
 function automatic void d_shape(int seq, va_t va, mem_size_e size);

@@ -109,6 +109,10 @@ module tb_stb2_env
   int commit_seq;
   int tail_seq;
   int now;
+
+  // Stores whose STB2 entries exist, which STB2 writes in the cycle after dispatch
+  int settled_seq;
+  int last_tail_seq;
   bit walk_active[4];
   int rob_counter;
   int lq_cursor;
@@ -248,6 +252,8 @@ module tb_stb2_env
     returns.delete();
     commit_seq = 0;
     tail_seq = 0;
+    settled_seq = 0;
+    last_tail_seq = 0;
     group_pending = 1'b0;
     for (int walk = 0; walk < 4; walk++) walk_active[walk] = 1'b0;
   endfunction
@@ -494,7 +500,8 @@ module tb_stb2_env
       for (int part = 0; part < store.parts; part++) begin
         int slot;
         slot = store.nfs ? $urandom_range(SLICES - 1, 0) : bank_of_va(store.va[part]);
-        if (!store.issued[part] && !slot_used[slot] && chance(p_execute)) begin
+        if (!store.issued[part] && !slot_used[slot] && (now >= store.dispatch_cycle + 2) &&
+            chance(p_execute)) begin
           slot_used[slot] = 1'b1;
           store.issued[part] = 1'b1;
           put_store(slot, store, part, 0, 0, '0);
@@ -517,7 +524,7 @@ module tb_stb2_env
       slot = bank_of_va(va);
       if (slot_used[slot]) continue;
       slot_used[slot] = 1'b1;
-      boundary = $urandom_range(tail_seq, commit_seq + commit_count);
+      boundary = $urandom_range(settled_seq, commit_seq + commit_count);
       put_load(slot, va, mask, boundary, random_lq_id());
       e3[slot].hit = chance(70);
       e3[slot].uop.split = chance(8);
@@ -641,6 +648,7 @@ module tb_stb2_env
             (dispatch.slot[slot].op == MEM_STORE || dispatch.slot[slot].op == MEM_SC)) begin
           tb_store store;
           store = new(tail_seq);
+          store.dispatch_cycle = now;
           store.rob_id = dispatch.slot[slot].rob_id;
           store.size = dispatch.slot[slot].size;
           store.lq_id = random_lq_id();
@@ -724,6 +732,8 @@ module tb_stb2_env
   task automatic begin_cycle();
     @(negedge clk_i);
     now++;
+    settled_seq = (last_tail_seq < tail_seq) ? last_tail_seq : tail_seq;
+    last_tail_seq = tail_seq;
     idle_inputs();
     if (reset_done) begin
       rst_n = 1'b1;

@@ -6,6 +6,7 @@ package tb_stb2_pkg;
   // One store as the stimulus drives it
   class tb_store;
     int seq;
+    int dispatch_cycle;
     rob_id_t rob_id;
     mem_size_e size;
     int parts;
