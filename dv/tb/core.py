@@ -120,6 +120,7 @@ class CoreUop:
     prediction: object = None
     nfs: bool = False
     any_port: bool = False
+    either_bank: bool = False
     pair: bool = False
     issue_words: dict = field(default_factory=dict)
     issues: list = field(default_factory=list)
@@ -516,12 +517,14 @@ class CoreModel(Component):
                 if candidates is None:
                     candidates = self._issue_candidates()
                 pair_free = self.config.pair_lone or port % 2 == 0 and port + 1 < SLICES and self.ports[port + 1] is None
-                mine = [c for c in candidates if (c.port == port and (not c.pair or pair_free)) or c.any_port]
+                mine = [c for c in candidates if self._port_fits(c, port, pair_free)]
                 if mine:
                     uop = self.rng.choice(mine)
                     candidates.remove(uop)
-                    if uop.any_port:
+                    if uop.any_port or uop.either_bank:
                         uop.port = port
+                    if uop.either_bank:
+                        uop.pred_bank = port
                     held = [port, port + 1] if uop.pair and not self.config.pair_lone else [port]
                     for each in held:
                         self.ports[each] = uop
@@ -785,16 +788,32 @@ class CoreModel(Component):
 
     def _choose_port(self, uop, bank):
         """Issue on the port of the bank, or in variant B on the pair that holds it."""
+        uop.either_bank = False
         if self.config.variant == "b":
             uop.pair = uop.kind == "store" and self.config.pair_issue and not uop.nfs
             uop.port = bank if uop.pair else bank + self.rng.randrange(2)
+            uop.either_bank = not uop.pair and uop.kind in ("load", "lr")
         else:
             uop.port = bank
         if self.port_filter is not None:
             uop.port = self.port_filter(self, uop, uop.port)
+            uop.either_bank = False
             if uop.pair:
                 uop.port &= 2
         uop.pred_bank = uop.port
+
+    def _port_fits(self, uop, port, pair_free):
+        """Whether a free port may take the µop.
+
+        In the full map of variant B a load goes to whichever port of its pair
+        is free in this cycle, as the issue logic of a core fills both ports of
+        a pair before it holds a load back.
+        """
+        if uop.any_port:
+            return True
+        if uop.either_bank and self.config.banks == 4:
+            return port_home(port, "b") == port_home(uop.port, "b")
+        return uop.port == port and (not uop.pair or pair_free)
 
     def _check_ids(self, uop):
         if uop.is_fence:
@@ -979,7 +998,7 @@ class CoreModel(Component):
         for uop in loads:
             uop.commit_cycle = self.env.cycle
             expected = self.outcomes[uop.seq]
-            if expected.faults:
+            if expected.faults and not expected.fault_optional:
                 self.env.error(f"{uop.describe()} committed without the fault (cause {expected.cause}) the model expects")
             if uop.is_atomic:
                 self._check_atomic(uop, expected)
