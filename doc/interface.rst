@@ -1713,6 +1713,13 @@ outcome may be observed, and a test must accept both.
      - The load waits and replays when an MSHR frees.
    * - Miss to a line whose fill is being written
      - The load replays at once.
+   * - Load of a line whose FILL carries ``error``, every byte of the load
+       written by older stores
+     - The load completes with a load access fault, or with the bytes of
+       those stores and no fault when it took every byte from STB1 (see
+       Forwarding from STB1). The order is free. A load with a byte from an
+       SC, an AMO or memory never takes that byte from STB1, so it misses and
+       faults.
    * - Miss to a line with stores in the drain
      - The READ waits until the drain has written them, and the FILL
        includes them.

@@ -123,6 +123,9 @@ class Outcome:
     tvals: tuple = ()
     pas: tuple = ()
     sources: tuple = ()
+    # A load of an error line whose bytes all come from older stores may
+    # complete instead with value, when it took every byte from STB1
+    fault_optional: bool = False
 
     @property
     def faults(self):
@@ -163,6 +166,7 @@ class ReferenceModel:
         self.tables = tables if tables is not None else PageTables()
         self.xlate = xlate if xlate is not None else Xlate()
         self.writer = {}
+        self.plain_stores = set()
         self.hart_bytes = set()
         self.remote_bytes = set()
         self.outcomes = []
@@ -186,13 +190,16 @@ class ReferenceModel:
                 part_start = op.va if va < granule_end else granule_end & MASK64
                 return None, cause, (part_start,)
             pas.append(pa)
-        if op.kind in (LOAD, LR):
-            for index, pa in enumerate(pas):
-                if pa // 64 in self.error_lines:
-                    va = (op.va + index) & MASK64
-                    part_start = op.va if va < granule_end else granule_end & MASK64
-                    return None, CAUSE_LOAD_ACCESS, (part_start,)
         return pas, None, ()
+
+    def error_line_fault(self, op, pas):
+        """The start of the first part that reads an error line, or nothing."""
+        granule_end = (op.va | 7) + 1
+        for index, pa in enumerate(pas):
+            if pa // 64 in self.error_lines:
+                va = (op.va + index) & MASK64
+                return (op.va if va < granule_end else granule_end & MASK64,)
+        return ()
 
     def step(self, op):
         """Perform one operation and return its outcome."""
@@ -201,6 +208,12 @@ class ReferenceModel:
             self.outcomes.append(outcome)
             return outcome
         pas, cause, tvals = self.translate_access(op)
+        if cause is None and op.kind in (LOAD, LR):
+            tvals = self.error_line_fault(op, pas)
+            if tvals:
+                outcome = self._error_line_load(op, pas, tvals)
+                self.outcomes.append(outcome)
+                return outcome
         if cause is not None:
             outcome = Outcome(cause=cause, tvals=tvals)
             self.outcomes.append(outcome)
@@ -218,6 +231,8 @@ class ReferenceModel:
             for index, pa in enumerate(pas):
                 self.memory.write_byte(pa, op.data >> (8 * index))
                 self.writer[pa] = len(self.outcomes)
+            if op.kind == STORE:
+                self.plain_stores.add(len(self.outcomes))
             outcome = Outcome(value=op.data, pas=tuple(pas), sources=sources)
         else:
             raw = 0
@@ -226,6 +241,26 @@ class ReferenceModel:
             value = extend(raw, op.size, op.is_unsigned)
             outcome = Outcome(value=value, pas=tuple(pas), sources=sources)
         self.outcomes.append(outcome)
+        return outcome
+
+    def _error_line_load(self, op, pas, tvals):
+        """Fault a load of an error line, optionally when older stores wrote every byte.
+
+        Such a load can take every byte from STB1, send no READ and complete
+        with the stores' bytes, so either outcome is allowed. Only plain stores
+        enter STB1, and a load with any other byte source always faults.
+        """
+        outcome = Outcome(cause=CAUSE_LOAD_ACCESS, tvals=tvals)
+        sources = tuple(self.writer.get(pa) for pa in pas)
+        if op.kind != LOAD or any(source not in self.plain_stores for source in sources):
+            return outcome
+        raw = 0
+        for index, pa in enumerate(pas):
+            raw |= self.memory.read_byte(pa) << (8 * index)
+        outcome.value = extend(raw, op.size, op.is_unsigned)
+        outcome.pas = tuple(pas)
+        outcome.sources = sources
+        outcome.fault_optional = True
         return outcome
 
     def _atomic(self, op, pas, sources):

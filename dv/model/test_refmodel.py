@@ -239,6 +239,18 @@ def test_fill_error_line_faults_loads_only():
     assert model.step(MemOp(LOAD, BASE, 8)).cause is None
 
 
+def test_fill_error_fault_optional_behind_stores():
+    model = ReferenceModel(error_lines={BASE // 64 + 1})
+    model.step(MemOp(STORE, BASE + 64, 4, 0x11223344))
+    model.step(MemOp(STORE, BASE + 68, 4, 0x55667788))
+    outcome = model.step(MemOp(LOAD, BASE + 66, 4))
+    assert outcome.cause == CAUSE_LOAD_ACCESS and outcome.fault_optional
+    assert outcome.value == 0x77881122 and outcome.tvals == (BASE + 66,)
+    model.step(MemOp(AMO, BASE + 72, 8, 7))
+    assert not model.step(MemOp(LOAD, BASE + 72, 8)).fault_optional
+    assert not model.step(MemOp(LR, BASE + 64, 8)).fault_optional
+
+
 # Atomics and fences
 
 

@@ -386,6 +386,16 @@ async def fill_error(dut):
     await run_program(dut, harness, "fill_error")
     assert harness.l2.stats["fill_errors"] > 0
 
+    # Count the loads of error lines that older stores wrote whole, which may skip the fault
+    optional = [seq for seq, outcome in enumerate(harness.outcomes) if outcome.fault_optional]
+    forwarded = sum(1 for seq in optional if seq in harness.core.retired_loads)
+    harness.log.info(
+        "fill error: %d loads of error lines written whole by older stores, %d completed from STB1 and %d faulted",
+        len(optional),
+        forwarded,
+        len(optional) - forwarded,
+    )
+
 
 @cocotb.test()
 async def write_ack_error(dut):
@@ -661,14 +671,5 @@ TESTS = [
 KNOWN_FAILURES = {}
 
 # Tests that fail on variant B only
-KNOWN_FAILURES_B = {
-    "fill_error": (
-        "a load whose bytes all come from STB1 sends no READ and commits without the access fault "
-        "that the reference model gives every load of an error line"
-    ),
-    "sustained_loads": (
-        "the core model picks either bank of a load's pair at random, so two loads of a group can "
-        "meet in one bank (3.516 loads a cycle)"
-    ),
-}
+KNOWN_FAILURES_B = {}
 
