@@ -113,7 +113,8 @@ module csl_lq_formal
       .order_sq_id_o       (order_sq_id),
       .ev_order_violation_o(ev_order_violation),
       .ev_redispatch_o     (ev_redispatch),
-      .bank_map_i          (MAP_FULL)
+      .bank_map_i          (MAP_FULL),
+      .replay_hold_i       (1'b0)
   );
 
   function automatic lq_id_t id_add(lq_id_t id, logic [2:0] amount);

@@ -78,8 +78,12 @@ module csl_lq
     output logic ev_order_violation_o,
     output logic ev_redispatch_o,
 
-    // Bank map in force
-    input csl_bank_map_e bank_map_i
+    // Bank map in force, and replays held by a bank fence
+    input csl_bank_map_e bank_map_i,
+    // Only the replay bound assertion samples the hold
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic          replay_hold_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Entries = Cfg.lq_entries;
@@ -775,7 +779,8 @@ module csl_lq
       busy_cycles_q <= '0;
     end else begin
       for (int i = 0; i < Entries; i++) begin
-        busy_cycles_q[i] <= entry_busy[i] ? busy_cycles_q[i] + 1'b1 : '0;
+        busy_cycles_q[i] <= !entry_busy[i] ? '0 :
+            replay_hold_i ? busy_cycles_q[i] : busy_cycles_q[i] + 1'b1;
       end
     end
   end

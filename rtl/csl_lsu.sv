@@ -628,7 +628,8 @@ module csl_lsu
       .order_sq_id_o       (order_sq_id),
       .ev_order_violation_o(ev_order_violation),
       .ev_redispatch_o     (lq_ev_redispatch),
-      .bank_map_i          (bank_map)
+      .bank_map_i          (bank_map),
+      .replay_hold_i       (fence_active)
   );
 
   // Present the redispatch of an LR or AMO at the head first, since it is older than any

@@ -149,7 +149,8 @@ module csl_lq_tb;
       .flush_i             (flush),
       .ev_order_violation_o(ev_order_violation),
       .ev_redispatch_o     (ev_redispatch),
-      .bank_map_i          (MAP_FULL)
+      .bank_map_i          (MAP_FULL),
+      .replay_hold_i       (1'b0)
   );
 
   csl_lq_ref #(
