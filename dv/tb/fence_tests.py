@@ -1,5 +1,6 @@
 # Bank fence smoke tests of csl_lsu
 
+import os
 import random
 
 import cocotb
@@ -12,7 +13,8 @@ from .top_tests import STATUS, RemoteAgent, cycles, drain, finish, make, registe
 BANKS = 0x01C
 STATUS_FENCING = 1 << 6
 ACTIVE_SHIFT = 8
-ACTIVE_BANKS = {0: 0xF, 1: 0x3}
+# Active banks of the full map and of the fenced map, which keeps banks 0 and 2 in variant B
+ACTIVE_BANKS = {0: 0xF, 1: 0x5 if os.environ.get("CSL_VARIANT", "a") == "b" else 0x3}
 
 # Cycles from the BANKS write to the end of a fence that the specification allows
 FENCE_BOUND = 3000
