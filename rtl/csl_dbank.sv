@@ -70,19 +70,12 @@ module csl_dbank
     output csl_pair_t pair_o
 );
 
-  localparam int unsigned Sets = 1 << SET_W;
-  localparam int unsigned Halves = 2;
-  localparam int unsigned HalfBytes = LINE_BYTES / Halves;
-  localparam int unsigned HalfW = HalfBytes * 8;
-  localparam int unsigned TagRowW = WAYS * TAG_W;
-  localparam int unsigned PlruW = WAYS - 1;
   localparam int unsigned Entries = Cfg.wb_entries;
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned HalfBit = LINE_OFFSET_W - 1;
   localparam int unsigned TagLsb = PAGE_OFFSET_W - LINE_OFFSET_W;
   localparam int unsigned WakeDelay = 3;
   localparam int unsigned GuardW = $clog2(WakeDelay + 1);
-  localparam logic Upper = (Bank % 2) == 1;
 
   typedef enum logic [2:0] {
     OP_IDLE       = 3'd0,
@@ -97,7 +90,6 @@ module csl_dbank
 
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SET_W-1:0] set_t;
-  typedef logic [HalfBytes-1:0][7:0] half_t;
 
   // µops removed by a flush
   function automatic logic flushed(uop_kind_e kind, lq_id_t lq_id, sq_id_t sq_id);
@@ -105,23 +97,6 @@ module csl_dbank
       return !sq_entry_older(sq_id, flush_i.sq_id);
     end
     return !lq_entry_older(lq_id, flush_i.lq_id);
-  endfunction
-
-  // Tree pseudo-LRU over four ways
-  function automatic logic [WAY_W-1:0] plru_victim(logic [PlruW-1:0] bits);
-    return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
-  endfunction
-
-  function automatic logic [PlruW-1:0] plru_touch(logic [PlruW-1:0] bits, logic [WAY_W-1:0] way);
-    logic [PlruW-1:0] next;
-    next = bits;
-    next[0] = !way[1];
-    if (way[1]) begin
-      next[2] = !way[0];
-    end else begin
-      next[1] = !way[0];
-    end
-    return next;
   endfunction
 
   // Align and extend a load from its granule
@@ -175,7 +150,6 @@ module csl_dbank
   logic wb_forced;
   logic rmw_valid;
   logic rmw_ok;
-  logic rmw_write;
   logic [LINE_BYTES-1:0] rmw_mask;
   logic [LINE_BYTES-1:0][7:0] rmw_data;
   logic look_valid;
@@ -208,32 +182,17 @@ module csl_dbank
   logic probe_done_q;
 
   // Arrays
-  logic [Sets-1:0][WAYS-1:0] valid_q;
-  logic [Sets-1:0][WAYS-1:0] valid_d;
-  logic [Sets-1:0][PlruW-1:0] plru_q;
-  logic [Sets-1:0][PlruW-1:0] plru_d;
-  logic tag_req;
-  logic tag_we;
-  tag_t [WAYS-1:0] tag_rdata;
-  tag_t [WAYS-1:0] tag_wdata;
-  logic [WAYS-1:0][Halves-1:0] data_req;
-  logic [WAYS-1:0][Halves-1:0] data_we;
-  half_t [WAYS-1:0][Halves-1:0] data_rdata;
-  half_t [WAYS-1:0][Halves-1:0] data_wdata;
-
-  // Compare and select
   tag_t compare_tag;
-  logic [WAYS-1:0] tag_match;
   logic tag_hit;
   logic [WAY_W-1:0] hit_way;
-  logic [WAY_W-1:0] victim;
-  logic [WAY_W-1:0] fill_way;
   logic e3_uop_valid;
   logic e3_load;
   logic translated;
-  logic load_tag_hit;
   logic [GRANULE_BYTES-1:0][7:0] array_granule;
   logic [GRANULE_BYTES-1:0][7:0] merged;
+  logic fill_ok;
+  logic probe_ok;
+  csl_pair_t replace;
 
   // STB1
   logic stb1_alloc;
@@ -283,8 +242,8 @@ module csl_dbank
       .partner_fill_ok_i (!pair_active_i || pair_i.fill_ok),
       .partner_probe_ok_i(!pair_active_i || pair_i.probe_ok),
       .pair_hold_i       (pair_active_i && (fill_request || probe_request)),
-      .fill_ok_o         (pair_o.fill_ok),
-      .probe_ok_o        (pair_o.probe_ok)
+      .fill_ok_o         (fill_ok),
+      .probe_ok_o        (probe_ok)
   );
 
   assign reroute_pop_o = grant_reroute;
@@ -342,38 +301,11 @@ module csl_dbank
   assign e2_valid_o = (e2_op_q == OP_UOP) && (e2_uop_q.kind != UOP_RETURN);
   assign e2_uop_o = e2_uop_q;
 
-  // Compare the tag row read in E2
+  // Compare the tag row read in E2 with the PA of a µop, or with the line of other work
   assign compare_tag = (e3_op_q == OP_UOP) ? tlb_rsp_i.pa[PA_W-1:PAGE_OFFSET_W] : e3_tag_q;
-  always_comb begin
-    hit_way = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      tag_match[w] = valid_q[e3_set_q][w] && (tag_rdata[w] == compare_tag);
-      if (tag_match[w]) begin
-        hit_way = WAY_W'(w);
-      end
-    end
-  end
-  assign tag_hit = |tag_match;
-
-  // Choose the fill victim, a present copy first, then an invalid way
-  always_comb begin
-    victim = plru_victim(plru_q[e3_set_q]);
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (!valid_q[e3_set_q][w]) begin
-        victim = WAY_W'(w);
-      end
-    end
-    if (tag_hit) begin
-      victim = hit_way;
-    end
-  end
-
-  // The lower bank of a replicated pair chooses the victim for both
-  assign fill_way   = (pair_active_i && Upper) ? pair_i.victim : victim;
 
   // Write buffer read-modify-write and alias lookups
-  assign rmw_valid  = e2_op_q == OP_WB_WRITE;
-  assign rmw_write  = rmw_valid && rmw_ok && tag_hit;
+  assign rmw_valid = e2_op_q == OP_WB_WRITE;
   assign look_valid = e3_op_q == OP_WB_LOOK;
 
   always_comb begin
@@ -429,98 +361,50 @@ module csl_dbank
       .lookup_stale_o   (wb_stale)
   );
 
-  // Drive the macros from E2
-  always_comb begin
-    tag_req = 1'b0;
-    tag_we = 1'b0;
-    tag_wdata = tag_rdata;
-    data_req = '0;
-    data_we = '0;
-    unique case (e2_op_q)
-      OP_UOP: begin
-        if (e2_uop_q.kind == UOP_LOAD) begin
-          tag_req = 1'b1;
-          for (int w = 0; w < WAYS; w++) begin
-            data_req[w][e2_uop_q.va[HalfBit]] = 1'b1;
-          end
-        end
-      end
-      OP_FILL_READ, OP_PROBE, OP_WB_LOOK: begin
-        tag_req = 1'b1;
-      end
-      OP_WB_READ: begin
-        tag_req  = 1'b1;
-        data_req = '1;
-      end
-      OP_FILL_WRITE: begin
-        tag_req = !fill_i.error;
-        tag_we = !fill_i.error;
-        tag_wdata[fill_way] = e2_tag_q;
-        data_req[fill_way] = {Halves{!fill_i.error}};
-        data_we[fill_way] = {Halves{!fill_i.error}};
-      end
-      OP_WB_WRITE: begin
-        for (int h = 0; h < Halves; h++) begin
-          data_req[hit_way][h] = rmw_write && (|rmw_mask[h*HalfBytes+:HalfBytes]);
-          data_we[hit_way][h]  = rmw_write && (|rmw_mask[h*HalfBytes+:HalfBytes]);
-        end
-      end
-      OP_IDLE: begin
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // Write fill halves, or merge entry bytes over the halves just read
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      for (int h = 0; h < Halves; h++) begin
-        for (int b = 0; b < HalfBytes; b++) begin
-          if (e2_op_q == OP_FILL_WRITE) begin
-            data_wdata[w][h][b] = fill_i.data[h*HalfBytes+b];
-          end else if (rmw_mask[h*HalfBytes+b]) begin
-            data_wdata[w][h][b] = rmw_data[h*HalfBytes+b];
-          end else begin
-            data_wdata[w][h][b] = data_rdata[w][h][b];
-          end
-        end
-      end
-    end
-  end
-
-  csl_ram_sp #(
-      .Depth(Sets),
-      .Width(TagRowW)
-  ) u_tag_ram (
-      .clk_i  (clk_i),
-      .req_i  (tag_req),
-      .we_i   (tag_we),
-      .addr_i (e2_set_q),
-      .wdata_i(tag_wdata),
-      .rdata_o(tag_rdata)
+  // Read and write the arrays from E2, compare in E3
+  csl_dbank_array #(
+      .Bank(Bank)
+  ) u_array (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .set_i        (e2_set_q),
+      .load_read_i  ((e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_LOAD)),
+      .load_half_i  (e2_uop_q.va[HalfBit]),
+      .tag_read_i   (e2_op_q inside {OP_FILL_READ, OP_PROBE, OP_WB_LOOK}),
+      .wb_read_i    (e2_op_q == OP_WB_READ),
+      .wb_write_i   (rmw_valid),
+      .wb_ok_i      (rmw_ok),
+      .wb_mask_i    (rmw_mask),
+      .wb_data_i    (rmw_data),
+      .fill_write_i (e2_op_q == OP_FILL_WRITE),
+      .fill_error_i (fill_i.error),
+      .fill_tag_i   (e2_tag_q),
+      .fill_data_i  (fill_i.data),
+      .e3_set_i     (e3_set_q),
+      .compare_tag_i(compare_tag),
+      .granule_i    (e3_uop_q.va[LINE_OFFSET_W-1:3]),
+      .tag_hit_o    (tag_hit),
+      .hit_way_o    (hit_way),
+      .granule_o    (array_granule),
+      .touch_i      (e3_load && translated),
+      .probe_i      (e3_op_q == OP_PROBE),
+      .look_ok_i    (look_valid && look_ok),
+      .clear_i      (fence_clear_i),
+      .pair_active_i(pair_active_i),
+      .pair_i       (pair_i),
+      .pair_o       (replace)
   );
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_way
-    for (genvar half = 0; half < Halves; half++) begin : g_half
-      csl_ram_sp #(
-          .Depth(Sets),
-          .Width(HalfW)
-      ) u_data_ram (
-          .clk_i  (clk_i),
-          .req_i  (data_req[way][half]),
-          .we_i   (data_we[way][half]),
-          .addr_i (e2_set_q),
-          .wdata_i(data_wdata[way][half]),
-          .rdata_o(data_rdata[way][half])
-      );
-    end
+  // Send the partner the arbiter's slot flags with the replacement events
+  always_comb begin
+    pair_o = replace;
+    pair_o.fill_ok = fill_ok;
+    pair_o.probe_ok = probe_ok;
   end
 
   assign e3_uop_valid = e3_op_q == OP_UOP;
   assign e3_load = e3_uop_valid && (e3_uop_q.kind == UOP_LOAD);
   assign translated = tlb_rsp_i.hit && !tlb_rsp_i.fault && !e3_uop_q.agu_fault;
-  assign load_tag_hit = e3_load && translated && tag_hit;
 
   // Write stores into STB1 at the end of E2 and search it for loads
   assign stb1_alloc = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_STORE) && !e2_uop_q.nfs &&
@@ -554,7 +438,6 @@ module csl_dbank
   );
 
   // Merge STB1, write-buffer and array bytes in E3
-  assign array_granule = data_rdata[hit_way][e3_uop_q.va[HalfBit]][e3_uop_q.va[HalfBit-1:3]*GRANULE_BYTES+:GRANULE_BYTES];
   assign stb1_take = stb1_fwd.stb1 & e3_uop_q.mask & {GRANULE_BYTES{e3_load && translated}};
 
   always_comb begin
@@ -582,45 +465,6 @@ module csl_dbank
   assign e3_o.fwd.stb1 = stb1_take;
   assign e3_o.fwd.sq_id = stb1_fwd.sq_id;
 
-  // Share replacement events with the partner bank
-  assign pair_o.victim = victim;
-  assign pair_o.touch = load_tag_hit;
-  assign pair_o.touch_set = e3_set_q;
-  assign pair_o.touch_way = hit_way;
-  assign pair_o.inval = tag_hit && ((e3_op_q == OP_PROBE) || (look_valid && look_ok));
-  assign pair_o.inval_set = e3_set_q;
-  assign pair_o.inval_way = hit_way;
-
-  // Update valid bits and pseudo-LRU. Both banks of a pair apply the touches of the lower bank
-  // first, so they keep one replacement state.
-  always_comb begin
-    logic partner_touch;
-    logic partner_inval;
-    partner_touch = pair_active_i && pair_i.touch;
-    partner_inval = pair_active_i && pair_i.inval;
-    valid_d = valid_q;
-    plru_d = plru_q;
-    if ((e2_op_q == OP_FILL_WRITE) && !fill_i.error) begin
-      valid_d[e2_set_q][fill_way] = 1'b1;
-      plru_d[e2_set_q] = plru_touch(plru_q[e2_set_q], fill_way);
-    end
-    if (Upper && partner_touch) begin
-      plru_d[pair_i.touch_set] = plru_touch(plru_d[pair_i.touch_set], pair_i.touch_way);
-    end
-    if (pair_o.touch) begin
-      plru_d[pair_o.touch_set] = plru_touch(plru_d[pair_o.touch_set], pair_o.touch_way);
-    end
-    if (!Upper && partner_touch) begin
-      plru_d[pair_i.touch_set] = plru_touch(plru_d[pair_i.touch_set], pair_i.touch_way);
-    end
-    if (pair_o.inval) begin
-      valid_d[pair_o.inval_set][pair_o.inval_way] = 1'b0;
-    end
-    if (partner_inval) begin
-      valid_d[pair_i.inval_set][pair_i.inval_way] = 1'b0;
-    end
-  end
-
   // Advance the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -630,8 +474,6 @@ module csl_dbank
       fill_done_q <= 1'b0;
       probe_done_q <= 1'b0;
       guard_q <= '0;
-      valid_q <= '0;
-      plru_q <= '0;
     end else begin
       e2_op_q <= e2_op_d;
       if ((e2_op_q == OP_UOP) && (flush_valid_i && flushed(
@@ -651,8 +493,6 @@ module csl_dbank
       end else if (guard_q != '0) begin
         guard_q <= guard_q - GuardW'(1);
       end
-      valid_q <= fence_clear_i ? '0 : valid_d;
-      plru_q  <= plru_d;
     end
   end
 
@@ -755,17 +595,6 @@ module csl_dbank
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_clear_i |-> idle_o)
   else $error("bank cleared with an operation in flight");
 
-  // Write-buffer writes only into the way that hit
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> $onehot(tag_match))
-  else $error("write-buffer update hit more than one way");
-
-  // Pair state: the partner's victim matches, and no event meets a fill write
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pair_active_i && (e2_op_q == OP_FILL_WRITE) && !fill_i.error |-> victim == pair_i.victim)
-  else $error("pair banks chose different victims");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pair_active_i && (e2_op_q == OP_FILL_WRITE) |-> !pair_i.touch && !pair_i.inval)
-  else $error("partner event in a fill write slot");
 `endif
 
   // Fill identifiers stay with the miss unit

@@ -1106,13 +1106,13 @@ module csl_lsu
       else $error("pair %0d took a probe in different slots", pair);
 
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          pair_active |-> (g_bank[Lower].u_dbank.valid_q == g_bank[Upper].u_dbank.valid_q) &&
-          (g_bank[Lower].u_dbank.plru_q == g_bank[Upper].u_dbank.plru_q))
+          pair_active |-> (g_bank[Lower].u_dbank.u_array.valid_q == g_bank[Upper].u_dbank.u_array.valid_q) &&
+          (g_bank[Lower].u_dbank.u_array.plru_q == g_bank[Upper].u_dbank.u_array.plru_q))
       else $error("pair %0d valid bits or replacement state differ", pair);
 
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           pair_active && fill_ready[Lower] |->
-          (g_bank[Lower].u_dbank.fill_way == g_bank[Upper].u_dbank.fill_way) &&
+          (g_bank[Lower].u_dbank.u_array.fill_way == g_bank[Upper].u_dbank.u_array.fill_way) &&
           (g_bank[Lower].u_dbank.e2_set_q == g_bank[Upper].u_dbank.e2_set_q) &&
           (g_bank[Lower].u_dbank.e2_tag_q == g_bank[Upper].u_dbank.e2_tag_q))
       else $error("pair %0d wrote a fill into different ways", pair);

@@ -4,6 +4,7 @@ rtl/csl_agu.sv
 rtl/csl_dtlb.sv
 rtl/csl_dbank_arb.sv
 rtl/csl_dbank_wb.sv
+rtl/csl_dbank_array.sv
 rtl/csl_stb1.sv
 rtl/csl_dbank.sv
 rtl/csl_mshr.sv
