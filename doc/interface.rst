@@ -577,13 +577,18 @@ only.
 A store with ``nfs`` set is issued on one port with ``pair_issue`` = 0 and
 is written into neither STB1. Loads, LR, SC and AMO always have
 ``pair_issue`` = 0. In the fenced map only banks 0 and 2 are active, and
-every store is issued on one port with ``pair_issue`` = 0.
+every store is issued on one port with ``pair_issue`` = 0. A store that was
+offered as a pair before a BANKS write and is accepted as a pair after the
+fence to the fenced map executes once, through the lower port, and its upper
+half is discarded.
 
 Fills, probes, evictions and write-buffer updates reach both banks of a
 pair, and each line is installed, evicted and invalidated in both banks in
 the same cycle. A probe takes one slot in both banks together and is
-acknowledged once. Replays, split-load returns and STB2 store replays use
-the lower bank of the pair (bank 0 or 2).
+acknowledged once. Replays and split-load returns of the LQ use either bank
+of the pair, and so do STB2 store replays. A store replayed after a DTLB
+miss is written into the STB1 of the bank that replays it only, so a load
+of the other bank cannot take its bytes from STB1, which costs time only.
 
 Load data
 ---------

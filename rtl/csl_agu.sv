@@ -125,7 +125,9 @@ module csl_agu
   logic [SLICES-1:0] grant_q;
   csl_issue_t [SLICES-1:0] e1_issue_q;
   logic [SLICES-1:0] copy_q;
+  logic [SLICES-1:0] issue_pair;
   logic [SLICES-1:0] issue_copy;
+  logic [SLICES-1:0] issue_drop;
   logic [SLICES-1:0][NextOffsetW-1:0] next_offset_q;
 
   // Slice decode
@@ -299,7 +301,7 @@ module csl_agu
         end else if (e1_valid_q[s] && !kill[s] && !part_done[s]) begin
           second_q[s] <= 1'b1;
         end else begin
-          e1_valid_q[s] <= issue_valid_i[s] && issue_ready_o[s] && !flushed(
+          e1_valid_q[s] <= issue_valid_i[s] && issue_ready_o[s] && !issue_drop[s] && !flushed(
               issue_i[s].is_store, issue_i[s].lq_id, issue_i[s].sq_id, flush_valid_i, flush_i
           );
           second_q[s] <= 1'b0;
@@ -319,15 +321,18 @@ module csl_agu
   end
 
   // Mark the upper half of a pair-issued store. It writes the STB1 of its bank and is hidden
-  // from every unit behind the banks, so the store executes once.
+  // from every unit behind the banks, so the store executes once. Under the fenced map the
+  // upper bank is idle, so the upper half is discarded. A store offered before a BANKS write
+  // can be accepted after the fence as a pair in that map.
   for (genvar s = 0; s < SLICES; s++) begin : g_pair
     localparam int unsigned Partner = s ^ 1;
     localparam logic Upper = (s % 2) == 1;
-    assign issue_copy[s] = Upper && pairs_replicated(
-        Cfg, bank_map_i
-    ) && issued[s] && issued[Partner] && issue_i[s].is_store && issue_i[Partner].is_store &&
-        issue_i[s].pair_issue && issue_i[Partner].pair_issue && !issue_i[s].nfs &&
-        !issue_i[Partner].nfs && (issue_i[s].sq_id == issue_i[Partner].sq_id);
+    assign issue_pair[s] = (Cfg.variant == VARIANT_B) && Upper && issued[s] && issued[Partner] &&
+        issue_i[s].is_store && issue_i[Partner].is_store && issue_i[s].pair_issue &&
+        issue_i[Partner].pair_issue && !issue_i[s].nfs && !issue_i[Partner].nfs &&
+        (issue_i[s].sq_id == issue_i[Partner].sq_id);
+    assign issue_copy[s] = issue_pair[s] && pairs_replicated(Cfg, bank_map_i);
+    assign issue_drop[s] = issue_pair[s] && !pairs_replicated(Cfg, bank_map_i);
   end
 
   // Count the pushes of this cycle into each queue
@@ -557,6 +562,16 @@ module csl_agu
     // Accept nothing while issue is held
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_hold_i |-> !issue_ready_o[s])
     else $error("slice %0d ready while issue is held", s);
+
+    // Execute a store once, with at most a hidden copy beside it. An AMO carries the SQ id of
+    // the next store, so stores that may not forward are left out.
+    for (genvar t = s + 1; t < SLICES; t++) begin : g_once
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          e1_valid_q[s] && e1_valid_q[t] && e1_issue_q[s].is_store && e1_issue_q[t].is_store &&
+          !e1_issue_q[s].nfs && !e1_issue_q[t].nfs && !copy_q[s] && !copy_q[t] |->
+          e1_issue_q[s].sq_id != e1_issue_q[t].sq_id)
+      else $error("store accepted on slices %0d and %0d", s, t);
+    end
   end
 `endif
 

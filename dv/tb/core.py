@@ -323,7 +323,11 @@ class CoreModel(Component):
         offered = {id(uop) for uop in self.ports if uop is not None}
         for uop in self.window[: self.dispatch_ptr]:
             if uop.state == DISPATCHED and not uop.any_port and id(uop) not in offered:
-                uop.port = bank_of(uop.op.va, banks)
+                if self.config.variant == "b":
+                    uop.pair = uop.pair and banks == 4
+                    uop.port = home_port(uop.op.va, "b")
+                else:
+                    uop.port = bank_of(uop.op.va, banks)
                 uop.pred_bank = uop.port
 
     # Reset
@@ -790,7 +794,7 @@ class CoreModel(Component):
         """Issue on the port of the bank, or in variant B on the pair that holds it."""
         uop.either_bank = False
         if self.config.variant == "b":
-            uop.pair = uop.kind == "store" and self.config.pair_issue and not uop.nfs
+            uop.pair = uop.kind == "store" and self.config.pair_issue and not uop.nfs and self.config.banks == 4
             uop.port = bank if uop.pair else bank + self.rng.randrange(2)
             uop.either_bank = not uop.pair and uop.kind in ("load", "lr")
         else:
