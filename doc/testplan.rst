@@ -143,7 +143,9 @@ assertions on. Random tests use fixed seeds.
      - Unmapped, read-only, user and dirty-clear pages, a walk with an access
        fault and a non-canonical address
    * - fill_error
-     - Three lines whose fills always carry the error flag
+     - Three lines whose fills always carry the error flag. A load of those
+       lines whose bytes older stores wrote whole may complete from STB1
+       without the fault, and the test prints how many did
    * - write_ack_error
      - One WRITE_ACK with the error flag, then ERROR read and cleared
    * - remote_writes_and_probes
@@ -633,6 +635,10 @@ because both banks hold the same lines.
    * - pair_sustained_loads
      - Loads of cached lines, two a pair in every group of four, issued four
        a cycle. The rate over the middle half of the stream is printed
+   * - pair_replays
+     - Thirty-two loads of eight cold lines of pair 0 are issued on port 0
+       only. They miss and replay after the fills, and their later returns
+       must come on both ports of pair 0 and on no port of pair 1
 
 Directed tests
 --------------

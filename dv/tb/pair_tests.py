@@ -282,6 +282,41 @@ async def pair_sustained_loads(dut):
     finish(harness, "pair_sustained_loads")
 
 
+@cocotb.test()
+async def pair_replays(dut):
+    """Loads that miss on the lower port replay through both banks of their pair."""
+    harness = make(dut, 66, [], core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+
+    # Load four words of each of eight cold lines of pair 0, all on port 0
+    lines = [pair_line(0, 60 + index, set_index=index) for index in range(8)]
+    program = [MemOp(LOAD, line + 8 * word, 8) for word in range(4) for line in lines]
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, group_sizes=(4,), offset_mode="zero")
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    core.port_filter = lambda core, uop, port: 0
+
+    # Count the later returns, which come from the bank that took the replay
+    returns = {port: 0 for port in range(4)}
+
+    def count_return(event, uop, port):
+        if event == "data" and harness.env.cycle != uop.issue_cycle + 4:
+            returns[port] += 1
+
+    core.listeners.append(count_return)
+    await until(harness, core.done, 20000, "retirement of the loads")
+    core.listeners.remove(count_return)
+    harness.log.info(
+        "pair replays: %d replayed returns on port 0 and %d on port 1 for %d loads issued on port 0",
+        returns[0], returns[1], len(program),
+    )
+    if returns[2] or returns[3]:
+        raise AssertionError(f"replays of pair 0 returned on the ports of pair 1: {returns}")
+    if not returns[0] or not returns[1]:
+        raise AssertionError(f"replays of pair 0 used one bank only: {returns}")
+    await drain(harness)
+    finish(harness, "pair_replays")
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "pair_replacement",
@@ -289,6 +324,7 @@ TESTS = [
     "pair_probe",
     "pair_store_alone",
     "pair_sustained_loads",
+    "pair_replays",
 ]
 
 KNOWN_FAILURES = {}

@@ -38,8 +38,8 @@ Viñals, Llabería), sections 2.3 and 5.
   8-entry coalescing write buffer.
 - Variant B: two pairs of replicated banks, 32 KiB effective. Both banks of
   a pair take every fill and probe in the same slot, share one pseudo-LRU
-  state and evict the same way, and a load can use either bank of its pair.
-  A store that may forward is issued on both ports of its pair and written
+  state and evict the same way, and a load can use either bank of its pair,
+  replays included. A store that may forward is issued on both ports of its pair and written
   into both STB1s, and counts as one store everywhere else.
 - A 16-entry STB1 in every bank: allocation when a store executes, a free
   entry first and otherwise the least recently allocated one, search by
@@ -169,6 +169,7 @@ requirements' figures.
 | Load-to-use latency of an STB1 forward | 4 cycles from issue | 4 cycles (48 of 48 loads) | `make test` (`forward_latency`) |
 | Sustained loads on a conflict-free stream, variant A | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
 | Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `CSL_VARIANTS=b make test-top` (`pair_sustained_loads`) |
+| Sustained loads on a conflict-free stream, variant B, bank of the pair chosen at issue | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `CSL_VARIANTS=b make test-top` (`sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
 | STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,129 loads (stream seed 41); every miss is printed | `CSL_VARIANTS=b make test-top` (`stb1_coverage`) |
@@ -237,11 +238,6 @@ their test module.
   cycles after the write (seed 16), where the interface allows 32. The
   interplay of the mode switch with the bank fence in `csl_ctl` and the
   drain has not been analysed.
-- Variant B fails `fill_error`, where a load whose bytes all come from STB1
-  sends no READ and commits without the access fault that the reference
-  model gives every load of an error line, and `sustained_loads`, with 3.516
-  loads a cycle, because the core model picks either bank of a pair at
-  random. With two loads a pair, `pair_sustained_loads` measures 4.000.
 - CI runs the top-level tests on variant A only, because the second
   variant doubles their run time and CI must also finish on a two-core
   machine, so use case 4 (both variants pass the same suite) is checked
@@ -302,19 +298,20 @@ their test module.
 - In variant B the atomics unit maps its reservation with the pair map,
   which names the wrong bank, so an eviction of the reserved line may not
   clear the reservation. Probes of the line still clear it.
-- In variant B every LQ replay, split-load return and STB2 store replay uses
-  the lower bank of its pair, so replay bandwidth is half that of variant A,
-  and a pair-issued store that misses the DTLB loses its entry in the upper
-  bank's STB1, which costs time only.
+- In variant B STB2 offers at most one store replay a pair a cycle, because
+  its replay picker serves the lower bank of each pair, so store replay
+  bandwidth is half that of variant A. LQ replays use both banks.
+- In variant B a pair-issued store that misses the DTLB replays through one
+  bank of its pair and is written into that bank's STB1 only, so loads of the
+  other bank cannot forward from it, which costs time only. Writing both
+  STB1s needs the two arbiters of the pair to grant the replay in one slot,
+  or a second write port on STB1.
 - No unit testbench holds a pair of banks. The pair rules are checked by the
   top-level pair tests and the pair assertions of `csl_lsu` only, and
   `dv/unit/agu_b` never pair-issues.
 - The exchange between the banks of a pair adds two paths that have not
   been timed: the lower bank's victim into the upper bank's fill write, and
   each bank's free-slot flags into its partner's slot grant.
-- The LQ's own replay bound assertion (2,610 busy cycles) does not exclude
-  the cycles of a bank fence, during which replays are held. Fences seen so
-  far take under 300 cycles.
 - Bank prediction is near chance on the generated forwarding stream because
   every µop of that stream has a PC of its own, so no PC-indexed table can
   learn it. On a loop whose arrays advance 8 bytes an iteration, the
@@ -344,5 +341,3 @@ their test module.
   continuous assignments are not measured. Toggle coverage is not
   collected. The LQ unit testbench has not been run with coverage, and
   `make coverage` runs outside CI because its runs took about two hours.
-- `csl_dbank.sv` holds about 760 lines with its assertions and is not yet
-  split.
