@@ -1122,7 +1122,9 @@ replays through one bank of the pair only, so the other bank never
 forwards it. This costs forwarding only.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication
-(``pairs_replicated`` is false).
+(``pairs_replicated`` is false). A store can still be accepted there as a
+pair when the core offered it before the BANKS write. The address unit then
+discards the upper half, so the store executes once through its lower port.
 
 Reset and errors
 ----------------
