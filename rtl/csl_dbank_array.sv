@@ -218,7 +218,8 @@ module csl_dbank_array
   assign pair_o.inval_way = hit_way_o;
 
   // Update valid bits and pseudo-LRU. Both banks of a pair apply the touches of the lower bank
-  // first, so they keep one replacement state.
+  // first, so they keep one replacement state. A bank fence clears both, because the upper bank
+  // of a variant B pair sits idle under the fenced map while the lower bank goes on.
   always_comb begin
     logic partner_touch;
     logic partner_inval;
@@ -253,7 +254,7 @@ module csl_dbank_array
       plru_q  <= '0;
     end else begin
       valid_q <= clear_i ? '0 : valid_d;
-      plru_q  <= plru_d;
+      plru_q  <= clear_i ? '0 : plru_d;
     end
   end
 

@@ -76,7 +76,9 @@ module csl_dbank_wb
     logic [SLICE_W-1:0] own;
     home = line_home_bank(Cfg, map, line);
     own  = SLICE_W'(Bank);
-    return (Cfg.variant == VARIANT_B) ? (home[1] == own[1]) : (home == own);
+    return (Cfg.variant == VARIANT_B) ? (home[1] == own[1]) && (pairs_replicated(
+        Cfg, map
+    ) || !own[0]) : (home == own);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
