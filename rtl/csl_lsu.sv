@@ -1106,7 +1106,8 @@ module csl_lsu
       else $error("pair %0d took a probe in different slots", pair);
 
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          pair_active |-> (g_bank[Lower].u_dbank.u_array.valid_q == g_bank[Upper].u_dbank.u_array.valid_q) &&
+          pair_active |->
+          (g_bank[Lower].u_dbank.u_array.valid_q == g_bank[Upper].u_dbank.u_array.valid_q) &&
           (g_bank[Lower].u_dbank.u_array.plru_q == g_bank[Upper].u_dbank.u_array.plru_q))
       else $error("pair %0d valid bits or replacement state differ", pair);
 
