@@ -298,6 +298,11 @@ their test module.
 - In variant B the atomics unit maps its reservation with the pair map,
   which names the wrong bank, so an eviction of the reserved line may not
   clear the reservation. Probes of the line still clear it.
+- Variant B fails `fences_with_aliases` (seed 4): at cycle 5534 a load of
+  a byte that an older granule-crossing store wrote through another alias
+  returns the older value, after it replayed on the upper bank of its pair.
+  The fence tests had not run on variant B before, because they expected the
+  active banks of variant A, and the cause has not been analysed.
 - In variant B STB2 offers at most one store replay a pair a cycle, because
   its replay picker serves the lower bank of each pair, so store replay
   bandwidth is half that of variant A. LQ replays use both banks.
