@@ -129,7 +129,6 @@ module csl_lq_entry
   logic [CAUSE_W-1:0] new_cause;
   logic [LQ_PARTS-1:0] waiting;
   lq_id_t id;
-  logic [SLICE_W-1:0] pair_bank;
 
   assign id = {wrap_q, EntryIndex};
 
@@ -411,12 +410,8 @@ module csl_lq_entry
       (state_q[0] inside {PART_DONE, PART_CHECK});
   assign performed_o[1] = valid_q && load_op_q && !halted_q && split_q &&
       (state_q[1] inside {PART_DONE, PART_CHECK});
-  // Replay on the bank of a replicated pair that the entry index names, so both banks serve
-  assign pair_bank = pairs_replicated(Cfg, bank_map_i) ? SLICE_W'(Index % 2) : '0;
-  assign bank_o[0] = home_bank(Cfg, bank_map_i, addr_q) | pair_bank;
-  assign bank_o[1] = home_bank(
-      Cfg, bank_map_i, {addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000}
-  ) | pair_bank;
+  assign bank_o[0] = home_bank(Cfg, bank_map_i, addr_q);
+  assign bank_o[1] = home_bank(Cfg, bank_map_i, {addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000});
   assign return_ready_o = valid_q && !halted_q && split_q && !return_sent_q &&
       (state_q[0] == PART_DONE) && (state_q[1] == PART_DONE);
 

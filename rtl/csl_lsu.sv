@@ -106,9 +106,6 @@ module csl_lsu
   logic [Banks-1:0] sq_replay_valid;
   csl_uop_t [Banks-1:0] sq_replay_uop;
   logic [Banks-1:0] sq_replay_ready;
-  logic [Banks-1:0] sq_offer_valid;
-  csl_uop_t [Banks-1:0] sq_offer_uop;
-  logic [Banks-1:0] sq_offer_ready;
 
   // Translation
   logic [Banks-1:0] e2_valid;
@@ -403,9 +400,9 @@ module csl_lsu
         .lq_replay_uop_i  (lq_replay_uop[bank]),
         .lq_replay_wake_i (lq_replay_wake[bank]),
         .lq_replay_ready_o(lq_replay_ready[bank]),
-        .sq_replay_valid_i(sq_offer_valid[bank]),
-        .sq_replay_uop_i  (sq_offer_uop[bank]),
-        .sq_replay_ready_o(sq_offer_ready[bank]),
+        .sq_replay_valid_i(sq_replay_valid[bank]),
+        .sq_replay_uop_i  (sq_replay_uop[bank]),
+        .sq_replay_ready_o(sq_replay_ready[bank]),
         .fill_valid_i     (fill_valid[bank]),
         .fill_i           (fill[bank]),
         .fill_ready_o     (fill_ready[bank]),
@@ -464,26 +461,6 @@ module csl_lsu
       assign port_probe_done[bank] = probe_done[bank];
     end
 
-    // Send an STB2 store replay of a replicated pair to the bank that its SQ index names. STB2
-    // offers every replay of a pair on the lower bank and holds the offer, so the choice is stable.
-    if (Cfg.variant == VARIANT_B && (bank % 2) == 1) begin : g_sq_upper
-      logic steer;
-      assign steer = pair_active && sq_replay_valid[bank-1] && sq_replay_uop[bank-1].sq_id[0];
-      assign sq_offer_valid[bank] = steer || (!pair_active && sq_replay_valid[bank]);
-      assign sq_offer_uop[bank] = pair_active ? sq_replay_uop[bank-1] : sq_replay_uop[bank];
-      assign sq_replay_ready[bank] = !pair_active && sq_offer_ready[bank];
-    end else if (Cfg.variant == VARIANT_B) begin : g_sq_lower
-      logic steer;
-      assign steer = pair_active && sq_replay_uop[bank].sq_id[0];
-      assign sq_offer_valid[bank] = sq_replay_valid[bank] && !steer;
-      assign sq_offer_uop[bank] = sq_replay_uop[bank];
-      assign sq_replay_ready[bank] = steer ? sq_offer_ready[bank+1] : sq_offer_ready[bank];
-    end else begin : g_sq_own
-      assign sq_offer_valid[bank] = sq_replay_valid[bank];
-      assign sq_offer_uop[bank] = sq_replay_uop[bank];
-      assign sq_replay_ready[bank] = sq_offer_ready[bank];
-    end
-
     // Hide the upper half of a pair-issued store from the units behind the banks
     always_comb begin
       e3_pair[bank] = e3[bank];
@@ -510,7 +487,7 @@ module csl_lsu
     assign load_data_o[bank].data = e4[bank].data;
 
     assign ev_replay[bank] = (lq_replay_valid[bank] && lq_replay_ready[bank]) ||
-        (sq_offer_valid[bank] && sq_offer_ready[bank]);
+        (sq_replay_valid[bank] && sq_replay_ready[bank]);
     assign ev_miss[bank] = miss_valid[bank];
     assign ev_load[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_LOAD);
     assign ev_store[bank] = e3_unit[bank].valid && (e3_unit[bank].uop.kind == UOP_STORE);
@@ -952,12 +929,6 @@ module csl_lsu
         e2_uop[bank].va, map_banks(Cfg, bank_map)
     ) == SLICE_W'(bank))
     else $error("bank %0d took a µop of another bank", bank);
-
-    // Keep every µop of a replicated pair on a bank of its pair, replays included
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        e2_valid[bank] && pair_active && !((e2_uop[bank].kind == UOP_STORE) && e2_uop[bank].nfs)
-        |-> e2_uop[bank].va[6] == ((bank / 2) == 1))
-    else $error("bank %0d took a µop of the other pair", bank);
   end
 
   logic reset_active;
@@ -1117,14 +1088,6 @@ module csl_lsu
           (g_bank[Lower].u_dbank.e2_set_q == g_bank[Upper].u_dbank.e2_set_q) &&
           (g_bank[Lower].u_dbank.e2_tag_q == g_bank[Upper].u_dbank.e2_tag_q))
       else $error("pair %0d wrote a fill into different ways", pair);
-
-      // STB2 offers the replays of a pair on its lower bank, and one bank takes each
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !sq_replay_valid[Upper])
-      else $error("STB2 replay offered on the upper bank of pair %0d", pair);
-
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !(sq_offer_valid[Lower] && sq_offer_valid[Upper]))
-      else $error("pair %0d offered one STB2 replay to both banks", pair);
     end
   end
 `endif
