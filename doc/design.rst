@@ -1065,18 +1065,9 @@ the same lines, for 32 KiB effective. A load can use either bank of its
 pair, so two loads a pair, four in all, are served per cycle. The address
 unit checks the pair bit VA[6] with the A+B=K test and keeps the low bit of
 the slice on a reroute. ``home_bank`` in ``csl_pkg`` names the lower bank of
-the pair, which takes the fills of the MSHRs and the probes of the L2 port.
-``csl_lsu`` hands each fill and probe of a lower bank to its upper bank as
-well.
-
-Replays use both banks of a pair, so a pair takes two replays a cycle as two
-banks of variant A do. An LQ entry with an odd index replays on the upper
-bank and one with an even index on the lower bank, and the LQ's per-bank
-pickers keep their oldest-first order and the replay bound. STB2 still
-offers every store replay of a pair on the lower bank, one a cycle, and
-``csl_lsu`` passes an offer with an odd SQ index to the upper bank
-instead. STB2 holds an offer until it is taken, so the choice never
-changes under a waiting offer.
+the pair, which takes the LQ and STB2 replays, the fills of the MSHRs and
+the probes of the L2 port. ``csl_lsu`` hands each fill and probe of a lower
+bank to its upper bank as well.
 
 The two banks keep one replacement state by exchanging their events
 (``csl_pair_t``) every cycle:
@@ -1118,8 +1109,8 @@ and ``csl_lsu`` hides it from STB2, the LQ, the predictors and the atomics
 unit, so the store executes once. Both STB1 entries are invalidated when the
 store enters the write buffers. A store that misses the DTLB loses both
 entries, because the STB1 drops an entry whose translation failed, and
-replays through one bank of the pair only, so the other bank never
-forwards it. This costs forwarding only.
+replays through the lower bank only, so the upper bank never forwards
+it. This costs forwarding only.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication
 (``pairs_replicated`` is false). A store can still be accepted there as a

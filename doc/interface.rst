@@ -585,10 +585,10 @@ half is discarded.
 Fills, probes, evictions and write-buffer updates reach both banks of a
 pair, and each line is installed, evicted and invalidated in both banks in
 the same cycle. A probe takes one slot in both banks together and is
-acknowledged once. Replays and split-load returns of the LQ use either bank
-of the pair, and so do STB2 store replays. A store replayed after a DTLB
-miss is written into the STB1 of the bank that replays it only, so a load
-of the other bank cannot take its bytes from STB1, which costs time only.
+acknowledged once. Replays, split-load returns and STB2 store replays use
+the lower bank of the pair (bank 0 or 2). A store replayed after a DTLB miss
+is therefore written into the STB1 of the lower bank only, so a load of the
+upper bank cannot take its bytes from STB1, which costs time only.
 
 Load data
 ---------

@@ -135,9 +135,8 @@ The MSHRs and the L2 port address fills and probes to the lower bank of a
 pair (``line_home_bank``), and ``csl_lsu`` gives them to the upper bank as
 well. Only the lower bank's ``fill_ready_o``, ``fill_done_o``,
 ``probe_ready_o`` and ``probe_done_o`` reach the MSHRs, the L2 port and the
-LQ probe search. The LQ replay pickers add the parity of the entry index to
-``home_bank``, and ``csl_lsu`` moves an STB2 replay offer of the lower bank
-to the upper bank when its SQ index is odd.
+LQ probe search. The LQ and STB2 replay pickers use ``home_bank``, the lower
+bank of the pair.
 
 The address unit sets ``pair_copy`` on the parts of the upper half of a
 pair-issued store. The bank treats such a part as a store, allocates and

@@ -184,11 +184,3 @@ TESTS = [
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_FAILURES = {}
-
-# Tests that fail on variant B only
-KNOWN_FAILURES_B = {
-    "fences_with_aliases": (
-        "a load of a byte written through another alias by a granule-crossing store returns the older "
-        "value after a replay on the upper bank of its pair (seed 4, cycle 5534); the cause has not been analysed"
-    ),
-}

@@ -327,7 +327,9 @@ TESTS = [
     "pair_replays",
 ]
 
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "pair_replays": "every LQ replay and split-load return uses the lower bank of its pair",
+}
 
 # The pairs exist only in variant B
 VARIANTS = ("b",)

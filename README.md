@@ -38,8 +38,8 @@ Viñals, Llabería), sections 2.3 and 5.
   8-entry coalescing write buffer.
 - Variant B: two pairs of replicated banks, 32 KiB effective. Both banks of
   a pair take every fill and probe in the same slot, share one pseudo-LRU
-  state and evict the same way, and a load can use either bank of its pair,
-  replays included. A store that may forward is issued on both ports of its pair and written
+  state and evict the same way, and a load can use either bank of its pair.
+  A store that may forward is issued on both ports of its pair and written
   into both STB1s, and counts as one store everywhere else.
 - A 16-entry STB1 in every bank: allocation when a store executes, a free
   entry first and otherwise the least recently allocated one, search by
@@ -298,17 +298,16 @@ their test module.
 - In variant B the atomics unit maps its reservation with the pair map,
   which names the wrong bank, so an eviction of the reserved line may not
   clear the reservation. Probes of the line still clear it.
-- Variant B fails `fences_with_aliases` (seed 4): at cycle 5534 a load of
-  a byte that an older granule-crossing store wrote through another alias
-  returns the older value, after it replayed on the upper bank of its pair.
-  The fence tests had not run on variant B before, because they expected the
-  active banks of variant A, and the cause has not been analysed.
-- In variant B STB2 offers at most one store replay a pair a cycle, because
-  its replay picker serves the lower bank of each pair, so store replay
-  bandwidth is half that of variant A. LQ replays use both banks.
-- In variant B a pair-issued store that misses the DTLB replays through one
-  bank of its pair and is written into that bank's STB1 only, so loads of the
-  other bank cannot forward from it, which costs time only. Writing both
+- In variant B every LQ replay, split-load return and STB2 store replay uses
+  the lower bank of its pair, so replay bandwidth is half that of variant A,
+  and `pair_replays` fails. Spreading the replays over both banks by LQ entry
+  and SQ index parity was tried and taken back, because with it
+  `fences_with_aliases` returned an older value for a byte that a
+  granule-crossing store wrote through another alias (seed 4, cycle 5534),
+  and the cause has not been analysed.
+- In variant B a pair-issued store that misses the DTLB replays through the
+  lower bank and is written into that bank's STB1 only, so loads of the
+  upper bank cannot forward from it, which costs time only. Writing both
   STB1s needs the two arbiters of the pair to grant the replay in one slot,
   or a second write port on STB1.
 - No unit testbench holds a pair of banks. The pair rules are checked by the
