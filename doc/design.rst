@@ -1154,12 +1154,15 @@ entry in both STB1s. The address unit marks the upper half
 The upper half translates in its bank to write the PA of its STB1 entry,
 and ``csl_lsu`` hides it from STB2, the LQ, the predictors and the atomics
 unit, so the store executes once. Both STB1 entries are invalidated when the
-store enters the write buffers. A store that misses the DTLB replays through
-the lower bank only, and its upper entry is lost, which costs forwarding
-only.
+store enters the write buffers. A store that misses the DTLB loses both
+entries, because the STB1 drops an entry whose translation failed, and
+replays through the lower bank only, so the upper bank never forwards
+it. This costs forwarding only.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication
-(``pairs_replicated`` is false).
+(``pairs_replicated`` is false). A store can still be accepted there as a
+pair when the core offered it before the BANKS write. The address unit then
+discards the upper half, so the store executes once through its lower port.
 
 Reset and errors
 ----------------

@@ -577,13 +577,18 @@ only.
 A store with ``nfs`` set is issued on one port with ``pair_issue`` = 0 and
 is written into neither STB1. Loads, LR, SC and AMO always have
 ``pair_issue`` = 0. In the fenced map only banks 0 and 2 are active, and
-every store is issued on one port with ``pair_issue`` = 0.
+every store is issued on one port with ``pair_issue`` = 0. A store that was
+offered as a pair before a BANKS write and is accepted as a pair after the
+fence to the fenced map executes once, through the lower port, and its upper
+half is discarded.
 
 Fills, probes, evictions and write-buffer updates reach both banks of a
 pair, and each line is installed, evicted and invalidated in both banks in
 the same cycle. A probe takes one slot in both banks together and is
 acknowledged once. Replays, split-load returns and STB2 store replays use
-the lower bank of the pair (bank 0 or 2).
+the lower bank of the pair (bank 0 or 2). A store replayed after a DTLB miss
+is therefore written into the STB1 of the lower bank only, so a load of the
+upper bank cannot take its bytes from STB1, which costs time only.
 
 Load data
 ---------
@@ -1716,6 +1721,13 @@ outcome may be observed, and a test must accept both.
      - The load waits and replays when an MSHR frees.
    * - Miss to a line whose fill is being written
      - The load replays at once.
+   * - Load of a line whose FILL carries ``error``, every byte of the load
+       written by older stores
+     - The load completes with a load access fault, or with the bytes of
+       those stores and no fault when it took every byte from STB1 (see
+       Forwarding from STB1). The order is free. A load with a byte from an
+       SC, an AMO or memory never takes that byte from STB1, so it misses and
+       faults.
    * - Miss to a line with stores in the drain
      - The READ waits until the drain has written them, and the FILL
        includes them.
