@@ -746,6 +746,18 @@ after it, when an MSHR needs its line, and after ``drain_timeout`` (64) idle
 cycles. Two entries of one line are always written in allocation order, and
 an entry that is being written takes no more stores.
 
+The two parts of a split store that share a bank leave STB2 in different
+cycles, because a bank write buffer takes one store a cycle. The drain
+keeps the entry that took the first part from the L2 while ``visible_sq_id``
+still names the store, since the STB2 head moves on only when the last part
+has left. A second part in the same line always joins that entry, even when
+a barrier has been placed in between, so the store leaves in one WRITE in
+both modes. A second part in the next line opens an entry of its own behind
+the first. Barriers from the atomics unit come only after the whole store has
+left STB2, but a mode switch whose point lies before the store can place
+its barrier between the parts. The barrier then closes the entry of the
+first part, and no younger store merges into it.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80

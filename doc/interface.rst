@@ -1374,9 +1374,12 @@ Drain and write acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every committed store reaches the L2 exactly once, in a WRITE whose mask
-covers its bytes. Stores to one line reach the L2 in program order. Under
-TSO, all stores reach the L2 in program order. Several stores to one line may
-be merged into one WRITE, as the drain rules on the Design page allow.
+covers its bytes. This holds for a store that crosses an aligned 8-byte
+granule inside one line too, so another agent never sees part of it. A store
+that crosses a line boundary is written in two WRITEs, one for each line.
+Stores to one line reach the L2 in program order. Under TSO, all stores
+reach the L2 in program order. Several stores to one line may be merged into
+one WRITE, as the drain rules on the Design page allow.
 STATUS bits 3 and 4 together tell you that every committed store is globally
 visible.
 

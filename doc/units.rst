@@ -196,7 +196,9 @@ STB2 in program order, at most two a cycle, into the drain and into the write
 buffer of their bank. A store leaves only when both accept it.
 ``visible_sq_id_o`` is the id of the oldest store not yet in its bank's
 write buffer. Every store older than it is visible to any E2 access from
-the current cycle on.
+the current cycle on. It stays on a split store until both of its parts have
+left, so the drain also reads it to tell when the second part of a store is
+still to come.
 
 Load checks
 -----------

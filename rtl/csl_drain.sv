@@ -12,6 +12,7 @@ module csl_drain
     input  logic              [COMMIT_STORES-1:0] store_valid_i,
     input  csl_store_commit_t [COMMIT_STORES-1:0] store_i,
     output logic                                  store_ready_o,
+    input  sq_id_t                                visible_sq_id_i,
 
     // Ordering mode, the barrier of a fence, release or AMO, and the switch sequence
     input  logic   tso_i,
@@ -81,6 +82,15 @@ module csl_drain
   logic [OutstandingW-1:0] held_writes_q;
   logic [Slots-1:0] store_older;
 
+  // Split store with a part still in STB2
+  logic recent_valid_q;
+  index_t recent_index_q;
+  sq_id_t recent_sq_id_q;
+  logic part_pending;
+  logic joining;
+  logic head_waits;
+  logic [Slots-1:0] recent_slot;
+
   // Store decode
   line_t [Slots-1:0] store_line;
   logic [Slots-1:0][GranuleW-1:0] store_granule;
@@ -127,11 +137,22 @@ module csl_drain
   assign accept = store_ready_o && (|store_valid_i);
   assign same_line = store_line[0] == store_line[1];
 
+  // Keep the entry of a first part from the L2 while the STB2 head still names its store, and
+  // let the second part join it. Parts that share a bank leave STB2 in different cycles, and a
+  // store inside one line must still reach the L2 in one WRITE.
+  assign part_pending = recent_valid_q && (visible_sq_id_i == recent_sq_id_q);
+  assign joining = part_pending && store_valid_i[0] && (store_i[0].sq_id == recent_sq_id_q) &&
+      (store_line[0] == line_q[recent_index_q]);
+  assign head_waits = part_pending && (head_q == recent_index_q);
+
   // Choose merge targets and allocations
   always_comb begin
     merge_vector = '0;
 
-    if (switch_barrier_i || barrier_i) begin
+    if (joining) begin
+      merge_vector[0] = '0;
+      merge_vector[0][recent_index_q] = 1'b1;
+    end else if (switch_barrier_i || barrier_i) begin
       merge_vector[0] = '0;
     end else if (tso_i) begin
       merge_vector[0] = open_match[0] & youngest_onehot;
@@ -165,7 +186,8 @@ module csl_drain
     allocate[0] = store_valid_i[0] && !merge[0];
     target[0]   = allocate[0] ? tail_q : merge_index[0];
 
-    if (store_valid_i[0] && !store_i[0].barrier && same_line) begin
+    if (store_valid_i[0] && !store_i[0].barrier && same_line &&
+        !(joining && (closed_q[recent_index_q] || switch_barrier_i || barrier_i))) begin
       allocate[1] = 1'b0;
       target[1]   = target[0];
     end else begin
@@ -191,7 +213,8 @@ module csl_drain
   assign outstanding_full = &outstanding_q;
   assign write_want = (count_q == count_t'(Depth)) || (count_q >= count_t'(PressureLevel)) ||
       barrier_pending || query_hit_o || timeout;
-  assign write_valid_o = (count_q != '0) && (lock_q || (write_want && !outstanding_full));
+  assign write_valid_o = (count_q != '0) && !head_waits &&
+      (lock_q || (write_want && !outstanding_full));
   assign write_fire = write_valid_o && write_ready_i;
 
   always_comb begin
@@ -334,6 +357,24 @@ module csl_drain
     end
   end
 
+  // Remember the entry of the youngest store taken
+  assign recent_slot[1] = write_slot[1];
+  assign recent_slot[0] = write_slot[0] && !write_slot[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= 1'b0;
+      recent_index_q <= '0;
+      recent_sq_id_q <= '0;
+    end else if (|recent_slot) begin
+      recent_valid_q <= 1'b1;
+      recent_index_q <= recent_slot[1] ? target[1] : target[0];
+      recent_sq_id_q <= recent_slot[1] ? store_i[1].sq_id : store_i[0].sq_id;
+    end else if (!part_pending) begin
+      recent_valid_q <= 1'b0;
+    end
+  end
+
   // Write control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,7 +486,7 @@ module csl_drain
 
   a_merge_open :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    write_slot[0] && !allocate[0] |-> !closed_q[target[0]] && valid_q[target[0]]);
+    write_slot[0] && !allocate[0] && !joining |-> !closed_q[target[0]] && valid_q[target[0]]);
 
   a_merge_not_sending :
   assert property (@(posedge clk_i) disable iff (reset_active)
@@ -467,12 +508,52 @@ module csl_drain
 
   a_switch_no_merge :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    switch_barrier_i |-> !(write_slot[0] && !allocate[0]) &&
+    switch_barrier_i |-> !(write_slot[0] && !allocate[0] && !joining) &&
       !(write_slot[1] && !allocate[1] && !allocate[0]));
 
   a_query_hit_in_order :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    query_hit_o |-> write_valid_o || outstanding_full);
+    query_hit_o |-> write_valid_o || outstanding_full || head_waits);
+
+  // Keep the parts of one store in one allocation of one entry when they share a line
+  logic first_part_valid_q;
+  sq_id_t first_part_sq_id_q;
+  line_t first_part_line_q;
+  index_t first_part_index_q;
+  logic [31:0] first_part_seq_q;
+  logic second_part;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_part_valid_q <= 1'b0;
+    end else if (|write_slot) begin
+      first_part_valid_q <= 1'b1;
+      first_part_sq_id_q <= write_slot[1] ? store_i[1].sq_id : store_i[0].sq_id;
+      first_part_line_q  <= write_slot[1] ? store_line[1] : store_line[0];
+      first_part_index_q <= write_slot[1] ? target[1] : target[0];
+      if (write_slot[1] && allocate[1]) begin
+        first_part_seq_q <= alloc_seq_q + 32'(write_slot[0] && allocate[0]);
+      end else if (write_slot[1] && write_slot[0] && allocate[0] && (target[1] == target[0])) begin
+        first_part_seq_q <= alloc_seq_q;
+      end else if (!write_slot[1] && allocate[0]) begin
+        first_part_seq_q <= alloc_seq_q;
+      end else begin
+        first_part_seq_q <= entry_seq_q[write_slot[1]?target[1] : target[0]];
+      end
+    end
+  end
+
+  assign second_part = first_part_valid_q && write_slot[0] &&
+      (store_i[0].sq_id == first_part_sq_id_q) && (store_line[0] == first_part_line_q);
+
+  a_split_one_entry :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    second_part |-> !allocate[0] && (target[0] == first_part_index_q) &&
+      valid_q[first_part_index_q] && (entry_seq_q[first_part_index_q] == first_part_seq_q));
+
+  a_split_unsent :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    write_fire && part_pending |-> (head_q != recent_index_q));
 
 `endif
 

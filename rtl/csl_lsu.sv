@@ -691,6 +691,7 @@ module csl_lsu
       .store_valid_i   (drain_valid),
       .store_i         (drain_store),
       .store_ready_o   (drain_ready),
+      .visible_sq_id_i (visible_sq_id),
       .tso_i           (tso_mode),
       .barrier_i       (amo_drain_barrier),
       .switch_arm_i    (drain_arm),

@@ -18,6 +18,7 @@ module tb_csl_drain;
     logic [LINE_BYTES-1:0][7:0] data;
     bit barrier_after;
     bit held;
+    bit waiting;
   } entry_t;
 
   logic clk = 1'b0;
@@ -26,6 +27,9 @@ module tb_csl_drain;
   logic [Slots-1:0] store_valid;
   csl_store_commit_t [Slots-1:0] store;
   logic store_ready;
+  logic [Slots-1:0] store_first;
+  logic [Slots-1:0] store_second;
+  sq_id_t visible_sq_id;
   logic tso;
   logic switch_arm;
   logic switch_track;
@@ -49,6 +53,7 @@ module tb_csl_drain;
       .store_valid_i   (store_valid),
       .store_i         (store),
       .store_ready_o   (store_ready),
+      .visible_sq_id_i (visible_sq_id),
       .tso_i           (tso),
       .barrier_i       (1'b0),
       .switch_arm_i    (switch_arm),
@@ -93,6 +98,10 @@ module tb_csl_drain;
   int switch_waits_seen;
   int switch_state;
   int switch_timer;
+  int splits_seen;
+  int split_waits_seen;
+  csl_store_commit_t second_due;
+  bit second_owed;
 
   // Stimulus controls
   int ready_percent;
@@ -133,11 +142,30 @@ module tb_csl_drain;
   endfunction
 
   // Merge or allocate by the ordering rules
-  function automatic int model_store(csl_store_commit_t s, bit sending, bit no_merge);
+  function automatic int model_store(csl_store_commit_t s, bit sending, bit no_merge, bit first,
+                                     bit second);
     line_t line = line_of(s);
     int target = -1;
     int first_open = sending ? 1 : 0;
-    if (no_merge) begin
+    int first_entry = -1;
+
+    // Join the first part when the second lies in the same line
+    if (second) begin
+      foreach (model[i]) begin
+        if (model[i].waiting) begin
+          first_entry = i;
+        end
+      end
+      if (first_entry < 0) begin
+        fail("second part of a split store without the entry of its first part");
+      end
+      model[first_entry].waiting = 1'b0;
+      splits_seen++;
+    end
+
+    if (second && model[first_entry].line == line) begin
+      target = first_entry;
+    end else if (no_merge) begin
       target = -1;
     end else if (tso) begin
       int last = model.size() - 1;
@@ -163,12 +191,17 @@ module tb_csl_drain;
       e.mask = '0;
       e.data = '0;
       e.barrier_after = 1'b0;
+      e.held = 1'b0;
+      e.waiting = 1'b0;
       model.push_back(e);
       target = model.size() - 1;
     end else begin
       merges_seen++;
     end
     apply_bytes(model[target].data, model[target].mask, s);
+    if (first) begin
+      model[target].waiting = 1'b1;
+    end
     if (s.barrier) begin
       model[model.size()-1].barrier_after = 1'b1;
     end
@@ -278,6 +311,15 @@ module tb_csl_drain;
       timed_out = (cycle - last_store_cycle) > Timeout;
       trigger   = (model.size() >= PressureEntries) || model_barrier() || hit_expected || timed_out;
       trigger   = trigger && (model.size() != 0);
+      if (model.size() != 0 && model[0].waiting) begin
+        if (write_valid) begin
+          fail("WRITE of an entry whose store still has a part to come");
+        end
+        if (trigger) begin
+          split_waits_seen++;
+        end
+        trigger = 1'b0;
+      end
       if (trigger && !write_valid) begin
         fail($sformatf(
              "no WRITE although due (entries %0d barrier %0b query %0b timeout %0b)",
@@ -328,13 +370,23 @@ module tb_csl_drain;
         for (int s = 0; s < Slots; s++) begin
           if (store_valid[s]) begin
             int target;
-            target =
-                model_store(store[s], write_valid, switch_barrier && (s == 0 || !store_valid[0]));
+            target = model_store(
+              store[s],
+              write_valid,
+              switch_barrier && (s == 0 || !store_valid[0]),
+              store_first[s],
+              store_second[s]
+            );
             if (switch_arm || (switch_track && sq_older(store[s].sq_id, switch_point))) begin
               model[target].held = 1'b1;
             end
             golden_store(store[s]);
             stores_seen++;
+
+            // Keep the STB2 head on a store until its last part has left
+            visible_sq_id <= store_first[s] ? store[s].sq_id : sq_inc(
+                store[s].sq_id, Cfg.stb2_entries
+            );
           end
         end
         last_store_cycle = cycle;
@@ -399,6 +451,8 @@ module tb_csl_drain;
 
   task automatic idle_inputs();
     store_valid <= '0;
+    store_first <= '0;
+    store_second <= '0;
     query_valid <= 1'b0;
     switch_barrier <= 1'b0;
     switch_arm <= 1'b0;
@@ -444,17 +498,22 @@ module tb_csl_drain;
   end
 
   // Offer up to two stores until accepted
-  task automatic push(csl_store_commit_t s0, bit v0, csl_store_commit_t s1, bit v1);
+  task automatic push(csl_store_commit_t s0, bit v0, csl_store_commit_t s1, bit v1,
+                      logic [Slots-1:0] first = '0, logic [Slots-1:0] second = '0);
     @(negedge clk);
     store[0] <= s0;
     store[1] <= s1;
     store_valid <= {v1, v0};
+    store_first <= first;
+    store_second <= second;
     @(posedge clk);
     while (!store_ready) begin
       @(posedge clk);
     end
     @(negedge clk);
-    store_valid <= '0;
+    store_valid  <= '0;
+    store_first  <= '0;
+    store_second <= '0;
   endtask
 
   task automatic push_one(csl_store_commit_t s);
@@ -730,18 +789,143 @@ module tb_csl_drain;
     end
   endtask
 
-  // Random traffic on a small set of lines
+  // Directed: the two parts of a store inside one line leave in one WRITE
+  task automatic test_split();
+    line_t a = 50'h4a0;
+    line_t b = 50'h4c0;
+    line_t x = 50'h4e0;
+    line_t expected[$];
+    csl_store_commit_t first;
+    csl_store_commit_t second;
+
+    $display("test split: RVWMO, parts apart by a timeout and a query of their line");
+    tso <= 1'b0;
+    ready_percent = 100;
+    ack_enable = 1'b1;
+    sent_lines.delete();
+    sent_masks.delete();
+    first = make_store(a, 2, 8'hf0, 64'h44332211_00000000, 1'b0);
+    second = first;
+    second.pa = {a, 3'd3, 3'b000};
+    second.mask = 8'h0f;
+    second.data = 64'h88776655;
+    push(first, 1'b1, '0, 1'b0, 2'b01, 2'b00);
+    @(negedge clk);
+    query_line  <= a;
+    query_valid <= 1'b1;
+    wait_cycles(Timeout + 10);
+    query_valid <= 1'b0;
+    if (sent_lines.size() != 0) begin
+      fail("first part of a split store written alone");
+    end
+    push(second, 1'b1, '0, 1'b0, 2'b00, 2'b01);
+    drain_all(200);
+    expected = '{a};
+    expect_sent(expected, "one WRITE for a split store inside one line");
+    if (sent_masks[0] != 64'h0000_0000_0ff0_0000) begin
+      fail($sformatf("split store WRITE mask %h", sent_masks[0]));
+    end
+
+    $display("test split: TSO, first part fills the drain, L2 stalled");
+    tso <= 1'b1;
+    ready_percent = 0;
+    sent_lines.delete();
+    sent_masks.delete();
+    expected = '{};
+    for (int i = 0; i < Depth - 2; i++) begin
+      push_one(make_store(b + line_t'(i), 0, 8'hff, {$urandom, $urandom}, 1'b0));
+      expected.push_back(b + line_t'(i));
+    end
+    first = make_store(a, 5, 8'he0, 64'hccbbaa00_00000000, 1'b0);
+    second = first;
+    second.pa = {a, 3'd6, 3'b000};
+    second.mask = 8'h1f;
+    second.data = 64'h11_ffeeddcc;
+    push(first, 1'b1, '0, 1'b0, 2'b01, 2'b00);
+    fork
+      push(second, 1'b1, '0, 1'b0, 2'b00, 2'b01);
+      begin
+        wait_cycles(8);
+        if (store_ready) begin
+          fail("store_ready_o high with seven entries");
+        end
+        ready_percent = 100;
+      end
+    join
+    drain_all(300);
+    expected.push_back(a);
+    expect_sent(expected, "TSO order with the split store whole");
+    if (sent_masks[Depth-2] != 64'h001f_e000_0000_0000) begin
+      fail($sformatf("split store WRITE mask %h", sent_masks[Depth-2]));
+    end
+    expect_byte(a, 45, 8'haa, "first part byte");
+    expect_byte(a, 52, 8'h11, "second part byte");
+
+    $display("test split: line crossing, parts together and apart");
+    sent_lines.delete();
+    sent_masks.delete();
+    first = make_store(x, 7, 8'hc0, 64'h2211_0000_0000_0000, 1'b0);
+    second = first;
+    second.pa = {x + line_t'(1), 3'd0, 3'b000};
+    second.mask = 8'h03;
+    second.data = 64'h4433;
+    push(first, 1'b1, second, 1'b1);
+    first = make_store(x + line_t'(2), 7, 8'h80, 64'h55 << 56, 1'b0);
+    second = first;
+    second.pa = {x + line_t'(3), 3'd0, 3'b000};
+    second.mask = 8'h7f;
+    second.data = 64'h66;
+    push(first, 1'b1, '0, 1'b0, 2'b01, 2'b00);
+    wait_cycles(5);
+    push(second, 1'b1, '0, 1'b0, 2'b00, 2'b01);
+    drain_all(300);
+    expected = '{x, x + line_t'(1), x + line_t'(2), x + line_t'(3)};
+    expect_sent(expected, "one WRITE for each line of a line-crossing store");
+    tso <= 1'b0;
+  endtask
+
+  // Random traffic on a small set of lines, with split stores whose second part comes later
   task automatic random_phase(string name, int cycles, int store_percent, int barrier_percent,
                               int tso_mode, int ready_pct, int lines);
     $display("test random %s: %0d cycles", name, cycles);
     ready_percent = ready_pct;
     ack_enable = 1'b1;
     ack_delay_max = 12;
-    for (int n = 0; n < cycles; n++) begin
+    for (int n = 0; n < cycles || second_owed; n++) begin
       @(negedge clk);
       if (store_valid != '0 && !store_taken) begin
         continue;
       end
+      store_first  <= '0;
+      store_second <= '0;
+
+      // Offer the owed second part, or nothing, since STB2 sends it next
+      if (second_owed) begin
+        if ($urandom_range(99, 0) < 40) begin
+          store[0] <= second_due;
+          store[1] <= make_store(
+              50'h1000 + line_t'($urandom_range(
+                  lines - 1, 0
+              )),
+              $urandom_range(
+                  7, 0
+              ),
+              8'($urandom),
+              {
+                $urandom, $urandom
+              },
+              1'b0
+          );
+          store_valid <= ($urandom_range(1, 0) == 1) ? 2'b11 : 2'b01;
+          store_second <= 2'b01;
+          second_owed = 1'b0;
+        end else begin
+          store_valid <= '0;
+        end
+        query_valid <= $urandom_range(99, 0) < 20;
+        continue;
+      end
+
       for (int s = 0; s < Slots; s++) begin
         store[s] <= make_store(
             50'h1000 + line_t'($urandom_range(
@@ -759,7 +943,26 @@ module tb_csl_drain;
         );
       end
       if ($urandom_range(99, 0) < store_percent) begin
-        store_valid <= ($urandom_range(1, 0) == 1) ? 2'b11 : 2'b01;
+        logic [Slots-1:0] valid;
+        valid = ($urandom_range(1, 0) == 1) ? 2'b11 : 2'b01;
+        store_valid <= valid;
+
+        // Make the youngest store the first part of a split store
+        if (n < cycles && $urandom_range(99, 0) < 15) begin
+          csl_store_commit_t part;
+          int slot = valid[1] ? 1 : 0;
+          int offset = $urandom_range(7, 1);
+          int granule = $urandom_range(7, 0);
+          line_t line = 50'h1000 + line_t'($urandom_range(lines - 1, 0));
+          part = make_store(line, granule, 8'hff << offset, {$urandom, $urandom}, 1'b0);
+          second_due = part;
+          second_due.pa = {(granule == 7) ? line + line_t'(1) : line, 3'(granule + 1), 3'b000};
+          second_due.mask = 8'hff >> (8 - $urandom_range(offset, 1));
+          second_due.data = {$urandom, $urandom};
+          store[slot] <= part;
+          store_first[slot] <= 1'b1;
+          second_owed = 1'b1;
+        end
       end else begin
         store_valid <= '0;
       end
@@ -770,6 +973,12 @@ module tb_csl_drain;
       end
       query_valid <= $urandom_range(99, 0) < 20;
       query_line  <= 50'h1000 + line_t'($urandom_range(lines, 0));
+    end
+
+    // Let an offered second part be taken, since STB2 never withdraws it
+    @(negedge clk);
+    while (store_second != '0 && !store_taken) begin
+      @(negedge clk);
     end
     idle_inputs();
   endtask
@@ -792,6 +1001,10 @@ module tb_csl_drain;
     switch_point = '0;
     store = '0;
     query_line = '0;
+    visible_sq_id = '0;
+    second_owed = 1'b0;
+    splits_seen = 0;
+    split_waits_seen = 0;
     idle_inputs();
     #1 rst_n = 1'b0;
     reset_dut(4);
@@ -803,6 +1016,7 @@ module tb_csl_drain;
     test_timeout();
     test_query();
     test_backpressure();
+    test_split();
     check_memory("directed");
 
     switch_percent = 2;
@@ -833,8 +1047,10 @@ module tb_csl_drain;
              stores_seen, merges_seen, writes_seen, query_writes_seen, timeout_writes_seen);
     $display("switch barriers %0d, %0d of them waiting for acknowledgements", switches_seen,
              switch_waits_seen);
+    $display("split stores %0d, %0d cycles with a WRITE due held for a second part", splits_seen,
+             split_waits_seen);
     if (merges_seen == 0 || query_writes_seen == 0 || timeout_writes_seen == 0 ||
-        switch_waits_seen == 0) begin
+        switch_waits_seen == 0 || splits_seen == 0 || split_waits_seen == 0) begin
       fail("a write reason or merges were never exercised");
     end
     $display("TEST PASSED");
