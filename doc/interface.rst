@@ -1403,10 +1403,13 @@ completes.
 The switch completes once every store older than its point has its
 WRITE_ACK. Stores removed by a flush do not count, and a flush that removes
 stores older than the point moves the point back to the flush. Let *d* be
-the later of cycle *t* and the cycle of the last such WRITE_ACK. STATUS
-shows the new values, and STATUS.SWITCHING is clear, no later than cycle
-*d* + 32. From then on only the new values apply to µops dispatched after
-the point. Reservations and µops in flight survive a switch.
+the latest of cycle *t*, the cycle of the last such WRITE_ACK and the cycle
+of the last flush that moves the point back. STATUS shows the new values,
+and STATUS.SWITCHING is clear, no later than cycle *d* + 32. The flush
+counts because the LSU cannot tell, until the flush comes, whether the older
+stores it removes will commit, so the switch waits for them. From then on
+only the new values apply to µops dispatched after the point. Reservations
+and µops in flight survive a switch.
 
 TSO applies to a load if it applied in the cycle of the load's dispatch or
 applies in the current cycle. A load dispatched under TSO therefore keeps

@@ -88,7 +88,9 @@ before completion and is compared when the core commits the load.
        flight, or load data follows completion
    * - Write order
      - An L2 WRITE carries a byte that no committed, unwritten store holds,
-       or repeats or reorders stores of a byte
+       or repeats or reorders stores of a byte, or a WRITE leaves one byte
+       of a store that crosses a granule inside one line certainly written
+       and another certainly not
    * - Final memory
      - After STATUS shows STB2 empty and every write acknowledged, the L2
        memory differs from the model
@@ -503,13 +505,16 @@ stores leave the match open, it keeps the earliest WRITE that may carry the
 store and the first that certainly does, and the checks below use whichever
 of the two makes a failure certain.
 
-*d* is the later of the write's cycle and the last such WRITE_ACK. STATUS
-is read every other cycle until it shows the new TSO and SSBD values with
-SWITCHING clear. The test fails when a read shows the new values in cycle
-*d* or earlier, when a read in cycle *d* + 32 or later has not shown the
-end, and when a read between the write and the end shows the old values
-without SWITCHING. The figure printed for each switch is the first read
-that shows the end, minus *d*.
+*d* is the latest of the write's cycle, the last such WRITE_ACK and the
+last flush after the write that removes a store dispatched in the write's
+cycle or earlier (wrong-path stores included), as the Interface page
+states. STATUS is read every other cycle until it shows the new TSO and SSBD
+values with SWITCHING clear. The test fails when a read after the write
+shows the new values in the cycle of the last such WRITE_ACK or earlier,
+when a read in cycle *d* + 32 or later has not shown the end, and when a
+read between the write and the end shows the old values without SWITCHING.
+The figure printed for each switch is the first read that shows the end,
+minus *d*, with the flush that moved the point when there was one.
 
 Reconfiguration tests
 ---------------------
@@ -526,7 +531,10 @@ sender may not withdraw it. Load values, faults and the final memory are
 compared with the reference model as in every test, and the L2 write log
 is matched with the committed stores: every WRITE of a line must carry the
 merged bytes of the next run of that line's stores in program order, and
-every store must be carried exactly once.
+every store must be carried exactly once. The bytes that a store writes in
+one line count as one item, so a store that crosses a granule inside a line
+must leave in one WRITE, and a store that crosses a line is an item of each
+of its two lines.
 
 .. list-table::
    :header-rows: 1

@@ -3,6 +3,7 @@
 import cocotb
 
 from . import coverage
+from .core import PENDING
 from .structs import LINE_BYTES
 from .top_tests import STATUS, register, until
 
@@ -26,7 +27,7 @@ FENCE_TARGET = 3000
 
 
 class StoreAcks:
-    """Dispatch cycles of the committed stores and the cycles of the WRITE_ACKs, in order."""
+    """Dispatch cycles of the committed stores, the cycles of the WRITE_ACKs in order, and the flushes of stores."""
 
     def __init__(self, harness):
         self.harness = harness
@@ -35,6 +36,7 @@ class StoreAcks:
         self.ack_cycles = []
         self.carried = None
         self.failures = []
+        self.flushes = []
         harness.core.listeners.append(self.on_core)
         harness.l2.listeners.append(self.on_l2)
 
@@ -42,6 +44,25 @@ class StoreAcks:
         if event == "commit" and uop.seq is not None and not uop.is_fence and uop.op.is_store:
             self.dispatched[uop.seq] = uop.dispatch_cycle
             self.first_dispatched[uop.seq] = min(event[1] for event in uop.history if event[0] == "dispatch")
+        elif event == "flush":
+            # Note the oldest dispatch among the stores that the flush removes, wrong-path ones included
+            core = self.harness.core
+            index = core.index_of(uop)
+            removed = [
+                each.dispatch_cycle
+                for each in core.window[index:]
+                if not each.is_fence and each.op.is_store and each.state != PENDING and each.dispatch_cycle is not None
+            ]
+            if removed:
+                self.flushes.append((self.harness.env.cycle, min(removed), detail))
+
+    def point_moves(self, accepted, shown):
+        """Flushes after a MODE write accepted in cycle accepted that remove a store dispatched by then."""
+        return [
+            (cycle, kind)
+            for cycle, first, kind in self.flushes
+            if first <= accepted < cycle and (shown is None or cycle <= shown)
+        ]
 
     def on_l2(self, event, *args):
         if event == "write_ack":
@@ -77,6 +98,8 @@ class Switch:
         self.latest = None
         self.stores = 0
         self.superseded = False
+        self.moved = None
+        self.acked = None
 
     def time(self):
         return self.shown - self.latest
@@ -214,7 +237,11 @@ class Reconfigurer:
             )
 
     def judge_switches(self):
-        """Place each switch against the WRITE_ACK of its last older store, once every store has committed."""
+        """Place each switch against the WRITE_ACK of its last older store, once every store has committed.
+
+        A flush that removes stores older than the point moves the point back,
+        and the switch cannot end before it, so its cycle counts like a WRITE_ACK.
+        """
         acks = self.acks
         for record in self.switches:
             if record.superseded:
@@ -230,8 +257,12 @@ class Reconfigurer:
                 missing = [seq for seq, cycle in zip(older, latest) if cycle is None]
                 self.failures.append(f"switch at cycle {record.accepted}: older stores {missing[:6]} have no WRITE_ACK")
                 continue
+            moves = acks.point_moves(record.accepted, record.shown)
+            if moves:
+                record.moved = moves[-1]
             record.earliest = max([record.accepted] + earliest)
-            record.latest = max([record.accepted] + latest)
+            record.acked = max([record.accepted] + latest)
+            record.latest = max([record.acked] + [cycle for cycle, _ in moves])
             if record.shown <= record.earliest and record.earliest > record.accepted:
                 self.failures.append(
                     f"switch at cycle {record.accepted} shown in STATUS at cycle {record.shown}, before the WRITE_ACK "
@@ -240,7 +271,8 @@ class Reconfigurer:
             if record.last_old is not None and record.last_old >= record.latest + SWITCH_TARGET:
                 self.failures.append(
                     f"switch at cycle {record.accepted}: STATUS had not shown its end at cycle {record.last_old}, "
-                    f"{record.last_old - record.latest} cycles after the last older WRITE_ACK or the write (cycle {record.latest})"
+                    f"{record.last_old - record.latest} cycles after the last older WRITE_ACK, flush moving the point "
+                    f"or the write (cycle {record.latest})"
                 )
         if self.switches:
             self.failures += acks.failures
@@ -253,14 +285,16 @@ class Reconfigurer:
         for record in self.switches:
             if record.latest is None or record.superseded:
                 continue
-            note = "" if record.earliest == record.latest else f", WRITE_ACK between cycles {record.earliest} and {record.latest}"
+            note = "" if record.earliest == record.acked else f", WRITE_ACK between cycles {record.earliest} and {record.acked}"
+            if record.moved is not None:
+                note += f", point moved back by a {record.moved[1].replace('_', '-')} flush in cycle {record.moved[0]}"
             log.info(
                 "switch to %s, SSBD %s: written at %d, %d older stores, last older WRITE_ACK at %d%s, STATUS at %d, %d cycles",
                 "TSO" if record.tso else "RVWMO",
                 "on" if record.ssbd else "off",
                 record.accepted,
                 record.stores,
-                record.latest,
+                record.acked,
                 note,
                 record.shown,
                 record.time(),
@@ -268,7 +302,7 @@ class Reconfigurer:
         times = [record.time() for record in self.switches if record.latest is not None and not record.superseded]
         if times:
             log.info(
-                "switch time over %d switches: max %d, mean %.1f cycles after the last older WRITE_ACK, target %d",
+                "switch time over %d switches: max %d, mean %.1f cycles after the last older WRITE_ACK or flush, target %d",
                 len(times),
                 max(times),
                 sum(times) / len(times),
@@ -453,10 +487,11 @@ class Reconfigurer:
 
 
 def line_runs(harness):
-    """For each line, the parts of the committed stores that write it in program order, as (seq, mask, bytes).
+    """For each line, the bytes of the committed stores that write it in program order, as (seq, mask, bytes).
 
-    A store that crosses an aligned 8-byte granule is two parts, and the
-    drain may write them in two WRITEs even inside one line.
+    A store is one item per line, so the bytes of a store that crosses an
+    aligned 8-byte granule inside one line must leave in one WRITE, and a
+    store that crosses a line is one item in each of its two lines.
     """
     core = harness.core
     parts = {}
@@ -464,11 +499,10 @@ def line_runs(harness):
         uop = core.retired_stores[seq]
         for index, pa in enumerate(core.outcomes[seq].pas):
             line, offset = divmod(pa, LINE_BYTES)
-            key = (seq, offset // 8)
-            mask, data = parts.setdefault(line, {}).get(key, (0, {}))
+            mask, data = parts.setdefault(line, {}).get(seq, (0, {}))
             data[offset] = (uop.op.data >> (8 * index)) & 0xFF
-            parts[line][key] = (mask | 1 << offset, data)
-    return {line: [(key[0], *parts[line][key]) for key in sorted(parts[line])] for line in parts}
+            parts[line][seq] = (mask | 1 << offset, data)
+    return {line: [(seq, *parts[line][seq]) for seq in sorted(parts[line])] for line in parts}
 
 
 def run_ends(stores, start, mask, data):

@@ -25,10 +25,14 @@ def switch(accepted, shown, last_old):
     return record
 
 
-def judged(stores, acks, switches):
-    """stores maps a store to its dispatch cycle and the number of the WRITE that carried it."""
+def judged(stores, acks, switches, flushes=()):
+    """stores maps a store to its dispatch cycle and the number of the WRITE that carried it.
+
+    flushes are (cycle, oldest dispatch cycle of the stores removed, kind).
+    """
     harness = bench()
     reconf = Reconfigurer(harness)
+    reconf.acks.flushes = list(flushes)
     reconf.acks.dispatched = {seq: cycle for seq, (cycle, _) in stores.items()}
     reconf.acks.first_dispatched = dict(reconf.acks.dispatched)
     reconf.acks.carried = {seq: (write, write) for seq, (_, write) in stores.items()}
@@ -60,6 +64,21 @@ def test_younger_store_does_not_count():
 def test_store_dispatched_with_the_write_counts():
     failures = judged({1: (20, 1)}, [90], [switch(20, 52, 50)])
     assert len(failures) == 1
+
+
+def test_flush_moving_the_point_counts():
+    # Older stores flushed in cycle 120 held the switch until then
+    assert judged({1: (10, 1)}, [50], [switch(20, 124, 122)], [(120, 15, "redispatch")]) == []
+
+
+def test_late_switch_after_a_flush_fails():
+    failures = judged({1: (10, 1)}, [50], [switch(20, 124 + SWITCH_TARGET, 122 + SWITCH_TARGET)], [(120, 15, "wrong_path")])
+    assert len(failures) == 1 and "had not shown its end" in failures[0]
+
+
+def test_flush_of_younger_stores_does_not_count():
+    failures = judged({1: (10, 1)}, [50], [switch(20, 124, 122)], [(120, 30, "redispatch")])
+    assert len(failures) == 1 and "had not shown its end" in failures[0]
 
 
 def log_bench(stores, writes):
@@ -119,15 +138,37 @@ def test_carrying_write_of_each_store():
     assert carried == {0: (1, 1), 1: (1, 1), 2: (2, 2)}
 
 
-def test_split_store_parts_may_leave_in_two_writes():
-    stores = [(0, 2, 0x4444), (5, 4, 0x55555555), (16, 4, 0x66666666)]
+def split_bench(stores, writes):
+    """stores are (address, size, data); writes are (line, mask, bytes) in acceptance order."""
     harness = bench()
-    for seq, (offset, size, data) in enumerate(stores):
-        harness.core.retired_stores[seq] = SimpleNamespace(op=MemOp(STORE, LINE + offset, size, data))
-        harness.core.outcomes[seq] = SimpleNamespace(pas=[LINE + offset + index for index in range(size)])
+    for seq, (address, size, data) in enumerate(stores):
+        harness.core.retired_stores[seq] = SimpleNamespace(op=MemOp(STORE, address, size, data))
+        harness.core.outcomes[seq] = SimpleNamespace(pas=[address + index for index in range(size)])
+    harness.l2.write_log = [(cycle, line, mask, data) for cycle, (line, mask, data) in enumerate(writes)]
+    return match_write_log(harness)
+
+
+def test_split_store_inside_a_line_in_one_write_passes():
+    stores = [(LINE, 2, 0x4444), (LINE + 5, 4, 0x55555555), (LINE + 16, 4, 0x66666666)]
+    first = bytes([0x44, 0x44, 0, 0, 0, 0x55, 0x55, 0x55, 0x55]) + bytes(55)
+    second = bytes(16) + bytes([0x66] * 4) + bytes(44)
+    failures, carried = split_bench(stores, [(LINE // 64, 0x1E3, first), (LINE // 64, 0xF0000, second)])
+    assert failures == []
+    assert carried == {0: (1, 1), 1: (1, 1), 2: (2, 2)}
+
+
+def test_split_store_inside_a_line_in_two_writes_fails():
+    stores = [(LINE, 2, 0x4444), (LINE + 5, 4, 0x55555555), (LINE + 16, 4, 0x66666666)]
     first = bytes([0x44, 0x44, 0, 0, 0, 0x55, 0x55, 0x55]) + bytes(56)
     second = bytes(8) + bytes([0x55]) + bytes(7) + bytes([0x66] * 4) + bytes(44)
-    harness.l2.write_log = [(0, LINE // 64, 0xE3, first), (1, LINE // 64, 0xF0100, second)]
-    failures, carried = match_write_log(harness)
+    failures, _ = split_bench(stores, [(LINE // 64, 0xE3, first), (LINE // 64, 0xF0100, second)])
+    assert len(failures) == 1 and "carries no run" in failures[0]
+
+
+def test_line_crossing_store_in_two_writes_passes():
+    stores = [(LINE + 62, 4, 0x77777777)]
+    first = bytes(62) + bytes([0x77, 0x77])
+    second = bytes([0x77, 0x77]) + bytes(62)
+    failures, carried = split_bench(stores, [(LINE // 64, 0x3 << 62, first), (LINE // 64 + 1, 0x3, second)])
     assert failures == []
-    assert carried == {0: (1, 1), 1: (2, 2), 2: (2, 2)}
+    assert carried == {0: (2, 2)}
