@@ -518,10 +518,11 @@ Invalidation
 
    * - Event
      - Entries invalidated at the end of the cycle
-   * - A committed store enters the bank write buffer (``wb_valid_i`` and
-       ``wb_ready_o``)
-     - Every entry with the store's SQ id. The parts of a split store that
-       lie in one bank both go with the first part
+   * - A committed store part enters the bank write buffer (``wb_valid_i``
+       and ``wb_ready_o``)
+     - The entry of that part. The parts of a split store that lie in one
+       bank leave one at a time, lower granule first, and each entry goes
+       with its own part (see below)
    * - A flush
      - Every entry whose SQ id is not older than ``flush_i.sq_id``
        (``sq_older``, wrap bit included)
@@ -530,9 +531,19 @@ Invalidation
    * - The allocating part fails to translate in E3
      - Its own entry
 
-A valid entry therefore always holds a part of a store that is still in
-STB2, which keeps its SQ id unique among the valid entries of all banks
-except for the two parts of a split store.
+A valid entry therefore always holds a part that is still in STB2, which
+keeps its SQ id unique among the valid entries of all banks except for the
+two parts of a split store.
+
+The write-buffer port carries only the SQ id, so STB1 tells the two parts of
+a split store in one bank apart by their granules. Both lie in one line, and
+STB2 writes the lower granule out first. When a part allocates while the
+other part of its store is valid, the part with the higher granule is marked
+as the upper part. An upper part survives the first write-out of its SQ id
+and goes with the second. An upper part that never met its lower part here,
+because the lower part's entry was replaced before the upper part allocated,
+goes with the first write-out, and a load of its bytes in between fails its
+check and is redispatched, which costs time only.
 
 Issue distance
 ~~~~~~~~~~~~~~

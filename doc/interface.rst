@@ -1689,7 +1689,9 @@ outcome may be observed, and a test must accept both.
    * - Store leaving STB2 while a load of its bank is in E2
      - A load in E2 in the cycle in which the store enters the write buffer
        takes the byte from STB1. A load in E2 later takes it from the write
-       buffer if its line is cached, and misses otherwise.
+       buffer if its line is cached, and misses otherwise. The two parts of
+       a split store in one bank enter the write buffer in different
+       cycles, and each part's bytes follow this rule from its own cycle.
    * - Flush and STB1
      - Entries of removed stores are gone from the next cycle on. A load in
        E2 in the flush cycle may still read them, and its check fails it

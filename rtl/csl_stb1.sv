@@ -69,10 +69,13 @@ module csl_stb1
   sq_id_t [GRANULE_BYTES-1:0] found_sq_id_q;
   logic [GRANULE_BYTES-1:0][7:0] found_data_q;
 
-  // Invalidation of a stored part
+  // Upper part of a split store whose two parts lie in this bank, and whether its lower part left
+  row_t upper_q;
+  row_t lower_left_q;
+
+  // Invalidation of a stored part by a purge or a flush
   function automatic logic killed(sq_id_t sq_id);
-    return purge_all_i || (flush_valid_i && !sq_entry_older(sq_id, flush_sq_id_i)) ||
-        (leave_valid_i && (sq_id == leave_sq_id_i));
+    return purge_all_i || (flush_valid_i && !sq_entry_older(sq_id, flush_sq_id_i));
   endfunction
 
   // Choose the entry: lowest free one, else the least recently allocated
@@ -155,21 +158,58 @@ module csl_stb1
   assign fwd_o.sq_id = found_sq_id_q;
   assign fwd_data_o  = found_data_q;
 
+  // Pair the parts of a split store. Both parts lie in one line, so the lower granule in the
+  // line is the lower part, which STB2 always writes out first.
+  row_t partner;
+  row_t partner_above;
+  row_t partner_below;
+  logic alloc_upper;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      partner[i] = valid_q[i] && (sq_id_q[i] == alloc_sq_id_i) && (alloc_idx != idx_t'(i));
+      partner_above[i] = partner[i] && (va_q[i][2:0] > alloc_va_i[2:0]);
+      partner_below[i] = partner[i] && (va_q[i][2:0] < alloc_va_i[2:0]);
+    end
+    alloc_upper = |partner_below;
+  end
+
+  // Let each part's entry go when that part enters the write buffer. An upper part outlives
+  // the first write-out of its store, which is the lower part's, even when the lower part's
+  // entry has been replaced.
+  row_t leaving;
+  row_t leave_kill;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      leaving[i] = leave_valid_i && (sq_id_q[i] == leave_sq_id_i);
+      leave_kill[i] = leaving[i] && (!upper_q[i] || lower_left_q[i]);
+    end
+  end
+
   // Next state of the control bits
   logic alloc_kept;
   row_t valid_d;
   row_t translated_d;
+  row_t upper_d;
+  row_t lower_left_d;
 
-  assign alloc_kept = alloc_valid_i && !killed(alloc_sq_id_i);
+  assign alloc_kept = alloc_valid_i && !killed(
+      alloc_sq_id_i
+  ) && !(leave_valid_i && (alloc_sq_id_i == leave_sq_id_i));
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       if (alloc_valid_i && (alloc_idx == idx_t'(i))) begin
         valid_d[i] = alloc_kept;
         translated_d[i] = 1'b0;
+        upper_d[i] = alloc_upper;
+        lower_left_d[i] = 1'b0;
       end else begin
-        valid_d[i] = valid_q[i] && !killed(sq_id_q[i]);
+        valid_d[i] = valid_q[i] && !killed(sq_id_q[i]) && !leave_kill[i];
         translated_d[i] = translated_q[i];
+        upper_d[i] = upper_q[i] || (alloc_valid_i && partner_above[i]);
+        lower_left_d[i] = lower_left_q[i] || (leaving[i] && upper_q[i]);
         if (last_valid_q && (last_idx_q == idx_t'(i))) begin
           valid_d[i] = valid_d[i] && translate_ok_i;
           translated_d[i] = translate_ok_i;
@@ -182,6 +222,8 @@ module csl_stb1
     if (!rst_ni) begin
       valid_q <= '0;
       translated_q <= '0;
+      upper_q <= '0;
+      lower_left_q <= '0;
       last_valid_q <= 1'b0;
       last_idx_q <= '0;
       found_q <= '0;
@@ -193,6 +235,8 @@ module csl_stb1
     end else begin
       valid_q <= valid_d;
       translated_q <= translated_d;
+      upper_q <= upper_d;
+      lower_left_q <= lower_left_d;
       last_valid_q <= alloc_kept;
       last_idx_q <= alloc_idx;
       found_q <= search_valid_i ? found : '0;
@@ -275,6 +319,23 @@ module csl_stb1
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({valid_q, fwd_o.stb1}))
   else $error("unknown STB1 control state");
+
+  // A store has at most its two parts here, and only an upper part waits for a second write-out
+  function automatic logic parts_ok();
+    for (int i = 0; i < Entries; i++) begin
+      int unsigned same;
+      same = 0;
+      for (int j = 0; j < Entries; j++) begin
+        if (valid_q[i] && valid_q[j] && (sq_id_q[i] == sq_id_q[j])) same++;
+      end
+      if (same > 2) return 1'b0;
+      if (valid_q[i] && lower_left_q[i] && !upper_q[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parts_ok())
+  else $error("more than two entries of one store, or a lower part waiting for a write-out");
 `endif
 
 endmodule

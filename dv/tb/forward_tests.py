@@ -34,13 +34,7 @@ TESTS = [
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "split_forwarding": (
-        "since the bank arbiters withhold issue while woken loads take the slot, one load of a split store "
-        "(load #98, seed 4) fails its STB2 check 13 cycles after the store and is redispatched with skip_stb1; "
-        "its value and the final memory are right, and the cause is not analysed"
-    ),
-}
+KNOWN_FAILURES = {}
 
 
 def phase_monitor(harness):

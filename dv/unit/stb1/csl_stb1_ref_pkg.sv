@@ -10,6 +10,8 @@ package csl_stb1_ref_pkg;
     byte unsigned    mask;
     byte unsigned    data[GRANULE_BYTES];
     int unsigned     sq;
+    int unsigned     part;
+    bit              paired;
   } record_t;
 
   // Per-byte result of a search, by allocation serial
@@ -25,6 +27,7 @@ package csl_stb1_ref_pkg;
     byte unsigned    alloc_mask;
     byte unsigned    alloc_data[GRANULE_BYTES];
     int unsigned     alloc_sq;
+    int unsigned     alloc_part;
     bit              translate_ok;
     longint unsigned translate_pa;
     bit              search;
@@ -32,6 +35,7 @@ package csl_stb1_ref_pkg;
     longint unsigned load_pa;
     bit              leave;
     int unsigned     leave_sq;
+    int unsigned     leave_part;
     bit              flush;
     int unsigned     flush_sq;
     bit              purge;
@@ -75,7 +79,14 @@ package csl_stb1_ref_pkg;
     endfunction
 
     function bit killed(int unsigned sq, inputs_t in);
-      return in.purge || (in.flush && !older(sq, in.flush_sq)) || (in.leave && sq == in.leave_sq);
+      return in.purge || (in.flush && !older(sq, in.flush_sq));
+    endfunction
+
+    // A part's entry goes when that part enters the write buffer. The upper part of a split store
+    // goes with the lower part's write-out unless both parts were here together at an allocation.
+    function bit left(record_t entry, inputs_t in);
+      if (!in.leave || entry.sq != in.leave_sq) return 1'b0;
+      return entry.part == in.leave_part || (entry.part == 1 && !entry.paired);
     endfunction
 
     // Newest live entry covering each byte
@@ -126,8 +137,21 @@ package csl_stb1_ref_pkg;
       longint unsigned victim;
       bit full;
       longint unsigned kept[$];
+      bit paired_now;
       full   = live.size() == capacity;
       victim = full ? live[0] : 0;
+
+      // Pair the two parts of a split store that are here together at an allocation
+      paired_now = 1'b0;
+      if (in.alloc) begin
+        foreach (live[k]) begin
+          if (!(full && live[k] == victim) && records[live[k]].sq == in.alloc_sq &&
+              records[live[k]].part != in.alloc_part) begin
+            paired_now = 1'b1;
+            records[live[k]].paired = 1'b1;
+          end
+        end
+      end
 
       // Translation of the part allocated in the previous cycle
       if (last_valid) begin
@@ -138,7 +162,7 @@ package csl_stb1_ref_pkg;
       // Invalidate the entries held at the start of the cycle
       foreach (live[k]) begin
         bit gone;
-        gone = killed(records[live[k]].sq, in);
+        gone = killed(records[live[k]].sq, in) || left(records[live[k]], in);
         if (last_valid && live[k] == last_serial && !in.translate_ok) gone = 1'b1;
         if (in.alloc && full && live[k] == victim) gone = 1'b1;
         if (!gone) kept.push_back(live[k]);
@@ -156,8 +180,10 @@ package csl_stb1_ref_pkg;
         entry.mask = in.alloc_mask;
         foreach (entry.data[b]) entry.data[b] = in.alloc_data[b];
         entry.sq = in.alloc_sq;
+        entry.part = in.alloc_part;
+        entry.paired = paired_now;
         records[next_serial] = entry;
-        if (!killed(in.alloc_sq, in)) begin
+        if (!killed(in.alloc_sq, in) && !(in.leave && in.leave_sq == in.alloc_sq)) begin
           live.push_back(next_serial);
           last_valid  = 1'b1;
           last_serial = next_serial;

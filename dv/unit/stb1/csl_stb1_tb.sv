@@ -13,6 +13,12 @@ module csl_stb1_tb;
   localparam int unsigned Granules = 6;
   localparam int unsigned InFlightMax = 40;
 
+  // Execution state of a store part in the random test
+  localparam int unsigned PartWaiting = 0;
+  localparam int unsigned PartFailed = 1;
+  localparam int unsigned PartDone = 2;
+  localparam int unsigned PartAllocated = 3;
+
   // Clock and reset
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -189,21 +195,23 @@ module csl_stb1_tb;
   endtask
 
   function automatic inputs_t store(longint unsigned va, byte unsigned mask, int unsigned sq,
-                                    byte unsigned fill);
+                                    byte unsigned fill, int unsigned part = 0);
     inputs_t in;
     in = idle();
     in.alloc = 1'b1;
     in.alloc_va = va;
     in.alloc_mask = mask;
     in.alloc_sq = sq;
+    in.alloc_part = part;
     for (int b = 0; b < GRANULE_BYTES; b++) in.alloc_data[b] = fill + b;
     return in;
   endfunction
 
   // A store, then an idle cycle that translates it
-  task automatic put(longint unsigned va, byte unsigned mask, int unsigned sq, byte unsigned fill);
+  task automatic put(longint unsigned va, byte unsigned mask, int unsigned sq, byte unsigned fill,
+                     int unsigned part = 0);
     inputs_t in;
-    run_cycle(store(va, mask, sq, fill));
+    run_cycle(store(va, mask, sq, fill, part));
     in = idle();
     in.translate_ok = 1'b1;
     in.translate_pa = pa_of(va);
@@ -367,17 +375,33 @@ module csl_stb1_tb;
     $display("test invalidate: leave, purge all, failed translation, other PA");
     do_reset();
 
-    // Both parts of one store in the bank leave together
-    put(64'h500, 8'hF0, 30, 8'h10);
-    put(64'h501, 8'h0F, 30, 8'h20);
+    // The parts of a split store in one bank leave one at a time, lower part first
+    put(64'h500, 8'hF0, 30, 8'h10, 0);
+    put(64'h501, 8'h0F, 30, 8'h20, 1);
     put(64'h502, 8'hFF, 31, 8'h30);
     in = idle();
     in.leave = 1'b1;
     in.leave_sq = 30;
     run_cycle(in);
     expect_entry("test invalidate", 64'h500, 1'b0, 30);
+    expect_entry("test invalidate", 64'h501, 1'b1, 30);
+    in.leave_part = 1;
+    run_cycle(in);
     expect_entry("test invalidate", 64'h501, 1'b0, 30);
     expect_entry("test invalidate", 64'h502, 1'b1, 31);
+
+    // The same when the upper part allocated first
+    put(64'h509, 8'h03, 35, 8'h90, 1);
+    put(64'h508, 8'hC0, 35, 8'h80, 0);
+    in = idle();
+    in.leave = 1'b1;
+    in.leave_sq = 35;
+    run_cycle(in);
+    expect_entry("test invalidate", 64'h508, 1'b0, 35);
+    expect_entry("test invalidate", 64'h509, 1'b1, 35);
+    in.leave_part = 1;
+    run_cycle(in);
+    expect_entry("test invalidate", 64'h509, 1'b0, 35);
 
     // Purge of all entries, also the one allocated in the same cycle
     in = store(64'h503, 8'hFF, 32, 8'h40);
@@ -412,47 +436,86 @@ module csl_stb1_tb;
     if (mask != 8'hFF) $fatal(1, "test invalidate: entry lost by a search");
   endtask
 
-  // Random traffic against the model
+  // Random traffic against the model. A store has one part, or two in adjacent granules of one
+  // line. A part allocates when it executes and again after a failed translation, and the
+  // oldest store leaves part by part once every part has translated.
   task automatic test_random(int unsigned cycles);
     int unsigned in_flight[$];
     longint unsigned va_of[int unsigned];
+    int unsigned parts_of[int unsigned];
+    int unsigned state_of[int unsigned][2];
     int unsigned next_sq;
+    int unsigned leaving_part;
     longint unsigned base;
+    bit last_alloc;
+    int unsigned last_sq;
+    int unsigned last_part;
     $display("test random: %0d cycles", cycles);
     do_reset();
     next_sq = 0;
+    leaving_part = 0;
+    last_alloc = 1'b0;
     base = {$urandom(), $urandom()} & ((64'd1 << VaGranuleW) - 1) & ~64'hFF;
     for (int unsigned t = 0; t < cycles; t++) begin
       inputs_t in;
       int unsigned pick;
       in = idle();
 
-      // Dispatch stores in program order
+      // Dispatch stores in program order, some of them split
       if (in_flight.size() < InFlightMax && $urandom_range(99) < 45) begin
         in_flight.push_back(next_sq);
-        va_of[next_sq] = base + $urandom_range(Granules - 1);
+        parts_of[next_sq] = ($urandom_range(99) < 30) ? 2 : 1;
+        va_of[next_sq] = base + $urandom_range(Granules - parts_of[next_sq]);
+        state_of[next_sq][0] = PartWaiting;
+        state_of[next_sq][1] = (parts_of[next_sq] == 2) ? PartWaiting : PartDone;
         next_sq = sq_next(next_sq);
       end
 
-      // One E2 slot: a store part executes or a load searches
+      // One E2 slot: a part that failed translation replays first, then a part executes
       pick = $urandom_range(99);
       if (pick < 40 && in_flight.size() > 0) begin
-        int unsigned sq;
-        sq = in_flight[$urandom_range(in_flight.size()-1)];
-        in.alloc = 1'b1;
-        in.alloc_va = ($urandom_range(99) < 90) ? va_of[sq] : base + $urandom_range(Granules - 1);
-        in.alloc_mask = ($urandom_range(3) == 0) ? 8'hFF : 8'($urandom_range(1, 255));
-        in.alloc_sq = sq;
-        for (int b = 0; b < GRANULE_BYTES; b++) in.alloc_data[b] = 8'($urandom());
-      end else if (pick < 85) begin
+        int unsigned chosen_sq;
+        int unsigned chosen_part;
+        bit found;
+        found = 1'b0;
+        foreach (in_flight[k]) begin
+          for (int part = 0; part < 2; part++) begin
+            if (!found && state_of[in_flight[k]][part] == PartFailed) begin
+              found = 1'b1;
+              chosen_sq = in_flight[k];
+              chosen_part = part;
+            end
+          end
+        end
+        if (!found) begin
+          chosen_sq = in_flight[$urandom_range(in_flight.size()-1)];
+          chosen_part = $urandom_range(parts_of[chosen_sq] - 1);
+          found = state_of[chosen_sq][chosen_part] == PartWaiting && !(leaving_part == 1 &&
+                                                                       chosen_sq == in_flight[0]);
+        end
+        if (found) begin
+          in.alloc = 1'b1;
+          in.alloc_va = va_of[chosen_sq] + chosen_part;
+          in.alloc_mask = ($urandom_range(3) == 0) ? 8'hFF : 8'($urandom_range(1, 255));
+          in.alloc_sq = chosen_sq;
+          in.alloc_part = chosen_part;
+          for (int b = 0; b < GRANULE_BYTES; b++) in.alloc_data[b] = 8'($urandom());
+          state_of[chosen_sq][chosen_part] = PartAllocated;
+        end
+      end
+      if (!in.alloc && pick < 85) begin
         in.search = 1'b1;
         in.search_va = base + $urandom_range(Granules - 1);
       end
 
-      // Translation of the store allocated in the previous cycle
+      // Translation of the part allocated in the previous cycle
       in.translate_ok = $urandom_range(99) < 92;
       in.translate_pa = pa_of(model.last_valid ? model.records[model.last_serial].va : 0);
       if ($urandom_range(99) < 3) in.translate_pa ^= 64'h40;
+      if (last_alloc && va_of.exists(last_sq)) begin
+        state_of[last_sq][last_part] = (model.last_valid && !in.translate_ok) ? PartFailed :
+            PartDone;
+      end
 
       // PA of the load searched in the previous cycle
       if (pending) begin
@@ -460,24 +523,41 @@ module csl_stb1_tb;
         if ($urandom_range(99) < 3) in.load_pa ^= 64'h40;
       end
 
-      // Oldest store leaves, flush of the youngest stores, purge
-      if (in_flight.size() > 0 && $urandom_range(99) < 20) begin
+      // The oldest store leaves part by part once every part has translated
+      if (in_flight.size() > 0 && $urandom_range(99) < 20 &&
+          state_of[in_flight[0]][0] == PartDone && state_of[in_flight[0]][1] == PartDone &&
+          !(in.alloc && in.alloc_sq == in_flight[0])) begin
         in.leave = 1'b1;
-        in.leave_sq = in_flight.pop_front();
+        in.leave_sq = in_flight[0];
+        in.leave_part = leaving_part;
+        if (leaving_part + 1 < parts_of[in_flight[0]]) begin
+          leaving_part = 1;
+        end else begin
+          leaving_part = 0;
+          va_of.delete(in_flight.pop_front());
+        end
       end
+
+      // Flush of uncommitted stores, never of one that has begun to leave
       if (in_flight.size() > 0 && $urandom_range(999) < 15) begin
         int unsigned keep;
         keep = $urandom_range(in_flight.size() - 1);
-        in.flush = 1'b1;
-        in.flush_sq = in_flight[keep];
-        next_sq = in_flight[keep];
-        while (in_flight.size() > keep) void'(in_flight.pop_back());
+        if (leaving_part == 1 && keep == 0) keep = 1;
+        if (keep < in_flight.size()) begin
+          in.flush = 1'b1;
+          in.flush_sq = in_flight[keep];
+          next_sq = in_flight[keep];
+          while (in_flight.size() > keep) va_of.delete(in_flight.pop_back());
+        end
       end else if ($urandom_range(99) < 2) begin
         in.flush = 1'b1;
         in.flush_sq = next_sq;
       end
       if ($urandom_range(9999) < 5) in.purge = 1'b1;
 
+      last_alloc = in.alloc;
+      last_sq = in.alloc_sq;
+      last_part = in.alloc_part;
       run_cycle(in);
       if (t % 50000 == 0) begin
         $display(
