@@ -164,9 +164,4 @@ FENCING = [f"spike_{name}_fencing" for name in RECONFIGURED]
 TESTS = CASES + SWITCHING + FENCING
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "spike_misaligned_fencing": (
-        "a MODE write two cycles before a BANKS write, with no older store unacknowledged, shows its end "
-        "34 cycles after the write (seed 16), past the 32 the interface allows"
-    ),
-}
+KNOWN_FAILURES = {}
