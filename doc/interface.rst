@@ -1379,9 +1379,12 @@ Drain and write acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every committed store reaches the L2 exactly once, in a WRITE whose mask
-covers its bytes. Stores to one line reach the L2 in program order. Under
-TSO, all stores reach the L2 in program order. Several stores to one line may
-be merged into one WRITE, as the drain rules on the Design page allow.
+covers its bytes. This holds for a store that crosses an aligned 8-byte
+granule inside one line too, so another agent never sees part of it. A store
+that crosses a line boundary is written in two WRITEs, one for each line.
+Stores to one line reach the L2 in program order. Under TSO, all stores
+reach the L2 in program order. Several stores to one line may be merged into
+one WRITE, as the drain rules on the Design page allow.
 STATUS bits 3 and 4 together tell you that every committed store is globally
 visible.
 
@@ -1405,10 +1408,13 @@ completes.
 The switch completes once every store older than its point has its
 WRITE_ACK. Stores removed by a flush do not count, and a flush that removes
 stores older than the point moves the point back to the flush. Let *d* be
-the later of cycle *t* and the cycle of the last such WRITE_ACK. STATUS
-shows the new values, and STATUS.SWITCHING is clear, no later than cycle
-*d* + 32. From then on only the new values apply to µops dispatched after
-the point. Reservations and µops in flight survive a switch.
+the latest of cycle *t*, the cycle of the last such WRITE_ACK and the cycle
+of the last flush that moves the point back. STATUS shows the new values,
+and STATUS.SWITCHING is clear, no later than cycle *d* + 32. The flush
+counts because the LSU cannot tell, until the flush comes, whether the older
+stores it removes will commit, so the switch waits for them. From then on
+only the new values apply to µops dispatched after the point. Reservations
+and µops in flight survive a switch.
 
 TSO applies to a load if it applied in the cycle of the load's dispatch or
 applies in the current cycle. A load dispatched under TSO therefore keeps
@@ -1691,7 +1697,9 @@ outcome may be observed, and a test must accept both.
    * - Store leaving STB2 while a load of its bank is in E2
      - A load in E2 in the cycle in which the store enters the write buffer
        takes the byte from STB1. A load in E2 later takes it from the write
-       buffer if its line is cached, and misses otherwise.
+       buffer if its line is cached, and misses otherwise. The two parts of
+       a split store in one bank enter the write buffer in different
+       cycles, and each part's bytes follow this rule from its own cycle.
    * - Flush and STB1
      - Entries of removed stores are gone from the next cycle on. A load in
        E2 in the flush cycle may still read them, and its check fails it
