@@ -8,6 +8,7 @@ import zlib
 import cocotb
 
 from ..model import litmus
+from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
 from ..model.litmus import RVWMO, TSO
 from ..model.refmodel import (
     AMO,
@@ -25,6 +26,7 @@ from ..model.refmodel import (
 )
 from . import coverage, streams
 from .core import COMPLETED, ISSUED, PENDING, CoreConfig
+from .directed_tests import Trace, expect_with_remote, gated, value_bytes
 from .l2 import OP_NAMES, L2Config, RemoteStep, RemoteThread
 from .litmus_tests import (
     MODE_ADDRESS,
@@ -37,11 +39,12 @@ from .litmus_tests import (
     pattern,
 )
 from .reconfig import MODE_SSBD, STATUS_SSBD, Reconfigurer
-from .structs import L2_WRITE_ACK
+from .structs import L2_PROBE, L2_READ, L2_REQ, L2_WRITE_ACK
 from .top_tests import STATUS, cycles, finish, make, register, run_program, start, until
 
 SEED = int(os.environ.get("CSL_SEED", "1"))
 BASE = streams.DATA_BASE + 0x60_0000
+FLAGS = PTE_R | PTE_W | PTE_A | PTE_D
 
 TESTS = [
     "amo_ops",
@@ -60,12 +63,18 @@ TESTS = [
     "amo_after_squash_flush",
     "amo_litmus_early_rvwmo",
     "amo_in_flight_flush",
+    "m2_lr_sc_in_probe_window",
+    "m4_sc_holds_alias_probe",
 ]
 
 KNOWN_FAILURES = {
     "amo_in_flight_flush": (
         "the stream reaches an AMO in the slices when the wrong-path load behind it is flushed only once or "
         "twice in 48 rounds, and with the seed of the CI run not at all, so the test's own reach check fails"
+    ),
+    "m4_sc_holds_alias_probe": (
+        "the probe acknowledgement held by a successful SC is sent one cycle after the L2 accepts the SC's WRITE, "
+        "where rule M4 sends it in that cycle"
     ),
 }
 
@@ -434,27 +443,62 @@ async def amo_in_flight_flush(dut):
     rng = random.Random(seed_of(name))
     rounds = 48
     pages = [BASE + 0x3_0000 + 0x1000 * page for page in range(rounds * 0x200 // 0x1000)]
-    program = [MemOp(LOAD, page, 8) for page in pages]
-    stream = streams.plain_stream(program)
-    amos = set()
+    warm = [MemOp(LOAD, page, 8) for page in pages]
+    harness = watch(make(dut, seed_of(name), warm, core=CoreConfig(mispredict=0.0)))
+    await start(dut, harness)
+    await until(harness, harness.core.done, 20000, "warm-up loads")
+    state = {}
+    reached = []
+    redispatched = set()
+
+    # Flush the wrong-path load one or two cycles after the AMO is accepted, while the AMO is in E1 or E2
+    def on_core(event, uop, detail):
+        core = harness.core
+        now = harness.env.cycle
+        if event == "issue" and uop.kind == "amo" and len(core.window) > 1 and core.window[1].wrong_path:
+            following = core.window[1]
+            for position, entry in enumerate(core.pending_flushes):
+                if entry[0] is following and entry[2] == "wrong_path":
+                    core.pending_flushes[position] = entry[:3] + (now + state["distance"],)
+                    state["issued"] = now
+        elif event == "flush" and detail == "wrong_path" and "issued" in state:
+            if now - state["issued"] in (1, 2):
+                reached.append(state["round"])
+        elif event == "redispatch" and uop.kind == "amo":
+            redispatched.add(state["round"])
+
+    # Issue the AMO only once the wrong-path load behind it is dispatched
+    def issue_filter(core, uop):
+        if uop.kind != "amo" or len(core.window) < 2:
+            return True
+        return not core.window[1].wrong_path or core.window[1].state != PENDING
+
+    harness.core.listeners.append(on_core)
     for index in range(rounds):
+        # Run each round as a phase of its own, so that no older flush removes the AMO after the one behind it
         line = BASE + 0x3_0000 + 0x200 * index
-        amos.add(len(program))
-        program.append(word_op(rng, AMO, line + 8 * rng.randrange(8), 8, amo_op=rng.choice((AMO_ADD, AMO_SWAP))))
-        stream.append((program[-1], len(program) - 1, None))
-        stream.append((MemOp(LOAD, line + 0x100 + 8 * rng.randrange(8), 8), None, index))
-        program.append(MemOp(LOAD, line + 8 * rng.randrange(8), 8))
-        stream.append((program[-1], len(program) - 1, None))
-    config = CoreConfig(issue_rate=1.0, wrong_path_flush_delay=(2, 4))
-    harness = watch(make(dut, seed_of(name), program, stream, core=config))
-    redispatched = collections.Counter()
-    harness.core.listeners.append(
-        lambda event, uop, detail: redispatched.update([uop.seq]) if event == "redispatch" and uop.seq in amos else None
+        amo = word_op(rng, AMO, line + 8 * rng.randrange(8), 8, amo_op=rng.choice((AMO_ADD, AMO_SWAP)))
+        load = MemOp(LOAD, line + 8 * rng.randrange(8), 8)
+        wrong = MemOp(LOAD, line + 0x100 + 8 * rng.randrange(8), 8)
+        await drained(harness)
+        config = CoreConfig(issue_rate=1.0, mispredict=0.0, wrong_path_flush_delay=(400, 400), go_delay=(0, 8))
+        phase = harness.new_phase([amo, load], [(amo, 0, None), (wrong, None, index), (load, 1, None)], core=config)
+        phase.issue_filter = issue_filter
+        state.clear()
+        state.update(round=index, distance=rng.choice((1, 2)))
+        await until(harness, phase.done, 20000, f"round {index}")
+    await drained(harness)
+    harness.check_memory()
+    finish(harness, name)
+
+    missed = sorted(set(reached) - redispatched)
+    harness.log.info(
+        "%s: %d of %d AMOs had the wrong-path load behind them flushed 1 or 2 cycles after their issue, "
+        "%d of those AMOs redispatched, %d AMOs redispatched in all",
+        name, len(reached), rounds, len(reached) - len(missed), len(redispatched),
     )
-    await run_atomics(dut, harness, name)
-    hits = sum(redispatched.values())
-    harness.log.info("%s: %d of %d AMOs redispatched after a flush behind them", name, len(redispatched), rounds)
-    assert hits > 0, "no AMO was in the slices when the wrong-path load behind it was flushed"
+    assert len(reached) >= rounds // 2, f"only {len(reached)} AMOs were in the slices when the load behind them was flushed"
+    assert not missed, f"{len(missed)} AMOs discarded in the slices by a flush were never redispatched, first in round {missed[0]}"
 
 
 # Reservation rules at the top level
@@ -580,6 +624,215 @@ async def lr_sc_across_mode_switch(dut):
     harness.check_memory()
     finish(harness, name)
     harness.log.info("%s: %d SCs across a mode switch, results %s", name, sum(results.values()), dict(results))
+
+
+# Model counterexamples M2 and M4 with an LR/SC pair
+
+
+@cocotb.test()
+async def m2_lr_sc_in_probe_window(dut):
+    """An LR hits a line filled inside a remote write's probe window, and the PROBE after the FILL fails its SC."""
+    name = "m2_lr_sc_in_probe_window"
+    rng = random.Random(seed_of(name))
+    line = BASE + 0x1_0000 + 64 * rng.randrange(64)
+    theirs = rng.getrandbits(64)
+    program = [
+        MemOp(LOAD, line, 8),
+        MemOp(LR, line + 32, 8),
+        word_op(rng, SC, line + 32, 8, reservation_lost=True),
+        MemOp(LOAD, line + 32, 8),
+        MemOp(LOAD, line + 36, 4),
+    ]
+    l2_config = L2Config(latency=1, request_ready=1.0)
+    harness = watch(make(dut, seed_of(name), program, l2=l2_config, core=CoreConfig(mispredict=0.0)))
+    remote = value_bytes(line + 32, 8, theirs)
+    assert harness.memory.read(line + 32, 8) != theirs
+
+    # The LR reads the filled copy before the remote write is performed, the SC and the loads after it
+    expect_with_remote(harness, program, 2, remote)
+    trace = Trace(harness)
+    l2 = harness.l2
+    target = line // 64
+    l2.hold_requests = True
+    state = {"done": False}
+
+    def finished(write):
+        state["done"] = True
+        harness.log.info("cycle %d: remote write performed", harness.env.cycle)
+
+    # Start the remote write while the READ waits on the port, and hold the PROBE that follows the FILL
+    def watch_port():
+        bus = harness.env.bus
+        if "started" in state or not bus.get("l2_req_valid_o"):
+            return
+        request = L2_REQ.unpack(bus.get("l2_req_o"))
+        if request.op == L2_READ and request.line == target:
+            state["started"] = harness.env.cycle
+            harness.log.info("cycle %d: READ waits on the port, remote write starts and requests open", harness.env.cycle)
+            l2.remote_write(remote, on_done=finished)
+            l2.hold_response = lambda response: response.op == L2_PROBE and response.line == target
+            l2.hold_requests = False
+
+    # Release that PROBE once the LR has completed
+    def release():
+        if "released" in state or not completed(harness, 1):
+            return
+        state["released"] = harness.env.cycle
+        harness.log.info("cycle %d: LR completed, the PROBE after the FILL is released", harness.env.cycle)
+        l2.hold_response = None
+        l2.release_responses()
+
+    harness.env.cycle_hooks += [watch_port, release]
+    first_acked = lambda: len(trace.of("probe_ack", target)) >= 1 and trace.first_cycle("fill", target) is not None
+    done = lambda: state["done"]
+    harness.core.issue_filter = gated({1: first_acked, 2: done, 3: done, 4: done})
+    harness.core.go_filter = lambda core, uop: uop.seq != 2 or len(trace.of("probe_ack", target)) >= 2
+    await run_atomics(dut, harness, name)
+
+    probes = [entry[0] for entry in trace.of("probe", target)]
+    acks = [entry[0] for entry in trace.of("probe_ack", target)]
+    fill = trace.first_cycle("fill", target)
+    performed = trace.first_cycle("remote_write", target)
+    lr_done = uop_of(harness, 1).complete_cycle
+    harness.log.info(
+        "%s: probes of the line at %s, FILL at %s, acknowledgements at %s, LR completed at %s, remote write at %s, "
+        "SC result %s, %d WRITEs of the line",
+        name, probes, fill, acks, lr_done, performed, uop_of(harness, 2).value, len(trace.of("write", target)),
+    )
+    assert l2.stats["fills_in_probe_window"] >= 1, "no FILL was sent inside the probe window"
+    assert len(probes) >= 2 and probes[0] <= fill < probes[1], "no second PROBE followed the FILL"
+    assert fill < lr_done < acks[1], f"the LR completed in cycle {lr_done}, not between the FILL and the second acknowledgement"
+    assert performed >= acks[1], "the remote write was performed before both acknowledgements"
+    assert not trace.of("write", target), "the failed SC sent a WRITE"
+
+
+@cocotb.test()
+async def m4_sc_holds_alias_probe(dut):
+    """An SC decides while a younger READ through a second alias waits ahead of its WRITE, and a remote write follows."""
+    name = "m4_sc_holds_alias_probe"
+    rng = random.Random(seed_of(name))
+    physical = streams.DATA_BASE + 0xB0_0000 + 64 * rng.randrange(64)
+    first_alias = 0x0003_1000
+    second_alias = 0x0003_2000
+    first_bits = (first_alias >> 12) & 3
+    second_bits = (second_alias >> 12) & 3
+    tables = PageTables()
+    tables.map(1, first_alias, physical & ~0xFFF, PAGE_4K, FLAGS)
+    tables.map(1, second_alias, physical & ~0xFFF, PAGE_4K, FLAGS)
+    offset = physical & 0xFFF
+    mine, younger, theirs_at, warm_at = (8 * each for each in rng.sample(range(8), 4))
+    theirs = rng.getrandbits(64)
+    program = [
+        MemOp(LOAD, first_alias + offset + warm_at, 8),
+        MemOp(LR, first_alias + offset + mine, 8),
+        word_op(rng, SC, first_alias + offset + mine, 8),
+        MemOp(LOAD, second_alias + offset + younger, 8),
+        MemOp(LOAD, first_alias + offset + theirs_at, 8),
+        MemOp(LOAD, second_alias + offset + theirs_at, 4),
+        MemOp(LOAD, second_alias + offset + mine, 8),
+        MemOp(LOAD, first_alias + offset + mine, 4),
+    ]
+    harness = watch(
+        make(
+            dut,
+            seed_of(name),
+            program,
+            xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+            tables=tables,
+            l2=L2Config(latency=6, request_ready=1.0, remote_probe_takes_alias=True),
+            core=CoreConfig(mispredict=0.0),
+        )
+    )
+    remote = value_bytes(physical + theirs_at, 8, theirs)
+    assert harness.memory.read(physical + theirs_at, 8) != theirs
+
+    # The remote write is performed after the SC, before the loads that wait for it
+    expect_with_remote(harness, program, 4, remote)
+    trace = Trace(harness)
+    l2 = harness.l2
+    target = physical // 64
+    state = {"done": False}
+
+    def finished(write):
+        state["done"] = True
+        harness.log.info("cycle %d: remote write performed", harness.env.cycle)
+
+    # Start the remote write when the READ is accepted, and hold the SC's WRITE behind it
+    def on_l2(event, *args):
+        now = harness.env.cycle
+        if event == "read" and args[0] == target and args[1] == second_bits and "read" not in state:
+            state["read"] = now
+            l2.hold_requests = True
+            l2.remote_write(remote, on_done=finished)
+            harness.log.info("cycle %d: READ through the second alias accepted, requests held, remote write starts", now)
+        if event == "probe" and args[0] == target and "read" in state and "probe" not in state:
+            state["probe"] = now
+
+    # Hold requests once the LR has completed, so that the younger miss's READ waits on the port
+    def hold_after_lr():
+        if "held" not in state and completed(harness, 1):
+            state["held"] = harness.env.cycle
+            l2.hold_requests = True
+
+    # Give the SC its go while the READ waits, let the READ in after the SC has decided, and the WRITE 40 cycles
+    # after the LSU has taken the first PROBE
+    def steps():
+        bus = harness.env.bus
+        now = harness.env.cycle
+        if "waits" not in state and bus.get("l2_req_valid_o"):
+            request = L2_REQ.unpack(bus.get("l2_req_o"))
+            if request.op == L2_READ and request.line == target and request.alias_bits == second_bits:
+                state["waits"] = now
+                harness.log.info("cycle %d: READ through the second alias waits on the port", now)
+        sc = uop_of(harness, 2)
+        if "open" not in state and sc is not None and sc.go_cycle is not None and now >= sc.go_cycle + 16:
+            state["open"] = now
+            l2.hold_requests = False
+            harness.log.info("cycle %d: SC had its go at %d, requests open for the READ", now, sc.go_cycle)
+        due = "probe" in state and now >= state["probe"] + 40
+        if "read" in state and "release" not in state and (due or now >= state["read"] + 300):
+            state["release"] = now
+            l2.hold_requests = False
+            harness.log.info("cycle %d: requests open for the SC's WRITE", now)
+
+    l2.listeners.append(on_l2)
+    harness.env.cycle_hooks += [hold_after_lr, steps]
+    done = lambda: state["done"]
+    rules = {1: lambda: completed(harness, 0), 3: lambda: "held" in state, 4: done, 5: done, 6: done, 7: done}
+    harness.core.issue_filter = gated(rules)
+    harness.core.go_filter = lambda core, uop: uop.seq != 2 or "waits" in state
+    await run_atomics(dut, harness, name)
+
+    # Judge the order from the L2 model's log
+    start_cycle = state.get("open", 0)
+    accepted = [entry[1] for entry in trace.events if entry[1] in ("read", "write", "amo") and entry[0] >= start_cycle]
+    read = trace.first_cycle("read", target, alias=second_bits)
+    writes = [entry[0] for entry in trace.of("write", target)]
+    after = read or 0
+    responses = [
+        (entry[0], entry[1], entry[3]) for entry in trace.events if entry[1] in ("probe", "fill") and entry[2] == target and entry[0] >= after
+    ]
+    acks = [entry[0] for entry in trace.of("probe_ack", target) if entry[0] >= after]
+    performed = trace.first_cycle("remote_write", target)
+    harness.log.info(
+        "%s: READ accepted at %s, WRITE of the line at %s, PROBEs and FILLs after the READ %s, acknowledgements at %s, "
+        "remote write at %s, SC result %s",
+        name, read, writes, responses, acks, performed, uop_of(harness, 2).value,
+    )
+    assert read is not None and writes, "the READ or the SC's WRITE never reached the L2"
+    assert accepted[:2] == ["read", "write"], f"the L2 accepted {accepted[:2]} after the SC's go, not the READ and then the WRITE"
+    shape = [(kind, alias) for _, kind, alias in responses[:3]]
+    expected = [("probe", first_bits), ("fill", second_bits), ("probe", second_bits)]
+    assert shape == expected, f"the READ was answered with {shape}, not the alias PROBE, the FILL and a second PROBE"
+    write = writes[0]
+    held = [cycle for cycle, kind, _ in responses if kind == "probe" and cycle < write]
+    assert held, "no PROBE of the line reached the LSU before the SC's WRITE was accepted"
+    assert acks[: len(held)] == [write] * len(held), (
+        f"acknowledgements at {acks} for the {len(held)} PROBEs taken before the WRITE, all expected in cycle {write}"
+    )
+    assert len(acks) >= 2 and performed is not None and performed > write and performed >= acks[1], (
+        f"the remote write was performed at {performed}, not after the WRITE at {write} and the acknowledgements {acks[:2]}"
+    )
 
 
 # Store buffering with fences against a slow drain

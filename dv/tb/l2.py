@@ -34,6 +34,11 @@ class L2Config:
     link_delay: tuple = (2, 8)
     link_notice_delay: int = 0
     alias_probe_waits_for_ack: bool = False
+    # Let a remote write's PROBE of the recorded alias also stand for the PROBE
+    # that a FILL under another alias needs, when no FILL of the line is due
+    # before it. A READ is then answered with that PROBE, its FILL and the PROBE
+    # after the FILL.
+    remote_probe_takes_alias: bool = False
 
 
 @dataclass
@@ -206,6 +211,9 @@ class L2Model(Component):
             self._perform_remote(write)
             return
         alias = self.l1.get(write.line, 0)
+        fills = self.unsent_fills.get(write.line, [])
+        if self.config.remote_probe_takes_alias and all(fill.ready_cycle > self.env.cycle for fill in fills):
+            self.l1.pop(write.line, None)
         write.acks_owed = 1
         self._probe(write.line, alias, on_ack=lambda: self._remote_acked(write))
 
