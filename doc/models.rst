@@ -351,7 +351,8 @@ Counterexamples as tests
 ------------------------
 
 Each counterexample below is a directed top-level test in
-``dv/tb/directed_tests.py``. The stimulus gives the order of events, and the
+``dv/tb/directed_tests.py``, or in ``dv/tb/atomic_tests.py`` where it needs
+LR and SC. The stimulus gives the order of events, and the
 L2 model of the testbench holds back or releases its requests and responses
 to produce it. X is a line and A0 and A1 are two of its aliases. You run one
 with the simulator script in the tools folder, for example
@@ -386,9 +387,13 @@ of the run with the default seed and with ``CSL_SEED`` 2 or 3.
        second acknowledgement returns the remote value. An LR that hits the
        filled copy before the second PROBE loses its reservation to it, and
        its SC fails.
-     - ``m2_fill_in_probe_window`` passes, without the LR and SC, which
-       need atomics. The FILL goes out between the first PROBE and its
-       acknowledgement
+     - ``m2_fill_in_probe_window`` passes. The FILL goes out between the
+       first PROBE and its acknowledgement.
+       ``atomic_tests:m2_lr_sc_in_probe_window`` adds the LR and SC and
+       passes (default seed, ``CSL_SEED`` 2 and 3). The L2 holds the second
+       PROBE until the LR has completed. The LR returns the value from
+       before the remote write, and the SC, given ``go`` after the second
+       acknowledgement, fails and sends no WRITE
    * - M3
      - A load misses on X through A0 and fills. A store to X through A0
        commits while the READ is outstanding and waits for the fill. Then a
@@ -409,7 +414,14 @@ of the run with the default seed and with ``CSL_SEED`` 2 or 3.
        acknowledgements are sent in the cycle the SC WRITE is accepted, and
        the remote write is performed after them. Nothing hangs and the SC
        succeeds before the remote write.
-     - Not coded, atomics not in this release
+     - ``atomic_tests:m4_sc_holds_alias_probe`` fails (known issue). The
+       L2 model's ``remote_probe_takes_alias`` mode lets the remote write's
+       PROBE of A0 stand for the alias PROBE. The L2 accepts the READ and
+       then the SC WRITE, the READ is answered with the alias PROBE, the
+       FILL and a second PROBE, the SC succeeds and the remote write
+       follows the WRITE. The held acknowledgement is sent one cycle after
+       the WRITE is accepted (cycles 170 and 171 with the default seed, the
+       same with ``CSL_SEED`` 2 and 3)
    * - M5
      - A load of X issues and completes. Then an older store to X issues.
        Commit is ready for both in the cycle after the store's E3.
