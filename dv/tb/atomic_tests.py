@@ -43,6 +43,7 @@ from .structs import L2_PROBE, L2_READ, L2_REQ, L2_WRITE_ACK
 from .top_tests import STATUS, cycles, finish, make, register, run_program, start, until
 
 SEED = int(os.environ.get("CSL_SEED", "1"))
+VARIANT = os.environ.get("CSL_VARIANT", "a")
 BASE = streams.DATA_BASE + 0x60_0000
 FLAGS = PTE_R | PTE_W | PTE_A | PTE_D
 
@@ -68,10 +69,6 @@ TESTS = [
 ]
 
 KNOWN_FAILURES = {
-    "amo_in_flight_flush": (
-        "the stream reaches an AMO in the slices when the wrong-path load behind it is flushed only once or "
-        "twice in 48 rounds, and with the seed of the CI run not at all, so the test's own reach check fails"
-    ),
     "m4_sc_holds_alias_probe": (
         "the probe acknowledgement held by a successful SC is sent one cycle after the L2 accepts the SC's WRITE, "
         "where rule M4 sends it in that cycle"
@@ -487,6 +484,8 @@ async def amo_in_flight_flush(dut):
         state.clear()
         state.update(round=index, distance=rng.choice((1, 2)))
         await until(harness, phase.done, 20000, f"round {index}")
+        if index % 12 == 11:
+            harness.log.info("%s: %d rounds done, %d flushes in E1 or E2, %d AMOs redispatched", name, index + 1, len(reached), len(redispatched))
     await drained(harness)
     harness.check_memory()
     finish(harness, name)
@@ -714,8 +713,9 @@ async def m4_sc_holds_alias_probe(dut):
     physical = streams.DATA_BASE + 0xB0_0000 + 64 * rng.randrange(64)
     first_alias = 0x0003_1000
     second_alias = 0x0003_2000
-    first_bits = (first_alias >> 12) & 3
-    second_bits = (second_alias >> 12) & 3
+    alias_mask = 1 if VARIANT == "b" else 3
+    first_bits = (first_alias >> 12) & alias_mask
+    second_bits = (second_alias >> 12) & alias_mask
     tables = PageTables()
     tables.map(1, first_alias, physical & ~0xFFF, PAGE_4K, FLAGS)
     tables.map(1, second_alias, physical & ~0xFFF, PAGE_4K, FLAGS)
