@@ -1137,9 +1137,11 @@ async def store_load_race(dut):
     timing = {}
 
     def port_filter(core, uop, port):
-        # Send each store of a round to a port other than its bank's, with nfs set
+        # Send each store of a round to a port other than its bank's, with nfs set. A store with nfs set is never
+        # pair-issued in variant B.
         if uop.seq in plan:
             uop.nfs = True
+            uop.pair = False
             uop.pred_bank = port
             return rng.choice([p for p in range(4) if p != port])
         return port
