@@ -8,7 +8,6 @@ import zlib
 import cocotb
 
 from ..model import litmus
-from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
 from ..model.litmus import RVWMO, TSO
 from ..model.refmodel import (
     AMO,
@@ -24,6 +23,7 @@ from ..model.refmodel import (
     fence,
     fence_tso,
 )
+from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
 from . import coverage, streams
 from .core import COMPLETED, ISSUED, PENDING, CoreConfig
 from .directed_tests import Trace, expect_with_remote, gated, value_bytes
@@ -485,7 +485,8 @@ async def amo_in_flight_flush(dut):
         state.update(round=index, distance=rng.choice((1, 2)))
         await until(harness, phase.done, 20000, f"round {index}")
         if index % 12 == 11:
-            harness.log.info("%s: %d rounds done, %d flushes in E1 or E2, %d AMOs redispatched", name, index + 1, len(reached), len(redispatched))
+            counts = (index + 1, len(reached), len(redispatched))
+            harness.log.info("%s: %d rounds done, %d flushes in E1 or E2, %d AMOs redispatched", name, *counts)
     await drained(harness)
     harness.check_memory()
     finish(harness, name)
