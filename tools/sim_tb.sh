@@ -24,6 +24,17 @@ export COCOTB_TOPLEVEL=csl_lsu_tb
 export PYTHONPATH=$root
 export CSL_COVERAGE_DIR=$root/build/tb/coverage_$variant
 
+# Compile the design into Poppy's cache once, under a lock, because every
+# test run of the variant then loads the same image
+cache=$root/build/tb/poppy_cache
+mkdir -p "$cache"
+sources=(-Irtl -f "rtl/csl_lsu_$variant.f" -f rtl/csl_sim.f dv/tb/csl_lsu_tb.sv --top csl_lsu_tb --timescale 1ns/1ps)
+if ! flock "$cache/$variant.lock" poppy sim --cache "$cache" "${sources[@]}" >"$build/compile.log" 2>&1; then
+  tail -20 "$build/compile.log"
+  echo "sim_tb: the design of variant $variant does not compile (log in $build/compile.log)"
+  exit 1
+fi
+
 # Run each test and read its results, because a failed test still exits 0
 passed=0
 failed=0
@@ -40,8 +51,7 @@ for item in "${tests[@]}"; do
   echo "sim_tb: $module:$test (variant $variant, seed $seed)"
   COCOTB_TEST_MODULES=dv.tb.$module COCOTB_TEST_FILTER="[.]${test}\$" COCOTB_RESULTS_FILE=$results \
     COCOTB_RANDOM_SEED=$seed \
-    poppy sim -Irtl -f "rtl/csl_lsu_$variant.f" -f rtl/csl_sim.f dv/tb/csl_lsu_tb.sv --top csl_lsu_tb --seed "$seed" \
-    --timescale 1ns/1ps -vpi "$vpi" >"$build/$module.$test.log" 2>&1 || true
+    poppy sim --cache "$cache" "${sources[@]}" --seed "$seed" -vpi "$vpi" >"$build/$module.$test.log" 2>&1 || true
   # Poppy reports a failed assertion or $error on a line of its own and goes on,
   # so such a line fails the test as a cocotb failure does
   log=$build/$module.$test.log
