@@ -129,10 +129,11 @@ class CoreUop:
     head_cycle: int | None = None
     go_cycle: int | None = None
     history: list = field(default_factory=list)
+    kind: str = field(init=False, repr=False, compare=False)
 
-    @property
-    def kind(self):
-        return getattr(self.op, "kind", "store" if self.op.is_store else "load")
+    # Name the kind once, because the commit and issue loops ask for it every cycle
+    def __post_init__(self):
+        self.kind = getattr(self.op, "kind", "store" if self.op.is_store else "load")
 
     @property
     def is_fence(self):
@@ -1021,7 +1022,12 @@ class CoreModel(Component):
             self.stats["stores_committed"] += 1
             for listener in self.listeners:
                 listener("commit", uop, 0)
-        self.window = [uop for uop in self.window if id(uop) not in committed]
+        # Commit takes the oldest µops, so drop them as a prefix when they are one
+        count = len(committed)
+        if all(id(uop) in committed for uop in self.window[:count]):
+            self.window = self.window[count:]
+        else:
+            self.window = [uop for uop in self.window if id(uop) not in committed]
         self.dispatch_ptr -= len(committed)
         self.retired += len(committed)
         self.env.progress()

@@ -1,5 +1,10 @@
 # Signal access for the testbench components
 
+# Weak levels resolve as a strong level does, and any other non-0/1 bit reads as 0
+RESOLVE_WEAK = str.maketrans({"L": "0", "H": "1"})
+UNKNOWN_AS_ZERO = str.maketrans({bit: "0" for bit in "xXzZuUwWlLhH-"})
+DROP_KNOWN = str.maketrans("", "", "01")
+
 
 class SignalBus:
     """Named ports as plain integers, backed by a dictionary."""
@@ -18,11 +23,28 @@ class SignalBus:
         self.values[name] = value
 
 
-class CocotbBus:
-    """Named ports of a cocotb design handle."""
+def text_reader(handle):
+    """A function that returns the bits of a handle as text, most significant first."""
+    raw = getattr(handle, "_handle", None)
+    reader = getattr(raw, "get_signal_val_binstr", None)
+    if reader is not None:
+        return reader
+    return lambda: str(handle.value)
 
-    def __init__(self, dut, widths):
+
+class CocotbBus:
+    """Named ports of a cocotb design handle.
+
+    Only the testbench drives the inputs, through set(), so a write of the
+    value last written is skipped. The clock is driven by a cocotb Clock as
+    well and is always written.
+    """
+
+    def __init__(self, dut, widths, clock="clk_i"):
         self.handles = {}
+        self.readers = {}
+        self.written = {}
+        self.clock = clock
         self.widths = dict(widths)
         for name, width in widths.items():
             handle = getattr(dut, name)
@@ -30,20 +52,25 @@ class CocotbBus:
             if length != width:
                 raise AssertionError(f"port {name} is {length} bits, the testbench expects {width}")
             self.handles[name] = handle
+            self.readers[name] = text_reader(handle)
 
     def get(self, name):
         """Read a port; unknown bits read as zero (see unknown())."""
-        value = self.handles[name].value
+        text = self.readers[name]()
         try:
-            return int(value)
+            return int(text, 2)
         except ValueError:
-            text = str(value).lower()
-            return int("".join("1" if bit == "1" else "0" for bit in text), 2)
+            pass
+        try:
+            return int(text.translate(RESOLVE_WEAK), 2)
+        except ValueError:
+            return int(text.translate(UNKNOWN_AS_ZERO), 2)
 
     def unknown(self, name):
-        value = self.handles[name].value
-        text = str(value).lower()
-        return any(bit not in "01" for bit in text)
+        return bool(self.readers[name]().translate(DROP_KNOWN))
 
     def set(self, name, value):
+        if name != self.clock and self.written.get(name) == value:
+            return
         self.handles[name].value = value
+        self.written[name] = value

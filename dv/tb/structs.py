@@ -47,9 +47,7 @@ class Struct:
         word = 0
         for field, low, mask in self.layout:
             value = values.get(field, 0)
-            if isinstance(value, bool):
-                value = int(value)
-            if value < 0 or value > mask:
+            if not 0 <= value <= mask:
                 raise ValueError(f"{self.name}.{field} = {value:#x} does not fit")
             word |= value << low
         return word
