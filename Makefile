@@ -7,9 +7,11 @@ VARIANTS := a b
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/top))))
 BUILD := build
 JOBS ?= $(shell nproc)
-PYTEST := python3 -m pytest -p no:cacheprovider -n $(JOBS) --durations=15
+# Tests start longest first, in the order of dv/durations.csv, and each
+# worker is handed only one or two at a time
+PYTEST := python3 -m pytest -p no:cacheprovider -n $(JOBS) --maxschedchunk 1 --durations=15
 
-.PHONY: all lint test test-units test-top test-top-verilator coverage streams elab model formal synth ci clean
+.PHONY: all lint test test-units test-top test-top-verilator coverage streams durations elab model formal synth ci clean
 
 all: lint test elab
 
@@ -50,6 +52,11 @@ coverage: streams
 	python3 dv/coverage/report.py || status=1; \
 	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a | tee $(BUILD)/coverage/cover_points.txt || status=1; \
 	exit $$status
+
+# Keep the CPU times of the last test run as the order of the next
+durations:
+	test -s $(BUILD)/durations.csv
+	cp $(BUILD)/durations.csv dv/durations.csv
 
 # Spike commit logs of the test programs, converted once before the tests read them
 streams:
