@@ -5,6 +5,7 @@ import os
 import pathlib
 import shutil
 import subprocess
+import time
 import xml.etree.ElementTree as ElementTree
 
 import pytest
@@ -14,7 +15,7 @@ from .suites import cases, seed_of
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 BUILD = ROOT / "build" / "tb"
-VARIANTS = os.environ.get("CSL_VARIANTS", "a").split()
+VARIANTS = os.environ.get("CSL_VARIANTS", "a b").split()
 RAND_RESET = os.environ.get("CSL_RAND_RESET", "2")
 
 # The four-state simulator runs by default; CSL_SIM=verilator selects the
@@ -27,6 +28,13 @@ TIMEOUT = int(os.environ.get("CSL_TEST_TIMEOUT", "1800"))
 COVERAGE = os.environ.get("CSL_COVERAGE", "0") == "1"
 COVERAGE_FLAGS = os.environ.get("CSL_COVERAGE_FLAGS", "--coverage-line").split()
 BUILD_JOBS = os.environ.get("VERILATOR_JOBS", str(os.cpu_count() or 2))
+
+# A few tests also run on the Verilator build of each variant, in one pytest
+# case a variant so that no worker waits for another's build
+VERILATOR_SMOKE = os.environ.get(
+    "CSL_VERILATOR_SMOKE",
+    "top_tests.single_loads_and_stores forward_tests.forward_latency litmus_tests.mp_tso spike_tests.spike_memcpy",
+).split()
 
 
 def read_filelist(path):
@@ -189,7 +197,7 @@ def run_simulator(variant, module, name, seed):
         text=True,
         timeout=TIMEOUT,
     )
-    print(run.stdout[-3000:], run.stderr[-2000:])
+    print(run.stdout[-3000:], run.stderr[-2000:], flush=True)
     # The script also fails a test whose log holds an assertion or error line
     return BUILD / f"sim_{variant}" / f"{module}.{name}.xml", run.returncode
 
@@ -217,3 +225,32 @@ def test_top(variant, module, name):
     assert tests == 1, f"{module}.{name}: {tests} cocotb tests ran"
     assert not failures, "\n".join(failures)
     assert returncode == 0, f"{module}.{name}: the simulator reported assertion or error lines"
+
+
+def smoke_params():
+    if SIMULATOR == "verilator" or not VERILATOR_SMOKE:
+        return []
+    return [pytest.param(variant, id=f"verilator-{variant}") for variant in VARIANTS]
+
+
+@pytest.mark.parametrize("variant", smoke_params())
+def test_verilator_smoke(variant):
+    known = {f"{module}.{name}": reason for module, name, reason in cases(variant)}
+    started = time.monotonic()
+    verilator_model(variant)
+    print(f"verilator model of variant {variant} ready after {time.monotonic() - started:.0f} s", flush=True)
+    failed = []
+    for item in VERILATOR_SMOKE:
+        assert item in known, f"{item} is not a top-level test of variant {variant}"
+        module, name = item.split(".")
+        seed = seed_of(module, name)
+        results = run_verilator(variant, module, name, seed)
+        tests, failures = results_of(results) if results.exists() else (0, [f"no results file from {item}"])
+        if tests == 1 and not failures:
+            print(f"{item}: variant {variant}, seed {seed}, Verilator: passed", flush=True)
+        elif known[item]:
+            print(f"{item}: variant {variant}, seed {seed}, Verilator: known failure ({known[item]})", flush=True)
+        else:
+            print(f"{item}: variant {variant}, seed {seed}, Verilator: FAILED", flush=True)
+            failed.extend(failures or [f"{item}: {tests} cocotb tests ran"])
+    assert not failed, "\n".join(failed)
