@@ -48,7 +48,7 @@ coverage: streams
 	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a
 	@status=0; \
 	dv/coverage/run_units.sh || status=1; \
-	CSL_SIM=verilator CSL_COVERAGE=1 $(PYTEST) dv/tb/test_top.py -q -rfEx || status=1; \
+	CSL_VARIANTS=a CSL_SIM=verilator CSL_COVERAGE=1 $(PYTEST) dv/tb/test_top.py -q -rfEx || status=1; \
 	python3 dv/coverage/report.py || status=1; \
 	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a | tee $(BUILD)/coverage/cover_points.txt || status=1; \
 	exit $$status
