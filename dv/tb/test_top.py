@@ -202,31 +202,7 @@ def run_simulator(variant, module, name, seed):
     return BUILD / f"sim_{variant}" / f"{module}.{name}.xml", run.returncode
 
 
-def params():
-    found = []
-    for variant in VARIANTS:
-        for module, name, reason in cases(variant):
-            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
-            found.append(pytest.param(variant, module, name, id=f"{variant}-{module}.{name}", marks=marks))
-    return found
-
-
-@pytest.mark.parametrize("variant,module,name", params())
-def test_top(variant, module, name):
-    seed = seed_of(module, name)
-    print(f"{module}.{name}: variant {variant}, seed {seed}, simulator {SIMULATOR}", flush=True)
-    returncode = 0
-    if SIMULATOR == "verilator":
-        results = run_verilator(variant, module, name, seed)
-    else:
-        results, returncode = run_simulator(variant, module, name, seed)
-    assert results.exists(), f"no results file from {module}.{name}"
-    tests, failures = results_of(results)
-    assert tests == 1, f"{module}.{name}: {tests} cocotb tests ran"
-    assert not failures, "\n".join(failures)
-    assert returncode == 0, f"{module}.{name}: the simulator reported assertion or error lines"
-
-
+# The Verilator runs come first among tests never timed, because each builds a model
 def smoke_params():
     if SIMULATOR == "verilator" or not VERILATOR_SMOKE:
         return []
@@ -254,3 +230,29 @@ def test_verilator_smoke(variant):
             print(f"{item}: variant {variant}, seed {seed}, Verilator: FAILED", flush=True)
             failed.extend(failures or [f"{item}: {tests} cocotb tests ran"])
     assert not failed, "\n".join(failed)
+
+
+def params():
+    found = []
+    for variant in VARIANTS:
+        for module, name, reason in cases(variant):
+            marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+            found.append(pytest.param(variant, module, name, id=f"{variant}-{module}.{name}", marks=marks))
+    return found
+
+
+@pytest.mark.parametrize("variant,module,name", params())
+def test_top(variant, module, name):
+    seed = seed_of(module, name)
+    print(f"{module}.{name}: variant {variant}, seed {seed}, simulator {SIMULATOR}", flush=True)
+    returncode = 0
+    if SIMULATOR == "verilator":
+        results = run_verilator(variant, module, name, seed)
+    else:
+        results, returncode = run_simulator(variant, module, name, seed)
+    assert results.exists(), f"no results file from {module}.{name}"
+    tests, failures = results_of(results)
+    assert tests == 1, f"{module}.{name}: {tests} cocotb tests ran"
+    assert not failures, "\n".join(failures)
+    assert returncode == 0, f"{module}.{name}: the simulator reported assertion or error lines"
+
