@@ -105,24 +105,70 @@ parallel, one process a core (`JOBS=N` sets the count):
 
 - the unit testbenches in `dv/unit`, under Verilator from random initial
   state with assertions on, seeds 1 and 2 each;
+- the mutants of the units listed in `dv/mutants/ci_units.txt`, each
+  against the test named in its row of `dv/mutants/table.csv`;
 - the reference-model and program-flow checks in `dv/model` and `dv/spike`;
-- every top-level cocotb test listed in a `dv/tb/*_tests.py` module, each
-  in its own run of the four-state simulator, which starts every flop at X
-  and checks the assertions (`tools/sim_tb.sh`). Tests listed under
-  `KNOWN_FAILURES` in their module run as expected failures.
+- every top-level cocotb test listed in a `dv/tb/*_tests.py` module, on
+  variant A and on variant B, each in its own run of the four-state
+  simulator, which starts every flop at X and checks the assertions
+  (`tools/sim_tb.sh`). Tests listed under `KNOWN_FAILURES` in their module
+  run as expected failures on both variants, and those under
+  `KNOWN_FAILURES_B` on variant B only;
+- four top-level tests on the Verilator build of each variant, from random
+  initial state (`test_verilator_smoke`): `single_loads_and_stores`,
+  `forward_latency`, `mp_tso` and `spike_memcpy`. Each variant builds its
+  model and runs the four in one pytest case, so that no worker waits for
+  another's build. `CSL_VERILATOR_SMOKE` sets the list, and an empty list
+  leaves these runs out.
 
-CI runs the top-level tests on variant A. `CSL_VARIANTS="a b"` adds the
-whole suite on variant B, and `CSL_VARIANTS=b` runs it alone, outside CI,
-because the second variant doubles the top-level run time and CI must also
-finish on a two-core machine. Tests that fail on one variant only are listed
-under `KNOWN_FAILURES_B` in their module.
+`CSL_VARIANTS=b` runs the top-level suite on variant B alone. The
+four-state runs of a variant share one compiled design, which the first run
+places in the simulator's cache under `build/tb`.
 
-`make test-top-verilator` runs the same top-level tests on the Verilator
-build from random initial state, outside CI. It was last run on commit
-bba2852, before bank fencing, the variant B pairs and the atomics paths were
-merged: 70 tests passed with `tso_switch_invalidation` as the one expected
-failure, and no test failed on Verilator alone. That build and run took 94
-minutes with `VERILATOR_JOBS=3 JOBS=3` on a loaded machine.
+The tests start longest first, in the order of `dv/durations.csv`, and a
+test that the table does not name starts ahead of them all. Each worker is
+handed one or two tests at a time, so the run ends on short tests. Every
+pytest run records the CPU seconds of each test, its simulator and build
+processes included, in the JUnit file and in `build/durations.csv`, merged
+with the earlier figures, and prints their sum with the longest test and
+the two-core estimate below. `make durations` copies that file over
+`dv/durations.csv`. The table in the repository still holds the wall times
+of an earlier variant A run, and a variant B test takes the time of its
+variant A twin.
+
+### Run time
+
+CI must finish within 45 minutes on 8 cores and within 120 minutes on 2
+cores. Neither figure has been measured since variant B and the Verilator
+runs joined `make test`. A `make ci` run on 8 cores was stopped after 65
+minutes, with 28 of about 330 tests done, because the machine was shared
+with a load average of 75 to 120. The two-core time is estimated as the sum
+of the tests' CPU seconds over two, plus the longest test, plus lint and
+elaboration. The figures below feed that estimate.
+
+| Figure | Measured | Make target |
+|---|---|---|
+| Last CI test step before this change, variant A only, 8 cores | 1,249 s, tests summing 8,480 s (top level 5,205, LQ testbench 1,020 with 896 for seed 1, mutants about 1,600, other units about 650) | `make ci` |
+| CPU of long top-level tests, load average about 30 | `spike_sort` 291 s, `tlb_faults` 137 s, `fences_during_random_stream` 132 s, `amo_ops` 88 s, `spike_list` 59 s | `tools/sim_tb.sh` |
+| Fixed CPU of one top-level run (start, compile, no test) | 12.4 s, 10.6 s from the simulator's cache | `tools/sim_tb.sh` |
+| Verilator lint of variant A, for the front-end share of its model build | 194 s CPU | `make lint` |
+
+Taking every test's wall time in the 8-core run as its CPU time, and variant
+B as costly as variant A, bounds the two-core test step at about 129
+minutes ((8,480 + 5,205) / 2 + 896 seconds), before lint, elaboration and
+the Verilator builds. The long tests above used between 0.28 and
+0.37 of their wall time in an earlier 8-core run as CPU, so the real figure
+is expected well below that bound. The Verilator builds of the two models
+were not timed to the end and are not in the estimate. If the two-core run
+misses its limit, `CSL_VERILATOR_SMOKE=` in `.ci/run` takes them out first.
+
+`make test-top-verilator` runs the whole top-level suite of both variants
+on the Verilator build from random initial state, outside CI. It was last
+run on commit bba2852, before bank fencing, the variant B pairs and the
+atomics paths were merged, and on variant A only: 70 tests passed with
+`tso_switch_invalidation` as the one expected failure, and no test failed on
+Verilator alone. That build and run took 94 minutes with
+`VERILATOR_JOBS=3 JOBS=3` on a loaded machine.
 `make model` runs the two Murphi models outside CI.
 `make synth` synthesizes the whole block at the slow ASAP7 corner. The
 sign-off tool commands live in `tools/`; see `tools/README.rst`.
