@@ -27,7 +27,9 @@ TIMEOUT = int(os.environ.get("CSL_TEST_TIMEOUT", "1800"))
 # folder of its own, and each test writes its points to build/tb/coverage_dat.
 COVERAGE = os.environ.get("CSL_COVERAGE", "0") == "1"
 COVERAGE_FLAGS = os.environ.get("CSL_COVERAGE_FLAGS", "--coverage-line").split()
-BUILD_JOBS = os.environ.get("VERILATOR_JOBS", str(os.cpu_count() or 2))
+# Build each model on half the cores by default, because the models of both
+# variants can build at once and each compile job takes about a gigabyte
+BUILD_JOBS = os.environ.get("VERILATOR_JOBS", str(max(1, (os.cpu_count() or 2) // 2)))
 
 # A few tests also run on the Verilator build of each variant, in one pytest
 # case a variant so that no worker waits for another's build
