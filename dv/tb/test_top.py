@@ -28,7 +28,7 @@ TIMEOUT = int(os.environ.get("CSL_TEST_TIMEOUT", "1800"))
 COVERAGE = os.environ.get("CSL_COVERAGE", "0") == "1"
 COVERAGE_FLAGS = os.environ.get("CSL_COVERAGE_FLAGS", "--coverage-line").split()
 # Build each model on half the cores by default, because the models of both
-# variants can build at once and each compile job takes about a gigabyte
+# variants can build at once and each compile job takes over half a gigabyte
 BUILD_JOBS = os.environ.get("VERILATOR_JOBS", str(max(1, (os.cpu_count() or 2) // 2)))
 
 # A few tests also run on the Verilator build of each variant, in one pytest
