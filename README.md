@@ -119,7 +119,9 @@ parallel, one process a core (`JOBS=N` sets the count):
   `forward_latency`, `mp_tso` and `spike_memcpy`. Each variant builds its
   model and runs the four in one pytest case, so that no worker waits for
   another's build. `CSL_VERILATOR_SMOKE` sets the list, and an empty list
-  leaves these runs out.
+  leaves these runs out. On variant B, `forward_latency` fails on the
+  Verilator build only and is listed in `VERILATOR_KNOWN_FAILURES` in
+  `dv/tb/test_top.py`.
 
 `CSL_VARIANTS=b` runs the top-level suite on variant B alone. The
 four-state runs of a variant share one compiled design, which the first run
@@ -151,16 +153,19 @@ elaboration. The figures below feed that estimate.
 | Last CI test step before this change, variant A only, 8 cores | 1,249 s, tests summing 8,480 s (top level 5,205, LQ testbench 1,020 with 896 for seed 1, mutants about 1,600, other units about 650) | `make ci` |
 | CPU of long top-level tests, load average about 30 | `spike_sort` 291 s, `tlb_faults` 137 s, `fences_during_random_stream` 132 s, `amo_ops` 88 s, `spike_list` 59 s | `tools/sim_tb.sh` |
 | Fixed CPU of one top-level run (start, compile, no test) | 12.4 s, 10.6 s from the simulator's cache | `tools/sim_tb.sh` |
-| Verilator lint of variant A, for the front-end share of its model build | 194 s CPU | `make lint` |
+| Verilator model build with 2 jobs, load average 40 to 120 | variant A 1,003 s user and 504 s system CPU (57 minutes), variant B 977 s user and 504 s system (57 minutes) | `make test` (`test_verilator_smoke`) |
+| The four Verilator runs of both variants after the builds, 2 workers | 46 s | `make test` (`test_verilator_smoke`) |
+| `make lint`, load average 40 to 120 | 199 s user and 334 s system CPU (39 minutes) | `make lint` |
 
 Taking every test's wall time in the 8-core run as its CPU time, and variant
 B as costly as variant A, bounds the two-core test step at about 129
 minutes ((8,480 + 5,205) / 2 + 896 seconds), before lint, elaboration and
-the Verilator builds. The long tests above used between 0.28 and
-0.37 of their wall time in an earlier 8-core run as CPU, so the real figure
-is expected well below that bound. The Verilator builds of the two models
-were not timed to the end and are not in the estimate. If the two-core run
-misses its limit, `CSL_VERILATOR_SMOKE=` in `.ci/run` takes them out first.
+the Verilator builds, which add about 1,000 s of CPU each at their user
+time, or about 17 minutes on two cores. The long tests above used between
+0.28 and 0.37 of their wall time in an earlier 8-core run as CPU, so the
+real figure is expected well below that bound, but it has not been shown to
+fit 120 minutes. If the two-core run misses its limit,
+`CSL_VERILATOR_SMOKE=` in `.ci/run` takes the Verilator builds out first.
 
 `make test-top-verilator` runs the whole top-level suite of both variants
 on the Verilator build from random initial state, outside CI. It was last
