@@ -154,7 +154,7 @@ elaboration. The figures below feed that estimate.
 | CPU of long top-level tests, load average about 30 | `spike_sort` 291 s, `tlb_faults` 137 s, `fences_during_random_stream` 132 s, `amo_ops` 88 s, `spike_list` 59 s | `tools/sim_tb.sh` |
 | Fixed CPU of one top-level run (start, compile, no test) | 12.4 s, 10.6 s from the simulator's cache | `tools/sim_tb.sh` |
 | Verilator model build with 2 jobs, load average 40 to 120 | variant A 1,003 s user and 504 s system CPU (57 minutes), variant B 977 s user and 504 s system (57 minutes) | `make test` (`test_verilator_smoke`) |
-| The four Verilator runs of both variants after the builds, 2 workers | 46 s | `make test` (`test_verilator_smoke`) |
+| The eight Verilator runs, four a variant, after the builds, 2 workers | 46 s | `make test` (`test_verilator_smoke`) |
 | `make lint`, load average 40 to 120 | 199 s user and 334 s system CPU (39 minutes) | `make lint` |
 
 Taking every test's wall time in the 8-core run as its CPU time, and variant
