@@ -101,6 +101,9 @@ module csl_amo
     input csl_bank_map_e bank_map_i
 );
 
+  // Virtual address bits that select the bank and set under every map
+  localparam int unsigned ResvIndexMsb = 13;
+
   // Address banks and aliases of the map in force
   int unsigned map_count;
   logic [ALIAS_W-1:0] last_alias;
@@ -152,8 +155,11 @@ module csl_amo
   // Reservation
   logic resv_valid_q;
   line_t resv_line_q;
-  logic [SLICE_W-1:0] resv_bank_q;
-  logic [SET_W-1:0] resv_set_q;
+  logic [ResvIndexMsb:LINE_OFFSET_W] resv_index_q;
+  logic [XLEN-1:0] resv_va;
+  logic [SLICE_W-1:0] resv_bank;
+  logic [SET_W-1:0] resv_set_index;
+  logic fill_on_resv;
   logic resv_set;
   logic resv_clear;
 
@@ -166,7 +172,6 @@ module csl_amo
   logic lr_ready;
   logic exception_known;
   logic address_known;
-  logic fill_on_head;
   logic sc_success;
   logic [XLEN-1:0] operand;
   logic [LINE_BYTES*8-1:0] old_line;
@@ -248,7 +253,6 @@ module csl_amo
     value_d = value_q;
     error_d = error_q;
     alias_d = alias_q;
-    resv_set = 1'b0;
     sc_done_valid_o = 1'b0;
     snoop_valid_o = 1'b0;
 
@@ -289,9 +293,8 @@ module csl_amo
       EXEC_LR: begin
         if (lr_ready && !exception_known) begin
           if (head.lr_intact && !probe_on_head) begin
-            resv_set = 1'b1;
-            value_d  = head.lr_value;
-            state_d  = EXEC_DONE;
+            value_d = head.lr_value;
+            state_d = EXEC_DONE;
           end else begin
             state_d = EXEC_REDISPATCH;
           end
@@ -408,31 +411,43 @@ module csl_amo
     end
   end
 
-  // Keep the reservation. A new reservation replaces the old one even when the old line is
-  // probed or evicted in the same cycle.
-  assign fill_on_head = fill_seen_i[bank_of(
-      head.va, Cfg.banks
-  )] && (fill_set_i[bank_of(
-      head.va, Cfg.banks
-  )] == set_of(
-      head.va, Cfg.banks
-  ));
+  // Find the bank and set of the reserved line under the map in force. Both banks of a variant B
+  // pair take each fill, so either one evicting from the set clears the reservation.
+  assign resv_va = XLEN'({resv_index_q, LINE_OFFSET_W'(0)});
+  assign resv_bank = home_bank(Cfg, bank_map_i, resv_va);
+  assign resv_set_index = set_of(resv_va, map_count);
+
+  always_comb begin
+    fill_on_resv = 1'b0;
+    for (int bank = 0; bank < SLICES; bank++) begin
+      logic [SLICE_W-1:0] bank_index;
+      bank_index = SLICE_W'(bank);
+      if (fill_seen_i[bank] && (fill_set_i[bank] == resv_set_index) &&
+          (bank_index[SLICE_W-1:1] == resv_bank[SLICE_W-1:1]) &&
+          ((bank_index[0] == resv_bank[0]) || (Cfg.variant == VARIANT_B))) begin
+        fill_on_resv = 1'b1;
+      end
+    end
+  end
+
+  // Set the reservation when the LR completes. It then replaces the old one even when the old
+  // line is probed or its set filled in the same cycle.
+  assign resv_set = (state_q == EXEC_DONE) && complete_ready_i && (head.op == MEM_LR) &&
+      !head_removed;
   assign resv_clear = (state_q == EXEC_DECIDE) ||
       (resv_valid_q && probe_ack_i && (probe_ack_line_i == resv_line_q)) ||
-      (resv_valid_q && fill_seen_i[resv_bank_q] && (fill_set_i[resv_bank_q] == resv_set_q));
+      (resv_valid_q && fill_on_resv);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_valid_q <= 1'b0;
       resv_line_q  <= '0;
-      resv_bank_q  <= '0;
-      resv_set_q   <= '0;
+      resv_index_q <= '0;
     end else begin
       if (resv_set) begin
-        resv_valid_q <= !fill_on_head;
+        resv_valid_q <= !probe_on_head;
         resv_line_q  <= head_line;
-        resv_bank_q  <= bank_of(head.va, map_count);
-        resv_set_q   <= set_of(head.va, map_count);
+        resv_index_q <= head.va[ResvIndexMsb:LINE_OFFSET_W];
       end else if (resv_clear) begin
         resv_valid_q <= 1'b0;
       end
