@@ -192,6 +192,7 @@ package tb_amo_model_pkg;
     int now;
     int lq_entries;
     int alias_count;
+    bit pairs;
     amo_record records[$];
 
     // Reservation of one line
@@ -244,7 +245,8 @@ package tb_amo_model_pkg;
     function new(string model_name, csl_cfg_t cfg);
       name = model_name;
       lq_entries = int'(cfg.lq_entries);
-      alias_count = (cfg.banks == 4) ? 4 : 2;
+      pairs = cfg.variant == VARIANT_B;
+      alias_count = (cfg.banks == 4 && !pairs) ? 4 : 2;
       errors = 0;
       for (int index = 0; index < 8; index++) n_complete[index] = 0;
       n_exceptions = 0;
@@ -361,6 +363,17 @@ package tb_amo_model_pkg;
       return -1;
     endfunction
 
+    // A fill into the set of the reserved line, in its bank or in either bank of its pair
+    function bit fill_in_reserved_set(amo_ports_t p);
+      for (int bank = 0; bank < SLICES; bank++) begin
+        if (p.fill_seen[bank] && p.fill_set[bank] == reservation_set &&
+            (bank == reservation_bank || (pairs && bank == reservation_bank + 1))) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // Per-cycle entry: compare outputs, then advance
     function void step(amo_ports_t p, int cycle);
       now = cycle;
@@ -403,8 +416,7 @@ package tb_amo_model_pkg;
         reservation_probed = 1'b1;
         reservation_probed_line = reservation_line;
       end
-      if (reservation && p.fill_seen[reservation_bank] &&
-          p.fill_set[reservation_bank] == reservation_set && !p.sc_done_valid) begin
+      if (reservation && fill_in_reserved_set(p) && !p.sc_done_valid) begin
         reservation = 1'b0;
       end
 
@@ -708,8 +720,7 @@ package tb_amo_model_pkg;
           reservation_was_probed = reservation_probed && reservation_probed_line == record.line();
           possible = reservation && reservation_line == record.line() &&
               !(p.probe_ack && p.probe_ack_line == record.line());
-          certain = possible && !reservation_doubt &&
-              !(p.fill_seen[reservation_bank] && p.fill_set[reservation_bank] == reservation_set);
+          certain = possible && !reservation_doubt && !fill_in_reserved_set(p);
           if (p.sc_done_success && !possible) mismatch("sc", "SC succeeded without a reservation");
           if (!p.sc_done_success && certain) begin
             mismatch("sc_reservation", $sformatf(
@@ -912,8 +923,8 @@ package tb_amo_model_pkg;
           reservation_probed = 1'b0;
           reservation_doubt = probed_in(record.line(), now, now);
           reservation_line = record.line();
-          reservation_bank = int'(record.va[7:6]);
-          reservation_set = record.va[13:8];
+          reservation_bank = pairs ? 2 * int'(record.va[6]) : int'(record.va[7:6]);
+          reservation_set = pairs ? record.va[12:7] : record.va[13:8];
         end
         MEM_SC: begin
           if (!record.sc_decided) mismatch("sc", "SC completed without a decision");

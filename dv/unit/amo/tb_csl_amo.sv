@@ -6,10 +6,9 @@ module tb_csl_amo;
   import csl_pkg::*;
   import tb_amo_model_pkg::*;
 
-  localparam csl_cfg_t Cfg = CslCfgA;
+  localparam csl_cfg_t Cfg = CslCfgDefault;
   localparam int Slices = SLICES;
   localparam int Records = 8;
-  localparam int AliasCount = 4;
   localparam int Watchdog = 3000;
   localparam int LineCount = 4;
 
@@ -587,7 +586,6 @@ module tb_csl_amo;
     void'($urandom(seed));
     $display("amo: seed %0d", seed);
     model = new("amo", Cfg);
-    model.known_issues = '{"sc_reservation"};
     forced_probe = 1'b0;
     next_lq = '0;
     next_sq = '0;
@@ -1171,12 +1169,16 @@ module tb_csl_amo;
       end
     end
 
-    // Fills into sets
+    // Fills into sets, half of them into a set that holds one of the program's lines
     fill_seen = '0;
     for (int b = 0; b < Slices; b++) begin
       if ($urandom_range(99) == 0) begin
         fill_seen[b] = 1'b1;
         fill_set[b]  = SET_W'($urandom_range(63));
+        if ($urandom_range(1)) begin
+          fill_set[b] = set_of_line(lines[$urandom_range(LineCount-1)], ALIAS_W'($urandom),
+                                    map_banks(Cfg, MAP_FULL));
+        end
       end
     end
 
