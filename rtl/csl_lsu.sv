@@ -217,7 +217,6 @@ module csl_lsu
   logic amo_mshr_line_open;
   logic amo_read_block_valid;
   line_t amo_read_block_line;
-  logic mshr_read_held;
   logic amo_ack_hold;
   line_t amo_ack_hold_line;
   line_t amo_probe_ack_line;
@@ -655,7 +654,7 @@ module csl_lsu
       .miss_rsp_o        (miss_rsp),
       .read_query_valid_o(read_query_valid),
       .read_query_line_o (read_query_line),
-      .drain_holds_line_i(mshr_read_held),
+      .drain_holds_line_i(drain_holds_line),
       .read_valid_o      (read_valid),
       .read_ready_i      (read_ready),
       .read_o            (read_req),
@@ -675,12 +674,10 @@ module csl_lsu
       .bank_map_i        (bank_map),
       .idle_o            (mshr_idle),
       .line_query_i      (amo_mshr_query_line),
-      .line_open_o       (amo_mshr_line_open)
+      .line_open_o       (amo_mshr_line_open),
+      .read_block_valid_i(amo_read_block_valid),
+      .read_block_line_i (amo_read_block_line)
   );
-
-  // Hold a READ of the line of an AMO until its AMO_RESP, as for stores in the drain
-  assign mshr_read_held = drain_holds_line ||
-      (amo_read_block_valid && (read_query_line == amo_read_block_line));
 
   // Write-through drain
   csl_drain #(

@@ -45,9 +45,11 @@ module csl_mshr
     input  csl_bank_map_e bank_map_i,
     output logic          idle_o,
 
-    // Line query of the atomics unit
+    // Line query and READ block of the atomics unit
     input  line_t line_query_i,
-    output logic  line_open_o
+    output logic  line_open_o,
+    input  logic  read_block_valid_i,
+    input  line_t read_block_line_i
 );
 
   localparam int unsigned Entries = Cfg.mshr_entries;
@@ -91,6 +93,7 @@ module csl_mshr
   logic [ALIAS_W-1:0] select_alias_q;
   index_t rotate_q;
   logic [Entries-1:0] query_candidates;
+  logic select_blocked;
   logic select_load;
   logic select_found;
   index_t select_next;
@@ -244,12 +247,14 @@ module csl_mshr
   assign miss_rsp_valid_o = miss_rsp_valid_q;
   assign miss_rsp_o = miss_rsp_q;
 
-  // Select the next entry to query, round robin
+  // Select the next entry to query, round robin. An entry of the line that an AMO blocks is
+  // passed over, so the READs of other lines do not wait behind it.
   always_comb begin
     query_candidates = '0;
     for (int i = 0; i < Entries; i++) begin
       query_candidates[i] = (state_q[i] == MSHR_QUERY) &&
-          !(select_valid_q && (select_id_q == index_t'(i)));
+          !(select_valid_q && (select_id_q == index_t'(i))) &&
+          !(read_block_valid_i && (line_q[i] == read_block_line_i));
     end
     select_found = 1'b0;
     select_next  = '0;
@@ -266,8 +271,11 @@ module csl_mshr
     end
   end
 
-  assign read_fire   = read_valid_o && read_ready_i;
-  assign select_load = !select_valid_q || read_fire;
+  // Give up a selection whose line has become blocked
+  assign select_blocked = select_valid_q && read_block_valid_i &&
+      (select_line_q == read_block_line_i);
+  assign read_fire = read_valid_o && read_ready_i;
+  assign select_load = !select_valid_q || read_fire || select_blocked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,7 +302,7 @@ module csl_mshr
   // withdrawn when a store to the line enters the drain before the L2 port takes it.
   assign read_query_valid_o = select_valid_q;
   assign read_query_line_o = select_line_q;
-  assign read_valid_o = select_valid_q && !drain_holds_line_i;
+  assign read_valid_o = select_valid_q && !drain_holds_line_i && !select_blocked;
 
   always_comb begin
     read_o = '0;
@@ -505,6 +513,18 @@ module csl_mshr
     read_valid_o && !read_ready_i |=> (read_valid_o || drain_holds_line_i) && $stable(
       read_o
   ));
+
+  a_no_read_of_blocked_line :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    read_valid_o |-> !(read_block_valid_i && (read_o.line == read_block_line_i)));
+
+  // A block that has lasted a cycle holds no selection, so other lines can be sent
+  a_blocked_line_not_selected :
+  assert property (@(posedge clk_i) disable iff (reset_active) read_block_valid_i && $past(
+      read_block_valid_i
+  ) && (read_block_line_i == $past(
+      read_block_line_i
+  )) |-> !(select_valid_q && (select_line_q == read_block_line_i)));
 
   a_read_entry :
   assert property (@(posedge clk_i) disable iff (reset_active)

@@ -62,6 +62,10 @@ module tb_csl_mshr;
   logic [Banks-1:0] wake_valid;
   csl_wake_t [Banks-1:0] wake;
   logic mshr_freed;
+  line_t amo_query_line;
+  logic amo_line_open;
+  logic block_valid;
+  line_t block_line;
 
   csl_mshr #(
       .Cfg(Cfg)
@@ -93,8 +97,10 @@ module tb_csl_mshr;
       .mshr_freed_o      (mshr_freed),
       .bank_map_i        (MAP_FULL),
       .idle_o            (),
-      .line_query_i      ('0),
-      .line_open_o       ()
+      .line_query_i      (amo_query_line),
+      .line_open_o       (amo_line_open),
+      .read_block_valid_i(block_valid),
+      .read_block_line_i (block_line)
   );
 
   always #5 clk = ~clk;
@@ -154,7 +160,13 @@ module tb_csl_mshr;
   int latency_min;
   int latency_max;
   int hold_percent;
+  int block_percent;
   bit l2_enable;
+
+  // Atomics model: an AMO asks whether its line is open, then blocks its READs for a while
+  bit block_wanted;
+  bit block_start;
+  longint block_end;
 
   // Statistics
   longint cycle;
@@ -169,6 +181,8 @@ module tb_csl_mshr;
   int count_errors;
   int count_error_fills_handed;
   int count_wakes;
+  int count_blocks;
+  int count_reads_past_block;
 
   function automatic void fail(string what);
     $display("FAIL cycle %0d: %s", cycle, what);
@@ -403,6 +417,15 @@ module tb_csl_mshr;
       if (read_query_valid && line_held(read_query_line) && !read_valid) begin
         count_held_reads++;
       end
+      if (read_valid && block_valid && read.line == block_line) begin
+        fail($sformatf("READ of line %h while an AMO blocks it", read.line));
+      end
+      if (read_fire && block_valid) begin
+        count_reads_past_block++;
+      end
+      if (block_wanted && !block_valid && !block_start && !amo_line_open) begin
+        block_start = 1'b1;
+      end
       if (read_fire) begin
         automatic int id = int'(read.mshr_id);
         fill_t f;
@@ -602,6 +625,28 @@ module tb_csl_mshr;
     end
   end
 
+  // Atomics: start a block once no MSHR is open for the line, as the AMO does before its
+  // invalidation, and end it some cycles later
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      block_valid <= 1'b0;
+      block_wanted = 1'b0;
+      block_start  = 1'b0;
+    end else if (block_start) begin
+      block_valid <= 1'b1;
+      block_line  <= amo_query_line;
+      block_end = cycle + longint'($urandom_range(80, 10));
+      block_start = 1'b0;
+      block_wanted = 1'b0;
+      count_blocks++;
+    end else if (block_valid && cycle >= block_end) begin
+      block_valid <= 1'b0;
+    end else if (!block_valid && !block_wanted && $urandom_range(999, 0) < block_percent) begin
+      block_wanted = 1'b1;
+      amo_query_line <= pool_line($urandom_range(pool_size - 1, 0));
+    end
+  end
+
   // Request stimulus
   int pool_size;
   line_t pool_base;
@@ -652,6 +697,7 @@ module tb_csl_mshr;
     read_ready_percent = 100;
     bank_ready_percent = 100;
     hold_percent = 0;
+    block_percent = 0;
     wait_cycles(3);
     while (free_entries() != Entries || l2_pending.size() != 0 || fill_current_valid) begin
       @(negedge clk);
@@ -681,6 +727,7 @@ module tb_csl_mshr;
     latency_min = 4;
     latency_max = 12;
     hold_percent = 0;
+    block_percent = 0;
     l2_enable = 1'b1;
   endfunction
 
@@ -792,6 +839,52 @@ module tb_csl_mshr;
     settle(300);
   endtask
 
+  // Directed: READs of other lines pass a READ that an AMO blocks
+  task automatic test_amo_block();
+    line_t a = 50'h9002;
+    line_t b = 50'h9006;
+    int waited = 0;
+    $display("test AMO block: a READ of another line passes the blocked one");
+    defaults();
+    wait_cycles(2);
+    amo_query_line <= a;
+    block_wanted = 1'b1;
+    while (!block_valid) begin
+      @(negedge clk);
+    end
+    block_end = cycle + 1000;
+    request(4'b0001, a, '0, '0, '0);
+    request(4'b0010, '0, b, '0, '0);
+    while (find_line(
+        b
+    ) < 0 || phase[find_line(
+        b
+    )] == PHASE_QUERY) begin
+      @(negedge clk);
+      if (++waited > 8) begin
+        fail("READ of another line waited behind the blocked line");
+      end
+    end
+    $display("  other line sent %0d cycles after its miss", waited);
+    if (find_line(a) < 0 || phase[find_line(a)] != PHASE_QUERY) begin
+      fail("blocked line left its MSHR");
+    end
+    block_end = cycle + 30;
+    while (block_valid) begin
+      @(negedge clk);
+    end
+    waited = 0;
+    while (phase[find_line(
+        a
+    )] == PHASE_QUERY) begin
+      @(negedge clk);
+      if (++waited > 8) begin
+        fail("READ of the blocked line not sent after the block ended");
+      end
+    end
+    settle(300);
+  endtask
+
   // Random traffic
   task automatic random_phase(string name, int cycles, int miss_percent, int lines);
     $display("test random %s: %0d cycles", name, cycles);
@@ -818,6 +911,7 @@ module tb_csl_mshr;
     pool_size = 8;
     pool_base = 50'h10000;
     manual_hold = 1'b0;
+    amo_query_line = '0;
     miss_req = '0;
     fill_current_valid = 1'b0;
     defaults();
@@ -832,11 +926,13 @@ module tb_csl_mshr;
     test_fill_backpressure();
     test_error();
     test_wake_order();
+    test_amo_block();
 
     defaults();
     error_percent = 5;
     latency_max = 40;
     hold_percent = 20;
+    block_percent = 20;
     read_ready_percent = 70;
     bank_ready_percent = 60;
     random_phase("busy", 5000, 30, 24);
@@ -861,8 +957,11 @@ module tb_csl_mshr;
              count_allocated, count_merged_same, count_merged_later, count_full, count_retry);
     $display("held READs %0d, fill stalls %0d, error fills %0d, wakes %0d", count_held_reads,
              count_fill_stalls, count_errors, count_wakes);
+    $display("AMO blocks %0d, READs sent while a block held %0d", count_blocks,
+             count_reads_past_block);
     if (count_merged_same == 0 || count_merged_later == 0 || count_full == 0 ||
-        count_retry == 0 || count_held_reads == 0 || count_fill_stalls == 0) begin
+        count_retry == 0 || count_held_reads == 0 || count_fill_stalls == 0 ||
+        count_blocks == 0 || count_reads_past_block == 0) begin
       fail("a case was never exercised");
     end
     $display("TEST PASSED");
