@@ -462,7 +462,9 @@ module csl_amo
   assign read_block_valid_o = (state_q == EXEC_INVAL) || (state_q == EXEC_INVAL_WAIT) ||
       (state_q == EXEC_AMO) || (state_q == EXEC_RESP);
   assign read_block_line_o = head_line;
-  assign ack_hold_o = state_q == EXEC_WRITE;
+  // Release a held acknowledgement in the cycle the L2 takes the SC's WRITE, which the L2 then
+  // orders before the remote write
+  assign ack_hold_o = (state_q == EXEC_WRITE) && !l2_req_ready_i;
   assign ack_hold_line_o = head_line;
   assign inval_valid_o = state_q == EXEC_INVAL;
   assign inval_o.line = head_line;

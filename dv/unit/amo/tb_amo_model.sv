@@ -761,9 +761,12 @@ package tb_amo_model_pkg;
             end
           end
           if (p.l2_req.line != record.line()) mismatch("sc", "SC WRITE line");
-          if (now > record.sc_decide_cycle &&
+          if (now > record.sc_decide_cycle && !p.l2_req_ready &&
               !(p.ack_hold && p.ack_hold_line == record.line())) begin
             mismatch("ack_hold", "probe acknowledgements not held while the SC WRITE waits");
+          end
+          if (p.l2_req_ready && p.ack_hold && p.ack_hold_line == record.line()) begin
+            mismatch("ack_hold", "probe acknowledgements still held when the SC WRITE is accepted");
           end
           if (p.l2_req_ready) begin
             record.write_cycle = now;
