@@ -949,12 +949,15 @@ no younger store can commit before the SC completes.
 An LR reads through the load path like any load, before or after ``go``. The
 unit remembers whether a probe of the line was acknowledged after that read.
 If so, the LR is redispatched when it reaches the head, because its value
-might be older than the reservation. The unit sets the reservation when the
-LR decides to complete, and redispatches the LR instead if a probe of the
-line is acknowledged before the completion leaves. A new reservation
-replaces the old one even when the old line is probed in the same cycle.
-The reservation is cleared by an acknowledged probe of the line, by a fill
-into its set, and by any SC.
+might be older than the reservation. The LR redispatches instead of
+completing if a probe of the line is acknowledged before the completion
+leaves. The unit sets the reservation in the cycle the completion leaves,
+unless a probe of the line is acknowledged in that cycle. A new reservation
+replaces the old one even when the old line is probed or its set filled in
+the same cycle. The reservation is cleared by an acknowledged probe of the
+line, by a fill into its set, and by any SC. The unit keeps VA[13:6] of the
+line and finds the bank and set under the map in force, and in variant B a
+fill into the set in either bank of the pair clears it.
 
 Only the head record executes. Its barrier waits until its address is known,
 and a record whose exception is known neither starts nor places a barrier.
@@ -1020,12 +1023,13 @@ The top level connects the unit to the rest of the LSU as follows.
    * - Probe hold
      - While a successful SC waits for the L2 to take its WRITE, the probe
        sequencer keeps a probe of the SC's line in its acknowledge state and
-       takes no further PROBE.
+       takes no further PROBE. The held acknowledgement is sent in the cycle
+       the L2 takes the WRITE, as the models' rule M4 asks.
    * - MSHR query and READ block
      - ``csl_mshr`` reports whether an MSHR is open for the AMO's line,
        counting a miss in E3 of the same cycle. From the invalidation until
-       the AMO_RESP, a READ of the line is held like a READ behind stores in
-       the drain. While it is held, the READs of other MSHRs wait behind it.
+       the AMO_RESP, the MSHRs' READ selection passes over the entries of the
+       line, so only READs of that line wait and the others are sent.
    * - SC outcome
      - STB2 marks SC entries at dispatch and records the decision. A committed
        SC leaves STB2 alone, never into the drain, and a failed one enters no

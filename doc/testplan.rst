@@ -1113,7 +1113,13 @@ AMO from the request fields. The program starts with directed µops: LR and
 SC of one word, a FENCE rw,rw, an AMO whose line has an MSHR open, an SC
 without a reservation, an AMO with ``aq`` and ``rl`` behind a store, LR.aq
 and SC.rl of one doubleword, FENCE.TSO, FENCE w,w, an LR and SC with a probe
-of their line acknowledged in between, and a misaligned AMO and LR.
+of their line acknowledged in between, and a misaligned AMO and LR. Half
+of the fills land in a set that holds one of the program's lines.
+
+The same testbench runs on variant B as ``dv/unit/amo_b``. There the model
+clears the reservation on a fill into its set in either bank of its pair,
+with the set and alias of the variant B map, and expects two aliases to be
+invalidated for an AMO.
 
 .. list-table::
    :header-rows: 1
@@ -1143,8 +1149,8 @@ of their line acknowledged in between, and a misaligned AMO and LR.
      - The SC decides after ``go`` and the older acknowledgements, succeeds
        exactly when the reservation names its line, sends a WRITE of its
        bytes only on success, holds probe acknowledgements of the line while
-       the WRITE waits, and searches the LQ in the cycle the WRITE is
-       accepted or the next.
+       the WRITE waits and releases them in the cycle it is accepted, and
+       searches the LQ in the cycle the WRITE is accepted or the next.
    * - ``lr``, ``lr_probe``
      - The LR's value is its first return that is not cancelled, and it
        completes after its LQ completion and not after a probe of its line
@@ -1170,27 +1176,20 @@ of their line acknowledged in between, and a misaligned AMO and LR.
 Known failures
 ~~~~~~~~~~~~~~
 
-A check listed below reports each mismatch as ``KNOWN ISSUE`` and the run
-goes on, so CI stays green while the failure is visible. A mismatch of any
-other check fails the run.
+No check of the atomics testbench is listed as a known failure, and a
+mismatch of any check fails the run. Seeds outside the CI pair still fail
+in two ways, both caused by fences that a flush keeps because their
+identifiers equal the flush's:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Check
-     - Reason
-   * - ``sc_reservation``
-     - An SC fails although the reservation of its line was set by an LR
-       that completed a few cycles earlier and no probe of the line was
-       acknowledged since (Verilator seeds 3 and 43 of
-       ``dv/unit/run_unit.sh amo``). The Interface page says the SC succeeds
-       when the reservation names its line.
-
-The checks ``exception_effect``, ``lr_probe`` and ``fence_time`` were known
-failures before and have passed since. They fired on none of Verilator
-seeds 1 to 100 and four-state seeds 1 to 80. The testbench does not count
-how often it reaches those three cases.
+* ``fence_time`` fires when several kept fences sit at the head in front of
+  a fence that has its ``go`` (Verilator seed 74 of ``amo`` and 63 of
+  ``amo_b``). The unit drops one kept record a cycle, so the fence starts
+  late.
+* The watchdog fires when kept fences fill the record queue and the core
+  offers a group that dispatches their ROB ids again (seeds 38 and 291 of
+  ``amo`` before half of the fills were aimed at the program's sets). The
+  unit refuses the group for want of records, and the kept records are
+  dropped only by that dispatch or by a ``go``, so dispatch stops.
 
 Cases from the second review
 ----------------------------

@@ -313,12 +313,14 @@ completions take the first ``complete_o.other`` slot that STB2 leaves free.
      - The AMO at the head asks whether an MSHR is open for its line. A miss
        in E3 in the same cycle counts as open
    * - ``read_block_valid_o``, ``read_block_line_o``
-     - MSHRs, through ``drain_holds_line_i``
-     - No READ of the line may be sent while asserted
+     - MSHRs (``read_block_valid_i``, ``read_block_line_i``)
+     - No READ of the line may be sent while asserted. READs of other lines
+       are selected and sent as usual
    * - ``ack_hold_o``, ``ack_hold_line_o``
      - L2 port
      - No probe acknowledgement for the line while asserted. The held probe
-       keeps the sequencer, so no later PROBE is taken either
+       keeps the sequencer, so no later PROBE is taken either. Low in the
+       cycle the L2 takes the SC's WRITE
    * - ``probe_ack_i``, ``probe_ack_line_i``
      - from L2 port (``probe_ack_o``, ``probe_ack_line_o``)
      - A probe of the line is acknowledged in this cycle
