@@ -1182,9 +1182,9 @@ in two ways, both caused by fences that a flush keeps because their
 identifiers equal the flush's:
 
 * ``fence_time`` fires when several kept fences sit at the head in front of
-  a fence that has its ``go`` (Verilator seed 74 of ``amo`` and 63 of
-  ``amo_b``). The unit drops one kept record a cycle, so the fence starts
-  late.
+  a fence that has its ``go`` (of Verilator seeds 1 to 300, seed 74 of
+  ``amo`` and seeds 63, 124, 230 and 266 of ``amo_b``). The unit drops one
+  kept record a cycle, so the fence starts late.
 * The watchdog fires when kept fences fill the record queue and the core
   offers a group that dispatches their ROB ids again (seeds 38 and 291 of
   ``amo`` before half of the fills were aimed at the program's sets). The
