@@ -2,7 +2,7 @@
 
 module csl_pred_tb;
   import csl_pkg::*;
-  import csl_pred_ref_pkg::*;
+  import csl_pred_model_pkg::*;
 
   localparam csl_cfg_t CfgA = CslCfgA;
   localparam csl_cfg_t CfgB = CslCfgB;
@@ -18,6 +18,7 @@ module csl_pred_tb;
     sq_id_t      sq_id;
     logic [63:0] pc;
     logic [63:0] va;
+    bit          executed;
   } uop_t;
 
   // A static memory instruction of the random in_flight
@@ -35,8 +36,9 @@ module csl_pred_tb;
   csl_predict_t predict_a;
   csl_predict_t predict_b;
 
-  pred_ref model_a;
-  pred_ref model_b;
+  pred_model model_a;
+  pred_model model_b;
+  csl_bank_map_e bank_map;
 
   uop_t in_flight[$];
   sq_id_t committed_stores[$];
@@ -78,7 +80,7 @@ module csl_pred_tb;
       .commit_stores_i  (2'(in.commit_stores)),
       .flush_valid_i    (in.flush),
       .flush_sq_id_i    (in.flush_sq_id),
-      .bank_map_i       (MAP_FULL)
+      .bank_map_i       (bank_map)
   );
 
   csl_pred #(
@@ -100,7 +102,7 @@ module csl_pred_tb;
       .commit_stores_i  (2'(in.commit_stores)),
       .flush_valid_i    (in.flush),
       .flush_sq_id_i    (in.flush_sq_id),
-      .bank_map_i       (MAP_FULL)
+      .bank_map_i       (bank_map)
   );
 
   initial begin
@@ -155,26 +157,92 @@ module csl_pred_tb;
     return value;
   endfunction
 
-  // Compare both units with their models
+  // Checks that fail today, each with its reason; they are reported and do not fail the run
+  string       known_failure[string];
+
+  int unsigned failed       [string];
+  int unsigned passed       [string];
+  bit          fenced_phase;
+
+  function automatic void note_check(string name, bit ok, string detail);
+    if (ok) begin
+      passed[name]++;
+      return;
+    end
+    failed[name]++;
+    if (failed[name] <= 5) begin
+      $display("%s cycle %0d [%s] %s", known_failure.exists(name) ? "KNOWN" : "ERROR", cycle, name,
+               detail);
+    end
+  endfunction
+
+  function automatic bit is_legal_wait(pred_model model, int k, sq_id_t id);
+    foreach (model.legal_wait[k][n]) if (model.legal_wait[k][n] == int'(id)) return 1;
+    return 0;
+  endfunction
+
+  // Compare one unit with its model, field by field, and check what holds whatever the tables
+  function automatic void check_variant(string name, csl_predict_t seen, pred_model model,
+                                        bit variant_b);
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      csl_predict_slot_t got;
+      csl_predict_slot_t want;
+      string where;
+      got   = seen.slot[k];
+      want  = model.expected.slot[k];
+      where = $sformatf("%s slot %0d: seen %p, model %p", name, k, got, want);
+
+      // Shape of the slot
+      note_check("slot_shape",
+                 got.valid === want.valid &&
+                 (got.valid || got == '0) && !(got.nfs && got.wait_valid) &&
+                 (got.wait_valid || got.wait_sq_id == '0),
+                 where);
+      if (!got.valid || !want.valid) continue;
+      if (variant_b) note_check("pair_bank", got.bank inside {2'd0, 2'd2}, where);
+      if (fenced_phase && !variant_b)
+        note_check("fenced_bank", got.bank inside {2'd0, 2'd1}, where);
+
+      // Exact fields
+      if (fenced_phase && !variant_b)
+        note_check("bank_low_bit", got.bank[0] === want.bank[0], where);
+      else if (!fenced_phase) note_check("bank", got.bank === want.bank, where);
+      note_check("nfs", got.nfs === want.nfs, where);
+      note_check("wait",
+                 got.wait_valid === want.wait_valid &&
+                 (!want.wait_valid || got.wait_sq_id === want.wait_sq_id),
+                 where);
+      if (got.wait_valid) note_check("wait_target", is_legal_wait(model, k, got.wait_sq_id), where);
+    end
+  endfunction
+
   task automatic check_outputs(string where);
-    if (predict_a !== model_a.expected) begin
-      errors++;
-      if (errors <= 10) begin
-        $display("ERROR cycle %0d %s: variant A predict %h, expected %h", cycle, where, predict_a,
-                 model_a.expected);
-      end
-    end
-    if (predict_b !== model_b.expected) begin
-      errors++;
-      if (errors <= 10) begin
-        $display("ERROR cycle %0d %s: variant B predict %h, expected %h", cycle, where, predict_b,
-                 model_b.expected);
-      end
-    end
+    check_variant({"A ", where}, predict_a, model_a, 1'b0);
+    check_variant({"B ", where}, predict_b, model_b, 1'b1);
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
       if (predict_a.slot[k].valid) seen_bank[predict_a.slot[k].bank]++;
       if (predict_a.slot[k].nfs) seen_nfs++;
       if (predict_a.slot[k].wait_valid) seen_wait++;
+    end
+  endtask
+
+  // Fold the named checks into the error count
+  task automatic report_checks();
+    foreach (passed[name]) begin
+      int unsigned misses;
+      misses = failed.exists(name) ? failed[name] : 0;
+      $display("check %-14s %0d passed, %0d failed", name, passed[name], misses);
+    end
+    foreach (failed[name]) begin
+      if (!passed.exists(name)) $display("check %-14s 0 passed, %0d failed", name, failed[name]);
+      if (known_failure.exists(name)) $display("known failure %s: %s", name, known_failure[name]);
+      else errors += failed[name];
+    end
+    foreach (known_failure[name]) begin
+      if (!failed.exists(name)) begin
+        errors++;
+        $display("ERROR: known failure %s now passes, take it off the list", name);
+      end
     end
   endtask
 
@@ -234,6 +302,7 @@ module csl_pred_tb;
       uop.sq_id = sq_tail;
       uop.pc = pc[k];
       uop.va = va[k];
+      uop.executed = 1'b0;
       in_flight.push_back(uop);
       if (is_lq_op(op[k])) lq_tail = next_lq(lq_tail);
       if (is_sq_op(op[k])) sq_tail = next_sq(sq_tail);
@@ -251,6 +320,11 @@ module csl_pred_tb;
     value.e3[slice].uop.part = part;
     value.e3[slice].uop.mask = 8'hff;
     value.e3[slice].tlb.hit = 1'b1;
+    foreach (in_flight[i]) begin
+      if (!part && in_flight[i].op == uop.op && in_flight[i].lq_id == uop.lq_id &&
+          in_flight[i].sq_id == uop.sq_id)
+        in_flight[i].executed = 1'b1;
+    end
   endfunction
 
   // Retire the oldest µops
@@ -261,7 +335,8 @@ module csl_pred_tb;
         if (value.commit_loads == loads) break;
         value.commit_loads++;
       end else if (is_sq_op(in_flight[0].op)) begin
-        if (value.commit_stores == stores) break;
+        // A store completes, so commits, only after its first part has executed
+        if (value.commit_stores == stores || !in_flight[0].executed) break;
         value.commit_stores++;
         committed_stores.push_back(in_flight[0].sq_id);
         if (committed_stores.size() > 8) void'(committed_stores.pop_front());
@@ -347,6 +422,8 @@ module csl_pred_tb;
       cycle_in_t value;
       value = idle();
       add_commit(value, 4, 2);
+      if (in_flight.size() != 0 && is_sq_op(in_flight[0].op) && !in_flight[0].executed)
+        add_e3(value, 0, in_flight[0], 1'b0);
       run_cycle(value);
     end
     run_cycle(idle());
@@ -670,10 +747,11 @@ module csl_pred_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("csl_pred unit test, seed %0d", seed);
-    model_a = new(LqEntries, SqEntries, CfgA.bank_pred_entries, CfgA.nfs_entries,
-                  CfgA.store_set_entries, 1'b0);
-    model_b = new(LqEntries, SqEntries, CfgB.bank_pred_entries, CfgB.nfs_entries,
-                  CfgB.store_set_entries, 1'b1);
+    model_a = new(1'b0, LqEntries, SqEntries, CfgA.bank_pred_entries, CfgA.nfs_entries,
+                  CfgA.store_set_entries);
+    model_b = new(1'b1, LqEntries, SqEntries, CfgB.bank_pred_entries, CfgB.nfs_entries,
+                  CfgB.store_set_entries);
+    bank_map = MAP_FULL;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
@@ -716,6 +794,17 @@ module csl_pred_tb;
     end
     drain_program();
 
+    // Random traffic under the two-bank map, where only the bank range and bit 0 are checked
+    $display("random: two-bank map from cycle %0d", cycle);
+    reset_unit(2);
+    bank_map = MAP_FENCED;
+    fenced_phase = 1'b1;
+    for (int n = 0; n < 4000; n++) random_cycle(2);
+    drain_program();
+    fenced_phase = 1'b0;
+    bank_map = MAP_FULL;
+
+    report_checks();
     $display("predictions: bank 0/1/2/3 %0d/%0d/%0d/%0d, nfs %0d, waits %0d", seen_bank[0],
              seen_bank[1], seen_bank[2], seen_bank[3], seen_nfs, seen_wait);
     $display("evidence: %0d loads named a store with a stale wrap bit", seen_stale);
