@@ -26,10 +26,18 @@ lint:
 	done
 	@echo "lint: clean"
 
+# Below six cores variant B's top-level suite runs on its Verilator build,
+# which runs it in about a third of the CPU time, and the Verilator smoke
+# runs are left out, so that the test run still fits two hours on two cores
+comma := ,
+SMALL_MACHINE := $(shell [ "$(JOBS)" -lt 6 ] && echo 1)
+TEST_ENV := $(if $(SMALL_MACHINE),CSL_SIM_B=verilator CSL_VERILATOR_SMOKE=)
+
 # Unit and top-level tests, independent tests in parallel
 test:
 	-python3 -m dv.spike.flow
-	$(PYTEST) dv/test_units.py dv/mutants dv/tb dv/spike dv/model -q -rfEx --junitxml=$(BUILD)/test-results.xml
+	@echo "test: $(JOBS) jobs$(if $(SMALL_MACHINE),$(comma) variant B on the Verilator build)"
+	$(TEST_ENV) $(PYTEST) dv/test_units.py dv/mutants dv/tb dv/spike dv/model -q -rfEx --junitxml=$(BUILD)/test-results.xml
 
 test-units:
 	$(PYTEST) dv/test_units.py -q

@@ -20,7 +20,13 @@ RAND_RESET = os.environ.get("CSL_RAND_RESET", "2")
 
 # The four-state simulator runs by default; CSL_SIM=verilator selects the
 # two-state build from random initial state, which also counts coverage.
+# CSL_SIM_A and CSL_SIM_B choose the simulator of one variant.
 SIMULATOR = os.environ.get("CSL_SIM", "sim")
+
+
+def simulator_of(variant):
+    return os.environ.get(f"CSL_SIM_{variant.upper()}", SIMULATOR)
+
 TIMEOUT = int(os.environ.get("CSL_TEST_TIMEOUT", "1800"))
 
 # CSL_COVERAGE=1 builds the Verilator model with line and branch coverage in a
@@ -216,9 +222,13 @@ def run_simulator(variant, module, name, seed):
 
 # The Verilator runs come first among tests never timed, because each builds a model
 def smoke_params():
-    if SIMULATOR == "verilator" or not VERILATOR_SMOKE:
+    if not VERILATOR_SMOKE:
         return []
-    return [pytest.param(variant, id=f"verilator-{variant}") for variant in VARIANTS]
+    return [
+        pytest.param(variant, id=f"verilator-{variant}")
+        for variant in VARIANTS
+        if simulator_of(variant) != "verilator"
+    ]
 
 
 @pytest.mark.parametrize("variant", smoke_params())
@@ -250,7 +260,9 @@ def test_verilator_smoke(variant):
 def params():
     found = []
     for variant in VARIANTS:
+        verilator_known = VERILATOR_KNOWN_FAILURES.get(variant, {}) if simulator_of(variant) == "verilator" else {}
         for module, name, reason in cases(variant):
+            reason = reason or verilator_known.get(f"{module}.{name}")
             marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
             found.append(pytest.param(variant, module, name, id=f"{variant}-{module}.{name}", marks=marks))
     return found
@@ -259,9 +271,10 @@ def params():
 @pytest.mark.parametrize("variant,module,name", params())
 def test_top(variant, module, name):
     seed = seed_of(module, name)
-    print(f"{module}.{name}: variant {variant}, seed {seed}, simulator {SIMULATOR}", flush=True)
+    simulator = simulator_of(variant)
+    print(f"{module}.{name}: variant {variant}, seed {seed}, simulator {simulator}", flush=True)
     returncode = 0
-    if SIMULATOR == "verilator":
+    if simulator == "verilator":
         results = run_verilator(variant, module, name, seed)
     else:
         results, returncode = run_simulator(variant, module, name, seed)
