@@ -197,7 +197,12 @@ def run_verilator(variant, module, name, seed):
             test_dir=BUILD / "run" / f"{variant}_{module}.{name}",
             results_xml=str(results),
             plusargs=plusargs,
-            extra_env={"PYTHONPATH": str(ROOT), "CSL_COVERAGE_DIR": str(BUILD / f"coverage_{variant}")},
+            extra_env={
+                "PYTHONPATH": str(ROOT),
+                "CSL_VARIANT": variant,
+                "CSL_SEED": str(seed),
+                "CSL_COVERAGE_DIR": str(BUILD / f"coverage_{variant}"),
+            },
             log_file=BUILD / "run" / f"{variant}_{module}.{name}.log",
         )
     except (RuntimeError, SystemExit) as failure:
