@@ -480,9 +480,11 @@ module csl_drain
       open_match[1]
   ));
 
+  // The second part of a split store joins its first part's entry, which an
+  // RVWMO merge may have placed before the youngest, also after a switch to TSO
   a_merge_tso_youngest :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    tso_i && write_slot[0] && !allocate[0] |-> merge_index[0] == youngest);
+    tso_i && write_slot[0] && !allocate[0] && !joining |-> merge_index[0] == youngest);
 
   a_merge_open :
   assert property (@(posedge clk_i) disable iff (reset_active)
