@@ -160,8 +160,10 @@ module csl_ctl
   assign mode_write = accept && reg_req_i.write && (reg_req_i.addr == AddrMode);
   assign written = mode_t'(reg_req_i.wdata[1:0]);
 
-  // Every store older than the point has left STB2 once the head is not older
-  assign stores_out = !sq_older(stb2_head_i, point_q);
+  // Every store older than the point has left STB2 once the head is not older.
+  // Compare the head as a live entry, because a point taken while STB2 is full
+  // has the head's index and the other wrap bit.
+  assign stores_out = !sq_entry_older(stb2_head_i, point_q);
 
   // Step the switch. A write in any state restarts it at the new point.
   always_comb begin
@@ -177,7 +179,7 @@ module csl_ctl
         switch_d = SWITCH_STORES;
       end
       SWITCH_STORES: begin
-        if (flush_valid_i && sq_older(flush_sq_id_i, point_q)) begin
+        if (flush_valid_i && sq_entry_older(flush_sq_id_i, point_q)) begin
           point_d = flush_sq_id_i;
         end
         if (stores_out) begin

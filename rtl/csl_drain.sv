@@ -230,7 +230,7 @@ module csl_drain
 
   // Hold the entries of stores older than the switch point until their WRITEs are acknowledged
   for (genvar s = 0; s < Slots; s++) begin : g_older
-    assign store_older[s] = switch_arm_i || (switch_track_i && sq_older(
+    assign store_older[s] = switch_arm_i || (switch_track_i && sq_entry_older(
         store_i[s].sq_id, switch_point_i
     ));
   end
