@@ -239,15 +239,15 @@ module tb_ctl;
             if (drain_due.size() != 0 && due <= drain_due[drain_due.size()-1]) begin
               due = drain_due[drain_due.size()-1] + 1;
             end
-            drain_held.push_back(drain_arm || (drain_track && sq_older(
+            drain_held.push_back(drain_arm || (drain_track && sq_entry_older(
                                  id_of(position_of[stb2_seqs[0]]), drain_point)));
             drain_seqs.push_back(stb2_seqs.pop_front());
             drain_due.push_back(due);
           end
         end
 
-        // Dispatch new stores, never in a flush cycle
-        if (!flush_valid && stb2_seqs.size() < Depth - 4) begin
+        // Dispatch new stores up to a full STB2, never in a flush cycle
+        if (!flush_valid && stb2_seqs.size() <= Depth - 2) begin
           repeat ($urandom_range(
               2, 0
           )) begin
