@@ -68,12 +68,7 @@ TESTS = [
     "m4_sc_holds_alias_probe",
 ]
 
-KNOWN_FAILURES = {
-    "m4_sc_holds_alias_probe": (
-        "the probe acknowledgement held by a successful SC is sent one cycle after the L2 accepts the SC's WRITE, "
-        "where rule M4 sends it in that cycle"
-    ),
-}
+KNOWN_FAILURES = {}
 
 
 def seed_of(name):

@@ -45,14 +45,7 @@ VERILATOR_SMOKE = os.environ.get(
 ).split()
 
 # Tests that fail on the Verilator build only, by variant
-VERILATOR_KNOWN_FAILURES = {
-    "b": {
-        "forward_tests.forward_latency": (
-            "from random initial state (seed 5) STB1 forwards and L1 hits take 4 to 7 cycles, where the "
-            "four-state run of the same seed measures 4; the cause is not analysed"
-        ),
-    },
-}
+VERILATOR_KNOWN_FAILURES = {}
 
 
 def read_filelist(path):

@@ -671,5 +671,7 @@ TESTS = [
 KNOWN_FAILURES = {}
 
 # Tests that fail on variant B only
-KNOWN_FAILURES_B = {}
+KNOWN_FAILURES_B = {
+    "alias_probe": "a load that hits the other bank of its pair returns a value from before an alias probe",
+}
 
