@@ -1217,7 +1217,7 @@ Targets
      - ``make test``
    * - Loads per cycle in variant B on a conflict-free stream, two a pair
      - 4
-     - ``CSL_VARIANTS=b make test-top`` (``pair_sustained_loads``)
+     - ``make test`` (``pair_sustained_loads``)
    * - STB2 check after the bank access
      - within 4 cycles
      - ``make test``

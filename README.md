@@ -121,9 +121,15 @@ parallel, one process a core (`JOBS=N` sets the count):
   `forward_latency`, `mp_tso` and `spike_memcpy`. Each variant builds its
   model and runs the four in one pytest case, so that no worker waits for
   another's build. `CSL_VERILATOR_SMOKE` sets the list, and an empty list
-  leaves these runs out. On variant B, `forward_latency` fails on the
-  Verilator build only and is listed in `VERILATOR_KNOWN_FAILURES` in
-  `dv/tb/test_top.py`.
+  leaves these runs out. A test that fails on the Verilator build only is
+  listed in `VERILATOR_KNOWN_FAILURES` in `dv/tb/test_top.py`, which is
+  empty.
+
+On a machine with fewer than six cores, `make test` runs variant B's
+top-level suite on its Verilator build from random initial state instead of
+the four-state simulator, and leaves the four Verilator smoke runs out, so
+that CI still ends within two hours on two cores (see Run time).
+`CSL_SIM_A` and `CSL_SIM_B` choose the simulator of one variant by hand.
 
 `CSL_VARIANTS=b` runs the top-level suite on variant B alone. The
 four-state runs of a variant share one compiled design, which the first run
@@ -170,12 +176,17 @@ fit 120 minutes. If the two-core run misses its limit,
 `CSL_VERILATOR_SMOKE=` in `.ci/run` takes the Verilator builds out first.
 
 `make test-top-verilator` runs the whole top-level suite of both variants
-on the Verilator build from random initial state, outside CI. It was last
-run on commit bba2852, before bank fencing, the variant B pairs and the
-atomics paths were merged, and on variant A only: 70 tests passed with
-`tso_switch_invalidation` as the one expected failure, and no test failed on
-Verilator alone. That build and run took 94 minutes with
-`VERILATOR_JOBS=3 JOBS=3` on a loaded machine.
+on the Verilator build from random initial state, outside CI. Variant B's
+suite was run that way on commit 2766fbc: 114 passed, 4 failed, 1 expected
+failure and 2 unexpected passes, in 778 s on three workers after the build,
+with the tests summing 2,310 s. The failures were `alias_probe` and
+`fences_with_aliases` (the wrong-data faults in Known issues),
+`spike_misaligned_switching` (the switch-point fault that the next commits
+fix) and `switch_while_pending`, where the drain's merge assertion fired on
+the second part of a split store joining its entry after a switch to TSO;
+the assertion now leaves that join out, and the test has not been run on
+the Verilator build since. Variant A's whole suite was last run on the
+Verilator build on commit bba2852.
 `make model` runs the two Murphi models outside CI.
 `make synth` synthesizes the whole block at the slow ASAP7 corner. The
 sign-off tool commands live in `tools/`; see `tools/README.rst`.
@@ -221,12 +232,12 @@ requirements' figures.
 | Load-to-use latency of an L1 hit | 4 cycles from issue | 4 cycles (64 of 64 loads) | `make test` (`load_to_use_latency`) |
 | Load-to-use latency of an STB1 forward | 4 cycles from issue | 4 cycles (48 of 48 loads) | `make test` (`forward_latency`) |
 | Sustained loads on a conflict-free stream, variant A | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
-| Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `CSL_VARIANTS=b make test-top` (`pair_sustained_loads`) |
-| Sustained loads on a conflict-free stream, variant B, bank of the pair chosen at issue | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `CSL_VARIANTS=b make test-top` (`sustained_loads`) |
+| Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`pair_sustained_loads`) |
+| Sustained loads on a conflict-free stream, variant B, bank of the pair chosen at issue | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
-| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,129 loads (stream seed 41); every miss is printed | `CSL_VARIANTS=b make test-top` (`stb1_coverage`) |
-| Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 12 (`switch_time`); at most 5 cycles over 85 switches in the ctl unit test; at most 4 cycles over the 8 switches of `spike_misaligned_fencing` with seed 16, where a redispatch flush 30 cycles after a write moved its point back | `make test` |
+| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,129 loads (stream seed 41); every miss is printed | `make test` (`stb1_coverage`) |
+| Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 12 (`switch_time`); at most 5 cycles over 80 switches in the ctl unit test (seed 1); at most 4 cycles over the 8 switches of `spike_misaligned_fencing` with seed 16, where a redispatch flush 30 cycles after a write moved its point back | `make test` |
 | Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 76 cycles over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
 | Load-to-use latency with SSBD on, isolated hits | 4 cycles | 4 cycles (48 of 48 loads), and 4 with SSBD off | `make test` (`ssbd_latency`) |
 | Load-to-use latency with SSBD on, behind a store with no address | none | 23 cycles (48 of 48 loads), 4 with SSBD off | `make test` (`ssbd_latency`) |
@@ -236,7 +247,7 @@ requirements' figures.
 | STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,297 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
 | Line coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 97.7% (1,176 of 1,204 arms) | `make coverage` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,860,213 cells (208,394 registers), area 303,318 µm², clock missed by 653 ps by the layout estimate and by 1,054 ps at the worst endpoint (commit bba2852) | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,926,912 cells (208,607 registers), area 310,016 µm², clock missed by 457 ps by the layout estimate and by 903 ps at the worst endpoint (commit 81bfee6); the first run, on commit bba2852, missed by 653 ps and 1,054 ps | `make synth` |
 
 The Murphi models (`make model`) pass in all four configurations: the L2
 protocol with 2,957,059 states and, with a link reset, 989,871 states; the
@@ -281,106 +292,115 @@ is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
 their test module.
 
-- CI runs the top-level tests on variant A only, because the second
-  variant doubles their run time and CI must also finish on a two-core
-  machine, so use case 4 (both variants pass the same suite) is checked
-  outside CI with `CSL_VARIANTS="a b"`. The Verilator top-level run
-  (`make test-top-verilator`) is outside CI too and was last run on commit
-  bba2852.
-- Synthesis of commit bba2852 misses 400 MHz. That commit came before bank
-  fencing, the variant B pairs and the atomics paths were merged, and the
-  block has not been synthesized since. The layout estimate of the
-  latest paths puts the miss at 653 ps, and the endpoint report gives a
-  worst slack of -1,054 ps and a total negative slack of -23,214 ns. Because
-  the worst path misses by far, synthesis relaxes its aim for the whole
-  clock, so other paths can miss by as much until the worst are mended. The
-  failing paths, grouped by unit, are:
+- Variant B returns wrong data in two tests. In `alias_probe` a load that
+  hits the other bank of its pair returns a value from before an alias
+  probe (cycle 2932, load #448). The test passed while the core model issued
+  every load of a pair to one bank, so the fault lies in how an alias probe
+  or alias invalidation reaches both banks of a pair, and it has not been
+  found. In `fences_with_aliases` (seed 4) a load re-issued after a
+  redispatch returns a stale byte that an older store wrote through another
+  alias of the line. It appeared when LQ replays began to be picked a cycle
+  ahead into an offer register, which delays a replay by one cycle, and a
+  race between a write-buffer lookup of the other alias and a load in the
+  next slot is suspected but not shown. Both are listed under
+  `KNOWN_FAILURES_B`.
+- 400 MHz is missed after two synthesis runs. The second run (commit
+  81bfee6, which holds the LQ replay offer register and the registered
+  atomics completion and predictor read, but not the registered STB2
+  dispatch and completion) gives 1,926,912 cells with 208,607 registers, a
+  miss of 457 ps by the layout estimate, a worst endpoint slack of -903 ps
+  and a total negative slack of -20,704 ns, against 653 ps and -1,054 ps in
+  the first run. Because the worst path misses by far, synthesis relaxes its
+  aim for the whole clock, so other paths can miss by as much until the
+  worst are mended. The worst paths, grouped by unit, are:
 
   | Unit | Start | End | Slack (ps) |
   |---|---|---|---|
-  | csl_lq | `valid_q` of an LQ entry | `state_q` of another LQ entry | -1,054 (endpoint), -576 (estimate) |
-  | csl_lq into csl_dbank | `valid_q` and `halted_q` of LQ entries | `e2_uop_q` of banks 0 and 2, most likely through the replay pick and the bank arbiter | -1,016 (endpoint), -580 (estimate) |
-  | csl_lq | `flush_i` | `complete_o` | -653 (estimate) |
-  | csl_stb2 | `dispatch_i` | `state_q` of an STB2 entry | -519 (estimate) |
-  | csl_amo | head of the atomics queue | `complete_o` | -511 (estimate) |
-  | csl_stb2 | `hold_index_q` | `complete_o` | -510 (estimate) |
-  | csl_pred | `dispatch_i` | `predict_q` | -494 (estimate) |
+  | csl_stb2 into csl_dbank_wb | `head_q` of STB2 | `data_q` of bank 1's write buffer (the 20 worst endpoints) | -903 (endpoint) |
+  | csl_agu | `second_q` | `entry_q` of a reroute queue | -457 (estimate) |
+  | csl_ctl into csl_lq | `map_q` | `offer_uop_q` of the LQ replay offer | -441 (estimate) |
+  | csl_lq | `wrap_q` of an LQ entry | load valid of `complete_o` | -438 (estimate) |
+  | csl_stb2 | `head_q` | `dispatch_ready_q` | -437 (estimate) |
+  | csl_lq | `flush_i` | `redispatch_q` and `state_q` of an LQ entry | -422 (estimate) |
+  | csl_stb2 | `hold_index_q` | `complete_o` | -405 (estimate) |
+  | top level | `dispatch_i` | `dispatch_rsp_o` | -202 (estimate) |
 
-  The 20 worst endpoints all lie in the LQ entries' state and the bank E2
-  registers fed from the LQ. The DTLB is not among the failing paths. STB2
-  makes about a fifth of the gates, 9% of all of them in the indexed read
-  of its entries at `csl_stb2.sv` line 153. The run took about 87 minutes
-  on a loaded machine with three threads.
-- An upper part of a split store whose lower part's STB1 entry was replaced
-  before the upper part allocated is dropped from STB1 with the lower part's
-  write-out, so a load of its bytes in the cycles between the two write-outs
-  fails its check and is redispatched. It costs time only and needs 15 other
-  allocations in the bank between the two parts.
-- The drain proofs (`make formal`) have not been run since the drain began
-  to hold the entry of a split store's first part, and their harness leaves
-  the drain's `visible_sq_id_i` unconnected.
-- The bounded proofs are shallow (the drain at 4 entries for 8 cycles, the
-  LQ flush and replay tasks at 12 cycles, the LQ completion task at 10,
-  because the eleventh cycle ran past 900 s), STB2 has none, and
-  `make formal` runs outside CI. Its figures come from running each task
-  alone.
-- Model counterexample M4 and the LR/SC part of M2 are not coded as
-  top-level tests.
-- `amo_in_flight_flush` fails its own reach check: the stream reaches the
-  case of an AMO discarded in the slices by a flush only once or twice in
-  48 rounds, and with the seed of the CI run not at all. Neither the
-  top-level litmus and squash tests nor the atomics unit testbench reach
-  that case.
-- The atomics unit testbench's `sc_reservation` check fails on Verilator
-  seeds 3 and 43: an SC fails although its line's reservation was set a few
-  cycles earlier and not probed since, where the interface says it
-  succeeds. It is listed among that testbench's known failures and does not
-  fail the run.
-- From an AMO's invalidation until its AMO_RESP, a READ of its line is held
-  in the MSHRs' READ selection, and the READs of other lines wait behind it.
-- The Spike programs with atomics hold every µop younger than an open SC
-  and drop wrong-path blocks between an LR and its SC, because a fill into
-  the reserved set may legally fail an SC and a Spike trace cannot follow
-  the program's retry.
-- In variant B the atomics unit maps its reservation with the pair map,
-  which names the wrong bank, so an eviction of the reserved line may not
-  clear the reservation. Probes of the line still clear it.
+  The LQ entry-to-entry path, the LQ path into the bank E2 registers, the
+  atomics completion and the predictor read of the first run are no longer
+  among them. The registered STB2 dispatch and completion came after this
+  run and have not been synthesized. The run took 30 minutes with three
+  threads.
+- The atomics unit drops one kept fence record a cycle, so a fence behind
+  several kept records misses its bound of 4 cycles after its go (the
+  atomics unit testbench, seed 74, and its variant B build, seeds 63, 124,
+  230 and 266; CI runs seeds 1 and 2). Kept fences that fill the unit's 8
+  records can stall dispatch for good when the core reuses their ROB ids
+  (seeds 38 and 291 of an earlier stream). The interface allows a kept
+  fence nothing but extra squashes, so both are RTL faults.
+- The atomics unit compares its older stores with `sq_older`, which cannot
+  tell a full STB2's tail from its head, so an AMO or FENCE dispatched into
+  a full STB2 may treat its older stores as gone too early. This was found
+  by reading and has not been run. The mode switch had the same fault and
+  now compares live entries.
+- The atomics unit testbench does not run the fenced bank map.
 - In variant B every LQ replay, split-load return and STB2 store replay uses
   the lower bank of its pair, so replay bandwidth is half that of variant A,
   and `pair_replays` fails. Spreading the replays over both banks by LQ entry
   and SQ index parity was tried and taken back, because with it
   `fences_with_aliases` returned an older value for a byte that a
-  granule-crossing store wrote through another alias (seed 4, cycle 5534),
-  and the cause has not been analysed.
+  granule-crossing store wrote through another alias.
 - In variant B a pair-issued store that misses the DTLB replays through the
   lower bank and is written into that bank's STB1 only, so loads of the
-  upper bank cannot forward from it, which costs time only. Writing both
-  STB1s needs the two arbiters of the pair to grant the replay in one slot,
-  or a second write port on STB1.
+  upper bank cannot forward from it, which costs time only.
 - No unit testbench holds a pair of banks. The pair rules are checked by the
   top-level pair tests and the pair assertions of `csl_lsu` only, and
   `dv/unit/agu_b` never pair-issues.
-- The exchange between the banks of a pair adds two paths that have not
-  been timed: the lower bank's victim into the upper bank's fill write, and
-  each bank's free-slot flags into its partner's slot grant.
+- Variant B has not been synthesized, so the two paths of the exchange
+  between the banks of a pair are not timed: the lower bank's victim into
+  the upper bank's fill write, and each bank's free-slot flags into its
+  partner's slot grant.
+- An upper part of a split store whose lower part's STB1 entry was replaced
+  before the upper part allocated is dropped from STB1 with the lower part's
+  write-out, so a load of its bytes in the cycles between the two write-outs
+  fails its check and is redispatched. It costs time only and needs 15 other
+  allocations in the bank between the two parts.
+- A woken load reaches the bank arbiter one cycle after the probe hold of
+  its line ends, and still outranks the probe in that cycle, so the hold is
+  met with no margin.
+- The drain proofs (`make formal`) have not been run since the drain began
+  to hold the entry of a split store's first part, and their harness leaves
+  the drain's `visible_sq_id_i` and switch inputs unconnected.
+- The bounded proofs are shallow (the drain at 4 entries for 8 cycles, the
+  LQ flush and replay tasks at 12 cycles, the LQ completion task at 10,
+  because the eleventh cycle ran past 900 s), STB2 has none, and
+  `make formal` runs outside CI. Its figures come from running each task
+  alone.
+- The Spike programs with atomics hold every µop younger than an open SC
+  and drop wrong-path blocks between an LR and its SC, because a fill into
+  the reserved set may legally fail an SC and a Spike trace cannot follow
+  the program's retry.
 - Bank prediction is near chance on the generated forwarding stream because
   every µop of that stream has a PC of its own, so no PC-indexed table can
   learn it. On a loop whose arrays advance 8 bytes an iteration, the
   prediction trails each change of bank by about the distance from dispatch
   to retire, which is close to the 8 iterations that a bank lasts, so it is
-  worse than chance. A single PC with a fixed bank is predicted right 93%
-  of the time. Variant B predicts its pair right 50.4% of the time on the
-  generated stream. On the generated stream no store is predicted NFS, for
+  worse than chance. On the generated stream no store is predicted NFS, for
   the same reason, so the NFS figure above does not exercise NFS stores.
+- The predictor unit testbench's model is written from the specification,
+  but under the two-bank map it checks only the bank range and bit 0,
+  because the documents do not say how the map enters training. It commits
+  a store only after its first part has been in E3, so the training of a
+  store that never executed is not checked. The LQ unit testbench's
+  replay-offer rule was rewritten by the designer who changed the replay
+  pick, so that rule is not independent.
+- Exceptions of LR, SC and AMO complete one cycle after the unit decides
+  them, and the next exception after one that was taken waits two cycles.
 - A failed check's redispatch request reaches the port in cycle 7, one cycle
   later than the architecture's stage plan gives. Passing loads complete in
   cycle 6.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
   bank arbiters.
-- The reference model of the predictor unit testbench, and the probe rule
-  and flush ordering of the LQ unit testbench's model, were written by the
-  units' designers, so they are not independent.
 - Mutant 40 is waived as equivalent by a hand argument (the held bit of a
   written drain entry is never read before it is written again), with no
   eqy or mcy run. The LQ and STB2 mutants run their unit testbenches in the
@@ -388,7 +408,9 @@ their test module.
   Verilator run of the same testbench. The mutant table was first run
   before it was committed.
 - Place and route is not built.
-- Line coverage from Verilator counts the lines of statement blocks only, so
-  continuous assignments are not measured. Toggle coverage is not
-  collected. The LQ unit testbench has not been run with coverage, and
-  `make coverage` runs outside CI because its runs took about two hours.
+- The coverage figures are from commit bba2852, before bank fencing, the
+  variant B pairs, the atomics paths and the timing changes. Line coverage
+  from Verilator counts the lines of statement blocks only, so continuous
+  assignments are not measured. Toggle coverage is not collected. The LQ
+  unit testbench has not been run with coverage, and `make coverage` runs
+  outside CI because its runs took about two hours.
