@@ -858,6 +858,11 @@ after the search. Because lines are evicted silently and the L2 probes
 before every remote write, a performed load stays covered even after its
 line has left the L1.
 
+A fill waits at its bank while a probe of the same line under another alias
+waits there. The L2 sent that probe ahead of the fill, and a write-buffer
+entry released by the fill must not find the old copy still valid, because
+its update would then go to the old copy and leave the new one stale.
+
 Several redispatch causes may arise in one cycle. The LQ sends the oldest to
 the core and drops causes for loads that a flush removes.
 

@@ -127,6 +127,7 @@ module csl_dbank
   logic fill_request;
   logic probe_request;
   logic probe_held;
+  logic probe_first;
   logic [GuardW-1:0] guard_q;
   line_t guard_line_q;
   logic wake_request;
@@ -204,7 +205,14 @@ module csl_dbank
 
   // Arbitrate the slot
   assign write_slot = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
-  assign fill_request = fill_valid_i && (e2_op_q != OP_FILL_READ) && (e2_op_q != OP_FILL_WRITE);
+  assign fill_request = fill_valid_i && !probe_first && (e2_op_q != OP_FILL_READ) &&
+      (e2_op_q != OP_FILL_WRITE);
+
+  // Let a PROBE of the line under another alias go ahead of the FILL. The L2 sends that PROBE
+  // first, and a write-buffer update released by the fill would otherwise write the old copy.
+  assign probe_first = probe_valid_i && (probe_i.line == fill_i.line) && (set_of_line(
+      probe_i.line, probe_i.alias_bits, map_count
+  ) != fill_i.set);
 
   // Hold probes to a line from its fill write until the woken loads reach the arbiter, which
   // takes WakeDelay cycles (fill done, MSHR wake, LQ woken flag). From then on the woken loads
@@ -568,6 +576,8 @@ module csl_dbank
   else $error("fill ready without a fill");
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_fill |-> fill_set_ok)
   else $error("fill set does not match its line");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e2_op_q == OP_FILL_WRITE |-> !probe_first)
+  else $error("fill written with a probe of another alias still waiting");
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ready_o |=> fill_done_o)
   else $error("fill done missing after the write");
 
