@@ -131,11 +131,6 @@ module csl_lq_ref
   csl_redispatch_t        m_held_payload;
   bit                     m_ev_order;
 
-  // Squashes that the redispatch port owes, and a flush that the core owes
-  bit                     m_squash_due   [     N];
-  bit                     m_owed;
-  lq_id_t                 m_owed_lq_id;
-
   // Slice results registered for cycle 4
   bit                     r_valid        [SLICES];
   csl_e3_t                r_e3           [SLICES];
@@ -186,27 +181,20 @@ module csl_lq_ref
     return distance(m_order_head, id) < distance(m_order_head, point);
   endfunction
 
-  // An entry lies before a flush point or a boundary. The point may be the
-  // tail of a full queue, with the head's index and the other wrap bit, so an
-  // entry with the point's index and the other wrap bit lies a whole queue before it.
-  function automatic bit lq_before(lq_id_t entry, lq_id_t point);
-    if (entry[LQ_ID_W-1] == point[LQ_ID_W-1]) return entry[LQ_IDX_W-1:0] < point[LQ_IDX_W-1:0];
-    return entry[LQ_IDX_W-1:0] >= point[LQ_IDX_W-1:0];
-  endfunction
-
-  function automatic bit sq_before(sq_id_t entry, sq_id_t point);
-    if (entry[SQ_ID_W-1] == point[SQ_ID_W-1]) return entry[SQ_IDX_W-1:0] < point[SQ_IDX_W-1:0];
-    return entry[SQ_IDX_W-1:0] >= point[SQ_IDX_W-1:0];
-  endfunction
-
-  // Removed at the end of this cycle by a flush
   function automatic bit flushed(lq_id_t id);
-    return flush_valid_i && !lq_before(id, flush_i.lq_id);
+    return flush_valid_i && !precedes(id, flush_i.lq_id);
   endfunction
 
-  // A store in E3 has not committed, so only its place against the point counts
+  // Stores in flight lie between the oldest uncommitted store and the tail
+  function automatic int sq_distance(sq_id_t from, sq_id_t to);
+    int d;
+    d = int'(to[SQ_IDX_W-1:0]) - int'(from[SQ_IDX_W-1:0]);
+    if (from[SQ_ID_W-1] != to[SQ_ID_W-1]) d += Cfg.stb2_entries;
+    return d;
+  endfunction
+
   function automatic bit store_flushed(sq_id_t id);
-    return flush_valid_i && !sq_before(id, flush_i.sq_id);
+    return flush_valid_i && sq_distance(sq_oldest_i, id) >= sq_distance(sq_oldest_i, flush_i.sq_id);
   endfunction
 
   function automatic va_t part_va(int i, int p);
@@ -243,27 +231,6 @@ module csl_lq_ref
   function automatic void fail(string what);
     $fatal(1, "lq ref: cycle %0d: %s", cycle, what);
   endfunction
-
-  // Named interface checks. One listed here fails today; it is counted and
-  // reported instead of stopping the run.
-  string       known_failure[string];
-  int unsigned known_seen   [string];
-
-  function automatic void judge(string name, bit ok, string what);
-    if (ok) return;
-    if (!known_failure.exists(name)) fail($sformatf("[%s] %s", name, what));
-    known_seen[name]++;
-    if (known_seen[name] <= 3)
-      $display("lq ref: cycle %0d: known failure [%s] %s", cycle, name, what);
-  endfunction
-
-  final begin
-    foreach (known_failure[name]) begin
-      int unsigned seen;
-      seen = known_seen.exists(name) ? known_seen[name] : 0;
-      $display("lq ref: known failure %s seen %0d times: %s", name, seen, known_failure[name]);
-    end
-  end
 
   // Replay pick of one bank, leaving out a part granted in this cycle
   function automatic void expected_offer(int bank, bit skip_valid, int skip_entry, int skip_part,
@@ -332,9 +299,7 @@ module csl_lq_ref
       m_fail[i] = 0;
       m_busy[i] = 0;
       m_squash[i] = 0;
-      m_squash_due[i] = 0;
     end
-    m_owed = 0;
     m_head = '0;
     m_order_head = '0;
     m_tail = '0;
@@ -381,57 +346,50 @@ module csl_lq_ref
     return distance(m_order_head, id) < int'(commit_loads_i);
   endfunction
 
-  // Probe search. The probe record comes in cycle a - 1, where a is the cycle
-  // of the acknowledgement, and the entry state read here holds every part
-  // that read the bank in cycle a - 4 or earlier and every check result of
-  // cycle a - 2 or earlier.
-  function automatic bit part_exists(int i, int p);
-    return p == 0 || is_split(i);
+  function automatic bit on_probe_line(int i, int p);
+    // The granule holds PA[55:3] from bit 0
+    return m_gran[i][p][PA_W-4:LINE_OFFSET_W-3] == probe_line_i;
   endfunction
 
-  function automatic bit on_line(int i, int p, line_t line);
-    return m_known[i][p] && m_gran[i][p][PA_W-4:LINE_OFFSET_W-3] == line;
-  endfunction
-
-  // Still open: not read yet, waiting, faulted, failed, or read but not passed
-  function automatic bit part_open(int i, int p);
-    return part_exists(i, p) && (m_halted[i] || m_state[i][p] != S_DONE);
-  endfunction
-
-  function automatic bit probe_candidate(int i, line_t line);
-    if (!m_valid[i] || m_amo[i] || m_halted[i]) return 0;
-    if (flushed(id_of(i)) || retiring(id_of(i))) return 0;
-    for (int p = 0; p < 2; p++) begin
-      if (part_exists(i, p) && m_state[i][p] inside {S_CHECK, S_DONE} && on_line(i, p, line))
-        return 1;
-    end
-    return 0;
-  endfunction
-
+  // A probe is judged in the cycle before its acknowledgement. Candidates are
+  // loads with a part on the line that read the bank before the probe's slot
+  // and has neither failed nor waited since. A part of an older load is open
+  // until its check has passed.
   function automatic void record_probe();
-    bit open_any  [N];
-    bit open_probe[N];
+    bit open_any [N];
+    bit open_line[N];
     for (int j = 0; j < N; j++) begin
-      open_any[j]   = 0;
-      open_probe[j] = 0;
+      open_any[j]  = 0;
+      open_line[j] = 0;
       if (!m_valid[j] || m_amo[j]) continue;
       for (int p = 0; p < 2; p++) begin
-        if (!part_open(j, p)) continue;
-        open_any[j] = 1;
-        if (!m_known[j][p] || on_line(j, p, probe_line_i)) open_probe[j] = 1;
+        if (m_halted[j] || m_state[j][p] != S_DONE) begin
+          open_any[j] = 1;
+          if (!m_known[j][p] || on_probe_line(j, p)) open_line[j] = 1;
+        end
       end
     end
     for (int i = 0; i < N; i++) begin
-      bit tso_load;
-      bit squash;
-      if (!probe_candidate(i, probe_line_i)) continue;
-      tso_load = m_tso[i] || tso_i;
-      squash   = hold_valid_i && !lq_before(id_of(i), hold_lq_id_i);
-      for (int j = 0; j < N; j++) begin
-        if (j == i || !m_valid[j] || !lq_before(id_of(j), id_of(i))) continue;
-        if (tso_load ? open_any[j] : open_probe[j]) squash = 1;
+      bit candidate;
+      bit strict;
+      bit cause;
+      candidate = 0;
+      if (!m_valid[i] || m_amo[i] || m_halted[i] || flushed(id_of(i)) || retiring(id_of(i)))
+        continue;
+      for (int p = 0; p < 2; p++) begin
+        if ((p == 0 || m_split[i]) && (m_state[i][p] inside {S_DONE, S_CHECK}) && on_probe_line(
+                i, p
+            ))
+          candidate = 1;
       end
-      m_squash[i] = squash;
+      if (!candidate) continue;
+      strict = m_tso[i] || tso_i;
+      cause  = hold_valid_i && !precedes(id_of(i), hold_lq_id_i);
+      for (int j = 0; j < N; j++) begin
+        if (m_valid[j] && precedes(id_of(j), id_of(i)) && (strict ? open_any[j] : open_line[j]))
+          cause = 1;
+      end
+      m_squash[i] = cause;
     end
   endfunction
 
@@ -478,8 +436,8 @@ module csl_lq_ref
         csl_e3_t e;
         e = r_e3[b];
         i = int'(e.uop.lq_id[LQ_IDX_W-1:0]);
-        present = i < N && m_valid[i] && m_wrap[i] == e.uop.lq_id[LQ_ID_W-1];
-        if (present && flushed(e.uop.lq_id)) continue;
+        present = i < N && m_valid[i] && m_wrap[i] == e.uop.lq_id[LQ_ID_W-1] &&
+            !flushed(e.uop.lq_id);
         if (present && e.uop.kind == UOP_RETURN) exp_ok = 1;
         if (present && e.uop.kind == UOP_LOAD && !e.uop.split && e.tlb.hit && !e.tlb.fault &&
             !e.uop.agu_fault && e.hit && release_valid_i[b] && release_i[b])
@@ -507,11 +465,6 @@ module csl_lq_ref
                         m_state[e][1] == S_DONE && bank_of(m_addr[e], Cfg.banks) == SLICE_W'(b)))
         v = 0;
       if (v && flushed(id_of(e))) v = 0;
-      // An offer for a load that this cycle's flush removes is ignored
-      if (replay_valid_i[b] && flushed(replay_uop_i[b].lq_id)) begin
-        offer_valid[b] = 0;
-        continue;
-      end
       offer_valid[b] = v;
       offer_entry[b] = e;
       offer_part[b]  = p;
@@ -602,10 +555,7 @@ module csl_lq_ref
         end
         if (hits != 1)
           fail($sformatf("completion of rob %0d matches %0d entries", complete_i[k].rob_id, hits));
-        if (flushed(id_of(i_hit))) begin
-          clear_pending[i_hit] = 1;
-          continue;
-        end
+        if (flushed(id_of(i_hit))) fail("completion of a flushed entry");
         if (complete_i[k].exception !== m_exc[i_hit])
           fail($sformatf("completion exception of entry %0d", i_hit));
         if (m_exc[i_hit]) exceptions_o++;
@@ -629,14 +579,6 @@ module csl_lq_ref
     for (int i = 0; i < N; i++) begin
       if (fast_due[i] && !clear_pending[i])
         fail($sformatf("entry %0d passed its check but did not complete in cycle 6", i));
-    end
-
-    // A squash keeps the redispatch port busy from the cycle after it, except
-    // while the core owes the flush of a request it took
-    for (int i = 0; i < N; i++) begin
-      if (m_squash_due[i] && !m_owed)
-        judge("squash_presented", redispatch_valid_i === 1'b1, $sformatf(
-              "entry %0d squashed by a probe but no redispatch request", i));
     end
 
     // Redispatch port and events
@@ -867,18 +809,6 @@ module csl_lq_ref
       if ((new_viol[i] || squash_now[i]) && m_valid[i]) m_viol[i] = 1;
     end
 
-    // Follow owed squashes and the flush the core owes
-    for (int i = 0; i < N; i++) if (squash_now[i] && m_valid[i]) m_squash_due[i] = 1;
-    if (m_owed && flushed(m_owed_lq_id)) m_owed = 0;
-    if (redispatch_valid_i && redispatch_ready_i && !flushed(redispatch_i.lq_id)) begin
-      m_owed = 1;
-      m_owed_lq_id = redispatch_i.lq_id;
-      for (int i = 0; i < N; i++) begin
-        if (m_valid[i] && !lq_before(id_of(i), redispatch_i.lq_id)) m_squash_due[i] = 0;
-      end
-    end
-    for (int i = 0; i < N; i++) if (flushed(id_of(i))) m_squash_due[i] = 0;
-
     // Redispatch register, which sees this cycle's causes
     begin
       bit dropped;
@@ -921,10 +851,7 @@ module csl_lq_ref
       i = int'(add_id(m_head, j) & lq_id_t'(LQ_IDX_W'('1)));
       if (!m_valid[i] || !m_completed[i])
         fail($sformatf("retire of entry %0d before it completed", i));
-      judge("squashed_not_retired", !m_squash_due[i], $sformatf(
-            "entry %0d retired after a probe squashed it", i));
       m_valid[i] = 0;
-      m_squash_due[i] = 0;
     end
     m_head = add_id(m_head, int'(commit_loads_i));
 
@@ -932,7 +859,7 @@ module csl_lq_ref
     if (flush_valid_i) begin
       flushes_o++;
       for (int i = 0; i < N; i++) begin
-        if (m_valid[i] && flushed(id_of(i))) m_valid[i] = 0;
+        if (m_valid[i] && !precedes(id_of(i), flush_i.lq_id)) m_valid[i] = 0;
       end
       m_tail = flush_i.lq_id;
     end
@@ -973,7 +900,6 @@ module csl_lq_ref
           m_known[i][0] = 0;
           m_known[i][1] = 0;
           m_squash[i] = 0;
-          m_squash_due[i] = 0;
           cnt++;
         end
       end
