@@ -392,7 +392,16 @@ their test module.
   a store only after its first part has been in E3, so the training of a
   store that never executed is not checked. The LQ unit testbench's
   replay-offer rule was rewritten by the designer who changed the replay
-  pick, so that rule is not independent.
+  pick, so that rule is not independent, and the model's probe rule and
+  flush removal are still the LQ designer's. A rewrite of those two parts
+  from the interface text, by a verifier who did not read the RTL, stopped
+  on every seed run (seeds 1 to 3, on this LQ and on the one before the
+  replay offer register) in the RVWMO probe phase, where the LQ raises a
+  redispatch request that the rewritten rule does not expect. The rewrite
+  was not merged, and which side is wrong has not been found. One open
+  question is whether a split load with one part faulted or failed and the
+  other part performed on the probed line is a probe candidate, which the
+  rewrite excludes.
 - Exceptions of LR, SC and AMO complete one cycle after the unit decides
   them, and the next exception after one that was taken waits two cycles.
 - A failed check's redispatch request reaches the port in cycle 7, one cycle
