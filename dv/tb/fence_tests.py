@@ -184,8 +184,3 @@ TESTS = [
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_FAILURES = {}
-
-# Tests that fail on variant B only
-KNOWN_FAILURES_B = {
-    "fences_with_aliases": "a load re-issued after a redispatch returns a stale value (seed 4)",
-}

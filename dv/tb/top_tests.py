@@ -671,7 +671,5 @@ TESTS = [
 KNOWN_FAILURES = {}
 
 # Tests that fail on variant B only
-KNOWN_FAILURES_B = {
-    "alias_probe": "a load that hits the other bank of its pair returns a value from before an alias probe",
-}
+KNOWN_FAILURES_B = {}
 

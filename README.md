@@ -292,18 +292,6 @@ is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
 their test module.
 
-- Variant B returns wrong data in two tests. In `alias_probe` a load that
-  hits the other bank of its pair returns a value from before an alias
-  probe (cycle 2932, load #448). The test passed while the core model issued
-  every load of a pair to one bank, so the fault lies in how an alias probe
-  or alias invalidation reaches both banks of a pair, and it has not been
-  found. In `fences_with_aliases` (seed 4) a load re-issued after a
-  redispatch returns a stale byte that an older store wrote through another
-  alias of the line. It appeared when LQ replays began to be picked a cycle
-  ahead into an offer register, which delays a replay by one cycle, and a
-  race between a write-buffer lookup of the other alias and a load in the
-  next slot is suspected but not shown. Both are listed under
-  `KNOWN_FAILURES_B`.
 - 400 MHz is missed after two synthesis runs. The second run (commit
   81bfee6, which holds the LQ replay offer register and the registered
   atomics completion and predictor read, but not the registered STB2
@@ -348,7 +336,9 @@ their test module.
   and `pair_replays` fails. Spreading the replays over both banks by LQ entry
   and SQ index parity was tried and taken back, because with it
   `fences_with_aliases` returned an older value for a byte that a
-  granule-crossing store wrote through another alias.
+  granule-crossing store wrote through another alias. A fill that overtook
+  a probe of its line under another alias, since fixed, gave the same
+  symptom, and the spreading has not been tried again.
 - In variant B a pair-issued store that misses the DTLB replays through the
   lower bank and is written into that bank's STB1 only, so loads of the
   upper bank cannot forward from it, which costs time only.
