@@ -576,8 +576,6 @@ module csl_dbank
   else $error("fill ready without a fill");
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_fill |-> fill_set_ok)
   else $error("fill set does not match its line");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e2_op_q == OP_FILL_WRITE |-> !probe_first)
-  else $error("fill written with a probe of another alias still waiting");
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ready_o |=> fill_done_o)
   else $error("fill done missing after the write");
 

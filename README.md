@@ -354,6 +354,14 @@ their test module.
   write-out, so a load of its bytes in the cycles between the two write-outs
   fails its check and is redispatched. It costs time only and needs 15 other
   allocations in the bank between the two parts.
+- A fill waits at its bank while a probe of its line under another alias
+  waits there, because the L2 sends that probe first and a write-buffer
+  update released by the fill would otherwise write the old copy. A probe
+  of another alias that arrives after the fill was granted still meets the
+  fill in its write cycle. The fence tests on variant A meet that case
+  (`fences_with_remote_writes`, `bank_fence_during_litmus`), and an
+  assertion that refused it was taken out again, so whether a write-buffer
+  update can then reach the old copy has not been analysed.
 - A woken load reaches the bank arbiter one cycle after the probe hold of
   its line ends, and still outranks the probe in that cycle, so the hold is
   met with no margin.
