@@ -149,31 +149,26 @@ variant A twin.
 ### Run time
 
 CI must finish within 45 minutes on 8 cores and within 120 minutes on 2
-cores. Neither figure has been measured since variant B and the Verilator
-runs joined `make test`. A `make ci` run on 8 cores was stopped after 65
-minutes, with 28 of about 330 tests done, because the machine was shared
-with a load average of 75 to 120. The two-core time is estimated as the sum
-of the tests' CPU seconds over two, plus the longest test, plus lint and
-elaboration. The figures below feed that estimate.
+cores. A clean `.ci/run` of commit 83af117 on an 8-core machine (fresh
+clone, empty home folder, packages installed by the script) took about 46
+minutes: `make ci` 2,685 s, of which the test step 2,467 s, ending
+`466 passed, 0 failed, 1 skipped`. The tests summed 18,866 CPU seconds:
 
-| Figure | Measured | Make target |
-|---|---|---|
-| Last CI test step before this change, variant A only, 8 cores | 1,249 s, tests summing 8,480 s (top level 5,205, LQ testbench 1,020 with 896 for seed 1, mutants about 1,600, other units about 650) | `make ci` |
-| CPU of long top-level tests, load average about 30 | `spike_sort` 291 s, `tlb_faults` 137 s, `fences_during_random_stream` 132 s, `amo_ops` 88 s, `spike_list` 59 s | `tools/sim_tb.sh` |
-| Fixed CPU of one top-level run (start, compile, no test) | 12.4 s, 10.6 s from the simulator's cache | `tools/sim_tb.sh` |
-| Verilator model build with 2 jobs, load average 40 to 120 | variant A 1,003 s user and 504 s system CPU (57 minutes), variant B 977 s user and 504 s system (57 minutes) | `make test` (`test_verilator_smoke`) |
-| The eight Verilator runs, four a variant, after the builds, 2 workers | 46 s | `make test` (`test_verilator_smoke`) |
-| `make lint`, load average 40 to 120 | 199 s user and 334 s system CPU (39 minutes) | `make lint` |
+| Part | CPU seconds |
+|---|---|
+| Variant A top-level tests, four-state simulator | 5,387 |
+| Variant B top-level tests, four-state simulator | 5,404 |
+| Verilator build and smoke runs, variant A / variant B | 1,058 / 1,096 |
+| Unit testbenches (the LQ's seed 1 alone 1,449, the longest job) | 3,674 |
+| Mutants | 2,232 |
 
-Taking every test's wall time in the 8-core run as its CPU time, and variant
-B as costly as variant A, bounds the two-core test step at about 129
-minutes ((8,480 + 5,205) / 2 + 896 seconds), before lint, elaboration and
-the Verilator builds, which add about 1,000 s of CPU each at their user
-time, or about 17 minutes on two cores. The long tests above used between
-0.28 and 0.37 of their wall time in an earlier 8-core run as CPU, so the
-real figure is expected well below that bound, but it has not been shown to
-fit 120 minutes. If the two-core run misses its limit,
-`CSL_VERILATOR_SMOKE=` in `.ci/run` takes the Verilator builds out first.
+The two-core time is estimated as the sum of the tests' CPU seconds over
+two plus the longest job. With both variants in the four-state simulator
+that gives 10,882 s. With variant B's suite on its Verilator build, as
+`make test` runs it below six cores (2,310 s for the suite measured on
+three workers, plus its build), the tests sum about 14,700 s and the
+estimate is about 8,800 s, or 147 minutes, before installation, lint and
+elaboration. Both miss the two-core limit (see Known issues).
 
 `make test-top-verilator` runs the whole top-level suite of both variants
 on the Verilator build from random initial state, outside CI. Variant B's
@@ -345,6 +340,12 @@ their test module.
 - No unit testbench holds a pair of banks. The pair rules are checked by the
   top-level pair tests and the pair assertions of `csl_lsu` only, and
   `dv/unit/agu_b` never pair-issues.
+- CI misses its run-time limits. A clean `.ci/run` took about 46 minutes
+  on 8 cores, where 45 are allowed, and the two-core estimate with variant
+  B on its Verilator build is about 147 minutes, where 120 are allowed. The
+  LQ unit testbench's seed 1 (1,449 CPU seconds), the two variants'
+  four-state suites (about 5,400 s each) and the mutants (2,232 s) are the
+  largest parts, and none has been shortened.
 - Variant B has not been synthesized, so the two paths of the exchange
   between the banks of a pair are not timed: the lower bank's victim into
   the upper bank's fill write, and each bank's free-slot flags into its
