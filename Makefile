@@ -27,8 +27,8 @@ lint:
 	@echo "lint: clean"
 
 # Below six cores variant B's top-level suite runs on its Verilator build,
-# which runs it in about a third of the CPU time, and the Verilator smoke
-# runs are left out, so that the test run still fits two hours on two cores
+# which takes about half the CPU time, and the Verilator smoke runs are
+# left out, to cut the CPU time of the test run on small machines
 comma := ,
 SMALL_MACHINE := $(shell [ "$(JOBS)" -lt 6 ] && echo 1)
 TEST_ENV := $(if $(SMALL_MACHINE),CSL_SIM_B=verilator CSL_VERILATOR_SMOKE=)

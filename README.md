@@ -127,8 +127,8 @@ parallel, one process a core (`JOBS=N` sets the count):
 
 On a machine with fewer than six cores, `make test` runs variant B's
 top-level suite on its Verilator build from random initial state instead of
-the four-state simulator, and leaves the four Verilator smoke runs out, so
-that CI still ends within two hours on two cores (see Run time).
+the four-state simulator, and leaves the four Verilator smoke runs out, to
+cut the CPU time of CI on small machines (see Run time).
 `CSL_SIM_A` and `CSL_SIM_B` choose the simulator of one variant by hand.
 
 `CSL_VARIANTS=b` runs the top-level suite on variant B alone. The
