@@ -46,15 +46,15 @@ for item in "${tests[@]}"; do
     test=${item#*:}
   fi
   seed=${CSL_SEED:-$(python3 -c "from dv.tb.suites import seed_of; print(seed_of('$module', '$test'))")}
-  results=$build/$module.$test.xml
+  results=$build/$module.$test.s$seed.xml
+  log=$build/$module.$test.s$seed.log
   rm -f "$results"
   echo "sim_tb: $module:$test (variant $variant, seed $seed)"
   COCOTB_TEST_MODULES=dv.tb.$module COCOTB_TEST_FILTER="[.]${test}\$" COCOTB_RESULTS_FILE=$results \
     COCOTB_RANDOM_SEED=$seed \
-    poppy sim --cache "$cache" "${sources[@]}" --seed "$seed" -vpi "$vpi" >"$build/$module.$test.log" 2>&1 || true
+    poppy sim --cache "$cache" "${sources[@]}" --seed "$seed" -vpi "$vpi" >"$log" 2>&1 || true
   # Poppy reports a failed assertion or $error on a line of its own and goes on,
   # so such a line fails the test as a cocotb failure does
-  log=$build/$module.$test.log
   if grep -q -E "^(ERROR|FATAL): " "$log"; then
     echo "sim_tb: $module:$test: the simulator reported $(grep -c -E '^(ERROR|FATAL): ' "$log") assertion or error lines"
     grep -E "^(ERROR|FATAL): " "$log" | sort | uniq -c | sort -rn | head -5
