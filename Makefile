@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 # worker is handed only one or two at a time
 PYTEST := python3 -m pytest -p no:cacheprovider -n $(JOBS) --maxschedchunk 1 --durations=15
 
-.PHONY: all lint test test-units test-top test-top-verilator coverage streams durations elab model formal synth ci clean
+.PHONY: all lint test mutants regress test-units test-top test-top-verilator coverage coverage-report clean-coverage ci-tests streams durations elab model formal synth ci clean
 
 all: lint test elab
 
@@ -26,18 +26,26 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Below six cores variant B's top-level suite runs on its Verilator build,
-# which takes about half the CPU time, and the Verilator smoke runs are
-# left out, to cut the CPU time of the test run on small machines
-comma := ,
-SMALL_MACHINE := $(shell [ "$(JOBS)" -lt 6 ] && echo 1)
-TEST_ENV := $(if $(SMALL_MACHINE),CSL_SIM_B=verilator CSL_VERILATOR_SMOKE=)
+# Test sets. make ci runs the three sets in one parallel session, so that the
+# workers stay busy to the end, and then reports coverage from its runs.
+TEST_SET := dv/test_units.py dv/tb dv/spike dv/model
+MUTANT_SET := dv/mutants
+FORMAL_SET := dv/test_formal.py
+PYTEST_REPORT = -q -rfEx --junitxml=$(BUILD)/$(1).xml
 
-# Unit and top-level tests, independent tests in parallel
-test:
-	-python3 -m dv.spike.flow
-	@echo "test: $(JOBS) jobs$(if $(SMALL_MACHINE),$(comma) variant B on the Verilator build)"
-	$(TEST_ENV) $(PYTEST) dv/test_units.py dv/mutants dv/tb dv/spike dv/model -q -rfEx --junitxml=$(BUILD)/test-results.xml
+# Unit and top-level tests, independent tests in parallel. Unit testbenches
+# and the top-level runs on Verilator write line and branch coverage points.
+test: streams clean-coverage
+	@echo "test: $(JOBS) jobs"
+	$(PYTEST) $(TEST_SET) $(call PYTEST_REPORT,test-results)
+
+# Each mutant against its test
+mutants:
+	$(PYTEST) $(MUTANT_SET) $(call PYTEST_REPORT,mutant-results)
+
+# The same tests with more seeds and the long stimulus forms, outside CI
+regress: streams clean-coverage
+	CSL_LENGTH=regress $(PYTEST) $(TEST_SET) $(call PYTEST_REPORT,regress-results)
 
 test-units:
 	$(PYTEST) dv/test_units.py -q
@@ -45,21 +53,29 @@ test-units:
 test-top: streams
 	$(PYTEST) dv/tb/test_top.py -q
 
-# Top-level tests in the two-state build from random initial state
+# Top-level tests, all on the Verilator build from random initial state
 test-top-verilator: streams
 	CSL_SIM=verilator $(PYTEST) dv/tb/test_top.py -q
 
-# Line and branch coverage of the unit and top-level tests, run outside CI.
-# Every run is made before the status of any is judged, so a failing test
-# still leaves its figures.
-coverage: streams
-	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a
-	@status=0; \
-	dv/coverage/run_units.sh || status=1; \
-	CSL_VARIANTS=a CSL_SIM=verilator CSL_COVERAGE=1 $(PYTEST) dv/tb/test_top.py -q -rfEx || status=1; \
-	python3 dv/coverage/report.py || status=1; \
-	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a | tee $(BUILD)/coverage/cover_points.txt || status=1; \
-	exit $$status
+# Line and branch coverage and the cover points of the last test run
+coverage-report:
+	python3 dv/coverage/report.py
+	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a $(BUILD)/tb/coverage_b | tee $(BUILD)/coverage/cover_points.txt
+	@echo "coverage: passed"
+
+coverage: test
+	$(MAKE) coverage-report
+
+clean-coverage:
+	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a $(BUILD)/tb/coverage_b
+
+# Lint, elaboration, then every test, mutant and proof in one session, and
+# the coverage of its runs
+ci: lint elab ci-tests coverage-report
+
+ci-tests: streams clean-coverage
+	@echo "ci: $(JOBS) jobs"
+	$(PYTEST) $(TEST_SET) $(MUTANT_SET) $(FORMAL_SET) $(call PYTEST_REPORT,test-results)
 
 # Keep the CPU times of the last test run as the order of the next
 durations:
@@ -94,8 +110,6 @@ formal:
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
 	echo "formal: all proofs passed"
-
-ci: lint elab test
 
 clean:
 	rm -rf $(BUILD)

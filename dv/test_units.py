@@ -1,5 +1,6 @@
 """Unit testbenches, run under Verilator through dv/unit/run_unit.sh."""
 
+import os
 import pathlib
 import subprocess
 
@@ -12,14 +13,26 @@ UNITS = sorted(
     (p.parent.name for p in (ROOT / "dv" / "unit").glob("*/top")),
     key=lambda name: (SLOW_FIRST.index(name) if name in SLOW_FIRST else len(SLOW_FIRST), name),
 )
-SEEDS = (1, 2)
+
+# CI runs seeds 1 and 2 with the short stimulus of dv/unit/UNIT/ci.args, if
+# the unit has one; make regress runs eight seeds with each testbench's own
+# default stimulus
+REGRESS = os.environ.get("CSL_LENGTH", "ci") == "regress"
+SEEDS = tuple(range(1, 9)) if REGRESS else (1, 2)
+
+
+def plusargs(unit):
+    path = ROOT / "dv" / "unit" / unit / "ci.args"
+    if REGRESS or not path.exists():
+        return []
+    return [word for line in path.read_text().splitlines() for word in line.split("#")[0].split()]
 
 
 @pytest.mark.parametrize("seed", SEEDS)
 @pytest.mark.parametrize("unit", UNITS)
 def test_unit(unit, seed):
     run = subprocess.run(
-        [str(ROOT / "dv" / "unit" / "run_unit.sh"), unit, str(seed)],
+        [str(ROOT / "dv" / "unit" / "run_unit.sh"), unit, str(seed), *plusargs(unit)],
         cwd=ROOT,
         capture_output=True,
         text=True,

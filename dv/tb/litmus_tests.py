@@ -547,7 +547,7 @@ async def switch_time(dut):
     name = "switch_time"
     rng = random.Random(seed_of(name))
     lines = streams.line_pool(rng, 24, span_pages=4)
-    program = streams.random_ops(rng, 2400, lines, store_fraction=0.6, misaligned=0.0)
+    program = streams.random_ops(rng, 2400, lines, full_length=True, store_fraction=0.6, misaligned=0.0)
     l2, core = bench_configs(rng)
     core.check_values = True
     harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2)

@@ -1,5 +1,8 @@
 # Stream generators
 
+import math
+import os
+
 from ..model.refmodel import LOAD, STORE, MemOp
 
 DATA_BASE = 0x8000_0000
@@ -29,8 +32,20 @@ def random_op(rng, lines, store_fraction=0.4, sizes=(1, 2, 4, 8), misaligned=0.2
     return MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5)
 
 
-def random_ops(rng, count, lines, **options):
-    return [random_op(rng, lines, **options) for _ in range(count)]
+# CI runs the random streams at a fraction of their length, and make regress
+# (CSL_LENGTH=regress) at their full length
+LENGTH = os.environ.get("CSL_LENGTH", "ci")
+CI_FRACTION = float(os.environ.get("CSL_CI_FRACTION", "0.5"))
+
+
+def scaled(count):
+    """The length of a random stream in this run."""
+    return count if LENGTH == "regress" else max(1, math.ceil(count * CI_FRACTION))
+
+
+def random_ops(rng, count, lines, full_length=False, **options):
+    """count random accesses, scaled for CI unless a measured figure needs them all."""
+    return [random_op(rng, lines, **options) for _ in range(count if full_length else scaled(count))]
 
 
 def crossing_ops(rng, count, base=DATA_BASE):

@@ -6,6 +6,15 @@ import pathlib
 
 HERE = pathlib.Path(__file__).resolve().parent
 
+# Tests that always run in the four-state simulator on both variants: reset
+# from X, a reset alone in mid-traffic with an access in the first cycle after
+# it, and a short link reset with a WRITE outstanding
+FOUR_STATE_ALWAYS = {
+    "top_tests.single_loads_and_stores",
+    "top_tests.reset_in_mid_traffic",
+    "directed_tests.m1_short_link_reset",
+}
+
 
 def modules():
     """Every cocotb test module of the top level, named *_tests.py."""
@@ -45,3 +54,34 @@ def seed_of(module, test):
     """The simulator seed of a test: its place in its module's list, from 1."""
     names = [name for name, _ in tests_of(module)]
     return 1 + names.index(test)
+
+
+def four_state_set(variant):
+    """The tests of a variant that CI runs in the four-state simulator.
+
+    Besides the named set, each variant takes one test in eight of the suite in
+    its own order, variant A from the first and variant B from the second, so
+    that the four-state simulator sees a part of each variant and Verilator,
+    which counts line and branch coverage, runs the rest.
+    """
+    chosen = set(FOUR_STATE_ALWAYS)
+    offset = {"a": 0, "b": 1}.get(variant, 0)
+    names = sorted(f"{module}.{test}" for module, test, _ in cases(variant))
+    chosen.update(name for index, name in enumerate(names) if index % FOUR_STATE_STRIDE == offset)
+    return chosen
+
+
+# One test in FOUR_STATE_STRIDE of each variant runs in the four-state simulator
+FOUR_STATE_STRIDE = int(os.environ.get("CSL_FOUR_STATE_STRIDE", "8"))
+
+
+def simulator_of(variant, module, test):
+    """The simulator of one top-level run: "sim" (four states) or "verilator".
+
+    CSL_SIM sets the simulator of every run, and CSL_SIM_A or CSL_SIM_B that of
+    one variant; otherwise the split above applies.
+    """
+    forced = os.environ.get(f"CSL_SIM_{variant.upper()}") or os.environ.get("CSL_SIM")
+    if forced:
+        return forced
+    return "sim" if f"{module}.{test}" in four_state_set(variant) else "verilator"

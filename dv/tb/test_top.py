@@ -1,16 +1,16 @@
 # Top-level cocotb tests of csl_lsu, one simulator run per test and variant
 
 import fcntl
+import hashlib
 import os
 import pathlib
 import shutil
 import subprocess
-import time
 import xml.etree.ElementTree as ElementTree
 
 import pytest
 
-from .suites import cases, seed_of
+from .suites import cases, seed_of, simulator_of
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
@@ -18,31 +18,15 @@ BUILD = ROOT / "build" / "tb"
 VARIANTS = os.environ.get("CSL_VARIANTS", "a b").split()
 RAND_RESET = os.environ.get("CSL_RAND_RESET", "2")
 
-# The four-state simulator runs by default; CSL_SIM=verilator selects the
-# two-state build from random initial state, which also counts coverage.
-# CSL_SIM_A and CSL_SIM_B choose the simulator of one variant.
-SIMULATOR = os.environ.get("CSL_SIM", "sim")
-
-
-def simulator_of(variant):
-    return os.environ.get(f"CSL_SIM_{variant.upper()}", SIMULATOR)
-
 TIMEOUT = int(os.environ.get("CSL_TEST_TIMEOUT", "1800"))
 
-# CSL_COVERAGE=1 builds the Verilator model with line and branch coverage in a
-# folder of its own, and each test writes its points to build/tb/coverage_dat.
-COVERAGE = os.environ.get("CSL_COVERAGE", "0") == "1"
+# Every Verilator build carries line and branch coverage, and each run writes
+# its points to build/tb/coverage_dat; CSL_COVERAGE=0 builds without it.
+COVERAGE = os.environ.get("CSL_COVERAGE", "1") == "1"
 COVERAGE_FLAGS = os.environ.get("CSL_COVERAGE_FLAGS", "--coverage-line").split()
 # Build each model on half the cores by default, because the models of both
 # variants can build at once and each compile job takes over half a gigabyte
 BUILD_JOBS = os.environ.get("VERILATOR_JOBS", str(max(1, (os.cpu_count() or 2) // 2)))
-
-# A few tests also run on the Verilator build of each variant, in one pytest
-# case a variant so that no worker waits for another's build
-VERILATOR_SMOKE = os.environ.get(
-    "CSL_VERILATOR_SMOKE",
-    "top_tests.single_loads_and_stores forward_tests.forward_latency litmus_tests.mp_tso spike_tests.spike_memcpy",
-).split()
 
 # Tests that fail on the Verilator build only, by variant
 VERILATOR_KNOWN_FAILURES = {}
@@ -83,10 +67,18 @@ def build_model(variant):
     directory = build_dir(variant)
     directory.mkdir(parents=True, exist_ok=True)
     executable = directory / "csl_lsu_tb"
-    inputs = sources + extra + [HERE / "csl_lsu_tb.sv", HERE / "ports.vlt"]
-    if executable.exists() and executable.stat().st_mtime > max(path.stat().st_mtime for path in inputs):
+    stamp = directory / "inputs.sha1"
+    inputs = sources + extra + [HERE / "csl_lsu_tb.sv", HERE / "ports.vlt"] + sorted((ROOT / "rtl").glob("*.sv*"))
+    # Fingerprint the sources by content, so that a changed file always rebuilds
+    digest = hashlib.sha1(" ".join(COVERAGE_FLAGS if COVERAGE else []).encode())
+    for path in inputs:
+        digest.update(str(path.relative_to(ROOT)).encode())
+        digest.update(path.read_bytes())
+    wanted = digest.hexdigest()
+    if executable.exists() and stamp.exists() and stamp.read_text() == wanted:
         print(f"model {executable} is up to date", flush=True)
         return
+    stamp.unlink(missing_ok=True)
     libs = cocotb_tools.config.libs_dir
     harness = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
     verilate = [
@@ -142,6 +134,7 @@ def build_model(variant):
                 raise RuntimeError(f"model build failed, see {log}")
     if not executable.exists():
         raise RuntimeError(f"model build left no executable, see {log}")
+    stamp.write_text(wanted)
 
 
 def verilator_model(variant):
@@ -169,13 +162,13 @@ def run_verilator(variant, module, name, seed):
     from cocotb_tools.runner import get_runner
 
     verilator_model(variant)
-    results = BUILD / "results" / f"{variant}_{module}.{name}.xml"
+    results = BUILD / "results" / f"{variant}_{module}.{name}.s{seed}.xml"
     results.parent.mkdir(parents=True, exist_ok=True)
     if results.exists():
         results.unlink()
     plusargs = [f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{seed}"]
     if COVERAGE:
-        points = BUILD / "coverage_dat" / f"top_{variant}_{module}.{name}.dat"
+        points = BUILD / "coverage_dat" / f"top_{variant}_{module}.{name}.s{seed}.dat"
         points.parent.mkdir(parents=True, exist_ok=True)
         points.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{points}")
@@ -187,7 +180,7 @@ def run_verilator(variant, module, name, seed):
             testcase=name,
             seed=seed,
             build_dir=build_dir(variant),
-            test_dir=BUILD / "run" / f"{variant}_{module}.{name}",
+            test_dir=BUILD / "run" / f"{variant}_{module}.{name}.s{seed}",
             results_xml=str(results),
             plusargs=plusargs,
             extra_env={
@@ -196,7 +189,7 @@ def run_verilator(variant, module, name, seed):
                 "CSL_SEED": str(seed),
                 "CSL_COVERAGE_DIR": str(BUILD / f"coverage_{variant}"),
             },
-            log_file=BUILD / "run" / f"{variant}_{module}.{name}.log",
+            log_file=BUILD / "run" / f"{variant}_{module}.{name}.s{seed}.log",
         )
     except (RuntimeError, SystemExit) as failure:
         print(f"{name}: the simulation exited with an error ({failure})")
@@ -215,61 +208,32 @@ def run_simulator(variant, module, name, seed):
     )
     print(run.stdout[-3000:], run.stderr[-2000:], flush=True)
     # The script also fails a test whose log holds an assertion or error line
-    return BUILD / f"sim_{variant}" / f"{module}.{name}.xml", run.returncode
+    return BUILD / f"sim_{variant}" / f"{module}.{name}.s{seed}.xml", run.returncode
 
 
-# The Verilator runs come first among tests never timed, because each builds a model
-def smoke_params():
-    if not VERILATOR_SMOKE:
-        return []
-    return [
-        pytest.param(variant, id=f"verilator-{variant}")
-        for variant in VARIANTS
-        if simulator_of(variant) != "verilator"
-    ]
-
-
-@pytest.mark.parametrize("variant", smoke_params())
-def test_verilator_smoke(variant):
-    known = {f"{module}.{name}": reason for module, name, reason in cases(variant)}
-    for item, reason in VERILATOR_KNOWN_FAILURES.get(variant, {}).items():
-        if item in known:
-            known[item] = known[item] or reason
-    started = time.monotonic()
-    verilator_model(variant)
-    print(f"verilator model of variant {variant} ready after {time.monotonic() - started:.0f} s", flush=True)
-    failed = []
-    for item in VERILATOR_SMOKE:
-        assert item in known, f"{item} is not a top-level test of variant {variant}"
-        module, name = item.split(".")
-        seed = seed_of(module, name)
-        results = run_verilator(variant, module, name, seed)
-        tests, failures = results_of(results) if results.exists() else (0, [f"no results file from {item}"])
-        if tests == 1 and not failures:
-            print(f"{item}: variant {variant}, seed {seed}, Verilator: passed", flush=True)
-        elif known[item]:
-            print(f"{item}: variant {variant}, seed {seed}, Verilator: known failure ({known[item]})", flush=True)
-        else:
-            print(f"{item}: variant {variant}, seed {seed}, Verilator: FAILED", flush=True)
-            failed.extend(failures or [f"{item}: {tests} cocotb tests ran"])
-    assert not failed, "\n".join(failed)
+# make regress runs each test with three simulator seeds, the first that of CI
+ROUNDS = 3 if os.environ.get("CSL_LENGTH", "ci") == "regress" else 1
 
 
 def params():
     found = []
     for variant in VARIANTS:
-        verilator_known = VERILATOR_KNOWN_FAILURES.get(variant, {}) if simulator_of(variant) == "verilator" else {}
         for module, name, reason in cases(variant):
-            reason = reason or verilator_known.get(f"{module}.{name}")
+            if simulator_of(variant, module, name) == "verilator":
+                reason = reason or VERILATOR_KNOWN_FAILURES.get(variant, {}).get(f"{module}.{name}")
             marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
-            found.append(pytest.param(variant, module, name, id=f"{variant}-{module}.{name}", marks=marks))
+            for round_index in range(ROUNDS):
+                suffix = f"-r{round_index}" if round_index else ""
+                found.append(
+                    pytest.param(variant, module, name, round_index, id=f"{variant}-{module}.{name}{suffix}", marks=marks)
+                )
     return found
 
 
-@pytest.mark.parametrize("variant,module,name", params())
-def test_top(variant, module, name):
-    seed = seed_of(module, name)
-    simulator = simulator_of(variant)
+@pytest.mark.parametrize("variant,module,name,round_index", params())
+def test_top(variant, module, name, round_index):
+    seed = seed_of(module, name) + 1000 * round_index
+    simulator = simulator_of(variant, module, name)
     print(f"{module}.{name}: variant {variant}, seed {seed}, simulator {simulator}", flush=True)
     returncode = 0
     if simulator == "verilator":
