@@ -4,7 +4,8 @@ module csl_dbank
   import csl_pkg::*;
 #(
     parameter csl_cfg_t Cfg = CslCfgDefault,
-    parameter int unsigned Bank = 0
+    parameter int unsigned Bank = 0,
+    localparam int unsigned CreditW = $clog2(Cfg.wb_entries + 1)
 ) (
     input logic clk_i,
     // The assertions also sample the reset
@@ -41,9 +42,10 @@ module csl_dbank
     input  logic       [ALIAS_W-1:0] read_sent_alias_i,
 
     // Committed stores
-    input  logic              wb_valid_i,
-    input  csl_store_commit_t wb_i,
-    output logic              wb_ready_o,
+    input  logic                            wb_valid_i,
+    input  csl_store_commit_t               wb_i,
+    output logic                            wb_ready_o,
+    output logic              [CreditW-1:0] wb_credit_o,
 
     // Pipeline
     output logic         e2_valid_o,
@@ -338,6 +340,7 @@ module csl_dbank
       .store_valid_i    (wb_valid_i),
       .store_i          (wb_i),
       .store_ready_o    (wb_ready_o),
+      .credit_o         (wb_credit_o),
       .read_sent_valid_i(read_sent_valid_i),
       .read_sent_line_i (read_sent_line_i),
       .read_sent_alias_i(read_sent_alias_i),

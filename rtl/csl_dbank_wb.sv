@@ -7,7 +7,8 @@ module csl_dbank_wb
     parameter int unsigned Bank = 0,
     localparam int unsigned Entries = Cfg.wb_entries,
     localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1,
-    localparam int unsigned GranuleIdxW = LINE_OFFSET_W - 3
+    localparam int unsigned GranuleIdxW = LINE_OFFSET_W - 3,
+    localparam int unsigned CreditW = $clog2(Entries + 1)
 ) (
     input logic clk_i,
     // The assertions also sample the reset
@@ -19,9 +20,10 @@ module csl_dbank_wb
     input logic enable_i,
 
     // Committed stores
-    input  logic              store_valid_i,
-    input  csl_store_commit_t store_i,
-    output logic              store_ready_o,
+    input  logic                            store_valid_i,
+    input  csl_store_commit_t               store_i,
+    output logic                            store_ready_o,
+    output logic              [CreditW-1:0] credit_o,
 
     // READ sent for a line, and fill written or dropped for its error
     input logic                read_sent_valid_i,
@@ -405,6 +407,31 @@ module csl_dbank_wb
     end
   end
 
+  // Count the entries free in the next cycle for STB2's write-out credit. An
+  // entry that a job still holds counts only once it is idle, because only a
+  // granted job can make a free entry busy, and jobs are granted to valid ones.
+  logic [CreditW-1:0] credit_q;
+  logic [CreditW-1:0] credit_d;
+
+  always_comb begin
+    credit_d = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      credit_d = credit_d + CreditW'(!valid_d[i] && !busy_i[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else if (drop_i) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  assign credit_o = credit_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -486,6 +513,10 @@ module csl_dbank_wb
   else $error("write buffer accepted a store while full");
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_fire && !(|store_match) |-> |free)
   else $error("write buffer allocated without a free entry");
+
+  // The credit never promises an entry that is not free
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit_q) <= 32'($countones(free)))
+  else $error("write buffer credit above its free entries");
 
   // READ tracking never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni) sent_own && !read_known |-> !(&read_valid_q))
