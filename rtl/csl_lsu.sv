@@ -79,6 +79,7 @@ module csl_lsu
 );
 
   localparam int unsigned Banks = SLICES;
+  localparam int unsigned WbCreditW = $clog2(Cfg.wb_entries + 1);
 
   // Replicated pairs of variant B
   logic pair_active;
@@ -164,6 +165,8 @@ module csl_lsu
   logic [Banks-1:0] wb_valid;
   csl_store_commit_t [Banks-1:0] wb_store;
   logic [Banks-1:0] wb_ready;
+  logic [Banks-1:0][WbCreditW-1:0] wb_credit;
+  logic [Banks-1:0][WbCreditW-1:0] wb_free;
   logic [COMMIT_STORES-1:0] drain_valid;
   csl_store_commit_t [COMMIT_STORES-1:0] drain_store;
   logic drain_ready;
@@ -277,8 +280,6 @@ module csl_lsu
   logic [Banks-1:0] bank_uop_idle;
   logic [Banks-1:0] bank_idle;
   logic [Banks-1:0] probe_offer;
-  logic [Banks-1:0] wb_offer;
-  logic [Banks-1:0] wb_accept;
 
   // Ordering violations for the store-set predictor
   logic [Banks-1:0] order_valid;
@@ -413,9 +414,10 @@ module csl_lsu
         .read_sent_valid_i(read_sent_valid),
         .read_sent_line_i (read_sent_line),
         .read_sent_alias_i(read_sent_alias),
-        .wb_valid_i       (wb_offer[bank]),
+        .wb_valid_i       (wb_valid[bank]),
         .wb_i             (wb_store[bank]),
-        .wb_ready_o       (wb_accept[bank]),
+        .wb_ready_o       (wb_ready[bank]),
+        .wb_credit_o      (wb_free[bank]),
         .e2_valid_o       (e2_valid[bank]),
         .e2_uop_o         (e2_uop[bank]),
         .tlb_rsp_i        (tlb_rsp[bank]),
@@ -434,10 +436,11 @@ module csl_lsu
         .idle_o           (bank_idle[bank])
     );
 
-    // Hold probes and the STB2 write-out while a fence freezes the banks
+    // Hold probes and the STB2 write-out while a fence freezes the banks. The
+    // write-out stage still hands its stores on in the first freeze cycle, so
+    // it is empty when the clear drops the write buffers.
     assign probe_offer[bank] = probe_valid[bank] && !fence_freeze;
-    assign wb_offer[bank] = wb_valid[bank] && !fence_freeze;
-    assign wb_ready[bank] = wb_accept[bank] && !fence_freeze;
+    assign wb_credit[bank]   = fence_freeze ? '0 : wb_free[bank];
 
     // Give a replicated pair the fills and probes of its lower bank
     if (Cfg.variant == VARIANT_B && (bank % 2) == 1) begin : g_upper
@@ -529,6 +532,7 @@ module csl_lsu
       .drain_valid_o     (drain_valid),
       .drain_o           (drain_store),
       .drain_ready_i     (drain_ready),
+      .wb_credit_i       (wb_credit),
       .wb_valid_o        (wb_valid),
       .wb_o              (wb_store),
       .wb_ready_i        (wb_ready),

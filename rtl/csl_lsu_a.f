@@ -13,6 +13,9 @@ rtl/csl_drain.sv
 rtl/csl_stb2_find.sv
 rtl/csl_stb2_check.sv
 rtl/csl_stb2_replay.sv
+rtl/csl_stb2_complete.sv
+rtl/csl_stb2_out.sv
+rtl/csl_stb2_tail.sv
 rtl/csl_stb2.sv
 rtl/csl_lq_pkg.sv
 rtl/csl_lq_pick.sv

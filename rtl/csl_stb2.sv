@@ -3,7 +3,8 @@
 module csl_stb2
   import csl_pkg::*;
 #(
-    parameter csl_cfg_t Cfg = CslCfgDefault
+    parameter csl_cfg_t Cfg = CslCfgDefault,
+    localparam int unsigned WbCountW = $clog2(Cfg.wb_entries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,15 +34,16 @@ module csl_stb2
     input  logic                  walk_done_access_i,
 
     // Commit and write-out
-    input  logic              [COMMIT_STORES-1:0] commit_stores_i,
-    output logic              [COMMIT_STORES-1:0] drain_valid_o,
-    output csl_store_commit_t [COMMIT_STORES-1:0] drain_o,
-    input  logic                                  drain_ready_i,
-    output logic              [       SLICES-1:0] wb_valid_o,
-    output csl_store_commit_t [       SLICES-1:0] wb_o,
-    input  logic              [       SLICES-1:0] wb_ready_i,
-    output sq_id_t                                visible_sq_id_o,
-    output logic                                  empty_o,
+    input  logic              [COMMIT_STORES-1:0]               commit_stores_i,
+    output logic              [COMMIT_STORES-1:0]               drain_valid_o,
+    output csl_store_commit_t [COMMIT_STORES-1:0]               drain_o,
+    input  logic                                                drain_ready_i,
+    input  logic              [       SLICES-1:0][WbCountW-1:0] wb_credit_i,
+    output logic              [       SLICES-1:0]               wb_valid_o,
+    output csl_store_commit_t [       SLICES-1:0]               wb_o,
+    input  logic              [       SLICES-1:0]               wb_ready_i,
+    output sq_id_t                                              visible_sq_id_o,
+    output logic                                                empty_o,
 
     // Recovery
     input logic       flush_valid_i,
@@ -64,6 +66,7 @@ module csl_stb2
   localparam int unsigned PartFindW = $clog2(Depth * Parts);
   localparam int unsigned GranuleLsb = $clog2(GRANULE_BYTES);
   localparam int unsigned CountW = SQ_ID_W + 1;
+  localparam int unsigned WindowSlots = 2 * COMMIT_STORES;
 
   typedef enum logic [2:0] {
     PART_IDLE   = 3'd0,
@@ -104,30 +107,13 @@ module csl_stb2
     return index >= reference[SQ_IDX_W-1:0];
   endfunction
 
-  // Write both banks of a replicated pair, otherwise the bank of the line
-  function automatic logic [Banks-1:0] target_banks(va_t va, csl_bank_map_e map);
-    logic [Banks-1:0] targets;
-    targets = Banks'(1) << home_bank(Cfg, map, va);
-    if (pairs_replicated(Cfg, map)) begin
-      targets = targets | (targets << 1);
-    end
-    return targets;
-  endfunction
-
-  // Address banks of the map in force
-  int unsigned map_count;
-
-  assign map_count = map_banks(Cfg, bank_map_i);
-
   // Pointers
   sq_id_t head_q;
   sq_id_t commit_q;
   sq_id_t tail_q;
   logic head_part_q;
-  logic dispatch_ready_q;
   sq_id_t head_d;
   sq_id_t commit_d;
-  sq_id_t tail_d;
   logic head_part_d;
 
   // Entry control
@@ -168,19 +154,23 @@ module csl_stb2
   // Dispatch
 
   logic [DISPATCH_WIDTH-1:0] slot_store;
-  logic [2:0] alloc_count;
 
-  always_comb begin
-    alloc_count = '0;
-    for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      slot_store[slot] = dispatch_i.slot[slot].valid &&
-          ((dispatch_i.slot[slot].op == MEM_STORE) || (dispatch_i.slot[slot].op == MEM_SC));
-      dispatch_sq_id_o[slot] = sq_add(tail_q, alloc_count);
-      if (slot_store[slot]) alloc_count = alloc_count + 3'd1;
-    end
-  end
-
-  assign dispatch_ready_o = dispatch_ready_q;
+  csl_stb2_tail #(
+      .Cfg(Cfg)
+  ) u_tail (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dispatch_valid_i(dispatch_valid_i),
+      .dispatch_i      (dispatch_i),
+      .dispatch_ready_o(dispatch_ready_o),
+      .dispatch_sq_id_o(dispatch_sq_id_o),
+      .slot_store_o    (slot_store),
+      .flush_valid_i   (flush_valid_i),
+      .flush_sq_id_i   (flush_i.sq_id),
+      .head_i          (head_q),
+      .commit_next_i   (commit_d),
+      .tail_o          (tail_q)
+  );
 
   // Register the stores of the group. Their entries are written in the next
   // cycle, which keeps the entry decode off the dispatch port.
@@ -270,119 +260,52 @@ module csl_stb2
   end
 
   // Completion
-
-  logic [Banks-1:0] direct;
   logic [Depth-1:0] direct_entry;
-  logic [Banks-1:0] complete_valid_q;
-  logic [Banks-1:0][SQ_IDX_W-1:0] complete_index_q;
-  logic [Banks-1:0] complete_valid_d;
-  logic [Banks-1:0][SQ_IDX_W-1:0] complete_index_d;
-
-  // Complete in the next cycle once the other part has resolved
-  always_comb begin
-    direct_entry = '0;
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      logic other_done;
-      logic other_now;
-      other_done = !e3_i[bank].uop.split || resolved_q[store_index[bank]][!store_part[bank]];
-      other_now  = 1'b0;
-      for (int unsigned peer = 0; peer < Banks; peer++) begin
-        if ((peer != bank) && store_valid[peer] && store_resolves[peer] &&
-            (store_index[peer] == store_index[bank]) &&
-            (store_part[peer] != store_part[bank])) begin
-          other_now = 1'b1;
-        end
-      end
-      direct[bank] = store_valid[bank] && store_resolves[bank] && valid_q[store_index[bank]] &&
-          (other_done || (other_now && store_part[bank]));
-      if (direct[bank]) direct_entry[store_index[bank]] = 1'b1;
-    end
-  end
-
-  // Send stores resolved by a failed walk through a free slot, oldest first
-  logic pending_found;
-  logic [FindW-1:0] pending_pick;
-
-  csl_stb2_find #(
-      .Width   (Depth),
-      .Backward(1'b0)
-  ) u_pending_find (
-      .req_i  (pending_q),
-      .start_i(FindW'(head_q[SQ_IDX_W-1:0])),
-      .found_o(pending_found),
-      .index_o(pending_pick)
-  );
-
   logic pending_take;
+  logic [FindW-1:0] pending_pick;
+  logic [Banks-1:0] store_split;
+  sq_id_t [Banks-1:0] store_sq_id;
+  va_t part_va[Depth][Parts];
 
-  always_comb begin
-    pending_take = 1'b0;
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      complete_valid_d[bank] = direct[bank] && !removed[store_index[bank]];
-      complete_index_d[bank] = store_index[bank];
-    end
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (!direct[bank] && pending_found && !pending_take) begin
-        pending_take = 1'b1;
-        complete_valid_d[bank] = !removed[pending_pick];
-        complete_index_d[bank] = SQ_IDX_W'(pending_pick);
-      end
-    end
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_store_id
+    assign store_split[bank] = e3_i[bank].uop.split;
+    assign store_sq_id[bank] = e3_i[bank].uop.sq_id;
   end
 
-  // Hold completions two more cycles, so that the LQ ordering search of a
-  // store has raised its redispatch before the core can commit a younger
-  // load. The entry is read in the first hold cycle and the port is driven
-  // from a register.
-  logic [Banks-1:0] hold_valid_q;
-  logic [Banks-1:0][SQ_IDX_W-1:0] hold_index_q;
-  csl_complete_slot_t [Banks-1:0] complete_q;
-  csl_complete_slot_t [Banks-1:0] complete_d;
-  va_t fault_va[Depth];
-
-  // Select the faulting part of every entry once for all read ports
-  always_comb begin
-    for (int unsigned entry = 0; entry < Depth; entry++) begin
-      fault_va[entry] = part_q[entry][exc_part_q[entry]].va;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      logic [SQ_IDX_W-1:0] entry;
-      entry = hold_index_q[bank];
-      complete_d[bank].valid = hold_valid_q[bank] && !removed[entry];
-      complete_d[bank].rob_id = rob_q[entry];
-      complete_d[bank].exception = exc_q[entry];
-      complete_d[bank].cause = exc_q[entry] ? cause_q[entry] : '0;
-      complete_d[bank].tval = fault_va[entry];
-      complete_d[bank].value = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= '0;
-      complete_q   <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        hold_valid_q[bank] <= complete_valid_q[bank] && !removed[complete_index_q[bank]];
-      end
-      complete_q <= complete_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    hold_index_q <= complete_index_q;
-  end
-
-  assign complete_o = complete_q;
+  csl_stb2_complete #(
+      .Cfg  (Cfg),
+      .Parts(Parts)
+  ) u_complete (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .store_valid_i   (store_valid),
+      .store_resolves_i(store_resolves),
+      .store_split_i   (store_split),
+      .store_part_i    (store_part),
+      .store_sq_id_i   (store_sq_id),
+      .valid_i         (valid_q),
+      .wrap_i          (wrap_q),
+      .pending_i       (pending_q),
+      .resolved_i      (resolved_q),
+      .head_index_i    (head_q[SQ_IDX_W-1:0]),
+      .rob_i           (rob_q),
+      .exc_i           (exc_q),
+      .exc_part_i      (exc_part_q),
+      .cause_i         (cause_q),
+      .va_i            (part_va),
+      .direct_entry_o  (direct_entry),
+      .pending_take_o  (pending_take),
+      .pending_pick_o  (pending_pick),
+      .flush_valid_i   (flush_valid_i),
+      .flush_sq_id_i   (flush_i.sq_id),
+      .complete_o      (complete_o)
+  );
 
   // Replay
   logic [Depth*Parts-1:0] replay_due;
   logic [Banks-1:0] replay_load;
   logic [Banks-1:0][PartFindW-1:0] replay_pick;
-  va_t part_va[Depth][Parts];
+  pa_t part_pa[Depth][Parts];
   logic [GRANULE_BYTES-1:0] part_mask[Depth][Parts];
   logic [GRANULE_BYTES-1:0][7:0] part_data[Depth][Parts];
 
@@ -390,6 +313,7 @@ module csl_stb2
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       for (int unsigned part = 0; part < Parts; part++) begin
         replay_due[entry*Parts+part] = valid_q[entry] && (state_q[entry][part] == PART_REPLAY);
+        part_pa[entry][part] = part_q[entry][part].pa;
         part_va[entry][part] = part_q[entry][part].va;
         part_mask[entry][part] = part_q[entry][part].mask;
         part_data[entry][part] = part_q[entry][part].data;
@@ -428,15 +352,13 @@ module csl_stb2
 
   logic [COMMIT_STORES-1:0][SQ_IDX_W-1:0] out_index;
   logic [COMMIT_STORES-1:0] out_part;
-  logic [COMMIT_STORES-1:0] out_ready;
   logic [COMMIT_STORES-1:0] out_last;
-  logic [COMMIT_STORES-1:0][Banks-1:0] out_targets;
-  logic [COMMIT_STORES-1:0][Banks-1:0] out_others;
   logic [COMMIT_STORES-1:0] out_go;
-  logic [COMMIT_STORES-1:0] out_sc;
-  logic [COMMIT_STORES-1:0] out_offer;
-  logic out_drain_ready;
-  csl_store_commit_t [COMMIT_STORES-1:0] out_record;
+  logic [WindowSlots-1:0] window_valid;
+  logic [WindowSlots-1:0][PA_W-1:GranuleLsb] window_granule;
+  logic [WindowSlots-1:0][GRANULE_BYTES-1:0] window_mask;
+  sq_id_t [WindowSlots-1:0] window_sq_id;
+  logic stage_empty;
 
   // Mark SC entries and their outcome. The atomics unit sends the WRITE of a successful SC
   // itself, so an SC never enters the drain, and a failed one enters no write buffer either.
@@ -461,110 +383,49 @@ module csl_stb2
     end
   end
 
-  // Offer the head part and the part after it. Both parts of the head entry
-  // and the first part of the next one are read by entry alone, which is
-  // cheaper than two reads by entry and part.
-  always_comb begin
-    logic [SQ_IDX_W-1:0] next;
-    part_t head_first;
-    part_t head_second;
-    part_t next_first;
-    part_t [COMMIT_STORES-1:0] offered;
-    next = sq_add(head_q, 3'd1) [SQ_IDX_W-1:0];
-    out_index[0] = head_q[SQ_IDX_W-1:0];
-    out_part[0] = head_part_q;
-    out_last[0] = head_part_q || !split_q[out_index[0]];
-    if (out_last[0]) begin
-      out_index[1] = next;
-      out_part[1]  = 1'b0;
-      out_last[1]  = !split_q[out_index[1]];
-    end else begin
-      out_index[1] = out_index[0];
-      out_part[1]  = 1'b1;
-      out_last[1]  = 1'b1;
-    end
-    head_first  = part_q[out_index[0]][0];
-    head_second = part_q[out_index[0]][1];
-    next_first  = part_q[next][0];
-    offered[0]  = head_part_q ? head_second : head_first;
-    offered[1]  = out_last[0] ? next_first : head_second;
-    for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
-      logic [SQ_IDX_W-1:0] entry;
-      part_t record;
-      entry = out_index[slot];
-      record = offered[slot];
-      out_ready[slot] = valid_q[entry] && committed_q[entry];
-      out_sc[slot] = sc_q[entry];
-      out_targets[slot] = (sc_q[entry] && !sc_success_q[entry]) ? '0 :
-          target_banks(record.va, bank_map_i);
-      out_record[slot].sq_id = {wrap_q[entry], entry};
-      out_record[slot].pa = record.pa;
-      out_record[slot].alias_bits = alias_of(record.va, map_count);
-      out_record[slot].mask = record.mask;
-      out_record[slot].data = record.data;
-      out_record[slot].barrier = 1'b0;
-    end
-  end
+  csl_stb2_out #(
+      .Cfg  (Cfg),
+      .Parts(Parts)
+  ) u_out (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_i          (head_q),
+      .head_part_i     (head_part_q),
+      .valid_i         (valid_q),
+      .committed_i     (committed_q),
+      .wrap_i          (wrap_q),
+      .split_i         (split_q),
+      .sc_i            (sc_q),
+      .sc_success_i    (sc_success_q),
+      .pa_i            (part_pa),
+      .va_i            (part_va),
+      .mask_i          (part_mask),
+      .data_i          (part_data),
+      .bank_map_i      (bank_map_i),
+      .go_o            (out_go),
+      .index_o         (out_index),
+      .part_o          (out_part),
+      .last_o          (out_last),
+      .drain_valid_o   (drain_valid_o),
+      .drain_o         (drain_o),
+      .drain_ready_i   (drain_ready_i),
+      .wb_credit_i     (wb_credit_i),
+      .wb_valid_o      (wb_valid_o),
+      .wb_o            (wb_o),
+      .wb_ready_i      (wb_ready_i),
+      .window_valid_o  (window_valid),
+      .window_granule_o(window_granule),
+      .window_mask_o   (window_mask),
+      .window_sq_id_o  (window_sq_id),
+      .visible_sq_id_o (visible_sq_id_o),
+      .stage_empty_o   (stage_empty)
+  );
 
-  // Leave only when the drain and every target write buffer accept. A
-  // second part leaves only beside the first and never into the same bank.
-  // An SC leaves alone and needs no drain.
-  always_comb begin
-    for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
-      out_others[slot] = ~out_targets[slot] | wb_ready_i;
-    end
-    out_offer[0] = out_ready[0] && (&out_others[0]);
-    out_offer[1] = out_offer[0] && !out_sc[0] && !out_sc[1] && out_ready[1] &&
-        (&out_others[1]) && ((out_targets[0] & out_targets[1]) == '0);
-    out_drain_ready = drain_ready_i || out_sc[0];
-    drain_valid_o = out_offer & ~out_sc;
-    out_go = out_offer & {COMMIT_STORES{out_drain_ready}};
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      logic [Banks-1:0] own;
-      own = Banks'(1) << bank;
-      wb_valid_o[bank] = 1'b0;
-      wb_o[bank] = out_record[0];
-      if (out_targets[0][bank]) begin
-        wb_valid_o[bank] = out_ready[0] && out_drain_ready && (&(out_others[0] | own));
-      end else if (out_targets[1][bank]) begin
-        wb_valid_o[bank] = out_go[0] && out_ready[1] && out_drain_ready && !out_sc[0] &&
-            !out_sc[1] && (&(out_others[1] | own)) && ((out_targets[0] & out_targets[1]) == '0);
-        wb_o[bank] = out_record[1];
-      end
-    end
-  end
-
-  assign drain_o = out_record;
-  assign visible_sq_id_o = head_q;
-  assign empty_o = (head_q == tail_q);
-
-  // Keep the parts that left in this cycle for the next cycle's checks
-  logic [COMMIT_STORES-1:0] window_valid_q;
-  logic [COMMIT_STORES-1:0][PA_W-1:GranuleLsb] window_granule_q;
-  logic [COMMIT_STORES-1:0][GRANULE_BYTES-1:0] window_mask_q;
-  sq_id_t [COMMIT_STORES-1:0] window_sq_id_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_valid_q <= '0;
-    end else begin
-      window_valid_q <= out_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
-      window_granule_q[slot] <= out_record[slot].pa[PA_W-1:GranuleLsb];
-      window_mask_q[slot] <= out_record[slot].mask;
-      window_sq_id_q[slot] <= out_record[slot].sq_id;
-    end
-  end
+  assign empty_o = (head_q == tail_q) && stage_empty;
 
   // Pointers
 
   logic [1:0] entries_out;
-  logic flush_before_commit;
-  logic flush_after_tail;
 
   always_comb begin
     entries_out = 2'(out_go[0] && out_last[0]) + 2'(out_go[1] && out_last[1]);
@@ -578,22 +439,6 @@ module csl_stb2
     end
 
     commit_d = sq_add(commit_q, 3'(commit_stores_i));
-
-    flush_before_commit = sq_older(flush_i.sq_id, commit_d);
-    flush_after_tail = sq_older(tail_q, flush_i.sq_id);
-    if (flush_valid_i) begin
-      if (flush_before_commit) begin
-        tail_d = commit_d;
-      end else if (flush_after_tail) begin
-        tail_d = tail_q;
-      end else begin
-        tail_d = flush_i.sq_id;
-      end
-    end else if (dispatch_valid_i) begin
-      tail_d = sq_add(tail_q, alloc_count);
-    end else begin
-      tail_d = tail_q;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,21 +446,11 @@ module csl_stb2
       head_q <= '0;
       head_part_q <= 1'b0;
       commit_q <= '0;
-      tail_q <= '0;
-      dispatch_ready_q <= 1'b0;
-      complete_valid_q <= '0;
     end else begin
       head_q <= head_d;
       head_part_q <= head_part_d;
       commit_q <= commit_d;
-      tail_q <= tail_d;
-      dispatch_ready_q <= (CountW'(Depth) - sq_distance(head_d, tail_d)) >= CountW'(DISPATCH_WIDTH);
-      complete_valid_q <= complete_valid_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    complete_index_q <= complete_index_d;
   end
 
   // Entry state
@@ -849,8 +684,9 @@ module csl_stb2
   end
 
   csl_stb2_check #(
-      .Cfg  (Cfg),
-      .Parts(Parts)
+      .Cfg        (Cfg),
+      .Parts      (Parts),
+      .WindowSlots(WindowSlots)
   ) u_check (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -862,10 +698,10 @@ module csl_stb2
       .known_i          (known_q),
       .granule_i        (granule),
       .mask_i           (part_mask),
-      .window_valid_i   (window_valid_q),
-      .window_granule_i (window_granule_q),
-      .window_mask_i    (window_mask_q),
-      .window_sq_id_i   (window_sq_id_q),
+      .window_valid_i   (window_valid),
+      .window_granule_i (window_granule),
+      .window_mask_i    (window_mask),
+      .window_sq_id_i   (window_sq_id),
       .flush_valid_i    (flush_valid_i),
       .flush_lq_id_i    (flush_i.lq_id),
       .release_valid_o  (release_valid_o),
@@ -879,13 +715,9 @@ module csl_stb2
 `ifndef SYNTHESIS
   logic [CountW-1:0] occupancy;
   logic [CountW-1:0] committed_count;
-  logic [ Banks-1:0] wb_fire;
-  logic [ Banks-1:0] wb_expect;
 
   assign occupancy = sq_distance(head_q, tail_q);
   assign committed_count = sq_distance(head_q, commit_q);
-  assign wb_fire = wb_valid_o & wb_ready_i;
-  assign wb_expect = (out_go[0] ? out_targets[0] : '0) | (out_go[1] ? out_targets[1] : '0);
 
   // Occupancy and pointer order
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= CountW'(Depth));
@@ -903,10 +735,6 @@ module csl_stb2
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dispatch_ready_o |-> (CountW'(Depth) - occupancy) >= CountW'(DISPATCH_WIDTH));
 
-  // Dispatch only when ready and never in a flush cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_valid_i |-> dispatch_ready_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch_valid_i && flush_valid_i));
-
   // Commit only executed stores without an exception, in order
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(commit_stores_i) <= 32'(occupancy - committed_count));
@@ -916,15 +744,10 @@ module csl_stb2
         !pending_q[entry]);
   end
 
-  // Flush to a point between the committed stores and the tail
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_valid_i |-> !flush_before_commit && !flush_after_tail);
-
   // Leave in program order, both sides together
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain_valid_o[0] |-> drain_o[0].sq_id == head_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid_o[1] |-> drain_valid_o[0]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_fire == wb_expect);
   assert property (@(posedge clk_i) disable iff (!rst_ni) |out_go |-> committed_count != '0);
 
   // Stores in E3 name live entries and one slot writes each part

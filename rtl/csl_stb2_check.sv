@@ -5,6 +5,7 @@ module csl_stb2_check
 #(
     parameter csl_cfg_t Cfg = CslCfgDefault,
     parameter int unsigned Parts = 2,
+    parameter int unsigned WindowSlots = 2 * COMMIT_STORES,
     localparam int unsigned Depth = Cfg.stb2_entries,
     localparam int unsigned GranuleLsb = $clog2(GRANULE_BYTES)
 ) (
@@ -23,11 +24,11 @@ module csl_stb2_check
     input logic [PA_W-1:GranuleLsb] granule_i        [Depth][Parts],
     input logic [GRANULE_BYTES-1:0] mask_i           [Depth][Parts],
 
-    // Stores that left STB2 in the previous cycle
-    input logic   [COMMIT_STORES-1:0]                    window_valid_i,
-    input logic   [COMMIT_STORES-1:0][PA_W-1:GranuleLsb] window_granule_i,
-    input logic   [COMMIT_STORES-1:0][GRANULE_BYTES-1:0] window_mask_i,
-    input sq_id_t [COMMIT_STORES-1:0]                    window_sq_id_i,
+    // Stores that left STB2 and that the cache cannot show yet, oldest first
+    input logic   [WindowSlots-1:0]                    window_valid_i,
+    input logic   [WindowSlots-1:0][PA_W-1:GranuleLsb] window_granule_i,
+    input logic   [WindowSlots-1:0][GRANULE_BYTES-1:0] window_mask_i,
+    input sq_id_t [WindowSlots-1:0]                    window_sq_id_i,
 
     // Recovery
     input logic   flush_valid_i,
@@ -86,7 +87,7 @@ module csl_stb2_check
     logic [Depth-1:0] older;
     logic [Depth-1:0] unknown;
     logic [Lanes-1:0][Depth-1:0] lane_hit;
-    logic [Lanes-1:0][COMMIT_STORES-1:0] window_hit;
+    logic [Lanes-1:0][WindowSlots-1:0] window_hit;
 
     always_comb begin
       lane_hit = '0;
@@ -126,11 +127,11 @@ module csl_stb2_check
       lane_request[HoldLane] = covering | (load.ssbd ? unknown : '0);
     end
 
-    // Compare the stores that left in the previous cycle. Each of them has
-    // committed, so it is older than every load still in flight.
+    // Compare the stores in the window. Each of them has committed, so it is
+    // older than every load still in flight.
     always_comb begin
       window_hit = '0;
-      for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
+      for (int unsigned slot = 0; slot < WindowSlots; slot++) begin
         if (window_valid_i[slot] && (window_granule_i[slot] == granule)) begin
           for (int unsigned byte_index = 0; byte_index < GRANULE_BYTES; byte_index++) begin
             window_hit[byte_index][slot] = window_mask_i[slot][byte_index] && load.mask[byte_index];
@@ -170,8 +171,8 @@ module csl_stb2_check
     logic c2_valid_q;
     load_t c2_load_q;
     logic [Lanes-1:0][Depth-1:0] c2_request_q;
-    logic [Lanes-1:0][COMMIT_STORES-1:0] c2_window_q;
-    sq_id_t [COMMIT_STORES-1:0] c2_window_sq_id_q;
+    logic [Lanes-1:0][WindowSlots-1:0] c2_window_q;
+    sq_id_t [WindowSlots-1:0] c2_window_sq_id_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -225,8 +226,8 @@ module csl_stb2_check
     logic [Lanes-1:0][Groups-1:0] c3_any_q;
     group_index_t [Lanes-1:0][Groups-1:0] c3_last_below_q;
     group_index_t [Lanes-1:0][Groups-1:0] c3_last_any_q;
-    logic [Lanes-1:0][COMMIT_STORES-1:0] c3_window_q;
-    sq_id_t [COMMIT_STORES-1:0] c3_window_sq_id_q;
+    logic [Lanes-1:0][WindowSlots-1:0] c3_window_q;
+    sq_id_t [WindowSlots-1:0] c3_window_sq_id_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -273,11 +274,14 @@ module csl_stb2_check
           below ? c3_load_q.boundary[SQ_ID_W-1] : !c3_load_q.boundary[SQ_ID_W-1], index
         };
 
-        // Fall back on the window, whose second slot is the younger store
-        if (!lane_found[lane] && (|c3_window_q[lane])) begin
-          lane_found[lane] = 1'b1;
-          lane_store[lane] = c3_window_q[lane][COMMIT_STORES-1] ?
-              c3_window_sq_id_q[COMMIT_STORES-1] : c3_window_sq_id_q[0];
+        // Fall back on the youngest window store
+        if (!lane_found[lane]) begin
+          for (int unsigned slot = 0; slot < WindowSlots; slot++) begin
+            if (c3_window_q[lane][slot]) begin
+              lane_found[lane] = 1'b1;
+              lane_store[lane] = c3_window_sq_id_q[slot];
+            end
+          end
         end
       end
     end
