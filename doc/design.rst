@@ -425,17 +425,37 @@ split store writes both parts into its entry and completes when both are
 translated.
 
 The core commits up to two stores a cycle. Committed stores leave STB2 in
-program order, at most two a cycle, into the write buffer of their bank and
-into the drain. A store leaves only when both can take it.
+program order, at most two a cycle, into the drain and into a write-out
+stage of two registers, and the write buffer of their bank takes them from
+the stage in the next cycle. The stage keeps the entry read and the merge in
+the write buffer in separate cycles.
 
-A store that left STB2 in cycle *c* is visible to loads whose E2 access is
-in cycle *c* + 1 or later, because the write buffer is read in E2. It stays
-in the written-store window until every load that was in E2 in cycle *c* or
-earlier has made its address compare, and to those loads it counts as a
-store the cache cannot show. The compare is made in the first check stage,
-the cycle after E2, so the window holds the two stores that left in the
-previous cycle. The window is kept beside the 112 entries, so it never
-reduces the stores that dispatch can hold.
+A store leaves only when the drain can take it and every bank it targets
+has write-buffer credit. The credit is a free-entry count that the write
+buffer registers each cycle, and a bank has room when the count is larger
+than the number of stores the stage writes into it in the same cycle. The
+credit never looks at line matches, because a store in the stage must never
+be refused. A refused store would be in neither STB2 nor the bank, and a
+younger load would read the old bytes and pass its check.
+
+A store that left STB2 in cycle *c* is in the stage in cycle *c* + 1 and in
+the write buffer from cycle *c* + 2, so loads whose E2 access is in cycle
+*c* + 2 or later see it there. It stays in the written-store window until
+every load that was in E2 in cycle *c* + 1 or earlier has made its address
+compare, and to those loads it counts as a store the cache cannot show. The
+compare is made in the first check stage, the cycle after E2, so the window
+holds the two stores in the stage and the two that the write buffers took
+in the previous cycle. STB1 drops a store when its write buffer takes it.
+The window is kept beside the 112 entries, so it never reduces the stores
+that dispatch can hold. ``visible_sq_id`` names the oldest store in the
+stage while the stage is not empty, and the STB2 head otherwise.
+
+Dispatch readiness is registered from the current head and the tail after
+the accepted group or the flush. Entries that the write-out frees in a cycle
+therefore count from the next cycle on, and the write-out stays off the
+ready path. The SQ ids of a group are picked from registered copies of the
+tail and the three ids after it, by the number of stores ahead of each
+slot.
 
 First-level store buffer
 ------------------------
@@ -785,8 +805,9 @@ are placed without looking at a flush of the same cycle, and a completion
 that this flush removes is then dropped from its slot, which stays empty.
 This keeps the flush compare next to the port, on identifiers that come
 from registers. STB2 completes a store three cycles after its last part was
-translated. It reads the entry in the second of those cycles and drives
-``complete_o`` from a register. Faults complete the µop at once with the
+translated. It reads the entry in the first of those cycles, compares the
+flush with the registered SQ id in each of them, and drives ``complete_o``
+from a register. Faults complete the µop at once with the
 cause of its kind.
 
 Drain
@@ -971,8 +992,10 @@ Committed stores go on leaving STB2 during the quiesce step, into the drain
 and the write buffer of their bank under the old map. Their write-buffer
 entries are dropped in the clear cycle, which is safe because every line is
 invalidated in the same cycle and a later miss waits for the drain before
-its READ. From the freeze on, no store leaves STB2, so no store can enter a
-write buffer under the old map after the entries are dropped. Stores that
+its READ. From the freeze on, no store leaves STB2, because the write-buffer
+credit reads zero. The write-out stage hands its stores to the write buffers
+in the first freeze cycle, so it is empty before the clear, and no store can
+enter a write buffer under the old map after the entries are dropped. Stores that
 commit during the freeze stay in STB2 and leave after the clear, into the
 drain once and into the write buffer of their bank under the new map. STB2,
 the LQ and the drain keep their contents, and dispatch and commit go on

@@ -387,7 +387,8 @@ for an operation of the group, or when the atomics unit lacks a record for
 an LR, SC, AMO, FENCE or FENCE.TSO of the group. The atomics unit holds eight
 records. ``dispatch_ready_o`` is asserted in every cycle outside reset in
 which the LQ, STB2 and the atomics unit each have four or more free entries.
-In between, it
+STB2 entries whose stores left for the write buffers in the previous cycle
+count as free only from the next cycle on. In between, it
 may depend on the group offered in the same cycle. The core must not make
 ``dispatch_valid_i`` depend on ``dispatch_ready_o``.
 

@@ -200,8 +200,12 @@ and searches for younger performed loads one cycle later, so a load and a
 store that meet in E3 in the same cycle are caught by the search.
 
 The core commits stores with ``commit_i.stores``. Committed stores leave
-STB2 in program order, at most two a cycle, into the drain and into the write
-buffer of their bank. A store leaves only when both accept it.
+STB2 in program order, at most two a cycle, into the drain and into the
+write-out stage. A store leaves only when the drain accepts it and every
+bank it targets has credit (``wb_credit``, a registered free-entry count of
+the write buffer, larger than the stores the stage writes into that bank in
+the same cycle). The stage drives ``wb_valid`` in the next cycle, and the
+write buffer must take the store (``wb_ready`` high), which STB2 asserts.
 ``visible_sq_id_o`` is the id of the oldest store not yet in its bank's
 write buffer. Every store older than it is visible to any E2 access from
 the current cycle on. It stays on a split store until both of its parts have
@@ -281,8 +285,9 @@ across a fence.
    * - ``fence_freeze``
      - ctl to banks, top level
      - Probes are hidden from the banks, write-buffer updates are not
-       requested, and ``wb_valid`` and ``wb_ready`` are held low between
-       STB2 and the banks, which also stops the drain write-out of STB2
+       requested, and ``wb_credit`` is held at zero toward STB2, which stops
+       the write-out into the drain and the stage. The stage still writes
+       into the write buffers in the first freeze cycle
    * - ``fence_idle``
      - to ctl
      - Every bank has E2 and E3 empty (``idle_o``)
