@@ -717,6 +717,34 @@ reference model applies the write at that point of the program.
        bytes
      - Passes
 
+The tests in ``dv/tb/timing_tests.py`` cover the write-out stage and the
+dispatch timing of STB2. They read a few signals inside the design to show
+that the case was reached, and take every expected value from the reference
+model and every identifier from the core model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - Test
+     - Stimulus and check
+     - Result
+   * - wb_credit_near_full
+     - Twelve rounds of sixteen 8-byte stores to distinct lines of bank 1,
+       committed back to back, each round followed by loads of the stores'
+       bytes. At least 20 cycles must see a committed store at the STB2
+       head wait for write-buffer credit, and every load must return the
+       model's value
+     - Passes
+   * - dispatch_near_full
+     - Blocks that each start with a load missing with a 300-cycle L2, then
+       fill STB2 (store blocks) or the LQ (load blocks) with groups of four
+       dispatched every cycle. No accepted group may bring the uncommitted
+       stores above 112 or the uncommitted loads above 160, at least 8
+       groups must come within 8 entries of each limit, and at least 4 of
+       those back to back
+     - Passes
+
 Atomics, fences and the store/load race
 ---------------------------------------
 
@@ -1047,8 +1075,9 @@ has a defined order.
    * - ``dispatch_ready``, ``dispatch_id``
      - Ready from the fourth cycle after reset whenever four or more entries
        are free, never a group with more stores than free entries, and the
-       next SQ id for each slot. An entry is free from the cycle after its
-       last part leaves or a flush removes it.
+       next SQ id for each slot. An entry is free from the second cycle
+       after its last part leaves, or from the cycle after a flush removes
+       it.
    * - ``release``
      - A release in the cycle after C1 for every load that translated
        without a fault. For a load that hit and is not split, the value of
@@ -1056,8 +1085,9 @@ has a defined order.
    * - ``check_result``, ``check_flush``
      - Pass, wait (with the youngest store to wait on) or fail three cycles
        after C1, by the byte rule of the Load check. A check sees the stores
-       whose address was written before its C1 cycle and that had not left
-       before its E2 cycle. A store in E3 together with the load may or may
+       whose address was written before its C1 cycle and that its write
+       buffer had not taken before its E2 cycle. The write buffer takes a
+       part in the cycle after it leaves STB2. A store in E3 together with the load may or may
        not be seen, and both results are accepted. A flush in C1 to C3
        removes the result, and a result in the flush cycle itself is not
        judged.
@@ -1077,15 +1107,21 @@ has a defined order.
        already shown stays until it is taken.
    * - ``sc_write_out``
      - A committed SC leaves alone, on slot 0, never on the drain. A
-       successful SC goes to its write buffer only, and a failed one leaves
-       without any transfer, seen by ``visible_sq_id`` moving past it.
+       successful SC goes to its write buffer only, seen there in the next
+       cycle, and a failed one leaves without any transfer, seen by
+       ``visible_sq_id`` moving past it.
    * - ``write_out``, ``write_out_rate``
      - Committed parts leave in program order, the oldest on slot 0, only
-       when the drain and their bank both take them, one a bank a cycle. A
-       part committed in an earlier cycle must leave when both are ready.
+       when the drain takes them and their bank's ``wb_credit`` is larger
+       than the parts the stage writes into it in the same cycle, one a
+       bank a cycle. A part committed in an earlier cycle must leave when
+       both allow it. The write buffer of the bank takes exactly the parts
+       that left in the previous cycle, with their records, and nothing
+       else. The testbench gives each bank a random credit, one entry in
+       half of the cycles with credit.
    * - ``visible_sq_id``, ``empty``
      - The id of the oldest store not yet in its write buffer, and an empty
-       STB2, from the cycle after the last part leaves.
+       STB2 and stage, from the second cycle after the last part leaves.
 
 The directed cases come first, in both configurations, and each one also
 checks that the model sees the case as intended:
