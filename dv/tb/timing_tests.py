@@ -148,8 +148,8 @@ async def dispatch_near_full(dut):
         if near and stats["last"] == cycle - 1:
             stats["back_to_back"] += 1
         stats["last"] = cycle
-        harness.env.check(stores <= SQ_DEPTH, f"cycle {cycle}: group accepted with {stores} uncommitted stores, STB2 holds {SQ_DEPTH}")
-        harness.env.check(loads <= LQ_DEPTH, f"cycle {cycle}: group accepted with {loads} uncommitted loads, the LQ holds {LQ_DEPTH}")
+        harness.env.check(stores <= SQ_DEPTH, f"group accepted with {stores} uncommitted stores, STB2 holds {SQ_DEPTH}")
+        harness.env.check(loads <= LQ_DEPTH, f"group accepted with {loads} uncommitted loads, the LQ holds {LQ_DEPTH}")
 
     harness.env.cycle_hooks.append(watch)
     core = harness.new_phase(program, streams.plain_stream(program), core=config)
