@@ -5,8 +5,9 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it and worked concrete cases through it. Rows 1 to 11 are the
 faults they showed. Rows 12 to 17 come from a second review of the fixed
 plan, which worked cases across virtual aliases, replicated banks, probes,
-mode switches, SFENCE.VMA and atomics. Every fix is part of the Design and
-Interface pages.
+mode switches, SFENCE.VMA and atomics. Rows from 18 on come from a review of
+the pipelining that the 400 MHz clock needs. Every fix is part of the Design
+and Interface pages.
 
 Tests named below are directed top-level tests in ``dv/tb`` and unit tests
 in ``dv/unit/<unit>``. A test marked "planned" does not exist yet, and a
@@ -242,3 +243,57 @@ row whose feature is not in this release says so.
        AMO
      - run: all three pass, and the younger loads that performed before the
        AMO are squashed by its invalidation and return the value after it
+   * - 18
+     - With a write-out register stage, store A leaves STB2 against the last
+       free write-buffer entry of bank 1, and store B (line Y, not in STB1)
+       leaves in the next cycle because the entry still reads free. The
+       write buffer refuses B, the window has expired, and a younger load
+       reads the old bytes of line Y from the array and passes its check.
+     - Data corruption
+     - A store leaves STB2 into the stage only against write-buffer credit,
+       a free-entry count that the write buffer registers and that STB2
+       reduces by the store the stage writes into the bank in the same
+       cycle. The check compares the stage and the stores the write buffers
+       took in the previous cycle, ``visible_sq_id`` waits for the stage,
+       and the stage empties in the first freeze cycle of a bank fence.
+     - ``wb_credit_near_full`` in ``dv/tb/timing_tests.py``: rounds of
+       sixteen stores to distinct lines of bank 1 committed back to back,
+       each followed by a load of its bytes, and the STB2 assertion that no
+       staged store is refused
+     - run: ``wb_credit_near_full`` passes on both variants, with 144
+       (variant A) and 110 (variant B) cycles of a committed store waiting
+       for credit. On a copy of the design whose credit ignored the staged
+       store, it failed with a refused staged store and a load returning
+       old bytes
+   * - 21
+     - A registered dispatch response shows in cycle *t* the ids of cycle
+       *t* - 1's group, so a store of the next group is tagged with the
+       previous group's SQ id, writes into its entry, and its own entry never
+       executes.
+     - Data corruption and hang
+     - The response stays combinational in the cycle of the transfer. STB2
+       keeps the tail and the three ids after it in registers, so each slot
+       needs a 2-bit count of the stores ahead of it and a 4:1 multiplexer,
+       and the SDC budgets the port-to-port path.
+     - ``dispatch_near_full`` in ``dv/tb/timing_tests.py``: back-to-back
+       groups of four into a nearly full STB2 and LQ, with every id checked
+       by the core model
+     - run: ``dispatch_near_full`` passes on both variants (901 and 1,089
+       groups, every id as the core model expects). A registered response
+       was not tried on a copy
+   * - 22
+     - STB2 readiness loaded from the current head and tail alone sees 8
+       free, accepts 4, then again sees 8 free and accepts 4 more, and a
+       third group overwrites live entries.
+     - Data corruption
+     - Only the write-out term leaves the ready path. Readiness is loaded
+       from the current head and the tail after the accepted group or the
+       flush, so entries freed at the head count a cycle later, as the
+       Interface page states.
+     - ``dispatch_near_full`` (every accepted group checked against the
+       entries its uncommitted stores and loads hold), the STB2 occupancy
+       assertions, and the readiness rule of the STB2 unit testbench
+     - run: ``dispatch_near_full`` passes on both variants, with STB2 at
+       112 and the LQ at 160 entries at their peaks. On a copy whose ready
+       ignored the accepted group, it failed with a group accepted over 114
+       uncommitted stores
