@@ -71,6 +71,7 @@ task automatic d_leave(int seq, output int left_cycle);
     begin_cycle();
     drain_ready = 1'b1;
     wb_ready = '1;
+    open_write_buffers();
     end_cycle();
     cycles++;
     if (cycles > 20) $fatal(1, "%s: directed store %0d does not leave", Name, seq);

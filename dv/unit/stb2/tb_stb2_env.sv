@@ -17,6 +17,8 @@ module tb_stb2_env
 
   localparam int Depth = int'(Cfg.stb2_entries);
   localparam int Banks = (BankMap == MAP_FENCED) ? 2 : int'(Cfg.banks);
+  localparam int WbEntries = int'(Cfg.wb_entries);
+  localparam int WbCreditW = $clog2(WbEntries + 1);
 
   // Device under test
 
@@ -47,6 +49,7 @@ module tb_stb2_env
   logic [SLICES-1:0] wb_valid;
   csl_store_commit_t [SLICES-1:0] wb;
   logic [SLICES-1:0] wb_ready;
+  logic [SLICES-1:0][WbCreditW-1:0] wb_credit;
   sq_id_t visible_sq_id;
   logic empty;
   logic flush_valid;
@@ -87,6 +90,7 @@ module tb_stb2_env
       .drain_valid_o     (drain_valid),
       .drain_o           (drain),
       .drain_ready_i     (drain_ready),
+      .wb_credit_i       (wb_credit),
       .wb_valid_o        (wb_valid),
       .wb_o              (wb),
       .wb_ready_i        (wb_ready),
@@ -271,7 +275,8 @@ module tb_stb2_env
     walk_done_access = 1'b0;
     commit_stores = '0;
     drain_ready = 1'b0;
-    wb_ready = '0;
+    wb_ready = '1;
+    wb_credit = '0;
     flush_valid = 1'b0;
     flush = '0;
     sc_done_valid = 1'b0;
@@ -428,8 +433,11 @@ module tb_stb2_env
 
     // Readiness of the banks and the drain
     drain_ready = chance(p_drain_ready);
+    // The write buffers take every store on their credit, often with one entry left
     for (int bank = 0; bank < SLICES; bank++) begin
-      wb_ready[bank] = chance(p_wb_ready);
+      if (chance(p_wb_ready)) begin
+        wb_credit[bank] = chance(50) ? WbCreditW'(1) : WbCreditW'($urandom_range(2, WbEntries));
+      end
       replay_ready[bank] = chance(p_replay_ready);
     end
 
@@ -500,8 +508,9 @@ module tb_stb2_env
       for (int part = 0; part < store.parts; part++) begin
         int slot;
         slot = store.nfs ? $urandom_range(SLICES - 1, 0) : bank_of_va(store.va[part]);
-        if (!store.issued[part] && !slot_used[slot] && (now >= store.dispatch_cycle + 2) &&
-            chance(p_execute)) begin
+        if (!store.issued[part] && !slot_used[slot] && (now >= store.dispatch_cycle + 2) && chance(
+                p_execute
+            )) begin
           slot_used[slot] = 1'b1;
           store.issued[part] = 1'b1;
           put_store(slot, store, part, 0, 0, '0);
@@ -702,6 +711,7 @@ module tb_stb2_env
     p.wb_valid = wb_valid;
     p.wb = wb;
     p.wb_ready = wb_ready;
+    for (int bank = 0; bank < SLICES; bank++) p.wb_credit[bank] = int'(wb_credit[bank]);
     p.visible_sq_id = visible_sq_id;
     p.empty = empty;
     p.flush_valid = flush_valid;
@@ -732,7 +742,7 @@ module tb_stb2_env
   task automatic begin_cycle();
     @(negedge clk_i);
     now++;
-    settled_seq = (last_tail_seq < tail_seq) ? last_tail_seq : tail_seq;
+    settled_seq   = (last_tail_seq < tail_seq) ? last_tail_seq : tail_seq;
     last_tail_seq = tail_seq;
     idle_inputs();
     if (reset_done) begin
@@ -744,6 +754,11 @@ module tb_stb2_env
   task automatic end_cycle();
     #2;
   endtask
+
+  // Give every bank the credit of an empty write buffer
+  function automatic void open_write_buffers();
+    for (int bank = 0; bank < SLICES; bank++) wb_credit[bank] = WbCreditW'(WbEntries);
+  endfunction
 
   task automatic idle_cycles(int count);
     for (int cycle = 0; cycle < count; cycle++) begin
@@ -769,6 +784,7 @@ module tb_stb2_env
       rst_n = 1'b0;
       drain_ready = 1'b1;
       wb_ready = '1;
+      open_write_buffers();
       replay_ready = '1;
       end_cycle();
     end

@@ -3,8 +3,8 @@
 package tb_stb2_model_pkg;
   import csl_pkg::*;
 
-  // Stores below the head kept for the written-store window, two cycles of leaving
-  localparam int LeftKept = 2 * int'(COMMIT_STORES) + 2;
+  // Stores below the head kept for the written-store window, three cycles of leaving
+  localparam int LeftKept = 3 * int'(COMMIT_STORES) + 2;
 
   // Everything the model sees of the unit in one cycle
   typedef struct {
@@ -35,6 +35,7 @@ package tb_stb2_model_pkg;
     logic [SLICES-1:0] wb_valid;
     csl_store_commit_t [SLICES-1:0] wb;
     logic [SLICES-1:0] wb_ready;
+    int wb_credit[SLICES];
     sq_id_t visible_sq_id;
     logic empty;
     logic flush_valid;
@@ -168,6 +169,20 @@ package tb_stb2_model_pkg;
     int now;
     int reset_cycle;
     int head_seq;
+
+    // Head at the start of the previous cycle. A part that leaves STB2 waits
+    // one cycle in the write-out stage before its write buffer takes it, so
+    // the visible id and the dispatch room follow this head.
+    int last_head_seq;
+
+    // Parts in the write-out stage, written into their banks in this cycle,
+    // and a successful SC whose leaving shows only then
+    logic [SLICES-1:0] staged_banks;
+    csl_store_commit_t staged_record[SLICES];
+    int staged_sc;
+    bit staged_sc_allowed;
+    bit staged_sc_required;
+    int staged_sc_bank;
     int commit_seq;
     int tail_seq;
     stb2_store stores[int];
@@ -282,6 +297,9 @@ package tb_stb2_model_pkg;
       stores.delete();
       checks.delete();
       head_seq = 0;
+      last_head_seq = 0;
+      staged_banks = '0;
+      staged_sc = -1;
       commit_seq = 0;
       tail_seq = 0;
       reset_cycle = now;
@@ -334,8 +352,9 @@ package tb_stb2_model_pkg;
       return tail_seq - head_seq;
     endfunction
 
+    // Entries freed by the previous cycle's write-out count one cycle later
     function int free_entries();
-      return depth - held();
+      return depth - (tail_seq - last_head_seq);
     endfunction
 
     function bit is_stb2_op(mem_op_e op);
@@ -370,11 +389,13 @@ package tb_stb2_model_pkg;
 
     // A part counts as a store the cache cannot show to a load in E3 in
     // cycle now when its address was written before now (or in now when the
-    // same-cycle variant is asked) and it had not left before the load's E2.
+    // same-cycle variant is asked) and its write buffer had not taken it
+    // before the load's E2. The write buffer takes a part in the cycle after
+    // it leaves STB2.
     function bit part_unseen(stb2_part part, bit same_cycle);
       if (part.state != PART_KNOWN) return 1'b0;
       if (part.known_cycle > now || (part.known_cycle == now && !same_cycle)) return 1'b0;
-      if (part.left_cycle >= 0 && part.left_cycle < now - 1) return 1'b0;
+      if (part.left_cycle >= 0 && part.left_cycle < now - 2) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -493,12 +514,15 @@ package tb_stb2_model_pkg;
 
     // Per-cycle entry: compare outputs, then move the model to the next cycle
     function void step(stb2_ports_t p, int cycle);
+      int head_at_start;
       now = cycle;
       if (!p.rst_n) begin
         check_in_reset(p);
         reset();
         return;
       end
+      settle_staged_sc(p);
+      head_at_start = head_seq;
       check_dispatch(p);
       settle_failed_sc(p);
       check_visible(p);
@@ -509,6 +533,7 @@ package tb_stb2_model_pkg;
       check_write_out(p);
       start_checks(p);
       update(p);
+      last_head_seq = head_at_start;
     endfunction
 
     function void check_in_reset(stb2_ports_t p);
@@ -566,12 +591,44 @@ package tb_stb2_model_pkg;
     endfunction
 
     function void check_visible(stb2_ports_t p);
-      if (p.visible_sq_id != id_of(head_seq)) begin
-        mismatch("visible_sq_id", $sformatf("%0h, expected %0h", p.visible_sq_id, id_of(head_seq)));
+      int held_or_staged;
+      held_or_staged = tail_seq - last_head_seq;
+      if (p.visible_sq_id != id_of(last_head_seq)) begin
+        mismatch("visible_sq_id", $sformatf(
+                 "%0h, expected %0h", p.visible_sq_id, id_of(last_head_seq)));
       end
-      if (p.empty != (held() == 0)) begin
-        mismatch("empty", $sformatf("empty %0d with %0d stores held", p.empty, held()));
+      if (p.empty != (held_or_staged == 0)) begin
+        mismatch("empty", $sformatf(
+                 "empty %0d with %0d stores held or staged", p.empty, held_or_staged));
       end
+    endfunction
+
+    // Settle a successful SC that could leave in the previous cycle, seen now
+    // on its write buffer
+    function void settle_staged_sc(stb2_ports_t p);
+      bit leaves;
+      if (staged_sc < 0) return;
+      leaves = p.wb_valid[staged_sc_bank] && p.wb_ready[staged_sc_bank] &&
+          same_record(p.wb[staged_sc_bank], record_of(stores[staged_sc], 0));
+      if (leaves && !staged_sc_allowed) begin
+        mismatch("sc_write_out", $sformatf("SC %0d leaves out of turn", staged_sc));
+      end
+      if (staged_sc_required && !leaves) begin
+        mismatch("write_out_rate", $sformatf("SC %0d can leave but does not", staged_sc));
+      end
+      if (leaves) begin
+        stores[staged_sc].part[0].left_cycle = now - 1;
+        staged_banks[staged_sc_bank] = 1'b1;
+        staged_record[staged_sc_bank] = record_of(stores[staged_sc], 0);
+        n_left++;
+        n_sc_left_success++;
+        while (stores.exists(
+            head_seq
+        ) && stores[head_seq].all_left() && head_seq < commit_seq) begin
+          head_seq++;
+        end
+      end
+      staged_sc = -1;
     endfunction
 
     // Data release in the cycle after C1
@@ -863,14 +920,42 @@ package tb_stb2_model_pkg;
       end
     endfunction
 
-    // Committed parts leave in program order when the drain and the bank both take them
+    // Committed parts leave in program order when the drain takes them and
+    // every target bank has credit beyond what the stage writes into it now.
+    // The write buffers take them from the stage in the next cycle.
     function void check_write_out(stb2_ports_t p);
       int seqs[COMMIT_STORES];
       int parts[COMMIT_STORES];
       int found;
       bit fire[COMMIT_STORES];
       logic [SLICES-1:0] banks_fired;
+      logic [SLICES-1:0] credit_ok;
+      csl_store_commit_t fired_record[SLICES];
       int commits_now;
+
+      // The stage writes what left in the previous cycle, and nothing else
+      if ((p.wb_valid & p.wb_ready) != staged_banks) begin
+        mismatch("write_out", $sformatf(
+                 "write buffers take %b, the stage holds parts for %b",
+                 p.wb_valid & p.wb_ready,
+                 staged_banks
+                 ));
+      end
+      for (int bank = 0; bank < SLICES; bank++) begin
+        credit_ok[bank] = p.wb_credit[bank] > int'(staged_banks[bank]);
+        if (staged_banks[bank] && p.wb_valid[bank] && !same_record(
+                p.wb[bank], staged_record[bank]
+            )) begin
+          mismatch("write_out", $sformatf(
+                   "write buffer %0d carries a wrong record for store %0h",
+                   bank,
+                   staged_record[bank].sq_id
+                   ));
+        end
+        if (p.wb_valid[bank] && !p.wb_ready[bank]) begin
+          mismatch("write_out", $sformatf("write buffer %0d refuses a staged part", bank));
+        end
+      end
 
       write_out_candidates(seqs, parts, found);
       commits_now = int'(p.commit_stores);
@@ -891,48 +976,37 @@ package tb_stb2_model_pkg;
 
         // Write out a committed SC alone, to its write buffer only when it succeeded
         if (store.sc) begin
-          bit leaves;
           fire[slot] = 1'b0;
           if (p.drain_valid[slot]) begin
             mismatch("sc_write_out", $sformatf("drain slot %0d offers SC %0d", slot, seqs[slot]));
           end
           allowed = slot == 0 && (store.committed || seqs[slot] - commit_seq < commits_now) &&
-              (!store.sc_success || p.wb_ready[bank]);
+              (!store.sc_success || credit_ok[bank]);
           required = allowed && store.committed;
           if (store.sc_success) begin
-            leaves = p.wb_valid[bank] && p.wb_ready[bank] &&
-                same_record(p.wb[bank], record_of(store, 0));
-          end else begin
-            leaves = required;
-            if (allowed && !required) sc_maybe_left = seqs[slot];
-          end
-          if (leaves && !allowed) begin
-            mismatch("sc_write_out", $sformatf(
-                     "SC %0d leaves on slot %0d out of turn", seqs[slot], slot));
-          end
-          if (required && !leaves) begin
-            mismatch("write_out_rate", $sformatf(
-                     "SC %0d can leave on slot %0d but does not", seqs[slot], slot));
-          end
-          if (leaves) begin
+            if (slot == 0) begin
+              staged_sc = seqs[slot];
+              staged_sc_allowed = allowed;
+              staged_sc_required = required;
+              staged_sc_bank = bank;
+            end
+          end else if (required) begin
             stores[seqs[slot]].part[0].left_cycle = now;
             n_left++;
-            if (store.sc_success) begin
-              banks_fired[bank] = 1'b1;
-              n_sc_left_success++;
-            end else begin
-              n_sc_left_fail++;
-            end
-            if (found > 1 && (stores[seqs[1]].committed || seqs[1] - commit_seq < commits_now)) begin
-              n_sc_alone++;
-            end
+            n_sc_left_fail++;
+          end else if (allowed) begin
+            sc_maybe_left = seqs[slot];
+          end
+          if (required && found > 1 &&
+              (stores[seqs[1]].committed || seqs[1] - commit_seq < commits_now)) begin
+            n_sc_alone++;
           end
           continue;
         end
 
         // A store committed in this cycle may leave now or later
         allowed = (store.committed || seqs[slot] - commit_seq < commits_now) && p.drain_ready &&
-            p.wb_ready[bank] && (slot == 0 || (fire[0] && !banks_fired[bank]));
+            credit_ok[bank] && (slot == 0 || (fire[0] && !banks_fired[bank]));
         required = allowed && store.committed;
         if (p.drain_valid[slot] && !same_record(p.drain[slot], record_of(store, parts[slot]))) begin
           mismatch("write_out", $sformatf(
@@ -950,25 +1024,16 @@ package tb_stb2_model_pkg;
               ));
         end
         if (fire[slot]) begin
-          if (!(p.wb_valid[bank] && p.wb_ready[bank])) begin
-            mismatch("write_out", $sformatf(
-                     "store %0d leaves without its write buffer %0d", seqs[slot], bank));
-          end else if (!same_record(p.wb[bank], record_of(store, parts[slot]))) begin
-            mismatch("write_out", $sformatf(
-                     "write buffer %0d carries a wrong record for store %0d", bank, seqs[slot]));
-          end
-          banks_fired[bank] = 1'b1;
+          banks_fired[bank]  = 1'b1;
+          fired_record[bank] = record_of(store, parts[slot]);
         end
       end
-      if ((p.wb_valid & p.wb_ready) != banks_fired) begin
-        mismatch("write_out", $sformatf(
-                 "write buffers take %b, the drain takes parts for %b",
-                 p.wb_valid & p.wb_ready,
-                 banks_fired
-                 ));
-      end
 
-      // Note the parts that left
+      // Note the parts that left, and stage them for their write buffers
+      staged_banks = banks_fired;
+      for (int bank = 0; bank < SLICES; bank++) begin
+        if (banks_fired[bank]) staged_record[bank] = fired_record[bank];
+      end
       for (int slot = 0; slot < COMMIT_STORES; slot++) begin
         if (slot < found && fire[slot]) begin
           stores[seqs[slot]].part[parts[slot]].left_cycle = now;
