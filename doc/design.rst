@@ -863,6 +863,16 @@ waits there. The L2 sent that probe ahead of the fill, and a write-buffer
 entry released by the fill must not find the old copy still valid, because
 its update would then go to the old copy and leave the new one stale.
 
+A probe of the line under another alias can still reach the bank after the
+fill was granted and meet it in its write slot. Such a probe came behind the
+FILL on the response channel, so it is the probe of a remote write and not
+the one that the alias rule sends ahead of a FILL. The L2 then holds no
+record of a copy under that alias, and the bank holds none either. A
+write-buffer entry released by the fill updates the new copy, or, when its
+own alias set misses, finds the new copy in its alias lookups and
+invalidates it, so the store is never lost from the cache. The bank asserts
+that a fill is written only while no other alias set holds its line.
+
 Several redispatch causes may arise in one cycle. The LQ sends the oldest to
 the core and drops causes for loads that a flush removes.
 

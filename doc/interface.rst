@@ -1750,6 +1750,10 @@ outcome may be observed, and a test must accept both.
    * - PROBE after a FILL of its line
      - The fill is written and then invalidated. Loads woken by the fill take
        their slots before the probe, so they perform first.
+   * - PROBE under another alias taken after the FILL of its line
+     - The fill is written first and the probe finds no copy in its set. A
+       write-buffer entry released by the fill applies to the new copy or
+       invalidates it.
    * - PROBE for a line not in the L1
      - Nothing is invalidated. The LQ is searched and the probe is
        acknowledged.

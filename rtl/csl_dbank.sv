@@ -579,6 +579,29 @@ module csl_dbank
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ready_o |=> fill_done_o)
   else $error("fill done missing after the write");
 
+  // Find a copy of the fill's line under another alias
+  logic fill_other_copy;
+  always_comb begin
+    set_t other_set;
+    fill_other_copy = 1'b0;
+    for (int a = 0; a < (1 << ALIAS_W); a++) begin
+      other_set = set_of_line(fill_i.line, ALIAS_W'(a), map_count);
+      for (int w = 0; w < WAYS; w++) begin
+        if ((other_set != fill_i.set) && u_array.valid_q[other_set][w] &&
+            (u_array.shadow_tag_q[other_set][w] == fill_i.line[LINE_W-1:TagLsb])) begin
+          fill_other_copy = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A fill is written only with its line absent under every other alias. A PROBE of another
+  // alias may still meet the write, but then it finds nothing, so a write-buffer update released
+  // by the fill can reach no older copy.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e2_op_q == OP_FILL_WRITE && !fill_i.error |-> !fill_other_copy)
+  else $error("fill written with a copy of its line under another alias");
+
   // Probe handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni) probe_ready_o |-> probe_valid_i)
   else $error("probe ready without a probe");

@@ -263,6 +263,14 @@ module csl_dbank_array
   assign unused_slot_flags = pair_i.fill_ok ^ pair_i.probe_ok;
 
 `ifndef SYNTHESIS
+  // Keep a copy of the tag rows for the alias checks of the bank
+  tag_t [Sets-1:0][WAYS-1:0] shadow_tag_q;
+  always_ff @(posedge clk_i) begin
+    if (tag_we) begin
+      shadow_tag_q[set_i] <= tag_wdata;
+    end
+  end
+
   // One operation a slot reaches the macros
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {load_read_i, tag_read_i, wb_read_i, wb_write_i, fill_write_i}

@@ -1,0 +1,189 @@
+# Directed tests of the release faults
+
+import os
+import random
+
+import cocotb
+
+from ..model.refmodel import LOAD, STORE, MemOp, ReferenceModel
+from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
+from . import streams
+from .core import CoreConfig
+from .directed_tests import Trace, completed, gated, line_of, value_bytes
+from .l2 import L2Config
+from .structs import L2_FILL, L2_PROBE
+from .top_tests import drain, finish, make, start, until
+
+SEED = int(os.environ.get("CSL_SEED", "1"))
+FLAGS = PTE_R | PTE_W | PTE_A | PTE_D
+VARIANT = os.environ.get("CSL_VARIANT", "a")
+
+# Two virtual pages of one physical page, alias 0 and alias 1 under every map
+PHYSICAL = streams.DATA_BASE + 0xB0_0000
+ALIAS_PAGES = (0x0001_0000, 0x0001_1000)
+
+
+def seed_for(number):
+    return 1000 * SEED + number
+
+
+def alias_tables(pages=ALIAS_PAGES, physical=PHYSICAL):
+    tables = PageTables()
+    for page in pages:
+        tables.map(1, page, physical, PAGE_4K, FLAGS)
+    return tables
+
+
+def expect_with_remotes(harness, program, writes):
+    """Expected outcomes with remote writes placed in program order.
+
+    writes maps an index of the program to the bytes ({pa: value}) of a
+    remote write that the test performs before that operation issues and
+    after every older operation has completed.
+    """
+    model = ReferenceModel(harness.memory, harness.tables, harness.xlate)
+    outcomes = []
+    start_index = 0
+    for index in sorted(writes):
+        outcomes += model.run(program[start_index:index])
+        for pa, value in writes[index].items():
+            model.memory.write_byte(pa, value)
+        start_index = index
+    outcomes += model.run(program[start_index:])
+    harness.model = model
+    harness.outcomes[:] = outcomes
+
+
+@cocotb.test()
+async def probe_meets_fill_write(dut):
+    """A remote write's PROBE under another alias meets a fill in its write slot.
+
+    A load through alias 1 misses and its READ goes out. A store to the line
+    commits while the READ is outstanding, so its write-buffer entry waits for
+    the FILL. The L2 holds the FILL until then, starts a remote write to other
+    bytes of the line as it lets the FILL go, and places that write's PROBE
+    right behind the FILL. The L2 records no copy of the line, so the PROBE
+    names alias 0. It reaches the bank while the fill is written, and the
+    write-buffer update released by the fill runs while the PROBE waits.
+    The store goes through alias 1 on the first line and through alias 0, the
+    PROBE's alias, on the second.
+    """
+    rng = random.Random(seed_for(1))
+    offsets = (0x080, 0x1C0)
+    store_alias = (1, 0)
+    ops_per_line = 6
+    program = []
+    stores = {}
+    writes = {}
+    for number, offset in enumerate(offsets):
+        line_va = [page + offset for page in ALIAS_PAGES]
+        base = len(program)
+        stores[number] = rng.getrandbits(64)
+        program += [
+            MemOp(STORE, line_va[store_alias[number]] + 8, 8, stores[number]),
+            MemOp(LOAD, line_va[1], 8),
+            MemOp(LOAD, line_va[1] + 8, 8),
+            MemOp(LOAD, line_va[0] + 8, 8),
+            MemOp(LOAD, line_va[1] + 16, 8),
+            MemOp(LOAD, line_va[0] + 16, 8),
+        ]
+        writes[base + 4] = value_bytes(PHYSICAL + offset + 16, 8, rng.getrandbits(64))
+
+    lines = [line_of(PHYSICAL + offset) for offset in offsets]
+    harness = make(
+        dut,
+        seed_for(1),
+        program,
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=alias_tables(),
+        l2=L2Config(latency=40, request_ready=1.0),
+        core=CoreConfig(mispredict=0.0, commit_rate=1.0),
+    )
+    expect_with_remotes(harness, program, writes)
+    trace = Trace(harness)
+    l2 = harness.l2
+    core = harness.core
+    state = {number: {} for number in range(len(offsets))}
+
+    # Hold the first FILL of each line, and let later ones go
+    def held(response):
+        return response.op == L2_FILL and response.line in lines and "released" not in state[lines.index(response.line)]
+
+    l2.hold_response = held
+
+    def remote_done(number):
+        def done(write):
+            state[number]["remote_done"] = harness.env.cycle
+            harness.log.info("line %d: cycle %d: remote write performed", number, harness.env.cycle)
+
+        return done
+
+    # Let the FILL go once the store has left STB2, with the remote write's PROBE right behind it
+    def release_fill():
+        now = harness.env.cycle
+        for number, line in enumerate(lines):
+            seen = state[number]
+            store_seq = number * ops_per_line
+            if "released" in seen:
+                continue
+            if "committed" not in seen and store_seq in core.retired_stores:
+                seen["committed"] = now
+                harness.log.info("line %d: cycle %d: store committed while the READ is outstanding", number, now)
+            if "committed" not in seen or now < seen["committed"] + 8:
+                continue
+            fills = [r for r in l2.responses if r.op == L2_FILL and r.line == line and r.blocked and r.ready_cycle <= now]
+            if not fills:
+                continue
+            fill = fills[0]
+            before = {id(r) for r in l2.responses}
+            l2.remote_write(writes[number * ops_per_line + 4], on_done=remote_done(number))
+            probes = [r for r in l2.responses if id(r) not in before and r.op == L2_PROBE]
+            assert len(probes) == 1 and probes[0].alias == 0, "the remote write did not queue one PROBE of alias 0"
+            probes[0].ready_cycle = fill.ready_cycle
+            probes[0].order = fill.order + 0.5
+            fill.blocked = False
+            seen["released"] = now
+            harness.log.info("line %d: cycle %d: FILL released with the PROBE of alias 0 behind it", number, now)
+
+    harness.env.cycle_hooks.append(release_fill)
+
+    rules = {}
+    for number, line in enumerate(lines):
+        base = number * ops_per_line
+        read_sent = lambda line=line: trace.first_cycle("read", line) is not None
+        fill_sent = lambda line=line: trace.first_cycle("fill", line) is not None
+        remote = lambda number=number: "remote_done" in state[number]
+        first = (lambda: True) if number == 0 else (lambda last=base - 1: completed(core, last))
+        rules.update({base: read_sent, base + 1: first, base + 2: fill_sent, base + 3: fill_sent, base + 4: remote, base + 5: remote})
+    core.issue_filter = gated(rules)
+    harness.log.info("probe_meets_fill_write: %d lines, stores through alias %s", len(lines), store_alias)
+    await start(dut, harness)
+    await until(harness, core.done, 20000, "retirement of the program")
+    await drain(harness)
+
+    for number, line in enumerate(lines):
+        read = trace.first_cycle("read", line)
+        fill = trace.first_cycle("fill", line)
+        probe = trace.first_cycle("probe", line, alias=0)
+        committed = state[number].get("committed")
+        harness.log.info(
+            "line %d: READ at %s, store committed at %s, FILL taken at %s, PROBE of alias 0 taken at %s",
+            number,
+            read,
+            committed,
+            fill,
+            probe,
+        )
+        assert None not in (read, fill, probe, committed), f"line {number}: the stimulus did not take place"
+        assert read < committed < fill, f"line {number}: the store did not commit while the READ was outstanding"
+        assert 1 <= probe - fill <= 2, f"line {number}: the PROBE was taken {probe - fill} cycles after the FILL"
+    finish(harness, "probe_meets_fill_write")
+
+
+# Tests of this module, in the order that gives each its simulator seed
+TESTS = [
+    "probe_meets_fill_write",
+]
+
+# Tests that fail on the design as it stands, each listed in the README's known issues
+KNOWN_FAILURES = {}
