@@ -623,7 +623,9 @@ slice and cycle in each stage:
        that the load must wait on.
    * - C4
      - 6
-     - Pass decision. A load that passes completes in this cycle.
+     - Pass decision. A load that passes completes in this cycle. The LQ
+       loads the request of a load that fails into its redispatch
+       register, which presents it in cycle 7.
 
 The compares in C1 see STB2 as it stood when the load was in E2, so stores
 that leave, commit or are flushed while the load is in C2 to C4 do not

@@ -812,7 +812,10 @@ A load fails its STB2 check when, for some byte, the youngest older store
 that covers the byte and that the cache could not show to the load is not
 the store that STB1 supplied the byte from, or when STB1 supplied a byte that
 no such store covers. The request for a failed check is presented from cycle
-7 after the issue of the failing access, with ``skip_stb1`` = 1. A load issued
+7 after the issue of the failing access, with ``skip_stb1`` = 1. That is one
+cycle after the check result, because the LSU presents every redispatch
+request from a register. The oldest cause among the LQ entries, the failure
+of cycle 6 included, is loaded into it at the end of that cycle. A load issued
 with ``skip_stb1`` set never fails its check. It waits instead until its
 covering older stores have left STB2 and replays, so it completes after at
 most one more check than it has older stores, each replay within the replay
