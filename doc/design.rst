@@ -1156,9 +1156,11 @@ the same lines, for 32 KiB effective. A load can use either bank of its
 pair, so two loads a pair, four in all, are served per cycle. The address
 unit checks the pair bit VA[6] with the A+B=K test and keeps the low bit of
 the slice on a reroute. ``home_bank`` in ``csl_pkg`` names the lower bank of
-the pair, which takes the LQ and STB2 replays, the fills of the MSHRs and
-the probes of the L2 port. ``csl_lsu`` hands each fill and probe of a lower
-bank to its upper bank as well.
+the pair, which takes the fills of the MSHRs and the probes of the L2 port.
+``csl_lsu`` hands each fill and probe of a lower bank to its upper bank as
+well. LQ replays and split-load returns go to the lower bank for an even LQ
+entry and to the upper bank for an odd one, and STB2 store replays do the
+same by SQ index, so both banks of a pair share the replays.
 
 The two banks keep one replacement state by exchanging their events
 (``csl_pair_t``) every cycle:
@@ -1200,7 +1202,7 @@ and ``csl_lsu`` hides it from STB2, the LQ, the predictors and the atomics
 unit, so the store executes once. Both STB1 entries are invalidated when the
 store enters the write buffers. A store that misses the DTLB loses both
 entries, because the STB1 drops an entry whose translation failed, and
-replays through the lower bank only, so the upper bank never forwards
+replays through one bank of the pair, so the other bank never forwards
 it. This costs forwarding only.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication

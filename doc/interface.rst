@@ -585,10 +585,12 @@ half is discarded.
 Fills, probes, evictions and write-buffer updates reach both banks of a
 pair, and each line is installed, evicted and invalidated in both banks in
 the same cycle. A probe takes one slot in both banks together and is
-acknowledged once. Replays, split-load returns and STB2 store replays use
-the lower bank of the pair (bank 0 or 2). A store replayed after a DTLB miss
-is therefore written into the STB1 of the lower bank only, so a load of the
-upper bank cannot take its bytes from STB1, which costs time only.
+acknowledged once. LQ replays and split-load returns use the lower bank of
+the pair (bank 0 or 2) for an even LQ index and the upper bank for an odd
+one, and STB2 store replays choose the bank by SQ index in the same way. A
+store replayed after a DTLB miss is therefore written into the STB1 of one
+bank only, so a load of the other bank cannot take its bytes from STB1,
+which costs time only.
 
 Load data
 ---------

@@ -646,8 +646,7 @@ because both banks hold the same lines.
    * - pair_replays
      - Thirty-two loads of eight cold lines of pair 0 are issued on port 0
        only. They miss and replay after the fills, and their later returns
-       must come on both ports of pair 0 and on no port of pair 1. It fails
-       while replays use the lower bank only (see the README's known issues)
+       must come on both ports of pair 0 and on no port of pair 1
 
 Directed tests
 --------------

@@ -143,8 +143,9 @@ The MSHRs and the L2 port address fills and probes to the lower bank of a
 pair (``line_home_bank``), and ``csl_lsu`` gives them to the upper bank as
 well. Only the lower bank's ``fill_ready_o``, ``fill_done_o``,
 ``probe_ready_o`` and ``probe_done_o`` reach the MSHRs, the L2 port and the
-LQ probe search. The LQ and STB2 replay pickers use ``home_bank``, the lower
-bank of the pair.
+LQ probe search. The LQ replay picker sends an entry with an even index to
+``home_bank``, the lower bank of the pair, and one with an odd index to the
+upper bank. The STB2 replay picker does the same by SQ index.
 
 The address unit sets ``pair_copy`` on the parts of the upper half of a
 pair-issued store. The bank treats such a part as a store, allocates and

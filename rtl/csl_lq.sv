@@ -594,6 +594,7 @@ module csl_lq
         .source_i     (replay_source),
         .flush_valid_i(flush_valid_i),
         .flush_lq_id_i(flush_i.lq_id),
+        .bank_map_i   (bank_map_i),
         .valid_o      (replay_valid_o[b]),
         .uop_o        (replay_uop_o[b]),
         .wake_o       (replay_wake_o[b]),

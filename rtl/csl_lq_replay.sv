@@ -19,6 +19,7 @@ module csl_lq_replay
     input lq_replay_source_t [Cfg.lq_entries-1:0]                            source_i,
     input logic                                                              flush_valid_i,
     input lq_id_t                                                            flush_lq_id_i,
+    input csl_bank_map_e                                                     bank_map_i,
 
     // Offer to the bank
     output logic                          valid_o,
@@ -72,10 +73,17 @@ module csl_lq_replay
     logic part0;
     logic part1;
     logic ret;
+    logic [SLICE_W-1:0] spread;
+    logic [LQ_PARTS-1:0][SLICE_W-1:0] target;
 
-    assign part0_request[i] = ready_i[i][0] && (bank_i[i][0] == SLICE_W'(Bank));
-    assign part1_request[i] = ready_i[i][1] && (bank_i[i][1] == SLICE_W'(Bank));
-    assign return_request[i] = return_i[i] && (bank_i[i][0] == SLICE_W'(Bank));
+    // Send even entries to the lower bank of a replicated pair and odd ones to the upper bank
+    assign spread = pairs_replicated(Cfg, bank_map_i) ? SLICE_W'(i % 2) : '0;
+    assign target[0] = bank_i[i][0] | spread;
+    assign target[1] = bank_i[i][1] | spread;
+
+    assign part0_request[i] = ready_i[i][0] && (target[0] == SLICE_W'(Bank));
+    assign part1_request[i] = ready_i[i][1] && (target[1] == SLICE_W'(Bank));
+    assign return_request[i] = return_i[i] && (target[0] == SLICE_W'(Bank));
 
     assign offered = offer_valid_q && offer_entry_q[i];
     assign part0 = part0_request[i] && !(offered && !offer_return_q && !offer_part_q);

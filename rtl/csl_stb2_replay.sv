@@ -41,6 +41,11 @@ module csl_stb2_replay
     input logic          hold_i
 );
 
+  // Bank that replays a store part
+  function automatic logic [SLICE_W-1:0] replay_bank(va_t va, logic [SQ_IDX_W-1:0] index);
+    return home_bank(Cfg, bank_map_i, va) | SLICE_W'(pairs_replicated(Cfg, bank_map_i) && index[0]);
+  endfunction
+
   for (genvar bank = 0; bank < SLICES; bank++) begin : g_bank
     logic [Depth*Parts-1:0] ready;
     logic found;
@@ -49,12 +54,13 @@ module csl_stb2_replay
     logic part;
     logic [SQ_IDX_W-1:0] held_q;
 
-    // Select the parts that belong to this bank
+    // Select the parts that belong to this bank. A replicated pair serves even SQ indices on its
+    // lower bank and odd ones on its upper bank.
     always_comb begin
       for (int unsigned index = 0; index < Depth; index++) begin
         for (int unsigned piece = 0; piece < Parts; piece++) begin
           ready[index*Parts+piece] = due_i[index*Parts+piece] &&
-              (home_bank(Cfg, bank_map_i, va_i[index][piece]) == SLICE_W'(bank));
+              (replay_bank(va_i[index][piece], SQ_IDX_W'(index)) == SLICE_W'(bank));
         end
       end
     end
@@ -119,8 +125,8 @@ module csl_stb2_replay
     ));
 
     // Offer each store to its own bank
-    assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> home_bank(
-        Cfg, bank_map_i, replay_uop_o[bank].va
+    assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> replay_bank(
+        replay_uop_o[bank].va, replay_uop_o[bank].sq_id[SQ_IDX_W-1:0]
     ) == SLICE_W'(bank));
 
     // Offer only parts that are due

@@ -327,9 +327,7 @@ TESTS = [
     "pair_replays",
 ]
 
-KNOWN_FAILURES = {
-    "pair_replays": "every LQ replay and split-load return uses the lower bank of its pair",
-}
+KNOWN_FAILURES = {}
 
 # The pairs exist only in variant B
 VARIANTS = ("b",)
