@@ -550,15 +550,13 @@ A valid entry therefore always holds a part that is still in STB2, which
 keeps its SQ id unique among the valid entries of all banks except for the
 two parts of a split store.
 
-The write-buffer port carries only the SQ id, so STB1 tells the two parts of
-a split store in one bank apart by their granules. Both lie in one line, and
-STB2 writes the lower granule out first. When a part allocates while the
-other part of its store is valid, the part with the higher granule is marked
-as the upper part. An upper part survives the first write-out of its SQ id
-and goes with the second. An upper part that never met its lower part here,
-because the lower part's entry was replaced before the upper part allocated,
-goes with the first write-out, and a load of its bytes in between fails its
-check and is redispatched, which costs time only.
+The write-buffer port carries only the SQ id, so STB1 must tell the two
+parts of a split store in one bank apart. Both lie in one line, and STB2
+writes the lower granule out first. The bank marks the second part of a
+split store as the upper part when it allocates, unless it starts a line,
+in which case its first part lies in another bank. An upper part survives the
+first write-out of its SQ id and goes with the second, also when the lower
+part's entry was replaced before the upper part allocated.
 
 Issue distance
 ~~~~~~~~~~~~~~

@@ -198,6 +198,7 @@ module csl_dbank
   // STB1
   logic stb1_alloc;
   logic stb1_search;
+  logic stb1_upper;
   csl_fwd_t stb1_fwd;
   logic [GRANULE_BYTES-1:0][7:0] stb1_data;
   logic [GRANULE_BYTES-1:0] stb1_take;
@@ -421,6 +422,11 @@ module csl_dbank
   ));
   assign stb1_search = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_LOAD) && !e2_uop_q.skip_stb1;
 
+  // Mark the second part of a split store as the upper part when both parts lie in one line, and
+  // so in this bank. A second part at the start of a line belongs to another bank's line.
+  assign stb1_upper = e2_uop_q.split && e2_uop_q.part &&
+      (e2_uop_q.va[LINE_OFFSET_W-1:3] != '0);
+
   csl_stb1 #(
       .Cfg(Cfg)
   ) u_stb1 (
@@ -431,6 +437,7 @@ module csl_dbank
       .alloc_mask_i  (e2_uop_q.mask),
       .alloc_data_i  (e2_uop_q.data),
       .alloc_sq_id_i (e2_uop_q.sq_id),
+      .alloc_upper_i (stb1_upper),
       .translate_ok_i(translated),
       .translate_pa_i(tlb_rsp_i.pa[PA_W-1:3]),
       .search_valid_i(stb1_search),

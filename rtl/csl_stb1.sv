@@ -19,6 +19,7 @@ module csl_stb1
     input logic   [GRANULE_BYTES-1:0]      alloc_mask_i,
     input logic   [GRANULE_BYTES-1:0][7:0] alloc_data_i,
     input sq_id_t                          alloc_sq_id_i,
+    input logic                            alloc_upper_i,
 
     // Translation in E3 of the part allocated in the previous cycle
     input logic                  translate_ok_i,
@@ -158,25 +159,9 @@ module csl_stb1
   assign fwd_o.sq_id = found_sq_id_q;
   assign fwd_data_o  = found_data_q;
 
-  // Pair the parts of a split store. Both parts lie in one line, so the lower granule in the
-  // line is the lower part, which STB2 always writes out first.
-  row_t partner;
-  row_t partner_above;
-  row_t partner_below;
-  logic alloc_upper;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      partner[i] = valid_q[i] && (sq_id_q[i] == alloc_sq_id_i) && (alloc_idx != idx_t'(i));
-      partner_above[i] = partner[i] && (va_q[i][2:0] > alloc_va_i[2:0]);
-      partner_below[i] = partner[i] && (va_q[i][2:0] < alloc_va_i[2:0]);
-    end
-    alloc_upper = |partner_below;
-  end
-
-  // Let each part's entry go when that part enters the write buffer. An upper part outlives
-  // the first write-out of its store, which is the lower part's, even when the lower part's
-  // entry has been replaced.
+  // Let each part's entry go when that part enters the write buffer. The upper part of a split
+  // store whose two parts lie in this bank outlives the first write-out of its store, which is
+  // the lower part's, whether or not the lower part still has an entry here.
   row_t leaving;
   row_t leave_kill;
 
@@ -203,12 +188,12 @@ module csl_stb1
       if (alloc_valid_i && (alloc_idx == idx_t'(i))) begin
         valid_d[i] = alloc_kept;
         translated_d[i] = 1'b0;
-        upper_d[i] = alloc_upper;
+        upper_d[i] = alloc_upper_i;
         lower_left_d[i] = 1'b0;
       end else begin
         valid_d[i] = valid_q[i] && !killed(sq_id_q[i]) && !leave_kill[i];
         translated_d[i] = translated_q[i];
-        upper_d[i] = upper_q[i] || (alloc_valid_i && partner_above[i]);
+        upper_d[i] = upper_q[i];
         lower_left_d[i] = lower_left_q[i] || (leaving[i] && upper_q[i]);
         if (last_valid_q && (last_idx_q == idx_t'(i))) begin
           valid_d[i] = valid_d[i] && translate_ok_i;

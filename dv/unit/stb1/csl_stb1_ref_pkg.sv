@@ -11,7 +11,6 @@ package csl_stb1_ref_pkg;
     byte unsigned    data[GRANULE_BYTES];
     int unsigned     sq;
     int unsigned     part;
-    bit              paired;
   } record_t;
 
   // Per-byte result of a search, by allocation serial
@@ -82,11 +81,10 @@ package csl_stb1_ref_pkg;
       return in.purge || (in.flush && !older(sq, in.flush_sq));
     endfunction
 
-    // A part's entry goes when that part enters the write buffer. The upper part of a split store
-    // goes with the lower part's write-out unless both parts were here together at an allocation.
+    // A part's entry goes when that part enters the write buffer, lower part first
     function bit left(record_t entry, inputs_t in);
       if (!in.leave || entry.sq != in.leave_sq) return 1'b0;
-      return entry.part == in.leave_part || (entry.part == 1 && !entry.paired);
+      return entry.part == in.leave_part;
     endfunction
 
     // Newest live entry covering each byte
@@ -137,21 +135,8 @@ package csl_stb1_ref_pkg;
       longint unsigned victim;
       bit full;
       longint unsigned kept[$];
-      bit paired_now;
       full   = live.size() == capacity;
       victim = full ? live[0] : 0;
-
-      // Pair the two parts of a split store that are here together at an allocation
-      paired_now = 1'b0;
-      if (in.alloc) begin
-        foreach (live[k]) begin
-          if (!(full && live[k] == victim) && records[live[k]].sq == in.alloc_sq &&
-              records[live[k]].part != in.alloc_part) begin
-            paired_now = 1'b1;
-            records[live[k]].paired = 1'b1;
-          end
-        end
-      end
 
       // Translation of the part allocated in the previous cycle
       if (last_valid) begin
@@ -181,7 +166,6 @@ package csl_stb1_ref_pkg;
         foreach (entry.data[b]) entry.data[b] = in.alloc_data[b];
         entry.sq = in.alloc_sq;
         entry.part = in.alloc_part;
-        entry.paired = paired_now;
         records[next_serial] = entry;
         if (!killed(in.alloc_sq, in) && !(in.leave && in.leave_sq == in.alloc_sq)) begin
           live.push_back(next_serial);

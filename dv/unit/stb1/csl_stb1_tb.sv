@@ -30,6 +30,7 @@ module csl_stb1_tb;
   logic [GRANULE_BYTES-1:0] alloc_mask_i;
   logic [GRANULE_BYTES-1:0][7:0] alloc_data_i;
   sq_id_t alloc_sq_id_i;
+  logic alloc_upper_i;
   logic translate_ok_i;
   logic [PaGranuleW-1:0] translate_pa_i;
   logic search_valid_i;
@@ -53,6 +54,7 @@ module csl_stb1_tb;
       .alloc_mask_i  (alloc_mask_i),
       .alloc_data_i  (alloc_data_i),
       .alloc_sq_id_i (alloc_sq_id_i),
+      .alloc_upper_i (alloc_upper_i),
       .translate_ok_i(translate_ok_i),
       .translate_pa_i(translate_pa_i),
       .search_valid_i(search_valid_i),
@@ -119,6 +121,7 @@ module csl_stb1_tb;
     alloc_mask_i = in.alloc_mask;
     for (int b = 0; b < GRANULE_BYTES; b++) alloc_data_i[b] = in.alloc_data[b];
     alloc_sq_id_i = sq_id_t'(in.alloc_sq);
+    alloc_upper_i = in.alloc && (in.alloc_part == 1);
     translate_ok_i = in.translate_ok;
     translate_pa_i = PaGranuleW'(in.translate_pa);
     search_valid_i = in.search;
@@ -249,6 +252,7 @@ module csl_stb1_tb;
     @(negedge clk_i);
     rst_ni = 1'b0;
     alloc_valid_i = 1'b0;
+    alloc_upper_i = 1'b0;
     search_valid_i = 1'b0;
     leave_valid_i = 1'b0;
     flush_valid_i = 1'b0;
@@ -581,6 +585,27 @@ module csl_stb1_tb;
     if (mask != 8'hFF) $fatal(1, "test reset: store after reset not found");
   endtask
 
+  // Directed: the lower part of a split store is replaced before the upper part allocates
+  task automatic test_replaced_lower();
+    inputs_t in;
+    $display("test replaced lower part: the upper part stays until its own write-out");
+    do_reset();
+    put(64'h600, 8'hF0, 50, 8'h10, 0);
+    for (int k = 0; k < Entries; k++) begin
+      put(64'h610 + k, 8'hFF, 51 + k, 8'h40 + k);
+    end
+    expect_entry("test replaced lower part", 64'h600, 1'b0, 50);
+    put(64'h601, 8'h0F, 50, 8'h20, 1);
+    in = idle();
+    in.leave = 1'b1;
+    in.leave_sq = 50;
+    run_cycle(in);
+    expect_entry("test replaced lower part", 64'h601, 1'b1, 50);
+    in.leave_part = 1;
+    run_cycle(in);
+    expect_entry("test replaced lower part", 64'h601, 1'b0, 50);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -593,6 +618,7 @@ module csl_stb1_tb;
     test_newest();
     test_flush_wrap();
     test_invalidate();
+    test_replaced_lower();
     test_reset();
     test_random(RandomCycles);
 
