@@ -180,9 +180,146 @@ async def probe_meets_fill_write(dut):
     finish(harness, "probe_meets_fill_write")
 
 
+@cocotb.test()
+async def alias_progress(dut):
+    """Loads of a few lines through two aliases, with older loads of the lines held back.
+
+    Every line is used through both aliases, so each miss under one alias
+    makes the L2 probe the other, and the probe squashes younger performed
+    loads of the line while an older load of it is still open. Every 25th
+    load is held at issue for 150 to 300 cycles, so younger loads of its line
+    through both aliases run ahead of it. Each load must complete with the
+    reference model's value, and each completion must come within the replay
+    bound after the latest event that the load could have waited for.
+    """
+    rng = random.Random(seed_for(2))
+    pages = (0x0002_0000, 0x0002_1000)
+    physical = streams.DATA_BASE + 0xB4_0000
+    offsets = (0x000, 0x040, 0x080, 0x0C0, 0x140, 0x1C0)
+    program = []
+    for _ in range(1600):
+        va = rng.choice(pages) + rng.choice(offsets) + 8 * rng.randrange(8)
+        size = rng.choice((1, 2, 4, 8))
+        va -= va % size
+        if rng.random() < 0.15:
+            program.append(MemOp(STORE, va, size, rng.getrandbits(8 * size)))
+        else:
+            program.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
+    laggards = {seq: 150 + rng.randrange(150) for seq, op in enumerate(program) if not op.is_store and seq % 25 == 10}
+    harness = make(
+        dut,
+        seed_for(2),
+        program,
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=alias_tables(pages, physical),
+        l2=L2Config(latency=20, fill_jitter=6),
+        core=CoreConfig(mispredict=0.02, issue_window=48),
+    )
+    trace = Trace(harness)
+    core = harness.core
+    env = harness.env
+
+    # Hold each laggard for its cycles from its first dispatch
+    first_dispatch = {}
+
+    def allow(core, uop):
+        hold = laggards.get(uop.seq)
+        if hold is None:
+            return True
+        first_dispatch.setdefault(uop.seq, env.cycle)
+        return env.cycle >= first_dispatch[uop.seq] + hold
+
+    core.issue_filter = allow
+
+    # Record the events that can end a wait, and the bank accesses of loads
+    commits = []
+    walks = []
+    beats = []
+    squashes = {}
+
+    def on_core(event, uop, detail):
+        if event == "commit" and uop.op.is_store:
+            commits.append(env.cycle)
+        elif event == "redispatch" and uop.seq is not None:
+            squashes[uop.seq] = squashes.get(uop.seq, 0) + 1
+
+    def on_cycle():
+        bus = env.bus
+        if bus.get("ptw_rsp_valid_i"):
+            walks.append(env.cycle)
+        valid = bus.get("load_data_valid_o")
+        if valid:
+            beats.extend([env.cycle] * bin(valid).count("1"))
+
+    core.listeners.append(on_core)
+    env.cycle_hooks.append(on_cycle)
+
+    # Judge each completion against the bound from its latest possible event
+    judged = {"loads": 0, "late": 0, "worst": 0, "worst_bound": 0}
+    over = []
+
+    def count_between(cycles, low, high):
+        return sum(1 for cycle in cycles if low < cycle <= high)
+
+    def on_complete(event, uop, detail):
+        if event != "complete" or not uop.is_load or uop.exception:
+            return
+        now = env.cycle
+        fills = [entry[0] for entry in trace.of("fill")]
+        probes = [entry[0] for entry in trace.of("probe")]
+        event_cycle = max([uop.issue_cycle] + [cycle for cycle in fills + probes + commits + walks if cycle <= now])
+        if event_cycle > uop.issue_cycle:
+            judged["late"] += 1
+
+        # Every slot that the bound lets other work take: fills, probes, store updates and load accesses
+        slots = 2 * count_between(fills, event_cycle, now) + count_between(probes, event_cycle, now)
+        slots += count_between(beats, event_cycle, now) + 2 * count_between(commits, event_cycle, now)
+
+        # Three cycles from a FILL on the channel to its write, 7 to E2 and 4 to completion
+        bound = 3 + 7 + 4 + slots
+        latency = now - event_cycle
+        judged["loads"] += 1
+        if judged["loads"] == 1 or latency - bound > judged["worst"] - judged["worst_bound"]:
+            judged["worst"], judged["worst_bound"] = latency, bound
+        if latency > bound:
+            over.append((uop.describe(), event_cycle, now, bound))
+
+    core.listeners.append(on_complete)
+    harness.log.info(
+        "alias_progress: %d operations on %d lines through two aliases, %d loads held back",
+        len(program),
+        len(offsets),
+        len(laggards),
+    )
+    await start(dut, harness)
+    await until(harness, core.done, 200000, "retirement of the program")
+    await drain(harness)
+
+    held = sorted(squashes.items(), key=lambda item: -item[1])[:3]
+    harness.log.info(
+        "%d completions judged, %d after a later event than their issue, closest %d cycles against a bound of %d",
+        judged["loads"],
+        judged["late"],
+        judged["worst"],
+        judged["worst_bound"],
+    )
+    harness.log.info(
+        "%d alias probes, %d redispatches, most redispatched loads %s",
+        harness.l2.stats["alias_probes"],
+        core.stats["redispatches"],
+        held,
+    )
+    for item in over[:5]:
+        harness.log.info("over the bound: %s, event at %d, completed at %d, bound %d cycles", *item)
+    assert harness.l2.stats["alias_probes"] >= 20, "too few alias probes to hammer the two aliases"
+    assert not over, f"{len(over)} loads completed past the replay bound"
+    finish(harness, "alias_progress")
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "probe_meets_fill_write",
+    "alias_progress",
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
