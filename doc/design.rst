@@ -696,12 +696,15 @@ line.
 A fill takes two slots of its bank and writes the victim way chosen by
 pseudo-LRU. The loads of the MSHR then replay in the next slots of that bank,
 ahead of any probe to the same line, so a stream of remote writes cannot
-starve them. The bank holds a probe to the filled line out of arbitration
-from the write slot for three cycles. The first woken load reaches the slot
-arbiter four cycles after the fill write, one of them spent in the LQ pick
-stage, and outranks the probe from then on, because the LQ offers the woken
-loads of a bank back to back until the last is granted. A FILL with ``error`` set is not
-written, and its loads complete with a load access fault.
+starve them. The slot arbiter holds a probe of the filled line from the
+write slot through the fourth cycle after it. The first woken load reaches
+the arbiter in that fourth cycle, one of the four spent in the LQ pick
+stage, so the hold overlaps its arrival by one cycle. From then on the woken
+load outranks the probe, and the LQ offers the woken loads of a bank back to
+back until the last is granted. The arbiter asserts that a probe of the
+filled line is never granted before the first woken load of the fill. A
+FILL with ``error`` set is not written, and its loads complete with a load
+access fault.
 
 Replay
 ------

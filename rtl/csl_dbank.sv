@@ -74,8 +74,6 @@ module csl_dbank
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned HalfBit = LINE_OFFSET_W - 1;
   localparam int unsigned TagLsb = PAGE_OFFSET_W - LINE_OFFSET_W;
-  localparam int unsigned WakeDelay = 3;
-  localparam int unsigned GuardW = $clog2(WakeDelay + 1);
 
   typedef enum logic [2:0] {
     OP_IDLE       = 3'd0,
@@ -128,7 +126,7 @@ module csl_dbank
   logic probe_request;
   logic probe_held;
   logic probe_first;
-  logic [GuardW-1:0] guard_q;
+  logic probe_fill_line;
   line_t guard_line_q;
   logic wake_request;
   logic lq_request;
@@ -215,11 +213,9 @@ module csl_dbank
       probe_i.line, probe_i.alias_bits, map_count
   ) != fill_i.set);
 
-  // Hold probes to a line from its fill write until the woken loads reach the arbiter, which
-  // takes WakeDelay cycles (fill done, MSHR wake, LQ woken flag). From then on the woken loads
-  // outrank the probe, so they read the line before it is invalidated.
-  assign probe_held = ((e2_op_q == OP_FILL_WRITE) && (probe_i.line == fill_i.line)) ||
-      ((guard_q != '0) && (probe_i.line == guard_line_q));
+  // Name a probe of the line written by the last fill, for the arbiter's probe hold
+  assign probe_fill_line = (e2_op_q == OP_FILL_WRITE) ? (probe_i.line == fill_i.line) :
+      (probe_i.line == guard_line_q);
   assign probe_request = probe_valid_i && !probe_held;
   assign wake_request = lq_replay_valid_i && lq_replay_wake_i;
   assign lq_request = lq_replay_valid_i && !lq_replay_wake_i;
@@ -231,13 +227,17 @@ module csl_dbank
       .e1_valid_i        (e1_valid_i),
       .fill_valid_i      (fill_request),
       .wake_valid_i      (wake_request),
-      .probe_valid_i     (probe_request),
+      .probe_valid_i     (probe_valid_i),
       .wb_valid_i        (job_valid && !fence_freeze_i),
       .wb_two_slot_i     (!job_look),
       .wb_forced_i       (wb_forced),
       .reroute_valid_i   (reroute_valid_i),
       .lq_valid_i        (lq_request),
       .sq_valid_i        (sq_replay_valid_i),
+      .fill_write_i      (e2_op_q == OP_FILL_WRITE),
+      .probe_fill_line_i (probe_fill_line),
+      .probe_held_o      (probe_held),
+      .wake_hidden_i     (lq_replay_wake_i && !lq_replay_valid_i),
       .running_o         (running),
       .slot_allow_o      (slot_allow_o),
       .grant_e1_o        (grant_e1),
@@ -488,7 +488,6 @@ module csl_dbank
       e4_valid_q <= 1'b0;
       fill_done_q <= 1'b0;
       probe_done_q <= 1'b0;
-      guard_q <= '0;
     end else begin
       e2_op_q <= e2_op_d;
       if ((e2_op_q == OP_UOP) && (flush_valid_i && flushed(
@@ -503,11 +502,6 @@ module csl_dbank
       ));
       fill_done_q <= e2_op_q == OP_FILL_WRITE;
       probe_done_q <= e3_op_q == OP_PROBE;
-      if (e2_op_q == OP_FILL_WRITE) begin
-        guard_q <= GuardW'(WakeDelay);
-      end else if (guard_q != '0) begin
-        guard_q <= guard_q - GuardW'(1);
-      end
     end
   end
 

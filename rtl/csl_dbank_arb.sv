@@ -2,7 +2,9 @@
 
 module csl_dbank_arb #(
     // Cycles a replay offers without a grant before it ranks above reroutes
-    parameter int unsigned Patience = 2
+    parameter int unsigned Patience = 2,
+    // Cycles from a fill write to the arrival of its first woken load
+    parameter int unsigned WakeDelay = 4
 ) (
     input logic clk_i,
     // The assertions also sample the reset
@@ -22,6 +24,12 @@ module csl_dbank_arb #(
     input logic reroute_valid_i,
     input logic lq_valid_i,
     input logic sq_valid_i,
+
+    // Probe hold of a filled line, and a woken load that a bank fence hides from the slot
+    input  logic fill_write_i,
+    input  logic probe_fill_line_i,
+    output logic probe_held_o,
+    input  logic wake_hidden_i,
 
     // Partner bank of a replicated pair, which takes fills and probes in the same slot
     input  logic partner_fill_ok_i,
@@ -43,6 +51,8 @@ module csl_dbank_arb #(
     output logic grant_sq_o
 );
 
+  localparam int unsigned HoldW = $clog2(WakeDelay + 1);
+
   logic running_q;
   logic withhold_q;
   logic withhold_d;
@@ -54,6 +64,7 @@ module csl_dbank_arb #(
   logic [1:0] lq_age_q;
   logic [1:0] sq_age_q;
   logic sq_turn_q;
+  logic [HoldW-1:0] hold_q;
 
   logic promised;
   logic two_slot_ok;
@@ -66,10 +77,17 @@ module csl_dbank_arb #(
   logic lq_idle;
   logic lq_aged;
   logic sq_aged;
+  logic probe_go;
 
   // Issue readiness comes from registered state only
   assign running_o = running_q;
   assign slot_allow_o = !withhold_q;
+
+  // Hold a probe of the line just filled from the fill write through the cycle in which the first
+  // woken load arrives. The woken loads outrank the probe from then on, because the LQ offers them
+  // back to back, so they read the line before the probe invalidates it.
+  assign probe_held_o = probe_fill_line_i && (fill_write_i || (hold_q != '0));
+  assign probe_go = probe_valid_i && !probe_held_o;
 
   // A slot promised last cycle belongs to the issued µop
   assign promised = allow_q && e1_valid_i;
@@ -112,7 +130,7 @@ module csl_dbank_arb #(
       grant_fill_o = 1'b1;
     end else if (wake_valid_i) begin
       grant_wake_o = 1'b1;
-    end else if (probe_valid_i && partner_probe_ok_i) begin
+    end else if (probe_go && partner_probe_ok_i) begin
       grant_probe_o = 1'b1;
     end else if (wb_high) begin
       grant_wb_o = 1'b1;
@@ -136,7 +154,7 @@ module csl_dbank_arb #(
   end
 
   // Withhold issue while another source waits for a slot
-  assign idle = !e1_valid_i && !fill_valid_i && !wake_valid_i && !probe_valid_i &&
+  assign idle = !e1_valid_i && !fill_valid_i && !wake_valid_i && !probe_go &&
       !reroute_valid_i && !lq_valid_i && !sq_valid_i;
   assign wb_want_d = wb_valid_i && !grant_wb_o && (wb_want_q || idle);
 
@@ -144,7 +162,7 @@ module csl_dbank_arb #(
   // is offered, granted or not. Otherwise slots promised during a wake burst would push that
   // replay past its bound.
   assign waiting = (fill_valid_i && !grant_fill_o) || wake_valid_i ||
-      (probe_valid_i && !grant_probe_o) || (reroute_valid_i && !grant_reroute_o) ||
+      (probe_go && !grant_probe_o) || (reroute_valid_i && !grant_reroute_o) ||
       (lq_valid_i && !grant_lq_o) || (sq_valid_i && !grant_sq_o) ||
       (wb_valid_i && !grant_wb_o && wb_forced_i) || wb_want_d;
   assign withhold_d = !running_q || waiting;
@@ -169,6 +187,7 @@ module csl_dbank_arb #(
       lq_age_q <= '0;
       sq_age_q <= '0;
       sq_turn_q <= 1'b0;
+      hold_q <= '0;
     end else begin
       running_q <= 1'b1;
       withhold_q <= withhold_d;
@@ -177,6 +196,11 @@ module csl_dbank_arb #(
       yield_q <= yield_d;
       lq_age_q <= (lq_idle || grant_lq_o) ? '0 : (lq_age_q == '1) ? lq_age_q : lq_age_q + 2'd1;
       sq_age_q <= (!sq_valid_i || grant_sq_o) ? '0 : (sq_age_q == '1) ? sq_age_q : sq_age_q + 2'd1;
+      if (fill_write_i) begin
+        hold_q <= HoldW'(WakeDelay);
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - HoldW'(1);
+      end
       if (grant_lq_o && lq_aged) begin
         sq_turn_q <= 1'b1;
       end else if (grant_sq_o) begin
@@ -274,6 +298,30 @@ module csl_dbank_arb #(
   else $error("LQ replay waited past its bound");
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_lost_q <= 4'(ReplayLostMax))
   else $error("STB2 replay waited past its bound");
+
+  // A probe of a filled line never goes ahead of the first woken load of the fill. The hold must
+  // end no earlier than the cycle in which that load arrives. A bank fence hides woken loads from
+  // the slot while it lets probes go, and clears the line before they return.
+  logic wake_seen_q;
+  logic probe_early_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_seen_q   <= 1'b0;
+      probe_early_q <= 1'b0;
+    end else if (fill_write_i) begin
+      wake_seen_q   <= 1'b0;
+      probe_early_q <= 1'b0;
+    end else begin
+      wake_seen_q <= wake_seen_q || wake_valid_i || wake_hidden_i;
+      if (grant_probe_o && probe_fill_line_i && !wake_seen_q) begin
+        probe_early_q <= 1'b1;
+      end
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_early_q && !wake_seen_q |-> !wake_valid_i)
+  else $error("probe of a filled line granted ahead of its first woken load");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_probe_o |-> !probe_held_o && !wake_valid_i)
+  else $error("probe granted while held or while a woken load waits");
 
   // A two-slot read is granted only when its write slot is unpromised
   assert property (@(posedge clk_i) disable iff (!rst_ni)

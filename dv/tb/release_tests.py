@@ -316,10 +316,115 @@ async def alias_progress(dut):
     finish(harness, "alias_progress")
 
 
+@cocotb.test()
+async def woken_load_before_probe(dut):
+    """A remote write's PROBE of a line follows its FILL at once, and the woken load reads first.
+
+    Each line has one load, which misses. The L2 holds the FILL until the
+    READ has waited 30 cycles, then starts a remote write to the load's bytes
+    and places its PROBE right behind the FILL. The PROBE reaches the bank
+    while the fill is written and must wait until the woken load has taken
+    its slot. The load therefore returns the value from before the remote
+    write, and its line is read once. A later load returns the remote value.
+    On variant B the two loads have LQ ids of either parity, so their
+    replays go to both banks of the pair.
+    """
+    rng = random.Random(seed_for(3))
+    base = streams.DATA_BASE + 0xB8_0000
+    lines_va = [base + 0x080, base + 0x1C0]
+    program = []
+    writes = {}
+    for number, line_va in enumerate(lines_va):
+        program += [MemOp(LOAD, line_va, 8), MemOp(LOAD, line_va, 8)]
+        writes[2 * number + 1] = value_bytes(line_va, 8, rng.getrandbits(64))
+    lines = [line_of(line_va) for line_va in lines_va]
+    harness = make(
+        dut,
+        seed_for(3),
+        program,
+        l2=L2Config(latency=20, request_ready=1.0),
+        core=CoreConfig(mispredict=0.0, commit_rate=1.0),
+    )
+    for number, line_va in enumerate(lines_va):
+        assert harness.memory.read(line_va, 8) != int.from_bytes(bytes(writes[2 * number + 1][line_va + i] for i in range(8)), "little")
+    expect_with_remotes(harness, program, writes)
+    trace = Trace(harness)
+    l2 = harness.l2
+    core = harness.core
+    state = {number: {} for number in range(len(lines))}
+
+    def held(response):
+        return response.op == L2_FILL and response.line in lines and "released" not in state[lines.index(response.line)]
+
+    l2.hold_response = held
+
+    def remote_done(number):
+        def done(write):
+            state[number]["remote_done"] = harness.env.cycle
+
+        return done
+
+    def release_fill():
+        now = harness.env.cycle
+        for number, line in enumerate(lines):
+            seen = state[number]
+            if "released" in seen:
+                continue
+            read = trace.first_cycle("read", line)
+            if read is None or now < read + 30:
+                continue
+            fills = [r for r in l2.responses if r.op == L2_FILL and r.line == line and r.blocked]
+            if not fills:
+                continue
+            fill = fills[0]
+            before = {id(r) for r in l2.responses}
+            l2.remote_write(writes[2 * number + 1], on_done=remote_done(number))
+            probes = [r for r in l2.responses if id(r) not in before and r.op == L2_PROBE]
+            assert len(probes) == 1, "the remote write did not queue one PROBE"
+            probes[0].ready_cycle = fill.ready_cycle
+            probes[0].order = fill.order + 0.5
+            fill.blocked = False
+            seen["released"] = now
+            harness.log.info("line %d: cycle %d: FILL released with a PROBE of the line behind it", number, now)
+
+    harness.env.cycle_hooks.append(release_fill)
+    rules = {}
+    for number in range(len(lines)):
+        first = (lambda: True) if number == 0 else (lambda last=2 * number - 1: completed(core, last))
+        rules[2 * number] = first
+        rules[2 * number + 1] = lambda number=number: "remote_done" in state[number]
+    core.issue_filter = gated(rules)
+    await start(dut, harness)
+    await until(harness, core.done, 20000, "retirement of the program")
+    await drain(harness)
+
+    for number, line in enumerate(lines):
+        reads = trace.of("read", line)
+        fill = trace.first_cycle("fill", line)
+        probe = trace.first_cycle("probe", line)
+        load = core.retired_loads[2 * number]
+        harness.log.info(
+            "line %d: load lq %d, READs at %s, FILL taken at %s, PROBE taken at %s, data at %s",
+            number,
+            load.lq_id,
+            [entry[0] for entry in reads],
+            fill,
+            probe,
+            load.first_data_cycle,
+        )
+        assert fill is not None and probe is not None and 1 <= probe - fill <= 2, f"line {number}: the PROBE did not follow the FILL"
+        assert reads and reads[0][0] < fill, f"line {number}: no READ before the FILL"
+        assert len([entry for entry in reads if entry[0] < state[number]["remote_done"]]) == 1, (
+            f"line {number}: the woken load missed again, so the PROBE went ahead of it"
+        )
+    finish(harness, "woken_load_before_probe")
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "probe_meets_fill_write",
     "alias_progress",
+    "woken_load_before_probe",
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues

@@ -3,6 +3,7 @@
 module tb_arb;
 
   localparam int Patience = 2;
+  localparam int WakeDelay = 4;
   localparam int ReplayLostMax = 4;
   localparam int Cycles = 20000;
 
@@ -30,9 +31,13 @@ module tb_arb;
   logic grant_reroute;
   logic grant_lq;
   logic grant_sq;
+  logic fill_write;
+  logic probe_fill_line;
+  logic probe_held;
 
   csl_dbank_arb #(
-      .Patience(Patience)
+      .Patience (Patience),
+      .WakeDelay(WakeDelay)
   ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -47,6 +52,10 @@ module tb_arb;
       .reroute_valid_i   (reroute_valid),
       .lq_valid_i        (lq_valid),
       .sq_valid_i        (sq_valid),
+      .fill_write_i      (fill_write),
+      .probe_fill_line_i (probe_fill_line),
+      .probe_held_o      (probe_held),
+      .wake_hidden_i     (1'b0),
       .running_o         (running),
       .slot_allow_o      (slot_allow),
       .grant_e1_o        (grant_e1),
@@ -86,6 +95,14 @@ module tb_arb;
   logic probe_taken;
   string history[$];
   bit pair_q;
+  bit fill_pair_q;
+  int hold_left;
+  int wake_start;
+  int wake_left;
+  int cycle_count;
+  bit burst_waits;
+  int held_probes;
+  int wake_first_probe;
   bit higher_pair_q;
   int lq_lost;
   int sq_lost;
@@ -111,10 +128,22 @@ module tb_arb;
   task automatic drive();
     e1_valid   = allowed_q && chance(p_issue);
     write_slot = pair_q;
+    fill_write = pair_q && fill_pair_q;
     if (!fill_valid) fill_valid = chance(p_fill);
-    // A load woken by a fill hides the other LQ replay on the same port
-    wake_valid = chance(p_wake);
-    if (!probe_valid) probe_valid = chance(p_probe);
+
+    // Offer the woken loads of a fill back to back from WakeDelay cycles after its write
+    if (fill_write) begin
+      wake_left  = chance(p_wake) ? $urandom_range(3, 1) : 0;
+      wake_start = cycle_count + WakeDelay;
+      burst_waits = wake_left != 0;
+    end
+    wake_valid = (wake_left != 0) && (cycle_count >= wake_start);
+
+    // A probe names the line of the last fill or another line
+    if (!probe_valid) begin
+      probe_valid = chance(p_probe);
+      probe_fill_line = probe_valid && chance(50);
+    end
     if (!wb_valid) begin
       wb_valid = chance(p_wb);
       wb_two_slot = chance(80);
@@ -137,6 +166,17 @@ module tb_arb;
     if (allowed_q && e1_valid && !grant_e1) fail("promised slot not given to the issued µop");
     if (grant_lq && !lq_valid) fail("LQ grant without a request");
     if (grant_sq && !sq_valid) fail("STB2 grant without a request");
+
+    // A probe of the filled line waits through the hold and behind every woken load
+    if (probe_held != (probe_valid && probe_fill_line && (fill_write || hold_left != 0)))
+      fail("probe hold differs from the fill write and the hold cycles");
+    if (grant_probe && probe_fill_line && (fill_write || hold_left != 0))
+      fail("probe of the filled line granted during its hold");
+    if (grant_probe && wake_valid) fail("probe granted ahead of a woken load");
+    if (grant_probe && probe_fill_line && burst_waits)
+      fail("probe of the filled line granted before its first woken load");
+    if (probe_valid && probe_fill_line && wake_valid && burst_waits) wake_first_probe++;
+    if (probe_held) held_probes++;
     allowed_next = slot_allow;
     history.push_back($sformatf(
                       "ws %0b e1 %0b/%0b fill %0b wake %0b probe %0b wb %0b%0b%0b rr %0b lq %0b sq %0b grant %0b",
@@ -166,6 +206,10 @@ module tb_arb;
     if (history.size() > 8) void'(history.pop_front());
     taken = {grant_fill, grant_wb, grant_reroute, grant_lq, grant_sq};
     probe_taken = grant_probe;
+    if (grant_wake) begin
+      wake_left--;
+      burst_waits = 1'b0;
+    end
 
     // Slots that count toward n in the replay bound
     higher = grant_fill || grant_wake || grant_probe || (grant_wb && wb_forced) ||
@@ -202,7 +246,11 @@ module tb_arb;
     if (took_lq) lq_pending = 1'b0;
     if (took_sq) sq_valid = 1'b0;
     higher_pair_q = took_fill || (took_wb && wb_forced);
+    if (fill_write) hold_left = WakeDelay;
+    else if (hold_left != 0) hold_left--;
+    fill_pair_q = took_fill;
     pair_q = took_fill || (took_wb && wb_two_slot);
+    cycle_count++;
     allowed_q = allowed_next;
   endtask
 
@@ -229,7 +277,9 @@ module tb_arb;
     rst_n = 1'b0;
     {write_slot, e1_valid, fill_valid, wake_valid, probe_valid, wb_valid, wb_two_slot, wb_forced,
      reroute_valid, lq_valid, sq_valid} = '0;
-    {lq_pending, allowed_q, pair_q, higher_pair_q} = '0;
+    {lq_pending, allowed_q, pair_q, higher_pair_q, fill_pair_q, burst_waits} = '0;
+    {fill_write, probe_fill_line} = '0;
+    {hold_left, wake_start, wake_left, cycle_count, held_probes, wake_first_probe} = '0;
     {lq_lost, sq_lost, lq_worst, sq_worst, lq_grants, sq_grants, reroute_grants} = '0;
     repeat (3) @(posedge clk);
     #1;
@@ -244,9 +294,18 @@ module tb_arb;
 
     // Everything at once
     {p_issue, p_fill, p_wake, p_probe, p_wb, p_forced, p_reroute, p_lq, p_sq} = {
-      32'd90, 32'd5, 32'd5, 32'd5, 32'd40, 32'd30, 32'd60, 32'd50, 32'd30
+      32'd90, 32'd5, 32'd60, 32'd5, 32'd40, 32'd30, 32'd60, 32'd50, 32'd30
     };
-    run_phase("mixed", Cycles / 2);
+    run_phase("mixed", Cycles / 4);
+
+    // Fills followed by probes of their lines
+    {p_issue, p_fill, p_wake, p_probe, p_wb, p_forced, p_reroute, p_lq, p_sq} = {
+      32'd60, 32'd10, 32'd70, 32'd30, 32'd20, 32'd20, 32'd20, 32'd30, 32'd20
+    };
+    run_phase("fills and probes", Cycles / 4);
+    $display("arb: %0d cycles with a held probe, %0d woken loads ahead of a waiting probe of their line",
+             held_probes, wake_first_probe);
+    if (held_probes == 0 || wake_first_probe == 0) fail("no probe met the hold of a fill");
 
     // Write-buffer pressure with reroutes and replays
     {p_issue, p_fill, p_wake, p_probe, p_wb, p_forced, p_reroute, p_lq, p_sq} = {
