@@ -755,13 +755,20 @@ module csl_dbank_tb;
     end
     if (fill_done_o) begin
       int found;
+      int place;
       found = -1;
       for (int m = 0; m < Mshrs; m++) if (mshr[m].state == M_HANDED) found = m;
       if (found < 0) $fatal(1, "cycle %0d: fill done without a fill", cycle);
+
+      // Offer the woken loads ahead of every other replay, behind loads woken earlier, as the LQ
+      // picks them. They then reach the arbiter before the probe hold of the fill ends.
+      place = 0;
+      while (place < lq_wake_q.size() && lq_wake_q[place]) place++;
       for (int w = 0; w < waiters.size(); w++) begin
         if (waiters[w].m == found) begin
-          lq_q.push_back(waiters[w].uop);
-          lq_wake_q.push_back(1'b1);
+          lq_q.insert(place, waiters[w].uop);
+          lq_wake_q.insert(place, 1'b1);
+          place++;
           waiters.delete(w);
           w--;
         end
