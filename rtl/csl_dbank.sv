@@ -424,8 +424,7 @@ module csl_dbank
 
   // Mark the second part of a split store as the upper part when both parts lie in one line, and
   // so in this bank. A second part at the start of a line belongs to another bank's line.
-  assign stb1_upper = e2_uop_q.split && e2_uop_q.part &&
-      (e2_uop_q.va[LINE_OFFSET_W-1:3] != '0);
+  assign stb1_upper = e2_uop_q.split && e2_uop_q.part && (e2_uop_q.va[LINE_OFFSET_W-1:3] != '0);
 
   csl_stb1 #(
       .Cfg(Cfg)

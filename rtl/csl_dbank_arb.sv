@@ -2,7 +2,7 @@
 
 module csl_dbank_arb #(
     // Cycles a replay offers without a grant before it ranks above reroutes
-    parameter int unsigned Patience = 2,
+    parameter int unsigned Patience  = 2,
     // Cycles from a fill write to the arrival of its first woken load
     parameter int unsigned WakeDelay = 4
 ) (

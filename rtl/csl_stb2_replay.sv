@@ -42,8 +42,8 @@ module csl_stb2_replay
 );
 
   // Bank that replays a store part
-  function automatic logic [SLICE_W-1:0] replay_bank(va_t va, logic [SQ_IDX_W-1:0] index);
-    return home_bank(Cfg, bank_map_i, va) | SLICE_W'(pairs_replicated(Cfg, bank_map_i) && index[0]);
+  function automatic logic [SLICE_W-1:0] replay_bank(va_t va, logic odd);
+    return home_bank(Cfg, bank_map_i, va) | SLICE_W'(pairs_replicated(Cfg, bank_map_i) && odd);
   endfunction
 
   for (genvar bank = 0; bank < SLICES; bank++) begin : g_bank
@@ -60,7 +60,7 @@ module csl_stb2_replay
       for (int unsigned index = 0; index < Depth; index++) begin
         for (int unsigned piece = 0; piece < Parts; piece++) begin
           ready[index*Parts+piece] = due_i[index*Parts+piece] &&
-              (replay_bank(va_i[index][piece], SQ_IDX_W'(index)) == SLICE_W'(bank));
+              (replay_bank(va_i[index][piece], index[0]) == SLICE_W'(bank));
         end
       end
     end
@@ -126,7 +126,7 @@ module csl_stb2_replay
 
     // Offer each store to its own bank
     assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> replay_bank(
-        replay_uop_o[bank].va, replay_uop_o[bank].sq_id[SQ_IDX_W-1:0]
+        replay_uop_o[bank].va, replay_uop_o[bank].sq_id[0]
     ) == SLICE_W'(bank));
 
     // Offer only parts that are due
