@@ -325,18 +325,23 @@ async def woken_load_before_probe(dut):
     and places its PROBE right behind the FILL. The PROBE reaches the bank
     while the fill is written and must wait until the woken load has taken
     its slot. The load therefore returns the value from before the remote
-    write, and its line is read once. A later load returns the remote value.
-    On variant B the two loads have LQ ids of either parity, so their
-    replays go to both banks of the pair.
+    write, and its line is read once. Later loads return the remote value.
+    The first line has three loads and the second two, so the woken loads
+    have an even and an odd LQ id, and on variant B they replay through both
+    banks of the pair.
     """
     rng = random.Random(seed_for(3))
     base = streams.DATA_BASE + 0xB8_0000
     lines_va = [base + 0x080, base + 0x1C0]
     program = []
     writes = {}
+    firsts = []
     for number, line_va in enumerate(lines_va):
+        firsts.append(len(program))
         program += [MemOp(LOAD, line_va, 8), MemOp(LOAD, line_va, 8)]
-        writes[2 * number + 1] = value_bytes(line_va, 8, rng.getrandbits(64))
+        if number == 0:
+            program.append(MemOp(LOAD, line_va + 4, 4))
+        writes[firsts[-1] + 1] = value_bytes(line_va, 8, rng.getrandbits(64))
     lines = [line_of(line_va) for line_va in lines_va]
     harness = make(
         dut,
@@ -346,7 +351,8 @@ async def woken_load_before_probe(dut):
         core=CoreConfig(mispredict=0.0, commit_rate=1.0),
     )
     for number, line_va in enumerate(lines_va):
-        assert harness.memory.read(line_va, 8) != int.from_bytes(bytes(writes[2 * number + 1][line_va + i] for i in range(8)), "little")
+        remote = writes[firsts[number] + 1]
+        assert harness.memory.read(line_va, 8) != int.from_bytes(bytes(remote[line_va + i] for i in range(8)), "little")
     expect_with_remotes(harness, program, writes)
     trace = Trace(harness)
     l2 = harness.l2
@@ -378,7 +384,7 @@ async def woken_load_before_probe(dut):
                 continue
             fill = fills[0]
             before = {id(r) for r in l2.responses}
-            l2.remote_write(writes[2 * number + 1], on_done=remote_done(number))
+            l2.remote_write(writes[firsts[number] + 1], on_done=remote_done(number))
             probes = [r for r in l2.responses if id(r) not in before and r.op == L2_PROBE]
             assert len(probes) == 1, "the remote write did not queue one PROBE"
             probes[0].ready_cycle = fill.ready_cycle
@@ -390,9 +396,11 @@ async def woken_load_before_probe(dut):
     harness.env.cycle_hooks.append(release_fill)
     rules = {}
     for number in range(len(lines)):
-        first = (lambda: True) if number == 0 else (lambda last=2 * number - 1: completed(core, last))
-        rules[2 * number] = first
-        rules[2 * number + 1] = lambda number=number: "remote_done" in state[number]
+        first = (lambda: True) if number == 0 else (lambda last=firsts[number] - 1: completed(core, last))
+        rules[firsts[number]] = first
+        end = firsts[number + 1] if number + 1 < len(lines) else len(program)
+        for seq in range(firsts[number] + 1, end):
+            rules[seq] = lambda number=number: "remote_done" in state[number]
     core.issue_filter = gated(rules)
     await start(dut, harness)
     await until(harness, core.done, 20000, "retirement of the program")
@@ -402,7 +410,7 @@ async def woken_load_before_probe(dut):
         reads = trace.of("read", line)
         fill = trace.first_cycle("fill", line)
         probe = trace.first_cycle("probe", line)
-        load = core.retired_loads[2 * number]
+        load = core.retired_loads[firsts[number]]
         harness.log.info(
             "line %d: load lq %d, READs at %s, FILL taken at %s, PROBE taken at %s, data at %s",
             number,
@@ -417,6 +425,8 @@ async def woken_load_before_probe(dut):
         assert len([entry for entry in reads if entry[0] < state[number]["remote_done"]]) == 1, (
             f"line {number}: the woken load missed again, so the PROBE went ahead of it"
         )
+    parities = {core.retired_loads[first].lq_id % 2 for first in firsts}
+    assert parities == {0, 1}, f"the woken loads have LQ ids of one parity only: {parities}"
     finish(harness, "woken_load_before_probe")
 
 
