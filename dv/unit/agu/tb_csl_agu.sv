@@ -82,6 +82,7 @@ module tb_csl_agu;
   } part_t;
 
   op_t pending[Slices][$];
+  op_t pair_pending[Slices/2][$];
   logic [Slices-1:0] driving;
   op_t driven[Slices];
   part_t expect_parts[int];
@@ -115,6 +116,9 @@ module tb_csl_agu;
   bit aligned_only = 1'b0;
   longint backpressure = 0;
   bit check_on = 1'b1;
+  int pair_percent = 0;
+  longint pairs_both = 0;
+  longint pairs_alone = 0;
   int seed = 1;
 
   function automatic lq_id_t lq_next(lq_id_t id);
@@ -127,8 +131,8 @@ module tb_csl_agu;
         id + 1'b1;
   endfunction
 
-  function automatic int key_of(logic is_store, logic [8:0] id, int part);
-    return (int'(is_store) << 12) | (int'(id) << 1) | part;
+  function automatic int key_of(logic is_store, logic [8:0] id, int part, bit copy = 1'b0);
+    return (int'(is_store) << 12) | (int'(copy) << 11) | (int'(id) << 1) | part;
   endfunction
 
   function automatic logic [63:0] random64();
@@ -146,7 +150,7 @@ module tb_csl_agu;
   endfunction
 
   // Expected parts of one accepted µop
-  function automatic void add_parts(op_t op, longint accept);
+  function automatic void add_parts(op_t op, longint accept, bit copy = 1'b0);
     logic [63:0] va;
     logic [63:0] next_va;
     logic [2:0] offset;
@@ -183,10 +187,11 @@ module tb_csl_agu;
       part.uop.skip_stb1 = op.issue.skip_stb1;
       part.uop.nfs = op.issue.nfs;
       part.uop.agu_fault = non_canonical(part.uop.va);
+      part.uop.pair_copy = copy;
       part.target = nfs_store ? op.slice : target_of(part.uop.va, op.slice);
       if (part.target != op.slice) rerouted++;
       expect_parts[key_of(op.issue.is_store, op.issue.is_store?9'(op.issue.sq_id) : op.issue.lq_id,
-                          p)] = part;
+                          p, copy)] = part;
       if (live_parts.exists(op.seq)) live_parts[op.seq]++;
       else live_parts[op.seq] = 1;
     end
@@ -267,6 +272,18 @@ module tb_csl_agu;
     return op;
   endfunction
 
+  // Make a store aligned and forwarding, issued on both ports of the pair of its line
+  function automatic void make_pair(ref op_t op);
+    logic [63:0] va;
+    va = op.issue.base + {{52{op.issue.offset[11]}}, op.issue.offset};
+    op.issue.nfs = 1'b0;
+    op.issue.pair_issue = 1'b1;
+    va[2:0] = va[2:0] & ~3'((1 << op.issue.size) - 1);
+    op.slice = 2 * int'(va[6]);
+    op.issue.pred_bank = 2'(op.slice);
+    op.issue.base = va - {{52{op.issue.offset[11]}}, op.issue.offset};
+  endfunction
+
   // Flush a random live point
   function automatic void pick_flush(output logic valid, output csl_flush_t point,
                                      output longint point_seq);
@@ -277,6 +294,9 @@ module tb_csl_agu;
     foreach (expect_parts[k]) seqs.push_back(expect_parts[k].seq);
     for (int s = 0; s < Slices; s++) begin
       foreach (pending[s][i]) seqs.push_back(pending[s][i].seq);
+    end
+    for (int p = 0; p < Slices / 2; p++) begin
+      foreach (pair_pending[p][i]) seqs.push_back(pair_pending[p][i].seq);
     end
     if (seqs.size() == 0) return;
     point_seq = seqs[$urandom_range(seqs.size()-1)];
@@ -296,6 +316,15 @@ module tb_csl_agu;
         end
       end
     end
+    for (int p = 0; p < Slices / 2; p++) begin
+      foreach (pair_pending[p][i]) begin
+        if (pair_pending[p][i].seq == point_seq) begin
+          point.lq_id = pair_pending[p][i].issue.lq_id;
+          point.sq_id = pair_pending[p][i].issue.sq_id;
+          valid = 1'b1;
+        end
+      end
+    end
   endfunction
 
   longint flush_seq;
@@ -304,6 +333,8 @@ module tb_csl_agu;
 
   // Cycle model: sample the cycle that ends, then drive the next one
   always @(posedge clk) begin
+    bit paired[Slices];
+    bit both[Slices];
     int key;
     bit found;
     longint kill_from;
@@ -319,14 +350,26 @@ module tb_csl_agu;
     end else if (check_on) begin
       kill_from = flush_valid ? flush_seq : 64'h7fffffffffffffff;
 
-      // Accepted issues
+      // Accepted issues. The upper half of a store accepted on both ports of its pair in one
+      // cycle is a copy, and a half accepted alone is an ordinary store whose partner is withdrawn.
+      for (int s = 0; s < Slices; s++) begin
+        paired[s] = driving[s] && driven[s].issue.pair_issue && driving[s^1] &&
+            (driven[s^1].seq == driven[s].seq);
+        both[s] = paired[s] && issue_valid[s^1] && issue_ready[s^1];
+      end
       for (int s = 0; s < Slices; s++) begin
         if (issue_valid[s] && slot_allow[s] && !issue_ready[s]) backpressure++;
         if (issue_valid[s] && issue_ready[s]) begin
           if (!driving[s]) $fatal(1, "cycle %0d: accept on idle slice %0d", cycle, s);
           accepted++;
-          if (driven[s].seq < kill_from) add_parts(driven[s], cycle);
+          if (driven[s].seq < kill_from) add_parts(driven[s], cycle, both[s] && (s % 2 == 1));
           driving[s] = 1'b0;
+          if (paired[s] && !both[s]) begin
+            driving[s^1] = 1'b0;
+            pairs_alone++;
+          end else if (both[s] && (s % 2 == 1)) begin
+            pairs_both++;
+          end
         end
       end
 
@@ -348,7 +391,8 @@ module tb_csl_agu;
           key = key_of(
             e1_uop[s].kind == UOP_STORE,
             e1_uop[s].kind == UOP_STORE ? 9'(e1_uop[s].sq_id) : e1_uop[s].lq_id,
-            int'(e1_uop[s].part)
+            int'(e1_uop[s].part),
+            e1_uop[s].pair_copy
           );
           if (!expect_parts.exists(key)) begin
             $fatal(1, "cycle %0d: slice %0d presented an unexpected part va %h", cycle, s,
@@ -377,7 +421,8 @@ module tb_csl_agu;
           key = key_of(
             reroute_uop[b].kind == UOP_STORE,
             reroute_uop[b].kind == UOP_STORE ? 9'(reroute_uop[b].sq_id) : reroute_uop[b].lq_id,
-            int'(reroute_uop[b].part)
+            int'(reroute_uop[b].part),
+            reroute_uop[b].pair_copy
           );
           if (!expect_parts.exists(key)) begin
             $display("  kind %0d lq %h sq %h part %0d, last flush lq %h sq %h seq %0d",
@@ -421,6 +466,11 @@ module tb_csl_agu;
         foreach (expect_parts[k]) if (expect_parts[k].seq >= flush_seq) keys.push_back(k);
         foreach (keys[i]) retire(keys[i], "flush");
         delivered -= keys.size();
+        for (int p = 0; p < Slices / 2; p++) begin
+          for (int i = pair_pending[p].size() - 1; i >= 0; i--) begin
+            if (pair_pending[p][i].seq >= flush_seq) pair_pending[p].delete(i);
+          end
+        end
         for (int s = 0; s < Slices; s++) begin
           for (int i = pending[s].size() - 1; i >= 0; i--) begin
             if (pending[s][i].seq >= flush_seq) pending[s].delete(i);
@@ -441,12 +491,30 @@ module tb_csl_agu;
     // Generate in program order
     live_count = live_parts.size();
     for (int s = 0; s < Slices; s++) live_count += pending[s].size() + int'(driving[s]);
+    for (int p = 0; p < Slices / 2; p++) live_count += pair_pending[p].size();
     for (int n = 0; n < Slices; n++) begin
       if (generate_on && rst_n && live_count < MaxLive && $urandom_range(99) < issue_percent) begin
         op_t op;
         op = make_op();
-        pending[op.slice].push_back(op);
+        if (Cfg.variant == VARIANT_B && op.issue.is_store && $urandom_range(99) < pair_percent) begin
+          make_pair(op);
+          pair_pending[op.slice/2].push_back(op);
+        end else begin
+          pending[op.slice].push_back(op);
+        end
         live_count++;
+      end
+    end
+
+    // Offer a pair-issued store on both ports of its pair at once
+    for (int p = 0; p < Slices / 2; p++) begin
+      if (!driving[2*p] && !driving[2*p+1] && pair_pending[p].size() > 0 &&
+          $urandom_range(99) < issue_percent) begin
+        driven[2*p] = pair_pending[p].pop_front();
+        driven[2*p+1] = driven[2*p];
+        driven[2*p+1].slice = 2 * p + 1;
+        driving[2*p] = 1'b1;
+        driving[2*p+1] = 1'b1;
       end
     end
 
@@ -488,6 +556,7 @@ module tb_csl_agu;
   task automatic clear_model();
     expect_parts.delete();
     live_parts.delete();
+    for (int p = 0; p < Slices / 2; p++) pair_pending[p].delete();
     for (int s = 0; s < Slices; s++) begin
       pending[s].delete();
       driving[s] = 1'b0;
@@ -510,6 +579,7 @@ module tb_csl_agu;
       waited++;
       live = expect_parts.size();
       for (int s = 0; s < Slices; s++) live += pending[s].size() + int'(driving[s]);
+      for (int p = 0; p < Slices / 2; p++) live += pair_pending[p].size();
       if (waited > Timeout) begin
         foreach (expect_parts[k]) begin
           $display("  stuck seq %0d part %0d slice %0d bank %0d accept %0d", expect_parts[k].seq,
@@ -659,6 +729,21 @@ module tb_csl_agu;
     run_cycles(2000);
     flush_percent = 0;
     drain("reset in traffic");
+
+    // Stores issued on both ports of a pair, in variant B
+    if (Cfg.variant == VARIANT_B) begin
+      pair_percent = 40;
+      store_percent = 60;
+      flush_percent = 2;
+      run_cycles(6000);
+      flush_percent = 0;
+      drain("pair-issued stores");
+      $display("pair-issued stores: %0d taken on both ports, %0d on one port alone", pairs_both,
+               pairs_alone);
+      if (pairs_both == 0 || pairs_alone == 0) $fatal(1, "pair issue was not exercised both ways");
+      pair_percent = 0;
+      store_percent = 40;
+    end
 
     // Mixed random traffic
     flush_percent = 3;
