@@ -716,6 +716,46 @@ reference model applies the write at that point of the program.
        bytes
      - Passes
 
+Release tests
+-------------
+
+The tests in ``dv/tb/release_tests.py`` build the cases of the faults that
+were mended for this release. They run on both variants and take every
+expected value from the reference model, with each remote write applied at
+the point of the program where the test performs it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - Test
+     - Stimulus and check
+     - Result
+   * - probe_meets_fill_write
+     - A load through alias 1 misses, and a store to its line commits while
+       the READ is outstanding. The L2 holds the FILL until then and sends a
+       remote write's PROBE of alias 0 right behind it, so the PROBE reaches
+       the bank in the fill's write cycle while the released write-buffer
+       update runs. The store goes through alias 1 on one line and through
+       alias 0 on the other. Every load through either alias must return the
+       model's bytes
+     - Passes on both variants
+   * - alias_progress
+     - 1,600 accesses to six lines through two aliases, every 25th load held
+       at issue for 150 to 300 cycles. Each load completion must come within
+       the replay bound after the latest FILL, PROBE, walk answer or store
+       commit before it, with *n* counted from the fills, probes, store
+       commits and load accesses that the ports show in between
+     - Passes on both variants (closest completion 15 cycles against a bound
+       of 17 on variant A, 13 against 16 on variant B)
+   * - woken_load_before_probe
+     - One load of each of two lines misses. The L2 sends a remote write's
+       PROBE of the same alias right behind the FILL. The woken load must
+       read the line before the probe, so it returns the value from before
+       the remote write and the line is read once. The two woken loads have
+       LQ ids of both parities
+     - Passes on both variants
+
 Atomics, fences and the store/load race
 ---------------------------------------
 
