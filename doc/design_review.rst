@@ -5,8 +5,9 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it and worked concrete cases through it. Rows 1 to 11 are the
 faults they showed. Rows 12 to 17 come from a second review of the fixed
 plan, which worked cases across virtual aliases, replicated banks, probes,
-mode switches, SFENCE.VMA and atomics. Every fix is part of the Design and
-Interface pages.
+mode switches, SFENCE.VMA and atomics. Row 18 is a later change to the
+architecture, with the failing case that led to it. Every fix is part of
+the Design and Interface pages.
 
 Tests named below are directed top-level tests in ``dv/tb`` and unit tests
 in ``dv/unit/<unit>``. A test marked "planned" does not exist yet, and a
@@ -242,3 +243,17 @@ row whose feature is not in this release says so.
        AMO
      - run: all three pass, and the younger loads that performed before the
        AMO are squashed by its invalidation and return the value after it
+   * - 18
+     - In variant B every LQ replay, split-load return and STB2 store replay
+       goes to the lower bank of its pair. Loads that miss together on one
+       port replay through one bank, at half the replay rate of two variant
+       A banks.
+     - Medium
+     - Under the replicated map, LQ replays and split-load returns go to the
+       lower bank for an even LQ index and to the upper bank for an odd one,
+       and STB2 store replays choose the bank by SQ index. A fill waits for
+       a probe of its line under another alias, which an earlier attempt at
+       this spreading lacked.
+     - ``pair_replays`` in ``dv/tb/pair_tests.py``, with
+       ``fences_with_aliases`` and ``alias_probe`` on variant B
+     - run: all three pass on variant B
