@@ -300,25 +300,35 @@ module csl_dbank_arb #(
   else $error("STB2 replay waited past its bound");
 
   // A probe of a filled line never goes ahead of the first woken load of the fill. The hold must
-  // end no earlier than the cycle in which that load arrives. A bank fence hides woken loads from
-  // the slot while it lets probes go, and clears the line before they return.
+  // end no earlier than the cycle in which that load arrives, and a load arriving up to WakeDelay
+  // cycles after the hold still counts as late. A bank fence hides woken loads from the slot
+  // while it lets probes go, and clears the line before they return. Later woken loads can belong
+  // to other fills, because a fence moves loads to the banks of the new map.
+  localparam int unsigned WindowW = $clog2(2 * WakeDelay + 1);
   logic wake_seen_q;
   logic probe_early_q;
+  logic [WindowW-1:0] window_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_seen_q   <= 1'b0;
       probe_early_q <= 1'b0;
+      window_q      <= '0;
     end else if (fill_write_i) begin
       wake_seen_q   <= 1'b0;
       probe_early_q <= 1'b0;
+      window_q      <= WindowW'(2 * WakeDelay);
     end else begin
       wake_seen_q <= wake_seen_q || wake_valid_i || wake_hidden_i;
       if (grant_probe_o && probe_fill_line_i && !wake_seen_q) begin
         probe_early_q <= 1'b1;
       end
+      if (window_q != '0) begin
+        window_q <= window_q - WindowW'(1);
+      end
     end
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_early_q && !wake_seen_q |-> !wake_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_early_q && !wake_seen_q && (window_q != '0) |-> !wake_valid_i)
   else $error("probe of a filled line granted ahead of its first woken load");
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_probe_o |-> !probe_held_o && !wake_valid_i)
   else $error("probe granted while held or while a woken load waits");
