@@ -570,15 +570,13 @@ A valid entry therefore always holds a part that is still in STB2, which
 keeps its SQ id unique among the valid entries of all banks except for the
 two parts of a split store.
 
-The write-buffer port carries only the SQ id, so STB1 tells the two parts of
-a split store in one bank apart by their granules. Both lie in one line, and
-STB2 writes the lower granule out first. When a part allocates while the
-other part of its store is valid, the part with the higher granule is marked
-as the upper part. An upper part survives the first write-out of its SQ id
-and goes with the second. An upper part that never met its lower part here,
-because the lower part's entry was replaced before the upper part allocated,
-goes with the first write-out, and a load of its bytes in between fails its
-check and is redispatched, which costs time only.
+The write-buffer port carries only the SQ id, so STB1 must tell the two
+parts of a split store in one bank apart. Both lie in one line, and STB2
+writes the lower granule out first. The bank marks the second part of a
+split store as the upper part when it allocates, unless it starts a line,
+in which case its first part lies in another bank. An upper part survives the
+first write-out of its SQ id and goes with the second, also when the lower
+part's entry was replaced before the upper part allocated.
 
 Issue distance
 ~~~~~~~~~~~~~~
@@ -643,7 +641,9 @@ slice and cycle in each stage:
        that the load must wait on.
    * - C4
      - 6
-     - Pass decision. A load that passes completes in this cycle.
+     - Pass decision. A load that passes completes in this cycle. The LQ
+       loads the request of a load that fails into its redispatch
+       register, which presents it in cycle 7.
 
 The compares in C1 see STB2 as it stood when the load was in E2, so stores
 that leave, commit or are flushed while the load is in C2 to C4 do not
@@ -716,12 +716,15 @@ line.
 A fill takes two slots of its bank and writes the victim way chosen by
 pseudo-LRU. The loads of the MSHR then replay in the next slots of that bank,
 ahead of any probe to the same line, so a stream of remote writes cannot
-starve them. The bank holds a probe to the filled line out of arbitration
-from the write slot for three cycles. The first woken load reaches the slot
-arbiter four cycles after the fill write, one of them spent in the LQ pick
-stage, and outranks the probe from then on, because the LQ offers the woken
-loads of a bank back to back until the last is granted. A FILL with ``error`` set is not
-written, and its loads complete with a load access fault.
+starve them. The slot arbiter holds a probe of the filled line from the
+write slot through the fourth cycle after it. The first woken load reaches
+the arbiter in that fourth cycle, one of the four spent in the LQ pick
+stage, so the hold overlaps its arrival by one cycle. From then on the woken
+load outranks the probe, and the LQ offers the woken loads of a bank back to
+back until the last is granted. The arbiter asserts that a probe of the
+filled line is never granted before the first woken load of the fill. A
+FILL with ``error`` set is not written, and its loads complete with a load
+access fault.
 
 Replay
 ------
@@ -883,6 +886,16 @@ A fill waits at its bank while a probe of the same line under another alias
 waits there. The L2 sent that probe ahead of the fill, and a write-buffer
 entry released by the fill must not find the old copy still valid, because
 its update would then go to the old copy and leave the new one stale.
+
+A probe of the line under another alias can still reach the bank after the
+fill was granted and meet it in its write slot. Such a probe came behind the
+FILL on the response channel, so it is the probe of a remote write and not
+the one that the alias rule sends ahead of a FILL. The L2 then holds no
+record of a copy under that alias, and the bank holds none either. A
+write-buffer entry released by the fill updates the new copy, or, when its
+own alias set misses, finds the new copy in its alias lookups and
+invalidates it, so the store is never lost from the cache. The bank asserts
+that a fill is written only while no other alias set holds its line.
 
 Several redispatch causes may arise in one cycle. The LQ sends the oldest to
 the core and drops causes for loads that a flush removes.
@@ -1167,9 +1180,11 @@ the same lines, for 32 KiB effective. A load can use either bank of its
 pair, so two loads a pair, four in all, are served per cycle. The address
 unit checks the pair bit VA[6] with the A+B=K test and keeps the low bit of
 the slice on a reroute. ``home_bank`` in ``csl_pkg`` names the lower bank of
-the pair, which takes the LQ and STB2 replays, the fills of the MSHRs and
-the probes of the L2 port. ``csl_lsu`` hands each fill and probe of a lower
-bank to its upper bank as well.
+the pair, which takes the fills of the MSHRs and the probes of the L2 port.
+``csl_lsu`` hands each fill and probe of a lower bank to its upper bank as
+well. LQ replays and split-load returns go to the lower bank for an even LQ
+entry and to the upper bank for an odd one, and STB2 store replays do the
+same by SQ index, so both banks of a pair share the replays.
 
 The two banks keep one replacement state by exchanging their events
 (``csl_pair_t``) every cycle:
@@ -1211,7 +1226,7 @@ and ``csl_lsu`` hides it from STB2, the LQ, the predictors and the atomics
 unit, so the store executes once. Both STB1 entries are invalidated when the
 store enters the write buffers. A store that misses the DTLB loses both
 entries, because the STB1 drops an entry whose translation failed, and
-replays through the lower bank only, so the upper bank never forwards
+replays through one bank of the pair, so the other bank never forwards
 it. This costs forwarding only.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication

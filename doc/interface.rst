@@ -586,10 +586,12 @@ half is discarded.
 Fills, probes, evictions and write-buffer updates reach both banks of a
 pair, and each line is installed, evicted and invalidated in both banks in
 the same cycle. A probe takes one slot in both banks together and is
-acknowledged once. Replays, split-load returns and STB2 store replays use
-the lower bank of the pair (bank 0 or 2). A store replayed after a DTLB miss
-is therefore written into the STB1 of the lower bank only, so a load of the
-upper bank cannot take its bytes from STB1, which costs time only.
+acknowledged once. LQ replays and split-load returns use the lower bank of
+the pair (bank 0 or 2) for an even LQ index and the upper bank for an odd
+one, and STB2 store replays choose the bank by SQ index in the same way. A
+store replayed after a DTLB miss is therefore written into the STB1 of one
+bank only, so a load of the other bank cannot take its bytes from STB1,
+which costs time only.
 
 Load data
 ---------
@@ -813,7 +815,10 @@ A load fails its STB2 check when, for some byte, the youngest older store
 that covers the byte and that the cache could not show to the load is not
 the store that STB1 supplied the byte from, or when STB1 supplied a byte that
 no such store covers. The request for a failed check is presented from cycle
-7 after the issue of the failing access, with ``skip_stb1`` = 1. A load issued
+7 after the issue of the failing access, with ``skip_stb1`` = 1. That is one
+cycle after the check result, because the LSU presents every redispatch
+request from a register. The oldest cause among the LQ entries, the failure
+of cycle 6 included, is loaded into it at the end of that cycle. A load issued
 with ``skip_stb1`` set never fails its check. It waits instead until its
 covering older stores have left STB2 and replays, so it completes after at
 most one more check than it has older stores, each replay within the replay
@@ -1751,6 +1756,10 @@ outcome may be observed, and a test must accept both.
    * - PROBE after a FILL of its line
      - The fill is written and then invalidated. Loads woken by the fill take
        their slots before the probe, so they perform first.
+   * - PROBE under another alias taken after the FILL of its line
+     - The fill is written first and the probe finds no copy in its set. A
+       write-buffer entry released by the fill applies to the new copy or
+       invalidates it.
    * - PROBE for a line not in the L1
      - Nothing is invalidated. The LQ is searched and the probe is
        acknowledged.

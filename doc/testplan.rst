@@ -646,8 +646,7 @@ because both banks hold the same lines.
    * - pair_replays
      - Thirty-two loads of eight cold lines of pair 0 are issued on port 0
        only. They miss and replay after the fills, and their later returns
-       must come on both ports of pair 0 and on no port of pair 1. It fails
-       while replays use the lower bank only (see the README's known issues)
+       must come on both ports of pair 0 and on no port of pair 1
 
 Directed tests
 --------------
@@ -721,6 +720,13 @@ The tests in ``dv/tb/timing_tests.py`` cover the write-out stage and the
 dispatch timing of STB2. They read a few signals inside the design to show
 that the case was reached, and take every expected value from the reference
 model and every identifier from the core model.
+Release tests
+-------------
+
+The tests in ``dv/tb/release_tests.py`` build the cases of the faults that
+were mended for this release. They run on both variants and take every
+expected value from the reference model, with each remote write applied at
+the point of the program where the test performs it.
 
 .. list-table::
    :header-rows: 1
@@ -744,6 +750,30 @@ model and every identifier from the core model.
        groups must come within 8 entries of each limit, and at least 4 of
        those back to back
      - Passes
+   * - probe_meets_fill_write
+     - A load through alias 1 misses, and a store to its line commits while
+       the READ is outstanding. The L2 holds the FILL until then and sends a
+       remote write's PROBE of alias 0 right behind it, so the PROBE reaches
+       the bank in the fill's write cycle while the released write-buffer
+       update runs. The store goes through alias 1 on one line and through
+       alias 0 on the other. Every load through either alias must return the
+       model's bytes
+     - Passes on both variants
+   * - alias_progress
+     - 1,600 accesses to six lines through two aliases, every 25th load held
+       at issue for 150 to 300 cycles. Each load completion must come within
+       the replay bound after the latest FILL, PROBE, walk answer or store
+       commit before it, with *n* counted from the fills, probes, store
+       commits and load accesses that the ports show in between
+     - Passes on both variants (closest completion 15 cycles against a bound
+       of 17 on variant A, 13 against 16 on variant B)
+   * - woken_load_before_probe
+     - One load of each of two lines misses. The L2 sends a remote write's
+       PROBE of the same alias right behind the FILL. The woken load must
+       read the line before the probe, so it returns the value from before
+       the remote write and the line is read once. The two woken loads have
+       LQ ids of both parities
+     - Passes on both variants
 
 Atomics, fences and the store/load race
 ---------------------------------------

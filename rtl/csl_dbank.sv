@@ -76,8 +76,6 @@ module csl_dbank
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned HalfBit = LINE_OFFSET_W - 1;
   localparam int unsigned TagLsb = PAGE_OFFSET_W - LINE_OFFSET_W;
-  localparam int unsigned WakeDelay = 3;
-  localparam int unsigned GuardW = $clog2(WakeDelay + 1);
 
   typedef enum logic [2:0] {
     OP_IDLE       = 3'd0,
@@ -130,7 +128,7 @@ module csl_dbank
   logic probe_request;
   logic probe_held;
   logic probe_first;
-  logic [GuardW-1:0] guard_q;
+  logic probe_fill_line;
   line_t guard_line_q;
   logic wake_request;
   logic lq_request;
@@ -200,6 +198,7 @@ module csl_dbank
   // STB1
   logic stb1_alloc;
   logic stb1_search;
+  logic stb1_upper;
   csl_fwd_t stb1_fwd;
   logic [GRANULE_BYTES-1:0][7:0] stb1_data;
   logic [GRANULE_BYTES-1:0] stb1_take;
@@ -216,11 +215,9 @@ module csl_dbank
       probe_i.line, probe_i.alias_bits, map_count
   ) != fill_i.set);
 
-  // Hold probes to a line from its fill write until the woken loads reach the arbiter, which
-  // takes WakeDelay cycles (fill done, MSHR wake, LQ woken flag). From then on the woken loads
-  // outrank the probe, so they read the line before it is invalidated.
-  assign probe_held = ((e2_op_q == OP_FILL_WRITE) && (probe_i.line == fill_i.line)) ||
-      ((guard_q != '0) && (probe_i.line == guard_line_q));
+  // Name a probe of the line written by the last fill, for the arbiter's probe hold
+  assign probe_fill_line = (e2_op_q == OP_FILL_WRITE) ? (probe_i.line == fill_i.line) :
+      (probe_i.line == guard_line_q);
   assign probe_request = probe_valid_i && !probe_held;
   assign wake_request = lq_replay_valid_i && lq_replay_wake_i;
   assign lq_request = lq_replay_valid_i && !lq_replay_wake_i;
@@ -232,13 +229,17 @@ module csl_dbank
       .e1_valid_i        (e1_valid_i),
       .fill_valid_i      (fill_request),
       .wake_valid_i      (wake_request),
-      .probe_valid_i     (probe_request),
+      .probe_valid_i     (probe_valid_i),
       .wb_valid_i        (job_valid && !fence_freeze_i),
       .wb_two_slot_i     (!job_look),
       .wb_forced_i       (wb_forced),
       .reroute_valid_i   (reroute_valid_i),
       .lq_valid_i        (lq_request),
       .sq_valid_i        (sq_replay_valid_i),
+      .fill_write_i      (e2_op_q == OP_FILL_WRITE),
+      .probe_fill_line_i (probe_fill_line),
+      .probe_held_o      (probe_held),
+      .wake_hidden_i     (lq_replay_wake_i && !lq_replay_valid_i),
       .running_o         (running),
       .slot_allow_o      (slot_allow_o),
       .grant_e1_o        (grant_e1),
@@ -424,6 +425,10 @@ module csl_dbank
   ));
   assign stb1_search = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_LOAD) && !e2_uop_q.skip_stb1;
 
+  // Mark the second part of a split store as the upper part when both parts lie in one line, and
+  // so in this bank. A second part at the start of a line belongs to another bank's line.
+  assign stb1_upper = e2_uop_q.split && e2_uop_q.part && (e2_uop_q.va[LINE_OFFSET_W-1:3] != '0);
+
   csl_stb1 #(
       .Cfg(Cfg)
   ) u_stb1 (
@@ -434,6 +439,7 @@ module csl_dbank
       .alloc_mask_i  (e2_uop_q.mask),
       .alloc_data_i  (e2_uop_q.data),
       .alloc_sq_id_i (e2_uop_q.sq_id),
+      .alloc_upper_i (stb1_upper),
       .translate_ok_i(translated),
       .translate_pa_i(tlb_rsp_i.pa[PA_W-1:3]),
       .search_valid_i(stb1_search),
@@ -484,7 +490,6 @@ module csl_dbank
       e4_valid_q <= 1'b0;
       fill_done_q <= 1'b0;
       probe_done_q <= 1'b0;
-      guard_q <= '0;
     end else begin
       e2_op_q <= e2_op_d;
       if ((e2_op_q == OP_UOP) && (flush_valid_i && flushed(
@@ -499,11 +504,6 @@ module csl_dbank
       ));
       fill_done_q <= e2_op_q == OP_FILL_WRITE;
       probe_done_q <= e3_op_q == OP_PROBE;
-      if (e2_op_q == OP_FILL_WRITE) begin
-        guard_q <= GuardW'(WakeDelay);
-      end else if (guard_q != '0) begin
-        guard_q <= guard_q - GuardW'(1);
-      end
     end
   end
 
@@ -581,6 +581,29 @@ module csl_dbank
   else $error("fill set does not match its line");
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ready_o |=> fill_done_o)
   else $error("fill done missing after the write");
+
+  // Find a copy of the fill's line under another alias
+  logic fill_other_copy;
+  always_comb begin
+    set_t other_set;
+    fill_other_copy = 1'b0;
+    for (int a = 0; a < (1 << ALIAS_W); a++) begin
+      other_set = set_of_line(fill_i.line, ALIAS_W'(a), map_count);
+      for (int w = 0; w < WAYS; w++) begin
+        if ((other_set != fill_i.set) && u_array.valid_q[other_set][w] &&
+            (u_array.shadow_tag_q[other_set][w] == fill_i.line[LINE_W-1:TagLsb])) begin
+          fill_other_copy = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A fill is written only with its line absent under every other alias. A PROBE of another
+  // alias may still meet the write, but then it finds nothing, so a write-buffer update released
+  // by the fill can reach no older copy.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e2_op_q == OP_FILL_WRITE && !fill_i.error |-> !fill_other_copy)
+  else $error("fill written with a copy of its line under another alias");
 
   // Probe handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni) probe_ready_o |-> probe_valid_i)
