@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Unit testbenches on Poppy
-# usage: tools/sim_unit.sh UNIT [SEED]   (SIM_BUILD_JOBS=N limits the build threads)
+# usage: tools/sim_unit.sh UNIT [SEED [+PLUSARG...]]   (SIM_BUILD_JOBS=N limits the build threads)
 set -euo pipefail
 unit=$1
 seed=${2:-1}
+shift $(($# < 2 ? $# : 2))
 root=$(cd "$(dirname "$0")/.." && pwd)
 dir=$root/dv/unit/$unit
 build=$root/build/unit_sim/$unit
@@ -21,10 +22,10 @@ fi
 
 # Run from unknown initial state. Poppy reports a failed assertion or $error
 # on a line of its own and goes on, so such a line fails the run.
-echo "unit $unit: running seed $seed"
+echo "unit $unit: running seed $seed${*:+ with $*}"
 log=$build/run_$seed.log
 status=0
-poppy sim -Irtl -f "dv/unit/$unit/tb.f" --top "$top" --seed "$seed" +seed="$seed" \
+poppy sim -Irtl -f "dv/unit/$unit/tb.f" --top "$top" --seed "$seed" +seed="$seed" "$@" \
   --build-threads "${SIM_BUILD_JOBS:-2}" 2>&1 | tee "$log" || status=$?
 if grep -q -E "^(ERROR|FATAL): " "$log"; then
   echo "unit $unit: the simulator reported $(grep -c -E '^(ERROR|FATAL): ' "$log") assertion or error lines"
