@@ -10,6 +10,7 @@ import pathlib
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -26,17 +27,17 @@ TOTAL = 30
 SEED = "cassiar-lsu mutants"
 EXCLUDED = {"csl_pkg.sv", "csl_lsu.sv"}
 COPIED = ("rtl", "dv", "include", "tools", "Makefile")
-UNIT_TIMEOUT = 3600
 TOP_TIMEOUT = 3600
+# A mutant run may take this many times its baseline, and never less than
+# MIN_TIMEOUT seconds, before it is stopped as a time-out
+TIMEOUT_FACTOR = 10
+MIN_TIMEOUT = 120
 
 TOP_COMMAND = "python3 -m pytest -x -q -p no:cacheprovider "
 TOP_TESTS = {
     "csl_ctl": "dv/tb/test_top.py::test_top[a-top_tests.register_bus]",
 }
 TOP_DEFAULT = "dv/tb/test_top.py::test_top[a-spike_tests.spike_memcpy]"
-# Units whose testbench takes minutes to build under Verilator run their
-# mutants in the four-state simulator, which builds it in seconds
-FOUR_STATE_UNITS = ("lq", "stb2")
 HEADER = (
     "# Deliberate test bugs for mutation testing, drawn by dv/mutants/mutants.py draw. "
     "Each is applied only to a copy of the tree."
@@ -186,7 +187,7 @@ def op_invert(code, lhs):
 
 def rhs_start(code):
     """Index after a leading nonblocking assignment, so that it is never taken for a comparison."""
-    match = re.match(r"\s*[A-Za-z_]\w*(?:\[[^\]]*\]|\.\w+)*\s*<=", code)
+    match = re.match(r"\s*[A-Za-z_]\w*(?:\[(?:[^\[\]]|\[[^\[\]]*\])*\]|\.\w+)*\s*<=", code)
     return match.end() if match else 0
 
 
@@ -299,11 +300,11 @@ def unit_of(path):
 
 
 def test_of(unit, path):
+    # Every unit testbench runs its mutants in the four-state simulator,
+    # which builds it in seconds where Verilator takes minutes
     if unit == "top":
         return TOP_COMMAND + TOP_TESTS.get(path.stem, TOP_DEFAULT)
-    if unit in FOUR_STATE_UNITS:
-        return f"tools/sim_unit.sh {unit} 1"
-    return f"dv/unit/run_unit.sh {unit} 1"
+    return f"tools/sim_unit.sh {unit} 1"
 
 
 def is_top(test):
@@ -406,18 +407,108 @@ def draw(rows, wanted):
     return rows
 
 
+def draw_new_files(rows):
+    """Add rows for the unit files that have none, half of the new rows in control logic.
+
+    Each such file gets one control and one other line. The files with no
+    control line leave the classes uneven, and the shortfall is drawn from
+    the remaining control lines of the same files.
+    """
+    pools, details = candidates()
+    drawn = {row["file"] for row in rows}
+    by_file = {}
+    for kind, keys in pools.items():
+        for key in keys:
+            name = key.rsplit(":", 1)[0]
+            if name not in drawn:
+                by_file.setdefault(name, {"control": [], "other": []})[kind].append(key)
+    if not by_file:
+        raise SystemExit("mutants: every unit file has rows")
+    print(f"mutants: drawing lines in {len(by_file)} files without rows: {', '.join(sorted(by_file))}")
+
+    # One line of each class a file
+    picked = []
+    for name in sorted(by_file):
+        for kind in ("control", "other"):
+            if by_file[name][kind]:
+                picked += [(key, kind) for key in shuffled(by_file[name][kind], 1)]
+
+    # Even out the classes
+    for kind, opposite in (("control", "other"), ("other", "control")):
+        short = sum(1 for _, k in picked if k == opposite) - sum(1 for _, k in picked if k == kind)
+        if short > 0:
+            taken = {key for key, _ in picked}
+            free = [key for entry in by_file.values() for key in entry[kind] if key not in taken]
+            if len(free) < short:
+                raise SystemExit(f"mutants: only {len(free)} {kind} lines left to draw")
+            picked += [(key, kind) for key in shuffled(free, short)]
+
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for key, kind in picked:
+        rows.append(make_row(next_id, key, details, kind))
+        next_id += 1
+    return rows
+
+
 # Applying and running
 
-def locate(row, copy_root):
-    """Line index of the row's old text in the copy, nearest the drawn line, or None when the line is gone."""
-    lines = (copy_root / row["file"]).read_text().splitlines()
+class LineNotFound(Exception):
+    """The old text of a row cannot be placed in the tree."""
+
+
+def normalized(text):
+    return " ".join(text.split())
+
+
+def unit_sources(row, root):
+    """The row's file, then the other RTL files of its unit, where a split may have moved the line."""
+    recorded = root / row["file"]
+    names = []
+    listing = root / "dv" / "unit" / row["unit"] / "tb.f"
+    if listing.exists():
+        names += [name for name in listing.read_text().split() if name.startswith("rtl/") and name.endswith(".sv")]
+    stem = pathlib.Path(row["file"]).stem
+    names += [f"rtl/{path.name}" for path in sorted((root / "rtl").glob(f"{stem}_*.sv"))]
+    others = []
+    for name in names:
+        path = root / name
+        if path != recorded and path.exists() and path.name not in EXCLUDED and path not in others:
+            others.append(path)
+    return recorded, others
+
+
+def locate(row, root):
+    """File and line index of the row's old text.
+
+    The recorded file is searched first, taking the match nearest the drawn
+    line. Failing that, the text must occur exactly once in the other files of
+    the unit. LineNotFound tells why the row cannot be applied.
+    """
+    old = normalized(row["old"])
     number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        return number - 1
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return None
-    return min(matches, key=lambda index: abs(index + 1 - number))
+    recorded, others = unit_sources(row, root)
+    if recorded.exists():
+        lines = recorded.read_text().splitlines()
+        matches = [index for index, text in enumerate(lines) if normalized(text) == old]
+        if matches:
+            return recorded, min(matches, key=lambda index: abs(index + 1 - number))
+    found = []
+    for path in others:
+        lines = path.read_text().splitlines()
+        found += [(path, index) for index, text in enumerate(lines) if normalized(text) == old]
+    searched = ", ".join([row["file"]] + [f"rtl/{path.name}" for path in others])
+    if not found:
+        raise LineNotFound(
+            f"mutant {row['id']}: its line is gone: the old text of {row['file']}:{row['line']} "
+            f"({row['old']!r}) is in none of {searched}. By the table's rule the row leaves the table."
+        )
+    if len(found) > 1:
+        places = ", ".join(f"rtl/{path.name}:{index + 1}" for path, index in found)
+        raise LineNotFound(
+            f"mutant {row['id']}: the old text of {row['file']}:{row['line']} has left its file and occurs "
+            f"{len(found)} times elsewhere in its unit ({places}), so the line cannot be told."
+        )
+    return found[0]
 
 
 def make_copy(target):
@@ -434,40 +525,48 @@ def make_copy(target):
 
 
 def apply(row, copy_root):
-    """Write the mutant into the copy; False when its line is gone."""
-    path = copy_root / row["file"]
+    """Write the mutant into the copy; return the place written, as file:line."""
+    path, index = locate(row, copy_root)
     lines = path.read_text().splitlines(keepends=True)
-    index = locate(row, copy_root)
-    if index is None:
-        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return True
+    return f"{path.relative_to(copy_root)}:{index + 1}"
 
 
-def run_test(test, copy_root, log_path):
-    """Run a test command in a copy; return (outcome, seconds)."""
-    timeout = TOP_TIMEOUT if is_top(test) else UNIT_TIMEOUT
+def run_test(test, copy_root, log_path, timeout):
+    """Run a test command in a copy; return (outcome, wall seconds, CPU seconds)."""
     start = time.time()
     with open(log_path, "w") as log:
-        try:
-            run = subprocess.run(test.split(), cwd=copy_root, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return TIMEOUT, time.time() - start
-    text = log_path.read_text(errors="replace")
+        process = subprocess.Popen(
+            test.split(), cwd=copy_root, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
+        )
+
+        # Reap the test with its rusage, which counts every process it waited for
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, status, usage = os.wait4(process.pid, 0)
+                return TIMEOUT, time.time() - start, usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
     seconds = time.time() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    returncode = os.waitstatus_to_exitcode(status)
+    text = log_path.read_text(errors="replace")
     if re.search(r"^unit \w+: build failed|model build failed|left no executable", text, re.MULTILINE):
-        return BUILD_ERROR, seconds
-    if run.returncode == 0:
-        return SURVIVED, seconds
+        return BUILD_ERROR, seconds, cpu
+    if returncode == 0:
+        return SURVIVED, seconds, cpu
 
     # Count a failure as a kill only when the simulation ran
     if is_top(test):
         ran = "AssertionError: no results file" not in text and re.search(r"\b\d+ failed\b", text) is not None
     else:
         ran = re.search(r"^unit \w+: running seed", text, re.MULTILINE) is not None
-    return (KILLED if ran else NOT_RUN), seconds
+    return (KILLED if ran else NOT_RUN), seconds, cpu
 
 
 def evidence(log_path):
@@ -479,7 +578,7 @@ def evidence(log_path):
 
 
 def baseline(test):
-    """Run a test on an unmutated copy once a run; True when it passes.
+    """Run a test on an unmutated copy once a run; return (passes, wall seconds, CPU seconds).
 
     Parallel workers ask for the same baselines, so one runs each while the
     others wait and then read its verdict.
@@ -492,29 +591,45 @@ def baseline(test):
         fcntl.flock(lock, fcntl.LOCK_EX)
         verdict = folder / f"{name}.verdict"
         if verdict.exists():
-            recorded_id, _, recorded = verdict.read_text().strip().partition(" ")
+            recorded_id, recorded_seconds, recorded = verdict.read_text().strip().split(" ", 2)
             if recorded_id == run_id:
-                return recorded == SURVIVED
+                return recorded == SURVIVED, float(recorded_seconds), 0.0
         copy_root = folder / name
         make_copy(copy_root)
-        outcome, seconds = run_test(test, copy_root, folder / f"{name}.log")
-        print(f"mutants: baseline {test}: {'passes' if outcome == SURVIVED else outcome} ({seconds:.0f} s)", flush=True)
-        verdict.write_text(f"{run_id} {outcome}\n")
-    return outcome == SURVIVED
+        timeout = TOP_TIMEOUT if is_top(test) else TOP_TIMEOUT // 4
+        outcome, seconds, cpu = run_test(test, copy_root, folder / f"{name}.log", timeout)
+        shutil.rmtree(copy_root, ignore_errors=True)
+        print(f"mutants: baseline {test}: {'passes' if outcome == SURVIVED else outcome} "
+              f"({seconds:.0f} s, {cpu:.0f} CPU s)", flush=True)
+        verdict.write_text(f"{run_id} {seconds:.1f} {outcome}\n")
+    return outcome == SURVIVED, seconds, cpu
 
 
 def run_mutant(row, baselines):
-    """Apply one mutant to its own copy and run its test."""
+    """Apply one mutant to its own copy and run its test; return (outcome, seconds, CPU seconds, note)."""
     copy_root = BUILD / "work" / f"m{row['id']}"
     log_path = BUILD / f"m{row['id']}.log"
     make_copy(copy_root)
-    if not apply(row, copy_root):
-        return LINE_GONE, 0.0, "old text not found"
-    if not baselines.get(row["test"], False):
-        return BASELINE_FAILED, 0.0, "the test fails without the mutant"
-    outcome, seconds = run_test(row["test"], copy_root, log_path)
+    try:
+        place = apply(row, copy_root)
+    except LineNotFound as gone:
+        shutil.rmtree(copy_root, ignore_errors=True)
+        return LINE_GONE, 0.0, 0.0, str(gone)
+    passes, base_seconds = baselines.get(row["test"])
+    if not passes:
+        shutil.rmtree(copy_root, ignore_errors=True)
+        return BASELINE_FAILED, 0.0, 0.0, f"{row['test']} fails on the unmutated tree"
+    timeout = TOP_TIMEOUT if is_top(row["test"]) else max(MIN_TIMEOUT, TIMEOUT_FACTOR * base_seconds)
+    outcome, seconds, cpu = run_test(row["test"], copy_root, log_path, timeout)
     shutil.rmtree(copy_root, ignore_errors=True)
-    return outcome, seconds, evidence(log_path) if outcome == KILLED else ""
+    note = f"at {place}"
+    if place != f"{row['file']}:{row['line']}":
+        note += f" (drawn at {row['file']}:{row['line']})"
+    if outcome == KILLED:
+        note += f": {evidence(log_path)}"
+    elif outcome == TIMEOUT:
+        note += f": stopped after {timeout:.0f} s"
+    return outcome, seconds, cpu, note
 
 
 def run_rows(rows, jobs):
@@ -522,28 +637,36 @@ def run_rows(rows, jobs):
     tests = sorted({row["test"] for row in rows})
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baselines = dict(zip(tests, pool.map(baseline, tests)))
+        measured = dict(zip(tests, pool.map(baseline, tests)))
+        baselines = {test: (passes, seconds) for test, (passes, seconds, _) in measured.items()}
+        baseline_cpu = sum(cpu for _, _, cpu in measured.values())
         futures = {pool.submit(run_mutant, row, baselines): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, seconds, note = future.result()
-            results[row["id"]] = (outcome, seconds, note)
-            print(f"mutants: {row['id']:>3} {row['file']}:{row['line']} {row['operator']}: {outcome} ({seconds:.0f} s)", flush=True)
+            outcome, seconds, cpu, note = future.result()
+            results[row["id"]] = (outcome, seconds, cpu, note)
+            print(f"mutants: {row['id']:>3} {row['file']}:{row['line']} {row['operator']}: {outcome} "
+                  f"({seconds:.0f} s, {cpu:.0f} CPU s) {note}", flush=True)
+    mutant_cpu = sum(result[2] for result in results.values())
+    print(f"mutants: {len(tests)} baselines took {baseline_cpu:.0f} CPU s, {len(results)} mutants {mutant_cpu:.0f} CPU s")
     return results
+
+
+RESULT_COLUMNS = ["id", "file", "line", "unit", "class", "operator", "test", "outcome", "seconds", "cpu", "waiver", "note"]
 
 
 def write_results(rows, results, path=RESULTS):
     path.parent.mkdir(parents=True, exist_ok=True)
     with open(path, "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "file", "line", "unit", "class", "operator", "outcome", "seconds", "waiver", "note"])
+        writer.writerow(RESULT_COLUMNS)
         for row in rows:
             if row["id"] not in results:
                 continue
-            outcome, seconds, note = results[row["id"]]
+            outcome, seconds, cpu, note = results[row["id"]]
             writer.writerow(
-                [row["id"], row["file"], row["line"], row["unit"], row["class"], row["operator"], outcome, f"{seconds:.0f}",
-                 row["waiver"], note]
+                [row["id"], row["file"], row["line"], row["unit"], row["class"], row["operator"], row["test"], outcome,
+                 f"{seconds:.0f}", f"{cpu:.0f}", row["waiver"], note]
             )
 
 
@@ -559,6 +682,8 @@ def main(argv=None):
     commands = parser.add_subparsers(dest="command", required=True)
     commands.add_parser("draw", help="draw the table once")
     commands.add_parser("top-up", help="add rows until the table holds the full count again")
+    commands.add_parser("draw-files", help="add rows for the unit files that have none")
+    commands.add_parser("follow", help="record where each row's old text is now, so that later edits are followed from there")
     commands.add_parser("prune", help="drop rows that did not build or whose line is gone, from the last results")
     run_parser = commands.add_parser("run", help="run mutants against their tests")
     run_parser.add_argument("ids", nargs="*", help="mutant ids (default: all)")
@@ -574,16 +699,36 @@ def main(argv=None):
         rows = draw([], TOTAL)
         write_table(rows)
         print(f"mutants: wrote {len(rows)} rows to {TABLE.relative_to(ROOT)}")
+    elif args.command == "draw-files":
+        before = len(rows)
+        rows = draw_new_files(rows)
+        write_table(rows)
+        print(f"mutants: added {len(rows) - before} rows, the table holds {len(rows)}")
     elif args.command == "top-up":
         rows = draw(rows, TOTAL)
         write_table(rows)
         print(f"mutants: table holds {len(rows)} rows")
+    elif args.command == "follow":
+        for row in rows:
+            try:
+                path, index = locate(row, ROOT)
+            except LineNotFound as gone:
+                print(gone)
+                continue
+            place = (f"rtl/{path.name}", str(index + 1))
+            if place != (row["file"], row["line"]):
+                print(f"mutants: {row['id']} moved from {row['file']}:{row['line']} to {place[0]}:{place[1]}")
+                row["file"], row["line"] = place
+        write_table(rows)
     elif args.command == "prune":
         results = read_results() if RESULTS.exists() else {}
         kept = []
         for row in rows:
             outcome = results.get(row["id"], {}).get("outcome")
-            if locate(row, ROOT) is None:
+            try:
+                locate(row, ROOT)
+            except LineNotFound as gone:
+                print(gone)
                 outcome = LINE_GONE
             if outcome in (BUILD_ERROR, LINE_GONE):
                 print(f"mutants: dropping {row['id']} {row['file']}:{row['line']} ({outcome})")
@@ -603,11 +748,11 @@ def main(argv=None):
         merged = {}
         if args.results.exists():
             for identifier, old in read_results(args.results).items():
-                merged[identifier] = (old["outcome"], float(old["seconds"]), old["note"])
+                merged[identifier] = (old["outcome"], float(old["seconds"]), float(old.get("cpu") or 0), old["note"])
         merged.update(results)
         write_results(rows, merged, args.results)
         counts = {}
-        for outcome, _, _ in results.values():
+        for outcome, _, _, _ in results.values():
             counts[outcome] = counts.get(outcome, 0) + 1
         print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
         print(f"mutants: results in {args.results}")

@@ -26,9 +26,10 @@ def baselines():
     cache = {}
 
     class Lookup(dict):
-        def get(self, test, default=False):
+        def get(self, test):
             if test not in cache:
-                cache[test] = mutants.baseline(test)
+                passes, seconds, _ = mutants.baseline(test)
+                cache[test] = (passes, seconds)
             return cache[test]
 
     return Lookup()
@@ -42,7 +43,7 @@ def test_table():
     control = sum(1 for row in ROWS if row["class"] == "control")
     assert control == mutants.TOTAL // 2, f"{control} control rows"
     for row in ROWS:
-        assert (mutants.ROOT / row["file"]).exists(), row["file"]
+        assert row["unit"] == "top" or (mutants.ROOT / "dv" / "unit" / row["unit"] / "tb.f").exists(), row["unit"]
         assert row["operator"] in mutants.OPERATORS, row["operator"]
         assert row["old"] != row["new"], row["id"]
     waived = [row for row in ROWS if row["waiver"].strip()]
@@ -54,8 +55,10 @@ def test_table():
 @pytest.mark.parametrize("row", CI_ROWS, ids=[f"m{row['id']}-{row['unit']}" for row in CI_ROWS])
 def test_mutant(row, baselines):
     print(f"mutant {row['id']}: {row['file']}:{row['line']} {row['operator']}: {row['old']} -> {row['new']}")
-    outcome, seconds, note = mutants.run_mutant(row, baselines)
-    print(f"mutant {row['id']}: {outcome} after {seconds:.0f} s {note}")
+    outcome, seconds, cpu, note = mutants.run_mutant(row, baselines)
+    print(f"mutant {row['id']}: {outcome} after {seconds:.0f} s ({cpu:.0f} CPU s) {note}")
+    if outcome == mutants.LINE_GONE:
+        pytest.fail(note, pytrace=False)
     if outcome == mutants.SURVIVED and row["waiver"].strip():
         print(f"mutant {row['id']} survives, waived: {row['waiver']}")
         return
