@@ -23,7 +23,7 @@ CI_UNITS = HERE / "ci_units.txt"
 BUILD = ROOT / "build" / "mutants"
 RESULTS = BUILD / "results.csv"
 
-TOTAL = 30
+TOTAL = 64
 SEED = "cassiar-lsu mutants"
 EXCLUDED = {"csl_pkg.sv", "csl_lsu.sv"}
 COPIED = ("rtl", "dv", "include", "tools", "Makefile")
