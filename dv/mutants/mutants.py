@@ -28,6 +28,7 @@ SEED = "cassiar-lsu mutants"
 EXCLUDED = {"csl_pkg.sv", "csl_lsu.sv"}
 COPIED = ("rtl", "dv", "include", "tools", "Makefile")
 TOP_TIMEOUT = 3600
+PROOF_TIMEOUT = 3600
 # A mutant run may take this many times its baseline, and never less than
 # MIN_TIMEOUT seconds, before it is stopped as a time-out
 TIMEOUT_FACTOR = 10
@@ -51,6 +52,8 @@ LINE_GONE = "line gone"
 TIMEOUT = "timeout"
 BASELINE_FAILED = "baseline failed"
 NOT_RUN = "not run"
+PROVED = "proved equivalent"
+NOT_PROVED = "not proved"
 
 # Signal names that carry state, handshakes or selection
 CONTROL_NAME = re.compile(
@@ -311,6 +314,16 @@ def is_top(test):
     return test.startswith(TOP_COMMAND)
 
 
+def is_proof(test):
+    """An equivalence proof: the original tree as gold, the mutated copy under gate/ as gate."""
+    return test.startswith("eqy ")
+
+
+def is_waived(row):
+    """A survivor let stand by a written reason rather than a proof."""
+    return bool(row["waiver"].strip()) and not is_proof(row["test"])
+
+
 # Table
 
 def read_table(path=TABLE):
@@ -556,6 +569,9 @@ def run_test(test, copy_root, log_path, timeout):
     cpu = usage.ru_utime + usage.ru_stime
     returncode = os.waitstatus_to_exitcode(status)
     text = log_path.read_text(errors="replace")
+    if is_proof(test):
+        proved = returncode == 0 and re.search(r"^\* Successfully proved designs equivalent", text, re.MULTILINE)
+        return (PROVED if proved else NOT_PROVED), seconds, cpu
     if re.search(r"^unit \w+: build failed|model build failed|left no executable", text, re.MULTILINE):
         return BUILD_ERROR, seconds, cpu
     if returncode == 0:
@@ -570,10 +586,12 @@ def run_test(test, copy_root, log_path, timeout):
 
 
 def evidence(log_path):
-    """The first failing line of a log, for the results file."""
-    for line in log_path.read_text(errors="replace").splitlines():
-        if re.search(r"error|fail|fatal|mismatch|watchdog|timeout|no progress", line, re.IGNORECASE):
-            return line.strip()[:200]
+    """The first failing line of a log, for the results file, a simulator report first."""
+    lines = log_path.read_text(errors="replace").splitlines()
+    for pattern in (r"^(FATAL|ERROR)\b|MISMATCH|watchdog|no progress", r"error|fail|fatal|timeout"):
+        for line in lines:
+            if re.search(pattern, line, re.IGNORECASE if pattern[0] != "^" else 0):
+                return line.strip()[:200]
     return ""
 
 
@@ -605,8 +623,30 @@ def baseline(test):
     return outcome == SURVIVED, seconds, cpu
 
 
+def run_proof(row):
+    """Prove a mutant equivalent with eqy: the copy's rtl/ is gold, gate/rtl/ holds the mutant."""
+    copy_root = BUILD / "work" / f"m{row['id']}"
+    log_path = BUILD / f"m{row['id']}.log"
+    make_copy(copy_root)
+    shutil.copytree(copy_root / "rtl", copy_root / "gate" / "rtl")
+    try:
+        place = "gate/" + apply(dict(row, unit="none"), copy_root / "gate")
+    except LineNotFound as gone:
+        shutil.rmtree(copy_root, ignore_errors=True)
+        return LINE_GONE, 0.0, 0.0, str(gone)
+    outcome, seconds, cpu = run_test(row["test"] + " -d work", copy_root, log_path, PROOF_TIMEOUT)
+    shutil.rmtree(copy_root, ignore_errors=True)
+    note = f"at {place}"
+    if outcome != PROVED:
+        lines = [line for line in log_path.read_text(errors="replace").splitlines() if "Could not prove" in line]
+        note += ": " + (lines[0].strip()[:200] if lines else "no proof")
+    return outcome, seconds, cpu, note
+
+
 def run_mutant(row, baselines):
     """Apply one mutant to its own copy and run its test; return (outcome, seconds, CPU seconds, note)."""
+    if is_proof(row["test"]):
+        return run_proof(row)
     copy_root = BUILD / "work" / f"m{row['id']}"
     log_path = BUILD / f"m{row['id']}.log"
     make_copy(copy_root)
@@ -634,7 +674,7 @@ def run_mutant(row, baselines):
 
 def run_rows(rows, jobs):
     BUILD.mkdir(parents=True, exist_ok=True)
-    tests = sorted({row["test"] for row in rows})
+    tests = sorted({row["test"] for row in rows if not is_proof(row["test"])})
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         measured = dict(zip(tests, pool.map(baseline, tests)))
@@ -756,8 +796,15 @@ def main(argv=None):
             counts[outcome] = counts.get(outcome, 0) + 1
         print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
         print(f"mutants: results in {args.results}")
-        return 0 if all(r[0] == KILLED or rows_by_id(rows)[i]["waiver"] for i, r in results.items()) else 1
+        return 0 if all(accepted(rows_by_id(rows)[i], r[0]) for i, r in results.items()) else 1
     return 0
+
+
+def accepted(row, outcome):
+    """Whether a row's outcome meets the table: killed, proved, or a waived survivor."""
+    if is_proof(row["test"]):
+        return outcome == PROVED
+    return outcome == KILLED or (outcome == SURVIVED and is_waived(row))
 
 
 def rows_by_id(rows):

@@ -46,7 +46,12 @@ def test_table():
         assert row["unit"] == "top" or (mutants.ROOT / "dv" / "unit" / row["unit"] / "tb.f").exists(), row["unit"]
         assert row["operator"] in mutants.OPERATORS, row["operator"]
         assert row["old"] != row["new"], row["id"]
-    waived = [row for row in ROWS if row["waiver"].strip()]
+    for row in ROWS:
+        if mutants.is_proof(row["test"]):
+            config = row["test"].split()[-1]
+            assert (mutants.ROOT / config).exists(), f"mutant {row['id']}: no {config}"
+            assert row["waiver"].strip(), f"mutant {row['id']}: a proof row needs its justification"
+    waived = [row for row in ROWS if mutants.is_waived(row)]
     assert len(waived) <= MAX_WAIVERS, f"{len(waived)} waivers"
     units = ci_units()
     print(f"{len(ROWS)} mutants, {len(CI_ROWS)} in CI for units {sorted(units) or 'none'}")
@@ -59,7 +64,6 @@ def test_mutant(row, baselines):
     print(f"mutant {row['id']}: {outcome} after {seconds:.0f} s ({cpu:.0f} CPU s) {note}")
     if outcome == mutants.LINE_GONE:
         pytest.fail(note, pytrace=False)
-    if outcome == mutants.SURVIVED and row["waiver"].strip():
+    if outcome == mutants.SURVIVED and mutants.is_waived(row):
         print(f"mutant {row['id']} survives, waived: {row['waiver']}")
-        return
-    assert outcome == mutants.KILLED, f"mutant {row['id']} ({row['test']}): {outcome} {note}"
+    assert mutants.accepted(row, outcome), f"mutant {row['id']} ({row['test']}): {outcome} {note}"
