@@ -40,7 +40,7 @@ TOP_TESTS = {
 }
 TOP_DEFAULT = "dv/tb/test_top.py::test_top[a-spike_tests.spike_memcpy]"
 HEADER = (
-    "# Deliberate test bugs for mutation testing, drawn by dv/mutants/mutants.py draw. "
+    "# Deliberate test bugs for mutation testing, drawn by dv/mutants/mutants.py. "
     "Each is applied only to a copy of the tree."
 )
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "class", "operator", "waiver"]
@@ -570,7 +570,8 @@ def run_test(test, copy_root, log_path, timeout):
     returncode = os.waitstatus_to_exitcode(status)
     text = log_path.read_text(errors="replace")
     if is_proof(test):
-        proved = returncode == 0 and re.search(r"^\* Successfully proved designs equivalent", text, re.MULTILINE)
+        proved = (returncode == 0 and re.search(r"\] Successfully proved designs equivalent$", text, re.MULTILINE)
+                  and re.search(r"\] DONE \(PASS, rc=0\)$", text, re.MULTILINE))
         return (PROVED if proved else NOT_PROVED), seconds, cpu
     if re.search(r"^unit \w+: build failed|model build failed|left no executable", text, re.MULTILINE):
         return BUILD_ERROR, seconds, cpu
