@@ -45,6 +45,7 @@ package tb_amo_model_pkg;
     line_t ack_hold_line;
     logic [SLICES-1:0] fill_seen;
     logic [SLICES-1:0][SET_W-1:0] fill_set;
+    csl_bank_map_e bank_map;
     logic inval_valid;
     logic inval_ready;
     csl_probe_t inval;
@@ -191,15 +192,17 @@ package tb_amo_model_pkg;
     string name;
     int now;
     int lq_entries;
-    int alias_count;
+    int stb2_entries;
+    bit four_banks;
     bit pairs;
+    int alias_count;
+    bit fenced;
     amo_record records[$];
 
     // Reservation of one line
     bit reservation;
     line_t reservation_line;
-    int reservation_bank;
-    logic [SET_W-1:0] reservation_set;
+    va_t reservation_va;
 
     // A probe of the reserved line took the reservation away
     bit reservation_probed;
@@ -241,12 +244,18 @@ package tb_amo_model_pkg;
     int n_fence_bounds;
     int n_hold_checks;
     int n_claims;
+    int n_behind_kept;
+    int n_fenced_amo;
+    int n_full_stb2[8];
 
     function new(string model_name, csl_cfg_t cfg);
       name = model_name;
       lq_entries = int'(cfg.lq_entries);
+      stb2_entries = int'(cfg.stb2_entries);
       pairs = cfg.variant == VARIANT_B;
-      alias_count = (cfg.banks == 4 && !pairs) ? 4 : 2;
+      four_banks = cfg.banks == 4 && !pairs;
+      fenced = 1'b0;
+      alias_count = four_banks ? 4 : 2;
       errors = 0;
       for (int index = 0; index < 8; index++) n_complete[index] = 0;
       n_exceptions = 0;
@@ -261,6 +270,9 @@ package tb_amo_model_pkg;
       n_hold_checks = 0;
       n_claims = 0;
       n_issue_matches = 0;
+      n_behind_kept = 0;
+      n_fenced_amo = 0;
+      for (int index = 0; index < 8; index++) n_full_stb2[index] = 0;
       reset();
     endfunction
 
@@ -303,6 +315,15 @@ package tb_amo_model_pkg;
     function bit sq_before(sq_id_t a, sq_id_t b);
       if (a[SQ_ID_W-1] == b[SQ_ID_W-1]) return a[SQ_IDX_W-1:0] < b[SQ_IDX_W-1:0];
       return a[SQ_IDX_W-1:0] > b[SQ_IDX_W-1:0];
+    endfunction
+
+    // Stores still in STB2 in front of a boundary, counted from the oldest one. A boundary with
+    // the oldest store's index and the other wrap bit has a full STB2 in front of it.
+    function int stores_ahead(sq_id_t oldest, sq_id_t boundary);
+      int distance;
+      distance = int'(boundary[SQ_IDX_W-1:0]) - int'(oldest[SQ_IDX_W-1:0]);
+      if (boundary[SQ_ID_W-1] != oldest[SQ_ID_W-1]) distance += stb2_entries;
+      return distance;
     endfunction
 
     function lq_id_t lq_next(lq_id_t id);
@@ -363,11 +384,21 @@ package tb_amo_model_pkg;
       return -1;
     endfunction
 
-    // A fill into the set of the reserved line, in its bank or in either bank of its pair
+    // A fill into the set of the reserved line under the map in force, in its bank or in either
+    // bank of its pair
     function bit fill_in_reserved_set(amo_ports_t p);
+      int home;
+      logic [SET_W-1:0] set;
+      if (four_banks && !fenced) begin
+        home = int'(reservation_va[7:6]);
+        set  = reservation_va[13:8];
+      end else begin
+        home = pairs ? 2 * int'(reservation_va[6]) : int'(reservation_va[6]);
+        set  = reservation_va[12:7];
+      end
       for (int bank = 0; bank < SLICES; bank++) begin
-        if (p.fill_seen[bank] && p.fill_set[bank] == reservation_set &&
-            (bank == reservation_bank || (pairs && bank == reservation_bank + 1))) begin
+        if (p.fill_seen[bank] && p.fill_set[bank] == set &&
+            (bank == home || (pairs && !fenced && bank == home + 1))) begin
           return 1'b1;
         end
       end
@@ -381,6 +412,8 @@ package tb_amo_model_pkg;
         reset();
         return;
       end
+      fenced = p.bank_map == MAP_FENCED;
+      alias_count = (four_banks && !fenced) ? 4 : 2;
       note_inputs(p);
       check_claims(p);
       check_issue(p);
@@ -426,7 +459,7 @@ package tb_amo_model_pkg;
         if (record.completed) continue;
 
         // Older stores left STB2 and were acknowledged
-        if (record.left_cycle < 0 && !sq_before(p.visible_sq_id, record.sq))
+        if (record.left_cycle < 0 && stores_ahead(p.visible_sq_id, record.sq) <= 0)
           record.left_cycle = now;
         if (record.left_cycle >= 0 && record.acked_cycle < 0 && p.drain_acked &&
             writes_open == 0) begin
@@ -463,9 +496,15 @@ package tb_amo_model_pkg;
           end
         end
 
-        // Go names the oldest record
+        // Go names the oldest record. Count fences that have two or more kept records in front
+        // and µops that have a full STB2 in front.
         if (p.go && p.go_rob_id == record.rob && record.go_cycle < 0 && !record.uncertain) begin
+          int kept_ahead;
           record.go_cycle = now;
+          kept_ahead = 0;
+          for (int older = 0; older < index; older++) kept_ahead += int'(records[older].uncertain);
+          if (record.is_fence() && kept_ahead >= 2) n_behind_kept++;
+          if (stores_ahead(p.visible_sq_id, record.sq) == stb2_entries) n_full_stb2[record.op]++;
         end
       end
 
@@ -616,7 +655,7 @@ package tb_amo_model_pkg;
         mismatch("barrier", $sformatf("barrier from %s without rl", records[index].op.name()));
       end
       if (records[index].barriers > 0) mismatch("barrier", "second barrier of one µop");
-      if (sq_before(p.visible_sq_id, records[index].sq)) begin
+      if (stores_ahead(p.visible_sq_id, records[index].sq) > 0) begin
         mismatch("barrier", "barrier before every older store left STB2");
       end
       records[index].barriers++;
@@ -926,8 +965,7 @@ package tb_amo_model_pkg;
           reservation_probed = 1'b0;
           reservation_doubt = probed_in(record.line(), now, now);
           reservation_line = record.line();
-          reservation_bank = pairs ? 2 * int'(record.va[6]) : int'(record.va[7:6]);
-          reservation_set = pairs ? record.va[12:7] : record.va[13:8];
+          reservation_va = record.va;
         end
         MEM_SC: begin
           if (!record.sc_decided) mismatch("sc", "SC completed without a decision");
@@ -940,6 +978,7 @@ package tb_amo_model_pkg;
           end
         end
         MEM_AMO: begin
+          if (fenced) n_fenced_amo++;
           if (!record.amo_response || record.amo_old != p.complete.value) begin
             mismatch("amo", $sformatf(
                      "AMO value %0h, expected %0h", p.complete.value, record.amo_old));
@@ -1077,7 +1116,11 @@ package tb_amo_model_pkg;
       $display(
           "%s: model: AMOs held by an open MSHR %0d, fence bounds %0d, squash bound checks %0d, claims %0d",
           name, n_amo_mshr_waits, n_fence_bounds, n_hold_checks, n_claims);
-      $display("%s: model: issue matches %0d", name, n_issue_matches);
+      $display("%s: model: issue matches %0d, fences behind two or more kept records %0d", name,
+               n_issue_matches, n_behind_kept);
+      $display(
+          "%s: model: go with a full STB2 in front: fence %0d, AMO %0d, AMOs under the fenced map %0d",
+          name, n_full_stb2[MEM_FENCE], n_full_stb2[MEM_AMO], n_fenced_amo);
       foreach (known_hits[check]) begin
         $display("%s: KNOWN ISSUE %s: %0d mismatches", name, check, known_hits[check]);
       end

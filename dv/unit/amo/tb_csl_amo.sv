@@ -28,6 +28,9 @@ module tb_csl_amo;
     bit        tlb_miss;
     bit        fault;
     bit        probe_after;
+    int        wrong_fences;
+    bit        hold_stb2;
+    bit        release_stb2;
   } prog_t;
 
   // µop in flight, in program order
@@ -106,6 +109,7 @@ module tb_csl_amo;
   line_t ack_hold_line;
   logic [Slices-1:0] fill_seen;
   logic [Slices-1:0][SET_W-1:0] fill_set;
+  csl_bank_map_e bank_map;
   logic inval_valid;
   logic inval_ready;
   csl_probe_t inval;
@@ -202,7 +206,7 @@ module tb_csl_amo;
       .complete_valid_o      (complete_valid),
       .complete_ready_i      (complete_ready),
       .complete_o            (complete),
-      .bank_map_i            (MAP_FULL)
+      .bank_map_i            (bank_map)
   );
 
   always #5 clk = ~clk;
@@ -252,6 +256,14 @@ module tb_csl_amo;
   // Kept fence records after a flush
   rob_id_t stale_rob[$];
 
+  // Directed wrong-path fences, STB2 held full, and bank map switches
+  int wrong_fences_left;
+  bit stb2_held;
+  int stb2_last_prog;
+  longint stb2_release_at;
+  longint map_switch_at;
+  int n_map_switches;
+
   // Reference model
   amo_model model;
 
@@ -281,6 +293,9 @@ module tb_csl_amo;
     p.tlb_miss = 1'b0;
     p.fault = 1'b0;
     p.probe_after = 1'b0;
+    p.wrong_fences = 0;
+    p.hold_stb2 = 1'b0;
+    p.release_stb2 = 1'b0;
     return p;
   endfunction
 
@@ -422,14 +437,66 @@ module tb_csl_amo;
     return p;
   endfunction
 
+  // Place a wrong-path group of directed fences, which all take the same identifiers
+  function automatic void build_wrong_fences();
+    int count = (wrong_fences_left < DISPATCH_WIDTH) ? wrong_fences_left : DISPATCH_WIDTH;
+    for (int k = 0; k < count; k++) begin
+      flight_t f = blank_flight();
+      f.wrong = 1'b1;
+      f.prog = -1;
+      f.p.op = ($urandom_range(3) == 0) ? MEM_FENCE_TSO : MEM_FENCE;
+      f.p.pred = 4'($urandom_range(15));
+      f.p.succ = 4'($urandom_range(15));
+      f.rob = next_rob;
+      next_rob = rob_id_t'(next_rob + 1);
+      f.lq = next_lq;
+      f.sq = next_sq;
+      f.go_cycle = -1;
+      group[k] = f;
+    end
+    group_count = count;
+    wrong_fences_left -= count;
+  endfunction
+
   // Build the next dispatch group, wrong-path blocks included
   function automatic void build_group();
     int want = $urandom_range(1, DISPATCH_WIDTH);
-    bit wrong = ($urandom_range(11) == 0) && (phase == 0);
+    bit wrong = ($urandom_range(11) == 0) && (phase == 0) && !stb2_held;
     group_count = 0;
+
+    // Start the directed wrong-path fences once nothing else is in flight
+    if (next_prog < program_q.size() && program_q[next_prog].wrong_fences > 0) begin
+      if (fl.size() != 0) return;
+      wrong_fences_left = program_q[next_prog].wrong_fences;
+      program_q[next_prog].wrong_fences = 0;
+      $display("amo: cycle %0d: %0d wrong-path fences ahead of %s", cycle, wrong_fences_left,
+               program_q[next_prog].op.name());
+    end
+    if (wrong_fences_left > 0) begin
+      build_wrong_fences();
+      return;
+    end
+
+    // Hold STB2 from empty until the µop behind the directed stores has had its go a while
+    if (next_prog < program_q.size() && program_q[next_prog].hold_stb2) begin
+      if (fl.size() != 0 || stores.size() != 0) return;
+      program_q[next_prog].hold_stb2 = 1'b0;
+      stb2_held = 1'b1;
+      stb2_release_at = -1;
+      stb2_last_prog = next_prog;
+      while (!program_q[stb2_last_prog].release_stb2) stb2_last_prog++;
+      $display("amo: cycle %0d: STB2 held while it fills ahead of %s", cycle,
+               program_q[stb2_last_prog].op.name());
+    end
+
     for (int k = 0; k < want; k++) begin
       flight_t f;
       if (!wrong && next_prog >= program_q.size()) break;
+      if (!wrong && stb2_held && next_prog > stb2_last_prog) break;
+      if (!wrong && k > 0 && (program_q[next_prog].wrong_fences > 0 ||
+                              program_q[next_prog].hold_stb2)) begin
+        break;
+      end
       f = blank_flight();
       f.wrong = wrong;
       if (wrong) begin
@@ -550,6 +617,7 @@ module tb_csl_amo;
     p.ack_hold_line = ack_hold_line;
     p.fill_seen = fill_seen;
     p.fill_set = fill_set;
+    p.bank_map = bank_map;
     p.inval_valid = inval_valid;
     p.inval_ready = inval_ready;
     p.inval = inval;
@@ -587,6 +655,8 @@ module tb_csl_amo;
     $display("amo: seed %0d", seed);
     model = new("amo", Cfg);
     forced_probe = 1'b0;
+    bank_map = MAP_FULL;
+    map_switch_at = $urandom_range(100, 400);
     next_lq = '0;
     next_sq = '0;
     next_rob = '0;
@@ -686,6 +756,42 @@ module tb_csl_amo;
       p.pa   = {lines[2], 6'h0a};
       p.va   = {8'h00, p.pa};
       program_q.push_back(p);
+      // A FENCE w,w behind five kept fences of a flushed wrong path, and a FENCE.TSO behind
+      // eight, which fill the records
+      p = blank_prog();
+      p.op = MEM_FENCE;
+      p.pred = 4'b0001;
+      p.succ = 4'b0001;
+      p.wrong_fences = 5;
+      program_q.push_back(p);
+      p = blank_prog();
+      p.op = MEM_FENCE_TSO;
+      p.wrong_fences = 8;
+      program_q.push_back(p);
+      // An AMO and a FENCE rw,rw, each dispatched into a full STB2 of stores that have not left
+      for (int fill = 0; fill < 2; fill++) begin
+        for (int store = 0; store < Cfg.stb2_entries; store++) begin
+          p = blank_prog();
+          p.op = MEM_STORE;
+          p.hold_stb2 = (store == 0);
+          program_q.push_back(p);
+        end
+        p = blank_prog();
+        if (fill == 0) begin
+          p.op = MEM_AMO;
+          p.size = SIZE_D;
+          p.amo_op = AMO_ADD;
+          p.pa = {lines[3], 6'h18};
+          p.va = {8'h00, p.pa};
+          p.data = 64'd3;
+        end else begin
+          p.op   = MEM_FENCE;
+          p.pred = 4'b0011;
+          p.succ = 4'b0011;
+        end
+        p.release_stb2 = 1'b1;
+        program_q.push_back(p);
+      end
     end
     // Random µops, with LR and SC pairs on one address as in a retry loop
     for (int i = 0; i < 600; i++) begin
@@ -761,13 +867,16 @@ module tb_csl_amo;
     end
 
     model.report();
+    $display("amo: %0d bank map switches", n_map_switches);
     if (model.errors != 0) $fatal(1, "atomics testbench found %0d mismatches", model.errors);
     if (model.n_sc_success == 0 || model.n_sc_fail == 0 || model.n_sc_probed == 0 ||
         model.n_complete[MEM_AMO] == 0 || model.n_complete[MEM_FENCE] == 0 ||
         model.n_complete[MEM_FENCE_TSO] == 0 || model.n_complete[MEM_LR] == 0 ||
         model.n_kept_fences == 0 || model.n_redispatch == 0 || model.n_misaligned == 0 ||
         model.n_exceptions == 0 || model.n_fence_bounds == 0 || model.n_amo_mshr_waits == 0 ||
-        model.n_issue_matches == 0) begin
+        model.n_issue_matches == 0 || model.n_behind_kept == 0 ||
+        model.n_full_stb2[MEM_AMO] == 0 || model.n_full_stb2[MEM_FENCE] == 0 ||
+        model.n_fenced_amo == 0 || n_map_switches < 2) begin
       $fatal(1, "atomics testbench missed a case it must reach");
     end
     $display("TEST PASSED");
@@ -878,9 +987,10 @@ module tb_csl_amo;
     if (next_flush) return;
     for (int n = 0; n < 3 && fl.size() > 0; n++) begin
       flight_t f = fl[0];
-      // The core meets its own wrong path and flushes it
+      // The core meets its own wrong path and flushes it, once all of a directed block is in
       if (f.wrong) begin
         int restart = next_prog;
+        if (wrong_fences_left > 0) return;
         if (group_count > 0 && !group[0].wrong) restart = group[0].prog;
         foreach (fl[i]) if (!fl[i].wrong && fl[i].prog < restart) restart = fl[i].prog;
         plan_flush(0, restart);
@@ -923,6 +1033,7 @@ module tb_csl_amo;
           next_go_rob = f.rob;
           fl[0].go_sent = 1'b1;
           fl[0].go_cycle = cycle + 1;
+          if (f.p.release_stb2 && stb2_held && stb2_release_at < 0) stb2_release_at = cycle + 40;
           // go passes over kept fences, which leave the queue one a cycle
           stale_rob.delete();
         end
@@ -1092,8 +1203,9 @@ module tb_csl_amo;
     end
 
     // STB2 and drain model
+    if (stb2_held && stb2_release_at >= 0 && cycle >= stb2_release_at) stb2_held = 1'b0;
     foreach (stores[i]) begin
-      if (stores[i].committed && !stores[i].left && cycle >= stores[i].leave_at &&
+      if (stores[i].committed && !stores[i].left && cycle >= stores[i].leave_at && !stb2_held &&
           (i == 0 || stores[i-1].left)) begin
         stores[i].left   = 1'b1;
         stores[i].acked  = stores[i].sc;
@@ -1169,15 +1281,24 @@ module tb_csl_amo;
       end
     end
 
-    // Fills into sets, half of them into a set that holds one of the program's lines
+    // Switch the bank map now and then, never while an AMO invalidates its line
+    if (cycle >= map_switch_at && !read_block_valid) begin
+      bank_map = (bank_map == MAP_FULL) ? MAP_FENCED : MAP_FULL;
+      map_switch_at = cycle + $urandom_range(150, 600);
+      n_map_switches++;
+    end
+
+    // Fills into the banks of the map, half of them into a set that holds one of the program's
+    // lines. The fenced map of variant B fills the lower bank of each pair only.
     fill_seen = '0;
     for (int b = 0; b < Slices; b++) begin
-      if ($urandom_range(99) == 0) begin
+      bit in_map = (bank_map == MAP_FULL) || ((Cfg.variant == VARIANT_B) ? (b % 2 == 0) : (b < 2));
+      if (in_map && $urandom_range(99) == 0) begin
         fill_seen[b] = 1'b1;
         fill_set[b]  = SET_W'($urandom_range(63));
         if ($urandom_range(1)) begin
           fill_set[b] = set_of_line(lines[$urandom_range(LineCount-1)], ALIAS_W'($urandom),
-                                    map_banks(Cfg, MAP_FULL));
+                                    map_banks(Cfg, bank_map));
         end
       end
     end
