@@ -11,7 +11,8 @@ module csl_amo
     input logic clk_i,
     input logic rst_ni,
 
-    // Dispatch
+    // Dispatch, and the group offered
+    input  logic                               dispatch_offer_i,
     input  logic                               dispatch_valid_i,
     input  csl_dispatch_t                      dispatch_i,
     input  lq_id_t        [DISPATCH_WIDTH-1:0] dispatch_lq_id_i,
@@ -152,8 +153,8 @@ module csl_amo
   logic [ALIAS_W-1:0] alias_d;
   logic sc_ack_pending_q;
   logic start;
-  logic drop_head;
   logic head_removed;
+  logic go_removed;
   logic flush_owed_q;
 
   // Reservation
@@ -190,6 +191,7 @@ module csl_amo
   ) u_queue (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
+      .dispatch_offer_i      (dispatch_offer_i),
       .dispatch_valid_i      (dispatch_valid_i),
       .dispatch_i            (dispatch_i),
       .dispatch_lq_id_i      (dispatch_lq_id_i),
@@ -218,6 +220,10 @@ module csl_amo
       .head_o                (head),
       .head_removed_o        (head_removed),
       .pop_i                 (pop),
+      .go_pending_i          (go_pending_q),
+      .go_rob_id_i           (go_rob_q),
+      .drop_allowed_i        (state_q == EXEC_IDLE),
+      .go_removed_o          (go_removed),
       .exc_valid_o           (exc_valid),
       .exc_o                 (exc_slot),
       .exc_index_o           (exc_index),
@@ -229,7 +235,9 @@ module csl_amo
 
   // Derive the head conditions
   assign head_line = head.pa[PA_W-1:LINE_OFFSET_W];
-  assign older_left = !sq_older(visible_sq_id_i, head.sq_id);
+  // Compare the STB2 head as a live entry, because a µop dispatched into a full STB2 has the
+  // head's index and the other wrap bit
+  assign older_left = !sq_entry_older(visible_sq_id_i, head.sq_id);
   assign older_acked = older_left && drain_acked_i && !sc_ack_pending_q;
   assign write_then_read = (head.op == MEM_FENCE) &&
       (head.pred[FENCE_W] || head.pred[FENCE_O]) && (head.succ[FENCE_R] || head.succ[FENCE_I]);
@@ -245,13 +253,11 @@ module csl_amo
   assign operand = XLEN'(head.data >> {head.pa[2:0], 3'b000});
   assign old_line = amo_rsp_i.data >> {head.pa[LINE_OFFSET_W-1:0], 3'b000};
 
-  // Start the head once go names it, and drop a kept fence that go passes over. A head that
-  // the core owes a flush to stays idle, even while the core holds its go.
+  // Start the head once go names it. The queue drops the kept fences that go passes over. A
+  // head that the core owes a flush to stays idle, even while the core holds its go.
   assign start = (state_q == EXEC_IDLE) && go_pending_q && head_valid && head.live &&
       !head.exc_sent && !exception_known && (head.rob_id == go_rob_q) && !flush_valid_i &&
       !flush_owed_q;
-  assign drop_head = (state_q == EXEC_IDLE) && head_valid && !flush_valid_i &&
-      (!head.live || (head.uncertain && go_pending_q && (head.rob_id != go_rob_q)));
 
   // Step through the execution of the head
   always_comb begin
@@ -373,7 +379,7 @@ module csl_amo
     end
   end
 
-  assign pop = drop_head || ((state_q == EXEC_DONE) && complete_ready_i);
+  assign pop = (state_q == EXEC_DONE) && complete_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,7 +399,7 @@ module csl_amo
       if (go_i && (state_q == EXEC_IDLE) && !start && !head_removed) begin
         go_pending_q <= 1'b1;
         go_rob_q <= go_rob_id_i;
-      end else if (start || head_removed) begin
+      end else if (start || head_removed || go_removed) begin
         go_pending_q <= 1'b0;
       end
       if ((state_q == EXEC_WRITE) && l2_req_ready_i) begin

@@ -9,7 +9,8 @@ module csl_amo_queue
     input logic clk_i,
     input logic rst_ni,
 
-    // Dispatch
+    // Dispatch, and the group offered
+    input  logic                               dispatch_offer_i,
     input  logic                               dispatch_valid_i,
     input  csl_dispatch_t                      dispatch_i,
     input  lq_id_t        [DISPATCH_WIDTH-1:0] dispatch_lq_id_i,
@@ -49,6 +50,12 @@ module csl_amo_queue
     output logic        head_removed_o,
     input  logic        pop_i,
 
+    // Pending go, and an idle head that may be dropped
+    input  logic    go_pending_i,
+    input  rob_id_t go_rob_id_i,
+    input  logic    drop_allowed_i,
+    output logic    go_removed_o,
+
     // Exception completions
     output logic               exc_valid_o,
     output csl_complete_slot_t exc_o,
@@ -85,6 +92,7 @@ module csl_amo_queue
   amo_idx_t exc_index;
   logic exc_found;
   amo_ptr_t kept;
+  amo_ptr_t dropped;
 
   function automatic amo_idx_t idx(amo_ptr_t ptr);
     return ptr[AMO_IDX_W-1:0];
@@ -124,6 +132,17 @@ module csl_amo_queue
     kept = '0;
     for (int e = 0; e < Entries; e++) begin
       kept = kept + amo_ptr_t'(in_queue[e] && !removed[e]);
+    end
+  end
+
+  // Note a flush that removes the record of a pending go, which may sit behind kept fences, so
+  // that the go is not taken for a later µop with its ROB id
+  always_comb begin
+    go_removed_o = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      if (removed[e] && record_q[e].live && (record_q[e].rob_id == go_rob_id_i)) begin
+        go_removed_o = 1'b1;
+      end
     end
   end
 
@@ -240,8 +259,9 @@ module csl_amo_queue
         record_d[e].exc_sent = 1'b1;
       end
 
-      // Drop a kept fence whose ROB id is dispatched again
-      if (dispatch_valid_i && in_queue[e] && rec.uncertain) begin
+      // Drop a kept fence whose ROB id is offered again. The core has then reused the ROB entry,
+      // and the record must go even when the group waits for records.
+      if (dispatch_offer_i && in_queue[e] && rec.uncertain) begin
         for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
           if (dispatch_i.slot[slot].valid && (dispatch_i.slot[slot].rob_id == rec.rob_id)) begin
             record_d[e].live = 1'b0;
@@ -295,6 +315,21 @@ module csl_amo_queue
     end
   end
 
+  // Count the leading records to drop, which are removed ones and kept fences that a pending go
+  // passes over. All of them go in one cycle, so a fence behind them keeps its bound.
+  always_comb begin
+    automatic logic leading = drop_allowed_i && !flush_valid_i;
+    automatic logic stale;
+    dropped = '0;
+    for (int k = 0; k < Entries; k++) begin
+      automatic amo_idx_t e = idx(head_q) + amo_idx_t'(k);
+      stale = !record_q[e].live ||
+          (record_q[e].uncertain && go_pending_i && (record_q[e].rob_id != go_rob_id_i));
+      leading = leading && (amo_ptr_t'(k) < count) && stale;
+      dropped = dropped + amo_ptr_t'(leading);
+    end
+  end
+
   // Move the tail
   always_comb begin
     tail_d = tail_q;
@@ -315,6 +350,8 @@ module csl_amo_queue
       tail_q   <= tail_d;
       if (pop_i) begin
         head_q <= head_q + amo_ptr_t'(1);
+      end else begin
+        head_q <= head_q + dropped;
       end
     end
   end
@@ -428,6 +465,9 @@ module csl_amo_queue
   a_no_dispatch_in_flush :
   assert property (@(posedge clk_i) disable iff (reset_active)
     !(flush_valid_i && dispatch_valid_i));
+
+  a_no_drop_while_popping :
+  assert property (@(posedge clk_i) disable iff (reset_active) pop_i |-> dropped == '0);
 
   a_no_pop_in_flush :
   assert property (@(posedge clk_i) disable iff (reset_active)

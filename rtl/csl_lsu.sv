@@ -765,6 +765,7 @@ module csl_lsu
   ) u_amo (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
+      .dispatch_offer_i      (dispatch_valid_i),
       .dispatch_valid_i      (dispatch_fire),
       .dispatch_i            (dispatch_i),
       .dispatch_lq_id_i      (dispatch_lq_id),

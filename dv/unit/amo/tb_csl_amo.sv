@@ -142,6 +142,7 @@ module tb_csl_amo;
   ) dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
+      .dispatch_offer_i      (dispatch_valid),
       .dispatch_valid_i      (dispatch_valid && dispatch_ready),
       .dispatch_i            (dispatch),
       .dispatch_lq_id_i      (dispatch_lq_id),
