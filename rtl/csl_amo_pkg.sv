@@ -14,6 +14,7 @@ package csl_amo_pkg;
   typedef struct packed {
     logic                          live;
     logic                          uncertain;
+    logic                          kept_first;
     mem_op_e                       op;
     mem_size_e                     size;
     logic                          aq;

@@ -93,6 +93,9 @@ module csl_amo_queue
   logic exc_found;
   amo_ptr_t kept;
   amo_ptr_t dropped;
+  logic [Entries-1:0] tied;
+  logic [Entries-1:0] first_tied;
+  logic [Entries-1:0] reused;
 
   function automatic amo_idx_t idx(amo_ptr_t ptr);
     return ptr[AMO_IDX_W-1:0];
@@ -132,6 +135,41 @@ module csl_amo_queue
     kept = '0;
     for (int e = 0; e < Entries; e++) begin
       kept = kept + amo_ptr_t'(in_queue[e] && !removed[e]);
+    end
+  end
+
+  // Find the fences that a flush keeps in doubt, and the oldest one it newly marks, which starts
+  // the set kept by this flush
+  always_comb begin
+    automatic logic found = 1'b0;
+    tied = '0;
+    first_tied = '0;
+    for (int k = 0; k < Entries; k++) begin
+      automatic amo_idx_t e = idx(head_q) + amo_idx_t'(k);
+      tied[e] = flush_valid_i && in_queue[e] && !removed[e] && is_fence_op(record_q[e].op) &&
+          (record_q[e].lq_id == flush_i.lq_id) && (record_q[e].sq_id == flush_i.sq_id);
+      first_tied[e] = tied[e] && !record_q[e].uncertain && !found;
+      found = found || first_tied[e];
+    end
+  end
+
+  // Find the kept fences that an offered group shows to be removed. A fence whose ROB id is
+  // offered again was removed, and so was every younger fence kept by the same flush.
+  always_comb begin
+    automatic logic removed_before = 1'b0;
+    automatic logic match;
+    reused = '0;
+    for (int k = 0; k < Entries; k++) begin
+      automatic amo_idx_t e = idx(head_q) + amo_idx_t'(k);
+      match = 1'b0;
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        if (dispatch_i.slot[slot].valid && (dispatch_i.slot[slot].rob_id == record_q[e].rob_id)) begin
+          match = 1'b1;
+        end
+      end
+      reused[e] = dispatch_offer_i && in_queue[e] && record_q[e].uncertain &&
+          (match || (removed_before && !record_q[e].kept_first));
+      removed_before = reused[e];
     end
   end
 
@@ -259,20 +297,17 @@ module csl_amo_queue
         record_d[e].exc_sent = 1'b1;
       end
 
-      // Drop a kept fence whose ROB id is offered again. The core has then reused the ROB entry,
-      // and the record must go even when the group waits for records.
-      if (dispatch_offer_i && in_queue[e] && rec.uncertain) begin
-        for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-          if (dispatch_i.slot[slot].valid && (dispatch_i.slot[slot].rob_id == rec.rob_id)) begin
-            record_d[e].live = 1'b0;
-          end
-        end
+      // Drop the kept fences that an offered group shows to be removed, even while the group
+      // waits for records
+      if (reused[e]) begin
+        record_d[e].live = 1'b0;
       end
 
-      if (flush_valid_i && in_queue[e] && !removed[e] && is_fence_op(
-              rec.op
-          ) && (rec.lq_id == flush_i.lq_id) && (rec.sq_id == flush_i.sq_id)) begin
+      if (tied[e]) begin
         record_d[e].uncertain = 1'b1;
+      end
+      if (first_tied[e]) begin
+        record_d[e].kept_first = 1'b1;
       end
 
       // The slices discard an issued AMO on a flush whose store identifier equals its store

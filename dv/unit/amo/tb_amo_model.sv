@@ -84,6 +84,7 @@ package tb_amo_model_pkg;
     sq_id_t sq;
     int dispatch_cycle;
     bit uncertain;
+    int kept_set;
 
     // Address and data from E3
     bit has_address;
@@ -198,6 +199,7 @@ package tb_amo_model_pkg;
     int alias_count;
     bit fenced;
     amo_record records[$];
+    int flushes;
 
     // Reservation of one line
     bit reservation;
@@ -278,6 +280,7 @@ package tb_amo_model_pkg;
 
     function void reset();
       records.delete();
+      flushes = 0;
       probe_cycles.delete();
       probe_lines.delete();
       reservation = 1'b0;
@@ -1059,9 +1062,11 @@ package tb_amo_model_pkg;
     function void apply_flush_and_dispatch(amo_ports_t p);
       amo_record kept[$];
       if (p.flush_valid) begin
+        flushes++;
         foreach (records[index]) begin
           if (records[index].completed) continue;
           if (kept_by(records[index], p.flush)) begin
+            if (!records[index].uncertain) records[index].kept_set = flushes;
             records[index].uncertain = 1'b1;
             n_kept_fences++;
           end else if (removed_by(records[index], p.flush)) begin
@@ -1072,17 +1077,28 @@ package tb_amo_model_pkg;
       foreach (records[index]) if (!records[index].completed) kept.push_back(records[index]);
       records = kept;
 
+      // A kept fence whose ROB id is offered again was removed, and so was every younger fence
+      // that the same flush kept
+      if (p.dispatch_valid) begin
+        foreach (records[index]) begin
+          if (!records[index].uncertain) continue;
+          for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+            if (p.dispatch.slot[slot].valid && records[index].rob == p.dispatch.slot[slot].rob_id) begin
+              for (int younger = index; younger < records.size(); younger++) begin
+                if (records[younger].uncertain && records[younger].kept_set == records[index].kept_set)
+                  records[younger].completed = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
       if (!(p.dispatch_valid && p.dispatch_ready)) return;
       for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
         csl_dispatch_slot_t uop;
         amo_record record;
         uop = p.dispatch.slot[slot];
         if (!uop.valid) continue;
-        foreach (records[index]) begin
-          if (records[index].uncertain && records[index].rob == uop.rob_id) begin
-            records[index].completed = 1'b1;
-          end
-        end
         if (!is_atomic(uop.op)) continue;
         record = new();
         record.op = uop.op;

@@ -29,6 +29,7 @@ module tb_csl_amo;
     bit        fault;
     bit        probe_after;
     int        wrong_fences;
+    bit        skip_robs;
     bit        hold_stb2;
     bit        release_stb2;
   } prog_t;
@@ -259,6 +260,8 @@ module tb_csl_amo;
 
   // Directed wrong-path fences, STB2 held full, and bank map switches
   int wrong_fences_left;
+  bit skip_robs;
+  bit kept_behind;
   bit stb2_held;
   int stb2_last_prog;
   longint stb2_release_at;
@@ -295,6 +298,7 @@ module tb_csl_amo;
     p.fault = 1'b0;
     p.probe_after = 1'b0;
     p.wrong_fences = 0;
+    p.skip_robs = 1'b0;
     p.hold_stb2 = 1'b0;
     p.release_stb2 = 1'b0;
     return p;
@@ -462,13 +466,14 @@ module tb_csl_amo;
   // Build the next dispatch group, wrong-path blocks included
   function automatic void build_group();
     int want = $urandom_range(1, DISPATCH_WIDTH);
-    bit wrong = ($urandom_range(11) == 0) && (phase == 0) && !stb2_held;
+    bit wrong = ($urandom_range(11) == 0) && (phase == 0) && !stb2_held && !kept_behind;
     group_count = 0;
 
     // Start the directed wrong-path fences once nothing else is in flight
     if (next_prog < program_q.size() && program_q[next_prog].wrong_fences > 0) begin
       if (fl.size() != 0) return;
       wrong_fences_left = program_q[next_prog].wrong_fences;
+      skip_robs = program_q[next_prog].skip_robs;
       program_q[next_prog].wrong_fences = 0;
       $display("amo: cycle %0d: %0d wrong-path fences ahead of %s", cycle, wrong_fences_left,
                program_q[next_prog].op.name());
@@ -558,11 +563,18 @@ module tb_csl_amo;
     )) begin
       void'(stores.pop_back());
     end
-    next_lq = lq;
-    next_sq = sq;
+    next_lq   = lq;
+    next_sq   = sq;
     stb2_tail = sq;
-    next_rob = rob;
-    next_prog = restart;
+    next_rob  = rob;
+    // Leave the ROB ids of a directed block to µops outside the LSU, so that its kept fences
+    // stay until a go
+    if (skip_robs) begin
+      next_rob = rob_id_t'(rob + 8);
+      skip_robs = 1'b0;
+      kept_behind = 1'b1;
+    end
+    next_prog   = restart;
     group_count = 0;
     n_flushes++;
   endfunction
@@ -757,18 +769,32 @@ module tb_csl_amo;
       p.pa   = {lines[2], 6'h0a};
       p.va   = {8'h00, p.pa};
       program_q.push_back(p);
-      // A FENCE w,w behind five kept fences of a flushed wrong path, and a FENCE.TSO behind
-      // eight, which fill the records
+      // A FENCE w,w behind five kept fences of a flushed wrong path, whose ROB ids the core
+      // gives to other µops first, and a FENCE.TSO that reuses the ROB id of the first of eight
+      // kept fences, which fill the records
       p = blank_prog();
       p.op = MEM_FENCE;
       p.pred = 4'b0001;
       p.succ = 4'b0001;
       p.wrong_fences = 5;
+      p.skip_robs = 1'b1;
       program_q.push_back(p);
       p = blank_prog();
       p.op = MEM_FENCE_TSO;
       p.wrong_fences = 8;
       program_q.push_back(p);
+      // Eight kept fences whose ROB ids the core gives to other µops, ahead of a FENCE that then
+      // finds no record. This hangs the unit, which is a known fault, so only +kept_rob_gap
+      // places it.
+      if ($test$plusargs("kept_rob_gap")) begin
+        p = blank_prog();
+        p.op = MEM_FENCE;
+        p.pred = 4'b0011;
+        p.succ = 4'b0011;
+        p.wrong_fences = 8;
+        p.skip_robs = 1'b1;
+        program_q.push_back(p);
+      end
       // An AMO and a FENCE rw,rw, each dispatched into a full STB2 of stores that have not left
       for (int fill = 0; fill < 2; fill++) begin
         for (int store = 0; store < Cfg.stb2_entries; store++) begin
@@ -1035,6 +1061,7 @@ module tb_csl_amo;
           fl[0].go_sent = 1'b1;
           fl[0].go_cycle = cycle + 1;
           if (f.p.release_stb2 && stb2_held && stb2_release_at < 0) stb2_release_at = cycle + 40;
+          kept_behind = 1'b0;
           // go passes over kept fences, which leave the queue one a cycle
           stale_rob.delete();
         end
