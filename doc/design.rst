@@ -1060,9 +1060,23 @@ its ``go``, and the flush that follows may remove it at any step.
 
 A flush cannot tell a fence from the µop that follows it when no LQ or STB2
 operation lies between them, because both carry the same identifiers. Such a
-fence is kept and marked. A marked fence is dropped when its ROB id is
-dispatched again or when ``go`` names a later µop. A marked record that
-really was removed can only cause extra squashes.
+fence is kept and marked, and the oldest fence that a flush newly marks
+starts the set kept by that flush. When the core offers a µop with the ROB
+id of a marked fence, accepted or not, the fence and every younger fence of
+its set are dropped, because a flush removes a suffix. Marked fences at the
+head are also dropped when ``go`` names a later µop. The unit removes every
+leading dropped record in one cycle, so a fence behind them starts in the
+cycle after its ``go`` is taken, one cycle later than without them. A marked
+record that really was removed causes extra squashes, and it holds a record
+until it is dropped. Eight marked records whose ROB ids the core gives only
+to µops outside the LSU therefore stop dispatch of atomics until a ``go``,
+which does not come when the ROB holds no other atomic µop. This is a known
+fault.
+
+A µop dispatched into a full STB2 has a store boundary with the head's index
+and the other wrap bit. The unit therefore compares ``visible_sq_id`` with the
+boundary as a live entry, and an equal index with the other wrap bit counts as
+a full STB2 of older stores.
 
 Paths through the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

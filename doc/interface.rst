@@ -1649,9 +1649,11 @@ Flush
    ``flush_i.sq_id``. A fence whose two boundaries equal the flush
    identifiers is kept, because the LSU cannot tell whether it lies in front
    of the first removed µop. If the core did remove it, the LSU drops the
-   record when a later µop with the same ROB id is dispatched or when
-   ``go`` names another µop. Until then it counts as an incomplete fence,
-   which can cause extra squashes and nothing else.
+   record when ``go`` names a later µop, or when the core offers a µop with
+   the same ROB id for dispatch, accepted or not. In that case it also
+   drops every younger fence that the same flush kept. Until then the
+   record counts as an incomplete fence, which can cause extra squashes
+   and nothing else.
 
 Where requests meet
 -------------------
