@@ -414,14 +414,14 @@ of the run with the default seed and with ``CSL_SEED`` 2 or 3.
        acknowledgements are sent in the cycle the SC WRITE is accepted, and
        the remote write is performed after them. Nothing hangs and the SC
        succeeds before the remote write.
-     - ``atomic_tests:m4_sc_holds_alias_probe`` fails (known issue). The
-       L2 model's ``remote_probe_takes_alias`` mode lets the remote write's
-       PROBE of A0 stand for the alias PROBE. The L2 accepts the READ and
-       then the SC WRITE, the READ is answered with the alias PROBE, the
-       FILL and a second PROBE, the SC succeeds and the remote write
-       follows the WRITE. The held acknowledgement is sent one cycle after
-       the WRITE is accepted (cycles 170 and 171 with the default seed, the
-       same with ``CSL_SEED`` 2 and 3)
+     - ``atomic_tests:m4_sc_holds_alias_probe`` passes on variant A in
+       the seed that ``make test`` gives it. The L2 model's
+       ``remote_probe_takes_alias`` mode lets the remote write's PROBE of
+       A0 stand for the alias PROBE. The L2 accepts the READ in cycle 115
+       and the SC WRITE in cycle 157, the READ is answered with the alias
+       PROBE (116), the FILL (121) and a second PROBE (157), the held
+       acknowledgement is sent in cycle 157 with the WRITE, the SC
+       succeeds and the remote write is performed in cycle 162
    * - M5
      - A load of X issues and completes. Then an older store to X issues.
        Commit is ready for both in the cycle after the store's E3.

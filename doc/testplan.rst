@@ -840,13 +840,44 @@ the retry that the program would then take.
        model's values
      - Passes (40 of 40 loads squashed)
    * - amo_in_flight_flush
-     - 48 rounds of an AMO followed by a wrong-path load that the core
-       flushes 2 to 4 cycles after dispatch, so the flush carries the AMO's
-       store boundary while the AMO is in the slices. The pages are warmed
-       first, so no AMO misses the DTLB. Every AMO must return the model's
-       value, and at least one must be redispatched
-     - Passes (``CSL_SEED`` 1 to 3, with 1 or 2 AMOs redispatched a run).
-       An AMO that is discarded and not redispatched hangs the test
+     - 48 rounds, each a phase of its own, of an amoadd or amoswap, a
+       wrong-path load of another line behind it and a load of the AMO's
+       line. The pages are warmed first, so no AMO misses the DTLB. The AMO
+       issues only once the wrong-path load is dispatched, and the core
+       flushes that load 1 or 2 cycles after the AMO's issue, so the flush
+       carries the AMO's store boundary while the AMO is in E1 or E2. Every
+       value must match the model and memory must match at the end. At
+       least 24 AMOs must be in the slices at their flush, and each of them
+       must be redispatched
+     - Passes on variant A in the seed that ``make test`` gives it
+       (48 of 48 AMOs in the slices at their flush, all 48 redispatched)
+   * - m2_lr_sc_in_probe_window
+     - Model counterexample M2 with an LR and SC. A load misses on X, and
+       its READ is held on the request port until the other agent starts a
+       write of X, so the FILL comes inside the probe window. The PROBE
+       after the FILL is held until an LR of X, issued after the FILL and
+       the first acknowledgement, has completed. The SC has its ``go`` after
+       the second acknowledgement. The LR must complete between the FILL and
+       the second acknowledgement, the remote write must follow both
+       acknowledgements, the SC must fail without a WRITE, and the loads
+       after it must return the remote value
+     - Passes on variant A (PROBEs in cycles 19 and 43, FILL in 20,
+       acknowledgements in 24 and 48, LR completed in 42, remote write in
+       48, and the SC failed without a WRITE)
+   * - m4_sc_holds_alias_probe
+     - Model counterexample M4. An LR and SC of X through alias A0, then a
+       younger load of X through A1 whose READ waits on the held request
+       port while the SC has its ``go``. The READ is let in 16 cycles after
+       the ``go``, the other agent then writes another word of X, and the
+       L2 model lets the remote write's PROBE of A0 stand for the alias
+       PROBE. The SC's WRITE is let in 40 cycles after the first PROBE. The
+       L2 must accept the READ and then the WRITE, answer the READ with the
+       PROBE of A0, the FILL and a PROBE of A1, and perform the remote write
+       after the WRITE and both acknowledgements. Every PROBE taken before
+       the WRITE must be acknowledged in the cycle the WRITE is accepted,
+       and the SC must succeed
+     - Passes on variant A (READ accepted in cycle 115, the SC's
+       WRITE and the held acknowledgement in 157, remote write in 162)
    * - store_load_race
      - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,
@@ -869,8 +900,7 @@ the retry that the program would then take.
        must match Spike, and so must the final memory
      - Pass
 
-The two known issues are listed under ``KNOWN_FAILURES`` in
-``dv/tb/atomic_tests.py``.
+No test of ``dv/tb/atomic_tests.py`` is listed under ``KNOWN_FAILURES``.
 
 The load-to-use latency with SSBD off and on, measured by ``ssbd_latency``
 (``make test``) from issue acceptance to the first return that is not
@@ -1128,8 +1158,25 @@ AMO from the request fields. The program starts with directed µops: LR and
 SC of one word, a FENCE rw,rw, an AMO whose line has an MSHR open, an SC
 without a reservation, an AMO with ``aq`` and ``rl`` behind a store, LR.aq
 and SC.rl of one doubleword, FENCE.TSO, FENCE w,w, an LR and SC with a probe
-of their line acknowledged in between, and a misaligned AMO and LR. Half
-of the fills land in a set that holds one of the program's lines.
+of their line acknowledged in between, and a misaligned AMO and LR. Then
+come the directed cases for kept fences and a full STB2:
+
+* five wrong-path fences that the core flushes, so that all five are kept,
+  with their ROB ids given to µops outside the LSU, ahead of a FENCE w,w
+  that must meet its bound after its ``go``;
+* eight kept fences that fill the records, ahead of a FENCE.TSO that
+  reuses the ROB id of the first of them and must be accepted;
+* an AMO and a FENCE rw,rw, each dispatched behind 112 stores that fill
+  STB2 and stay there until 40 cycles after the ``go``, so the boundary has
+  the index of the oldest store and the other wrap bit.
+
+Half of the fills land in a set that holds one of the program's lines. The
+bank map switches between the full and the fenced map every 150 to 600
+cycles, never while an AMO invalidates its line, and fills then reach only
+the banks of the map in force. The model takes the bank, set and alias
+count of the map in force. The run fails if the model saw no fence behind
+two kept records, no AMO or FENCE with a full STB2 in front at its ``go``,
+no AMO completing under the fenced map, or fewer than two map switches.
 
 The same testbench runs on variant B as ``dv/unit/amo_b``. There the model
 clears the reservation on a fill into its set in either bank of its pair,
@@ -1153,7 +1200,9 @@ invalidated for an AMO.
        again.
    * - ``barrier``
      - One barrier for each fence, AMO and µop with ``rl``, after ``go`` and
-       once every older store has left STB2, and none for other µops.
+       once every older store has left STB2, and none for other µops. The
+       model counts the older stores as live STB2 entries from
+       ``visible_sq_id`` to the boundary.
    * - ``amo``
      - After ``go`` and the acknowledgement of every older store, the first
        invalidation only with no MSHR open for the line, READs of the line
@@ -1192,19 +1241,15 @@ Known failures
 ~~~~~~~~~~~~~~
 
 No check of the atomics testbench is listed as a known failure, and a
-mismatch of any check fails the run. Seeds outside the CI pair still fail
-in two ways, both caused by fences that a flush keeps because their
-identifiers equal the flush's:
+mismatch of any check fails the run. Seeds 1 to 400 of ``amo`` and
+``amo_b`` pass. One fault is known and is left out of the default program.
+With ``+kept_rob_gap`` the program adds eight kept fences whose ROB ids the
+core gives to µops outside the LSU, ahead of a FENCE. The watchdog then
+fires, because the kept records fill the queue, no µop reuses their ROB ids
+and no ``go`` can come. You run it with::
 
-* ``fence_time`` fires when several kept fences sit at the head in front of
-  a fence that has its ``go`` (of Verilator seeds 1 to 300, seed 74 of
-  ``amo`` and seeds 63, 124, 230 and 266 of ``amo_b``). The unit drops one
-  kept record a cycle, so the fence starts late.
-* The watchdog fires when kept fences fill the record queue and the core
-  offers a group that dispatches their ROB ids again (seeds 38 and 291 of
-  ``amo`` before half of the fills were aimed at the program's sets). The
-  unit refuses the group for want of records, and the kept records are
-  dropped only by that dispatch or by a ``go``, so dispatch stops.
+   VERILATOR_JOBS=2 dv/unit/run_unit.sh amo 1
+   build/unit/amo/obj/Vtb_csl_amo +seed=1 +kept_rob_gap
 
 Cases from the second review
 ----------------------------
