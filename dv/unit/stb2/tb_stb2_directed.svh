@@ -244,7 +244,15 @@ task automatic d_stb1_overwritten();
 
   d_commit(2);
   d_leave(first + 1, left_cycle);
-  idle_cycles(1);
+
+  // Let the write-out stage hand the store to its write buffer, and the
+  // check window of stores taken in the previous cycle pass it
+  repeat (2) begin
+    begin_cycle();
+    wb_ready = '1;
+    open_write_buffers();
+    end_cycle();
+  end
   d_load(base, 8'h0F, first + 2, 1'b1, '0, slot);
   d_expect("the retry after the store left", slot, 1'b1, 1'b1, 1'b0, 0);
   d_empty_queue();
