@@ -69,9 +69,14 @@ coverage: test
 clean-coverage:
 	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a $(BUILD)/tb/coverage_b
 
-# Lint, elaboration, then every test, mutant and proof in one session, and
-# the coverage of its runs
-ci: lint elab ci-tests coverage-report
+# Lint and elaboration beside every test, mutant and proof in one session,
+# then the coverage of its runs. Lint and elaboration run one tool at a time,
+# so they share the cores with the test workers rather than go first.
+ci:
+	@status=0; \
+	$(MAKE) -k -j3 -Oline lint elab ci-tests || status=1; \
+	$(MAKE) coverage-report || status=1; \
+	exit $$status
 
 ci-tests: streams clean-coverage
 	@echo "ci: $(JOBS) jobs"
