@@ -26,7 +26,14 @@ module csl_drain_formal
     input line_t                     second_line_i,
     input logic  [LINE_OFFSET_W-1:0] second_offset_i,
     input logic  [COMMIT_STORES-1:0] pick_first_i,
-    input logic  [COMMIT_STORES-1:0] pick_second_i
+    input logic  [COMMIT_STORES-1:0] pick_second_i,
+
+    // First parts of split stores, fence barriers and mode switches
+    input logic [COMMIT_STORES-1:0] first_part_i,
+    input logic                     barrier_i,
+    input logic                     mode_write_i,
+    input logic                     mode_tso_i,
+    input logic [              3:0] point_ahead_i
 );
 
   localparam int unsigned Slots = COMMIT_STORES;
@@ -55,6 +62,45 @@ module csl_drain_formal
   csl_l2_req_t write;
   logic query_hit;
   logic acked;
+  sq_id_t head_id_q;
+  logic tso;
+  logic switch_arm;
+  logic switch_track;
+  sq_id_t switch_point;
+  logic switch_barrier;
+  logic switch_acked;
+
+  function automatic sq_id_t sq_advance(sq_id_t id, logic [3:0] count);
+    sq_id_t next;
+    next = id;
+    for (int step = 0; step < 8; step++) begin
+      if (step < int'(count)) begin
+        next = sq_inc(next, Cfg.stb2_entries);
+      end
+    end
+    return next;
+  endfunction
+
+  // Switch sequence of the mode register
+  csl_switch_env #(
+      .ResetTso(Tso)
+  ) u_switch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (mode_write_i),
+      .write_tso_i  (mode_tso_i),
+      .flush_valid_i(1'b0),
+      .flush_sq_id_i('0),
+      .head_i       (head_id_q),
+      .tail_i       (sq_advance(head_id_q, point_ahead_i)),
+      .tso_o        (tso),
+      .arm_o        (switch_arm),
+      .track_o      (switch_track),
+      .point_o      (switch_point),
+      .barrier_o    (switch_barrier),
+      .acked_i      (switch_acked),
+      .busy_o       ()
+  );
 
   csl_drain #(
       .Cfg(Cfg)
@@ -64,7 +110,14 @@ module csl_drain_formal
       .store_valid_i(store_valid_i),
       .store_i      (store_i),
       .store_ready_o(store_ready),
-      .tso_i        (Tso),
+      .visible_sq_id_i(head_id_q),
+      .tso_i        (tso),
+      .barrier_i        (barrier_i),
+      .switch_arm_i     (switch_arm),
+      .switch_track_i   (switch_track),
+      .switch_point_i   (switch_point),
+      .switch_barrier_i (switch_barrier),
+      .switch_acked_o   (switch_acked),
       .query_valid_i(query_valid_i),
       .query_line_i (query_line_i),
       .query_hit_o  (query_hit),
@@ -106,6 +159,7 @@ module csl_drain_formal
   logic first_taken_q;
   logic second_taken_q;
   logic fenced_q;
+  logic tso_ordered_q;
 
   function automatic logic covers(csl_store_commit_t store, line_t line,
                                   logic [LINE_OFFSET_W-1:0] offset);
@@ -151,12 +205,13 @@ module csl_drain_formal
         (is_second[1] ? AGE_WATCHED : AGE_OLDER);
   end
 
-  // Track the watched stores and a barrier between them
+  // Track the watched stores, a barrier between them and TSO at the second
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_taken_q <= 1'b0;
       second_taken_q <= 1'b0;
       fenced_q <= 1'b0;
+      tso_ordered_q <= 1'b0;
     end else begin
       if (|is_first) begin
         first_taken_q <= 1'b1;
@@ -164,11 +219,49 @@ module csl_drain_formal
       if (|is_second) begin
         second_taken_q <= 1'b1;
       end
-      for (int s = 0; s < Slots; s++) begin
-        if (fire[s] && store_i[s].barrier && (first_age[s] != AGE_OLDER) &&
-            (second_age[s] == AGE_OLDER)) begin
-          fenced_q <= 1'b1;
-        end
+
+      // A barrier sits after the stores of earlier cycles only
+      if ((barrier_i || switch_barrier) && first_taken_q && !second_taken_q) begin
+        fenced_q <= 1'b1;
+      end
+      if ((|is_second) && tso) begin
+        tso_ordered_q <= 1'b1;
+      end
+    end
+  end
+
+  // Follow the STB2 head through whole stores and split parts
+  logic half_q;
+  logic [PA_W-1:GranuleShift] half_granule_q;
+  logic [Slots-1:0] second_part;
+  logic [Slots-1:0][PA_W-1:GranuleShift] next_granule;
+  sq_id_t [Slots-1:0] expect_id;
+
+  always_comb begin
+    second_part[0] = half_q;
+    expect_id[0] = head_id_q;
+    next_granule[0] = half_granule_q;
+    second_part[1] = first_part_i[0] && !half_q;
+    expect_id[1] = second_part[1] ? head_id_q : sq_inc(head_id_q, Cfg.stb2_entries);
+    next_granule[1] = store_i[0].pa[PA_W-1:GranuleShift] + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_id_q <= '0;
+      half_q <= 1'b0;
+      half_granule_q <= '0;
+    end else if (fire[0]) begin
+      if (fire[1]) begin
+        head_id_q <= (first_part_i[1] && !second_part[1]) ? expect_id[1] :
+            sq_inc(expect_id[1], Cfg.stb2_entries);
+        half_q <= first_part_i[1] && !second_part[1];
+        half_granule_q <= store_i[1].pa[PA_W-1:GranuleShift] + 1'b1;
+      end else begin
+        head_id_q <= (first_part_i[0] && !half_q) ? head_id_q :
+            sq_inc(head_id_q, Cfg.stb2_entries);
+        half_q <= first_part_i[0] && !half_q;
+        half_granule_q <= store_i[0].pa[PA_W-1:GranuleShift] + 1'b1;
       end
     end
   end
@@ -233,7 +326,7 @@ module csl_drain_formal
   // Environment
   logic ordered;
 
-  assign ordered = Tso || SameLine || fenced_q;
+  assign ordered = SameLine || fenced_q || tso_ordered_q;
 
   // Reset once at the start
   assume property (@(posedge clk_i) started_q || !rst_ni);
@@ -255,8 +348,20 @@ module csl_drain_formal
   end
   assume property (@(posedge clk_i) query_line_i[LINE_W-1:LineVaryW] == '0);
 
-  // Present stores in program order, slot 0 first
+  // Present stores in program order, slot 0 first, with the SQ ids of STB2. The second
+  // part of a split store follows its first part, at the next granule.
   assume property (@(posedge clk_i) !store_valid_i[1] || store_valid_i[0]);
+  for (genvar s = 0; s < Slots; s++) begin : g_order
+    assume property (@(posedge clk_i) !store_valid_i[s] || (store_i[s].sq_id == expect_id[s]));
+    assume property (@(posedge clk_i) !store_valid_i[s] || !second_part[s] ||
+        (store_i[s].pa[PA_W-1:GranuleShift] == next_granule[s]));
+    assume property (@(posedge clk_i) !store_valid_i[s] || !second_part[s] || !first_part_i[s]);
+    assume property (@(posedge clk_i) !store_valid_i[s] || !store_i[s].barrier);
+  end
+
+  // Place a fence barrier only between whole stores
+  assume property (@(posedge clk_i) !barrier_i || !half_q);
+  assume property (@(posedge clk_i) point_ahead_i <= 4'(Cfg.stb2_entries));
 
   // Carry the ages in the data, bits 1:0 against the first store and bits 3:2
   // against the second. The drain never reads the data, so the tags lose no

@@ -15,13 +15,14 @@ timeout 420
 cover: smtbmc yices
 
 [script]
-rvwmo_line: read_slang -DFORMAL -G Tso=0 -G SameLine=1 --top csl_drain_formal csl_pkg.sv csl_drain.sv csl_drain_formal.sv
-cover: read_slang -DFORMAL -DCHECK_COVER -G Tso=0 -G SameLine=1 --top csl_drain_formal csl_pkg.sv csl_drain.sv csl_drain_formal.sv
-rvwmo_fence: read_slang -DFORMAL -G Tso=0 -G SameLine=0 --top csl_drain_formal csl_pkg.sv csl_drain.sv csl_drain_formal.sv
-tso: read_slang -DFORMAL -G Tso=1 -G SameLine=0 --top csl_drain_formal csl_pkg.sv csl_drain.sv csl_drain_formal.sv
+rvwmo_line: read_slang -DFORMAL -G Tso=0 -G SameLine=1 --top csl_drain_formal csl_pkg.sv csl_drain.sv csl_switch_env.sv csl_drain_formal.sv
+cover: read_slang -DFORMAL -DCHECK_COVER -G Tso=0 -G SameLine=1 --top csl_drain_formal csl_pkg.sv csl_drain.sv csl_switch_env.sv csl_drain_formal.sv
+rvwmo_fence: read_slang -DFORMAL -G Tso=0 -G SameLine=0 --top csl_drain_formal csl_pkg.sv csl_drain.sv csl_switch_env.sv csl_drain_formal.sv
+tso: read_slang -DFORMAL -G Tso=1 -G SameLine=0 --top csl_drain_formal csl_pkg.sv csl_drain.sv csl_switch_env.sv csl_drain_formal.sv
 prep -top csl_drain_formal
 
 [files]
 ../rtl/csl_pkg.sv
 ../rtl/csl_drain.sv
+csl_switch_env.sv
 csl_drain_formal.sv
