@@ -74,26 +74,17 @@ streams:
 model:
 	$(MAKE) -C model
 
-# Every task of every proof under formal/, one at a time
-formal:
-	@mkdir -p $(BUILD)/formal
-	@failed=""; \
-	for file in formal/*.sby; do \
-	  name=$$(basename $$file .sby); \
-	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p}' $$file); do \
-	    echo "formal: $$name $$task"; \
-	    if (cd formal && nice sby -f $$name.sby -d ../$(BUILD)/formal/$$name-$$task $$task \
-	        > ../$(BUILD)/formal/$$name-$$task.log 2>&1); then \
-	      echo "formal: $$name $$task passed"; \
-	    else \
-	      echo "formal: $$name $$task FAILED, see $(BUILD)/formal/$$name-$$task.log"; \
-	      grep -h "summary\|DONE" $(BUILD)/formal/$$name-$$task.log | tail -4; \
-	      failed="$$failed $$name-$$task"; \
-	    fi; \
-	  done; \
-	done; \
-	if [ -n "$$failed" ]; then echo "formal: failed:$$failed"; exit 1; fi; \
-	echo "formal: all proofs passed"
+# Every task of every proof under formal/, each as its own job (make -j runs
+# them side by side). A task passes only when sby reports PASS, so a failure,
+# an undecided proof, a time-out or a missing log fails the target.
+FORMAL_TASKS := $(shell python3 formal/run_task.py --list)
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS))
+
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+	@echo "formal: all $(words $(FORMAL_TASKS)) tasks passed"
+
+formal-%:
+	@python3 formal/run_task.py $(firstword $(subst -, ,$*)) $(subst $(firstword $(subst -, ,$*))-,,$*)
 
 ci: lint elab test
 
