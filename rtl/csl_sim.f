@@ -1,1 +1,2 @@
 rtl/sim/fakeram7_64x256.sv
+formal/csl_store_watch.sv
