@@ -477,23 +477,30 @@ module csl_lq_formal
       (replay_uop[watch_bank].part == watch_part);
 
   // A slot counts against the bound when a higher rank, an older replay or the
-  // other part of the same load takes it, or when the flush of the cycle withholds
-  // a woken load
+  // other part of the same load takes it, or when an offer ahead of the watched part
+  // is withdrawn
   assign offered_other = replay_valid[watch_bank] && !watch_granted &&
       ((replay_uop[watch_bank].lq_id == watch_id) ||
        lq_older(
       replay_uop[watch_bank].lq_id, watch_id
   ) || (replay_wake[watch_bank] && !watch_woken));
-  logic [SLICES-1:0] picked;
-  logic [SLICES-1:0] picked_woken;
+  logic   [SLICES-1:0] picked;
+  logic   [SLICES-1:0] picked_woken;
+  lq_id_t [SLICES-1:0] picked_id;
 
   for (genvar b = 0; b < SLICES; b++) begin : g_picked
-    assign picked[b] = u_lq.g_replay[b].valid;
-    assign picked_woken[b] = u_lq.g_replay[b].wake;
+    assign picked[b] = u_lq.g_replay[b].u_replay.offer_valid_q;
+    assign picked_woken[b] = u_lq.g_replay[b].u_replay.offer_wake_q;
+    assign picked_id[b] = u_lq.g_replay[b].u_replay.offer_id_q;
   end
 
-  assign withheld_woken = flush_valid_i && picked[watch_bank] && !replay_valid[watch_bank] &&
-      picked_woken[watch_bank] && !watch_woken;
+  // An offer of a part ahead of the watched one that is withdrawn (its load halted) or
+  // flushed leaves the port idle for the cycle
+  assign withheld_woken = picked[watch_bank] && !replay_valid[watch_bank] &&
+      ((picked_woken[watch_bank] && !watch_woken) || (picked_id[watch_bank] == watch_id) ||
+      lq_older(
+      picked_id[watch_bank], watch_id
+  ));
   assign watch_excused = !replay_ready_i[watch_bank] || offered_other || withheld_woken;
 
   assign watch_start = !watch_q && watch_ready;
