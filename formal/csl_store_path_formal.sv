@@ -8,7 +8,8 @@ module csl_store_path_formal
     parameter bit SameLine = 1'b1,
     localparam int unsigned Lanes = 2,
     localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES),
-    localparam int unsigned GranuleW = LINE_OFFSET_W - GranuleShift
+    localparam int unsigned GranuleW = LINE_OFFSET_W - GranuleShift,
+    localparam int unsigned IndexW = $clog2(Cfg.stb2_entries)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,11 +23,11 @@ module csl_store_path_formal
     input logic [               3:0] flush_ahead_i,
 
     // Store parts in E3 of the two slices
-    input logic [Lanes-1:0]                   e3_valid_i,
-    input logic [Lanes-1:0][SQ_IDX_W-1:0]     e3_entry_i,
-    input logic [Lanes-1:0]                   e3_part_i,
-    input logic [Lanes-1:0]                   e3_line_i,
-    input logic [Lanes-1:0][GranuleW-1:0]     e3_granule_i,
+    input logic [Lanes-1:0]                    e3_valid_i,
+    input logic [Lanes-1:0][       IndexW-1:0] e3_entry_i,
+    input logic [Lanes-1:0]                    e3_part_i,
+    input logic [Lanes-1:0]                    e3_line_i,
+    input logic [Lanes-1:0][     GranuleW-1:0] e3_granule_i,
     input logic [Lanes-1:0][GRANULE_BYTES-1:0] e3_mask_i,
 
     // Write buffers, fences, mode writes and the miss path
@@ -45,9 +46,9 @@ module csl_store_path_formal
 
     // Watched bytes and the choice of the two watched stores
     input logic                     first_line_i,
-    input logic [GranuleShift-1:0]  first_offset_i,
+    input logic [ GranuleShift-1:0] first_offset_i,
     input logic                     second_line_i,
-    input logic [GranuleShift-1:0]  second_offset_i,
+    input logic [ GranuleShift-1:0] second_offset_i,
     input logic [COMMIT_STORES-1:0] pick_first_i,
     input logic [COMMIT_STORES-1:0] pick_second_i
 );
@@ -330,7 +331,7 @@ module csl_store_path_formal
       tail_q <= '0;
       commit_q <= '0;
     end else begin
-      young_q <= '0;
+      young_q  <= '0;
       commit_q <= commit_next;
       if (flush_valid_i) begin
         tail_q <= flush_point;
@@ -377,7 +378,7 @@ module csl_store_path_formal
       e3[lane].valid = e3_valid_i[lane];
       e3[lane].uop.kind = UOP_STORE;
       e3[lane].uop.size = SIZE_D;
-      e3[lane].uop.sq_id = entry_id(e3_entry_i[lane]);
+      e3[lane].uop.sq_id = entry_id(SQ_IDX_W'(e3_entry_i[lane]));
       e3[lane].uop.va = va_t'(part_address(e3_line_i[lane], e3_granule_i[lane]));
       e3[lane].uop.mask = e3_mask_i[lane];
       e3[lane].uop.split = split_q[e3_entry_i[lane]];
@@ -460,9 +461,9 @@ module csl_store_path_formal
 
   always_comb begin
     for (int step = 0; step < Slots; step++) begin
-      commit_fire[step] = step < int'(commit_count_i);
-      commit_entry[step] = sq_advance(commit_q, 4'(step))[SQ_IDX_W-1:0];
-      covers_first[step] = covers(int'(commit_entry[step]), first_line_i, first_offset_i);
+      commit_fire[step]   = step < int'(commit_count_i);
+      commit_entry[step]  = sq_advance(commit_q, 4'(step)) [SQ_IDX_W-1:0];
+      covers_first[step]  = covers(int'(commit_entry[step]), first_line_i, first_offset_i);
       covers_second[step] = covers(int'(commit_entry[step]), second_line_i, second_offset_i);
     end
 
@@ -644,8 +645,9 @@ module csl_store_path_formal
   end
 
   // Flush to an uncommitted store or the tail
-  assume property (@(posedge clk_i) !flush_valid_i ||
-      (flush_ahead_i <= sq_span(commit_next, tail_q)));
+  assume property (@(posedge clk_i) !flush_valid_i || (flush_ahead_i <= sq_span(
+      commit_next, tail_q
+  )));
 
   // Place a fence barrier only between whole stores
   assume property (@(posedge clk_i) !barrier_i || !half_q);
@@ -665,13 +667,11 @@ module csl_store_path_formal
 
   // Never overwrite a byte with an older store
   p_path_byte_order :
-  assert property (@(posedge clk_i) !rst_ni || !write_first ||
-      (write_first_tag >= first_memory_q));
+  assert property (@(posedge clk_i) !rst_ni || !write_first || (write_first_tag >= first_memory_q));
 
   // Never write a store that is not committed
   p_path_committed :
-  assert property (@(posedge clk_i) !rst_ni || !write_first ||
-      (write_first_tag <= first_expect_q));
+  assert property (@(posedge clk_i) !rst_ni || !write_first || (write_first_tag <= first_expect_q));
 
   // Never show the second store before the first when the pair is ordered
   p_path_pair_order :

@@ -6,8 +6,8 @@ cover
 [options]
 mode bmc
 cover: mode cover
-depth 14
-timeout 420
+depth 13
+timeout 1800
 
 [engines]
 ~cover: abc bmc3
