@@ -105,27 +105,27 @@ module csl_drain_formal
   csl_drain #(
       .Cfg(Cfg)
   ) u_drain (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .store_valid_i(store_valid_i),
-      .store_i      (store_i),
-      .store_ready_o(store_ready),
-      .visible_sq_id_i(head_id_q),
-      .tso_i        (tso),
-      .barrier_i        (barrier_i),
-      .switch_arm_i     (switch_arm),
-      .switch_track_i   (switch_track),
-      .switch_point_i   (switch_point),
-      .switch_barrier_i (switch_barrier),
-      .switch_acked_o   (switch_acked),
-      .query_valid_i(query_valid_i),
-      .query_line_i (query_line_i),
-      .query_hit_o  (query_hit),
-      .write_valid_o(write_valid),
-      .write_ready_i(write_ready_i),
-      .write_o      (write),
-      .write_ack_i  (write_ack_i),
-      .acked_o      (acked)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .store_valid_i   (store_valid_i),
+      .store_i         (store_i),
+      .store_ready_o   (store_ready),
+      .visible_sq_id_i (head_id_q),
+      .tso_i           (tso),
+      .barrier_i       (barrier_i),
+      .switch_arm_i    (switch_arm),
+      .switch_track_i  (switch_track),
+      .switch_point_i  (switch_point),
+      .switch_barrier_i(switch_barrier),
+      .switch_acked_o  (switch_acked),
+      .query_valid_i   (query_valid_i),
+      .query_line_i    (query_line_i),
+      .query_hit_o     (query_hit),
+      .write_valid_o   (write_valid),
+      .write_ready_i   (write_ready_i),
+      .write_o         (write),
+      .write_ack_i     (write_ack_i),
+      .acked_o         (acked)
   );
 
   // Start from reset
@@ -253,13 +253,13 @@ module csl_drain_formal
       half_granule_q <= '0;
     end else if (fire[0]) begin
       if (fire[1]) begin
-        head_id_q <= (first_part_i[1] && !second_part[1]) ? expect_id[1] :
-            sq_inc(expect_id[1], Cfg.stb2_entries);
+        head_id_q <= (first_part_i[1] && !second_part[1]) ? expect_id[1] : sq_inc(
+            expect_id[1], Cfg.stb2_entries
+        );
         half_q <= first_part_i[1] && !second_part[1];
         half_granule_q <= store_i[1].pa[PA_W-1:GranuleShift] + 1'b1;
       end else begin
-        head_id_q <= (first_part_i[0] && !half_q) ? head_id_q :
-            sq_inc(head_id_q, Cfg.stb2_entries);
+        head_id_q <= (first_part_i[0] && !half_q) ? head_id_q : sq_inc(head_id_q, Cfg.stb2_entries);
         half_q <= first_part_i[0] && !half_q;
         half_granule_q <= store_i[0].pa[PA_W-1:GranuleShift] + 1'b1;
       end

@@ -35,16 +35,16 @@ module csl_switch_env
     STEP_ACKS   = 2'd3
   } step_e;
 
-  step_e step_q;
-  step_e step_d;
+  step_e  step_q;
+  step_e  step_d;
   sq_id_t point_q;
   sq_id_t point_d;
-  logic force_q;
-  logic force_d;
-  logic request_q;
-  logic strong_q;
-  logic strong_d;
-  logic apply_q;
+  logic   force_q;
+  logic   force_d;
+  logic   request_q;
+  logic   strong_q;
+  logic   strong_d;
+  logic   apply_q;
 
   // Step the switch as the Design page states it. A write restarts it.
   always_comb begin
@@ -79,7 +79,7 @@ module csl_switch_env
 
     if (write_i) begin
       strong_d = ((step_q == STEP_IDLE) ? force_q : strong_q) | write_tso_i;
-      step_d = STEP_POINT;
+      step_d   = STEP_POINT;
     end
   end
 
@@ -92,21 +92,21 @@ module csl_switch_env
       strong_q <= ResetTso;
       apply_q <= ResetTso;
     end else begin
-      step_q <= step_d;
-      point_q <= point_d;
-      force_q <= force_d;
+      step_q   <= step_d;
+      point_q  <= point_d;
+      force_q  <= force_d;
       strong_q <= strong_d;
-      apply_q <= (step_d == STEP_IDLE) ? force_d : strong_d;
+      apply_q  <= (step_d == STEP_IDLE) ? force_d : strong_d;
       if (write_i) begin
         request_q <= write_tso_i;
       end
     end
   end
 
-  assign tso_o = apply_q;
-  assign arm_o = step_q == STEP_POINT;
+  assign tso_o   = apply_q;
+  assign arm_o   = step_q == STEP_POINT;
   assign track_o = step_q == STEP_STORES;
   assign point_o = point_q;
-  assign busy_o = step_q != STEP_IDLE;
+  assign busy_o  = step_q != STEP_IDLE;
 
 endmodule
