@@ -598,6 +598,35 @@ module csl_lq_formal
   cover property (@(posedge clk_i) rst_ni && watch_q && watch_granted && (excused_q != '0));
 `endif
 
+`ifdef CHECK_BOUND
+  // Helpers for the induction: the core model agrees with the LQ's own pointers and entries
+  h_pointers :
+  assert property (@(posedge clk_i) !rst_ni || ((head_q == u_lq.head_q) && (tail_q == u_lq.tail_q)));
+
+  logic [LQ_IDX_W:0] occupancy;
+
+  assign occupancy = position(tail_q, head_q);
+
+  h_occupancy :
+  assert property (@(posedge clk_i) !rst_ni || (occupancy <= (LQ_IDX_W + 1)'(Entries)));
+
+  for (genvar i = 0; i < Entries; i++) begin : g_helper
+    entry_t rank;
+
+    assign rank = entry_t'(i) - entry_t'(head_q[LQ_IDX_W-1:0]);
+
+    h_ranked :
+    assert property (@(posedge clk_i) !rst_ni || ((live_q[i] == ((LQ_IDX_W + 1)'(rank) < occupancy)) &&
+        (!live_q[i] || (id_q[i] == id_add(
+        head_q, 3'(rank)
+    )))));
+
+    h_live :
+    assert property (@(posedge clk_i) !rst_ni || ((live_q[i] == u_lq.entry_valid[i]) &&
+        (!live_q[i] || (id_q[i] == u_lq.entry_id[i]))));
+  end
+`endif
+
 `ifdef CHECK_REPLAY
   // Make a waiting part ready in the cycle after its event
   p_event_ready :

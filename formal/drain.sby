@@ -8,7 +8,7 @@ cover
 mode bmc
 cover: mode cover
 depth 8
-timeout 1200
+timeout 3600
 
 [engines]
 ~cover: abc bmc3

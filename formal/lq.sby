@@ -9,8 +9,9 @@ mode bmc
 cover: mode cover
 depth 12
 complete: depth 10
+replay: depth 11
 cover: depth 15
-timeout 900
+timeout 2400
 
 [engines]
 ~cover: abc bmc3

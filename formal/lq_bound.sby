@@ -10,7 +10,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DCHECK_REPLAY --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
+read_slang -DFORMAL -DCHECK_REPLAY -DCHECK_BOUND --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq.sv csl_lq_formal.sv
 hierarchy -top csl_lq_formal
 flatten
 delete t:*csl_lq_redispatch*

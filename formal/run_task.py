@@ -19,8 +19,9 @@ PREPARE_SECONDS = 300
 # Tasks that do not pass yet, with the reason. make formal leaves them out and the pytest
 # case expects them to fail.
 KNOWN_FAILURES = {
-    "lq_bound-bound": "k-induction of the replay bound fails at k = 6 with an unreachable "
-                      "replay offer state (p_ready_held); the helper invariants are not written",
+    "lq_bound-bound": "k-induction of the replay bound does not close at k = 6: its "
+                      "counterexample to induction breaks h_live, the agreement of the core "
+                      "model with the LQ's entries, in an unreachable state",
 }
 
 

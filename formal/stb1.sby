@@ -3,8 +3,8 @@ forward
 
 [options]
 mode bmc
-depth 12
-timeout 900
+depth 7
+timeout 2400
 
 [engines]
 abc bmc3

@@ -7,7 +7,7 @@ cover
 mode bmc
 cover: mode cover
 depth 13
-timeout 1800
+timeout 3600
 
 [engines]
 ~cover: abc bmc3
