@@ -84,7 +84,7 @@ FORMAL_TASKS := $(shell python3 formal/run_task.py --list --passing)
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 	@echo "formal: all $(words $(FORMAL_TASKS)) tasks passed"
 
-formal-%:
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@python3 formal/run_task.py $(firstword $(subst -, ,$*)) $(subst $(firstword $(subst -, ,$*))-,,$*)
 
 ci: lint elab test
