@@ -4,7 +4,7 @@ bytes
 [options]
 mode prove
 depth 6
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices

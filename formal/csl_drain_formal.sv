@@ -205,31 +205,6 @@ module csl_drain_formal
         (is_second[1] ? AGE_WATCHED : AGE_OLDER);
   end
 
-  // Track the watched stores, a barrier between them and TSO at the second
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_taken_q <= 1'b0;
-      second_taken_q <= 1'b0;
-      fenced_q <= 1'b0;
-      tso_ordered_q <= 1'b0;
-    end else begin
-      if (|is_first) begin
-        first_taken_q <= 1'b1;
-      end
-      if (|is_second) begin
-        second_taken_q <= 1'b1;
-      end
-
-      // A barrier sits after the stores of earlier cycles only
-      if ((barrier_i || switch_barrier) && first_taken_q && !second_taken_q) begin
-        fenced_q <= 1'b1;
-      end
-      if ((|is_second) && tso) begin
-        tso_ordered_q <= 1'b1;
-      end
-    end
-  end
-
   // Follow the STB2 head through whole stores and split parts
   logic half_q;
   logic [PA_W-1:GranuleShift] half_granule_q;
@@ -262,6 +237,33 @@ module csl_drain_formal
         head_id_q <= (first_part_i[0] && !half_q) ? head_id_q : sq_inc(head_id_q, Cfg.stb2_entries);
         half_q <= first_part_i[0] && !half_q;
         half_granule_q <= store_i[0].pa[PA_W-1:GranuleShift] + 1'b1;
+      end
+    end
+  end
+
+  // Track the watched stores, a barrier between them and TSO at the second
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_taken_q <= 1'b0;
+      second_taken_q <= 1'b0;
+      fenced_q <= 1'b0;
+      tso_ordered_q <= 1'b0;
+    end else begin
+      if (|is_first) begin
+        first_taken_q <= 1'b1;
+      end
+      if (|is_second) begin
+        second_taken_q <= 1'b1;
+      end
+
+      // A barrier sits after the stores of earlier cycles only. The second part of a split
+      // store joins its first part ahead of a barrier placed between them, and one whose first
+      // part arrived under RVWMO joins it under TSO, so neither orders such a part.
+      if ((barrier_i || switch_barrier) && first_taken_q && !second_taken_q && !half_q) begin
+        fenced_q <= 1'b1;
+      end
+      if ((is_second & ~second_part) != '0 && tso) begin
+        tso_ordered_q <= 1'b1;
       end
     end
   end
