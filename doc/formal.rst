@@ -1,132 +1,289 @@
 Formal proofs
 =============
 
-The proofs run SymbiYosys on one unit at a time. Each unit sits in a harness
+Three of the invariants of the requirements are proved with SymbiYosys on
+the units that carry them. Each unit, or a chain of units, sits in a harness
 under ``formal/`` that drives its inputs freely, except where the contract of
 the neighbouring units on the Unit boundaries page restricts them, and that
-states one invariant of the requirements as properties. The harness also
-models what the unit cannot see (the L2 for the drain, the core for the load
-queue) from the Interface specification, never from the RTL of the unit.
+states the invariant as properties. A harness models what its units cannot
+see (the core, the L2, the mode register) from the Interface specification,
+never from the RTL under proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Proofs
+   * - 1. Every committed store reaches the L2 exactly once, in program order
+       per line, and in global program order under TSO
+     - ``store_path`` (STB2 commit to the L2 request port) and ``drain``
+   * - 3. No forwarded value retires unchecked
+     - ``stb1`` (a forwarded byte names the store it came from), ``check``
+       (the STB2 check passes a byte only from the youngest older store or
+       from memory) and ``lq complete`` (a load completes only after its
+       check passed)
+   * - 4. A replayed load completes within a stated bound
+     - ``lq replay``, with ``lq_bound`` as the attempt at an unbounded proof
+
+Running the proofs
+------------------
 
 You run every proof with::
 
-   make formal
+   make -j4 formal
 
-The target runs every task of every ``.sby`` file under ``formal/`` in turn,
-at one solver process a task, writes each log to
-``build/formal/<file>-<task>.log`` and fails when any task fails, ends in an
-error or reaches its time limit (420 s for the drain, 900 s for the LQ). One
-task runs by itself with::
+Each task of each ``.sby`` file is a make target of its own
+(``formal-<file>-<task>``, for example ``formal-store_path-line``), so
+``-j`` runs tasks side by side. ``formal/run_task.py`` runs one task, writes
+its log to ``build/formal/<file>-<task>.log`` and passes only when sby
+reports PASS. A failed property, an undecided proof (UNKNOWN), an error, the
+task's own timeout, a wall-clock limit of that timeout plus 300 s and a
+missing log or status file all fail the target. One task runs by itself
+with::
 
-   cd formal && sby -f lq.sby -d ../build/formal/lq-complete complete
+   python3 formal/run_task.py store_path line
+
+``formal/test_formal.py`` runs each task as one pytest case, so a test
+runner can pack the proofs beside the simulations::
+
+   python3 -m pytest -p no:cacheprovider formal/test_formal.py -n 4
+
+Tasks that are known not to pass are listed in ``KNOWN_FAILURES`` in
+``formal/run_task.py`` with their reason. ``make formal`` leaves them out,
+and their pytest cases are expected failures that turn into a failure when
+they start to pass.
 
 Each property is written twice in its harness. With ``FORMAL`` defined (the
 proofs) it is a clocked ``assert property`` of one expression, the form that
 Yosys proves. Without it the same rule is a concurrent assertion with
-``disable iff`` and an implication, for a simulator.
+``disable iff`` and an implication, for a simulator. Note that Yosys samples
+a clocked assertion or assumption at the clock edge, so a failure reported
+at step *k* shows the values of step *k* - 1 in the trace.
 
 Configuration
 -------------
 
 The units are elaborated with ``CslCfgFormal``: two banks, a 4-entry STB1,
-an 8-entry STB2, an 8-entry LQ and two MSHRs. The drain harness replaces the
-two drain entries of ``CslCfgFormal`` by four. With two entries the drain
-takes stores only when it is empty, so no store could ever merge into an
-entry written earlier. Every other field stays as in ``CslCfgFormal``
+an 8-entry STB2, an 8-entry LQ, two MSHRs and two drain entries. The drain
+harness replaces the two drain entries by four, because with two entries the
+drain takes stores only when it is empty, so no store could ever merge into
+an entry written earlier. Every other field stays as in ``CslCfgFormal``
 (``drain_timeout`` = 16).
 
 Results
 -------
 
-Every figure below was measured by running each task with the command that
-``make formal`` uses, on a machine shared with other jobs (load average near
-45), so the times are wall-clock times under load. A bounded check
-(BMC) proves that no trace of at most the stated number of cycles from reset
-violates the property. It is not a proof for longer traces.
+Every figure below was measured with ``make formal`` (through
+``formal/run_task.py``) on a machine shared with other jobs, with a load
+average between 30 and 50 on eight cores, so wall-clock times were five to
+ten times the CPU times given here. A bounded check (BMC) proves that no trace
+of at most the stated number of cycles from reset violates the property. It
+is not a proof for longer traces. A proof by k-induction holds for traces of
+every length.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 10 24 14 14 14
+   :widths: 18 34 18 18 12
 
-   * - Properties (task)
-     - Unit
-     - Invariant
+   * - Task
+     - Properties
      - Kind and depth
      - Result
-     - Time
-   * - ``p_once``, ``p_byte_order``, ``p_pair_order``, ``p_landed``
-       (``drain rvwmo_line``)
-     - csl_drain
-     - Every committed store reaches the L2 exactly once, in program order
-       per line
+     - CPU time
+   * - ``store_path line``
+     - ``p_path_once``, ``p_path_byte_order``, ``p_path_committed``,
+       ``p_path_pair_order`` (bytes in one line), ``p_path_landed``
+     - BMC, 13 cycles
+     - pass at 13 cycles, 14 cycles not finished
+     - 123 s
+   * - ``store_path order``
+     - the same, bytes in either line, starting in TSO
+     - BMC, 13 cycles
+     - pass, but see below
+     - 94 s
+   * - ``store_path cover``
+     - ``c_path_pair_written``, ``c_path_landed_after_switch``
+     - cover, 13 cycles
+     - both unreached (known failure)
+     - 46 s
+   * - ``drain rvwmo_line``
+     - ``p_once``, ``p_byte_order``, ``p_pair_order``, ``p_landed``
      - BMC, 8 cycles
      - pass
-     - 117 s
-   * - the same (``drain rvwmo_fence``)
-     - csl_drain
-     - Stores on either side of a barrier reach the L2 in program order
+     - 91 s
+   * - ``drain rvwmo_fence``
+     - the same, ordered by a barrier or TSO
+     - BMC, 8 cycles
+     - ``p_pair_order`` fails at step 7 (known failure)
+     - not measured
+   * - ``drain tso``
+     - the same, starting in TSO
      - BMC, 8 cycles
      - pass
-     - 114 s
-   * - the same (``drain tso``)
-     - csl_drain
-     - In TSO, stores reach the L2 in global program order
-     - BMC, 8 cycles
-     - pass
-     - 132 s
-   * - ``c_pair_written``, ``c_younger_landed`` (``drain cover``)
-     - csl_drain
-     - Reachability of the drain properties
+     - 86 s
+   * - ``drain cover``
+     - ``c_pair_written``, ``c_younger_landed``
      - cover, 8 cycles
      - both reached (steps 5 and 7)
-     - 64 s
-   * - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
-       (``lq complete``)
-     - csl_lq
-     - No forwarded value retires unchecked
+     - 33 s
+   * - ``check bytes``
+     - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
+     - k-induction, k = 6
+     - proved
+     - 87 s
+   * - ``stb1 forward``
+     - ``p_stb1_pairs``, ``p_stb1_covers``
+     - BMC, 7 cycles
+     - pass
+     - 49 s
+   * - ``lq complete``
+     - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
      - BMC, 10 cycles
-     - pass
-     - 306 s
-   * - ``p_flush_keeps_older`` (``lq flush``)
-     - csl_lq
-     - A flush keeps every load older than its LQ id
+     - not finished since the harness changed
+     - none
+   * - ``lq flush``
+     - ``p_flush_keeps_older``
      - BMC, 12 cycles
+     - not finished since the harness changed
+     - none
+   * - ``lq replay``
+     - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
+     - BMC, 11 cycles
      - pass
-     - 333 s
-   * - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
-       (``lq replay``)
-     - csl_lq
-     - A replayed load reaches E2 within the stated bound
-     - BMC, 12 cycles
-     - pass
-     - 90 s
-   * - ``c_split_complete``, ``c_late_grant`` (``lq cover``)
-     - csl_lq
-     - Reachability of the LQ properties
+     - 63 s
+   * - ``lq cover``
+     - ``c_split_complete``, ``c_late_grant``
      - cover, 15 cycles
-     - both reached (steps 12 and 7)
-     - 383 s
+     - not run since the harness changed
+     - none
+   * - ``lq_bound bound``
+     - the replay properties and the ``h_`` helpers
+     - k-induction, k = 6
+     - undecided (known failure)
+     - 41 s
 
-The depth counts cycles from the reset cycle on, so a depth of 8 covers the
-reset cycle and seven cycles of traffic. The STB2 check answers a load in
-cycle 6, three cycles after its E3 record, so a checked load completes later
-than in a harness that answers in cycle 4. The ``lq complete`` task is
-therefore bounded at 10 cycles, because its eleventh cycle did not finish
-within 900 s, and ``lq cover`` needs 13 cycles to reach a split completion.
+The depth counts cycles from the reset cycle on, and Yosys reports a
+property one cycle after the cycle it samples. In the store path harness a
+store reaches the L2 no earlier than cycle 10 (dispatch in cycle 1, E3 in
+cycle 3, completion in cycle 6, commit in cycle 7, write-out in cycle 8, the
+drain's WRITE in cycle 9 and the L2's acceptance in cycle 10), and the drain
+can first report its WRITEs acknowledged in cycle 12. ``p_path_landed`` is
+therefore checked only from a depth of 14 cycles. The ``store_path cover``
+task shows that no trace of 13 cycles writes stores of both lines or
+acknowledges a WRITE after a switch, because the drain of ``CslCfgFormal``
+takes stores only while it is empty. At 13 cycles ``p_path_pair_order`` of
+the ``order`` task and ``p_path_landed`` are therefore never triggered, and
+only the first WRITEs are checked by ``p_path_once``, ``p_path_byte_order``,
+``p_path_committed`` and, with both bytes in one WRITE, the pair order of the
+``line`` task. The depth at which the order properties are exercised was not
+reached in the time (see Not proven).
+
+In the ``lq replay`` task a part that becomes ready in cycle *r* must be
+granted by cycle *r* + 1 + *n*, so 11 cycles check the bound for every part
+that becomes ready by cycle 8 with *n* = 0, and for later parts with
+correspondingly fewer slots taken ahead.
+
+Every sby timeout is a wall-clock limit, set for this loaded machine. With a
+core to itself, each task needs about its CPU time.
+
+Store path
+----------
+
+The harness (``formal/csl_store_path_formal.sv``, ``formal/store_path.sby``)
+contains STB2, the drain and the L2 port, connected as in ``csl_lsu``, and
+the mode switch sequence of ``csl_ctl`` as a model
+(``formal/csl_switch_env.sv``, written from Mode switches on the Design
+page). It drives the core side of STB2 (dispatch, E3 records of store parts,
+commit and flush), the write buffers' ready, fence barriers and MODE writes,
+and models the L2.
+
+Every store carries a program order tag (1, 2, ... in dispatch order, 0 is
+the initial memory) in each data byte. STB2, the drain and the L2 port never
+read store data, so the tags lose no generality. Two bytes of memory are
+watched, each in the first granule of line 0 or 1. The first watched store
+is a committed store that covers the first byte, picked at its commit by the
+free input ``pick_first_i``, and the second is picked the same way among the
+stores committed after it. The L2 model keeps the tag last written to each
+watched byte, in the order in which the L2 accepts WRITEs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Rule
+   * - ``p_path_once``
+     - The first watched store is carried to the L2 by at most one WRITE.
+   * - ``p_path_byte_order``
+     - A WRITE never puts an older store into a byte than the store it
+       already holds.
+   * - ``p_path_committed``
+     - A WRITE never puts a store into a byte that is younger than the
+       youngest committed store covering it.
+   * - ``p_path_pair_order``
+     - Once the L2 holds the second watched store (or a younger store) in
+       its byte, it holds the first watched store (or a younger store) in
+       its byte. In task ``line`` the two bytes are in one line. In task
+       ``order`` they may be in either line and the rule applies when a fence
+       barrier or a switch barrier was placed after the first store had left
+       STB2 and before the second did, or when TSO applied as the second
+       store left STB2.
+   * - ``p_path_landed``
+     - Whenever the drain reports every WRITE acknowledged
+       (``acked_o``) and STB2 holds no committed store, each watched byte in
+       the L2 holds the youngest committed store that covers it.
+
+The environment follows the contracts of the Unit boundaries page:
+
+* dispatch sends stores (``MEM_STORE``), split or not, only while STB2 is
+  ready and never in a flush cycle, and the ROB id of a store is its SQ id;
+* each part of a live store reaches E3 once, from the second cycle after its
+  dispatch, with a DTLB hit and any mask, address and granule in lines 0 and
+  1;
+* commit retires only completed stores, oldest first, at most two a cycle;
+* a flush names an uncommitted store or the tail;
+* ``barrier_i`` is free except between the two parts of a split store;
+* a MODE write may come in any cycle with either mode, and the switch
+  sequence then arms, tracks and places its barrier as ``csl_ctl`` does;
+* the write buffers' ready, the drain's line query, READ requests (held
+  until taken), ``l2_req_ready_i`` and WRITE_ACKs of accepted WRITEs are
+  free, and the link stays up once it is up.
+
+The write buffers are represented by their ready, which is free in every
+cycle. This admits every behaviour of the real buffers. No SC, AMO, probe,
+fill or DTLB miss is driven, and the STB2 load check is left out (a black
+box, because its outputs go to the LQ only).
+
+The harness attaches at the STB2 commit and write-out interface (the
+``drain_*``, ``wb_*`` and ``visible_sq_id_o`` ports) and at the L2 request
+port. A change between the STB2 head and the write buffers, such as a
+register stage with a write-buffer credit, changes the ``wb_ready_i``
+connection of ``u_stb2`` in the harness, and the store path and drain tasks
+must then be run again.
 
 Store drain
 -----------
 
 The harness (``formal/csl_drain_formal.sv``, ``formal/drain.sby``) watches
-two bytes of memory and two committed stores. The bytes are fixed, free
-inputs. The first watched store is the first store that covers the first
-byte in a cycle where the free input ``pick_first_i`` of its slot is
-asserted, and the second is chosen the same way, strictly later in program
-order. Every store carries in each data byte its age against the two watched
-stores (older, watched or younger), in bits 1:0 and 3:2. The drain never
-reads store data, so the tags lose no generality. The L2 model keeps the tag
-last written to each watched byte, in the order in which the drain's WRITEs
-are accepted, because the L2 performs this LSU's writes in that order.
+two bytes of memory and two stores presented to the drain alone, with four
+entries. The bytes are fixed, free inputs. The first watched store is the
+first store that covers the first byte in a cycle where the free input
+``pick_first_i`` of its slot is asserted, and the second is chosen the same
+way, strictly later in program order. Every store carries in each data byte
+its age against the two watched stores (older, watched or younger), in bits
+1:0 and 3:2. The L2 model keeps the tag last written to each watched byte,
+in the order in which the drain's WRITEs are accepted, because the L2
+performs this LSU's writes in that order.
+
+The harness follows the STB2 head as STB2 gives it: every store gets the SQ
+id that follows the one before it, a split store sends its second part (at
+the next granule, with the same SQ id) in the same cycle as its first part
+or later, and ``visible_sq_id_i`` stays on a split store until both parts
+have left. Fence barriers (``barrier_i``) are free except between the two
+parts of a split store, and MODE writes drive the switch sequence model,
+which arms the drain, tracks a switch point that is up to eight stores ahead
+of the head, places the switch barrier and drives ``tso_i``.
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +299,11 @@ are accepted, because the L2 performs this LSU's writes in that order.
    * - ``p_pair_order``
      - Once the L2 holds the second watched store (or a younger store) in
        its byte, it holds the first watched store (or a younger store) in
-       its byte. In task ``rvwmo_line`` the two stores are in one line, in
-       task ``rvwmo_fence`` they may be in any lines and the property
-       applies when a store with ``barrier`` set lies between them, and in
-       task ``tso`` they may be in any lines.
+       its byte. In task ``rvwmo_line`` the two stores are in one line. In
+       tasks ``rvwmo_fence`` and ``tso`` they may be in either line, and the
+       rule applies when a fence or switch barrier was placed between them
+       or when TSO applied as the second store arrived. Task ``tso`` starts
+       in TSO and ``rvwmo_fence`` in RVWMO. Both switch freely.
    * - ``p_landed``
      - Whenever ``acked_o`` is high, each watched byte in the L2 holds the
        youngest committed store that covers it.
@@ -155,19 +313,19 @@ bytes. A store that is lost and overwritten by a younger store in a later
 WRITE cannot be told apart at the L2 from one merged into the same entry, so
 it is caught only through one of its other bytes.
 
-The environment follows the contract of STB2 and the L2:
-
-* stores are presented in program order, slot 1 only with slot 0;
-* ``write_ack_i`` acknowledges only WRITEs accepted earlier, at most 255 of
-  them outstanding;
-* ``query_valid_i``, ``query_line_i`` and ``write_ready_i`` are free;
-* ``tso_i`` is fixed per task.
-
-The drain tasks are bounded at 8 cycles from reset, because the solver needs
-several minutes for each further cycle. Within 8 cycles the drain fills its
-four entries, merges, writes under pressure, on a barrier and on a line
-query, and takes acknowledgements. The timeout write (16 idle cycles) is not
-reached.
+The ``rvwmo_fence`` task fails at step 7, and it is listed in
+``KNOWN_FAILURES``. In the counterexample the drain runs in RVWMO. In cycle 3
+the first watched store (line 1) and the first part of a split store
+(line 0) arrive, and that part merges into an older open entry of line 0. A
+MODE write puts TSO in force from cycle 4, when the second part of the split
+store arrives in slot 0 and joins that entry, and the second watched store,
+also in line 0, arrives in slot 1. Because both slots hold one line, slot 1
+follows slot 0 into the joined entry instead of taking the youngest entry as
+TSO requires, so the entry is written in cycle 5 and the first watched store
+only in cycle 6. A store that reached the drain while TSO applied thus
+became visible before an older store, which the Mode switches section of the
+Interface page forbids. ``a_merge_tso_youngest`` of ``csl_drain`` exempts a
+joining part and does not check slot 1.
 
 To keep the solver within its time, the watched bytes lie in the first
 granule of their line and every store and query uses one of two lines. Stores
@@ -175,29 +333,77 @@ still write any granule. The drain handles every byte position and every
 line alike, so this hides no path of its logic, but a fault that depends on
 the value of a line address bit above bit 6 would be missed.
 
-The harness was tried on two deliberate test bugs, each applied to a copy of
-``csl_drain.sv`` and never to the product:
+STB2 load check
+---------------
+
+The harness (``formal/csl_check_formal.sv``, ``formal/check.sby``) drives
+``csl_stb2_check`` with free STB2 state (head, number of entries, and for
+every store part whether its address is known, its granule and its mask),
+free stores in the written-store window and one free load a cycle on slice 0.
+A reference computed from the Design page (Load check) gives, for every byte
+of the load, the youngest older store that covers it, ranked by distance
+from the head and then from the window. The reference is carried three
+cycles to the answer in cycle 6.
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 20 35
+   :widths: 25 75
 
-   * - Deliberate test bug
-     - Task
-     - Result
-   * - In TSO mode a store merges into any open entry of its line, not only
-       the youngest entry
-     - ``tso``
-     - ``p_pair_order`` fails at step 6
-   * - An entry closed by a newer entry or a barrier still takes stores
-       (``!closed_q[i]`` removed from ``open_match``)
-     - ``rvwmo_line``
-     - not caught within 8 cycles
+   * - Property
+     - Rule
+   * - ``p_check_pass``
+     - A passing answer belongs to a checked load, and each byte of the load
+       took its value from STB1 with exactly the SQ id of the youngest older
+       store covering it, or from the cache when no such store exists. A
+       load that must wait (``skip_stb1``, or SSBD, with a covering store)
+       does not pass.
+   * - ``p_check_fail``
+     - A failing answer that is not a wait has a wrong byte.
+   * - ``p_check_wait``
+     - Without SSBD, only a ``skip_stb1`` load waits, and it waits on the
+       youngest older store covering any of its bytes.
 
-The second bug survives because, at four entries, the drain takes stores
-only while at most two entries are valid, and a barrier keeps the head entry
-in its write, which leaves no closed entry that a store could reach. This
-was argued by hand and not proven.
+The environment keeps the queue within its depth and the load's boundary
+within the queue, gives a ``skip_stb1`` load no STB1 byte, and places window
+stores just behind the head (or a first part of the head store) in order.
+Granules are two bits wide. The other three slices are left idle, because
+the four slices are copies of one generate block that share no state.
+
+STB1 forwarding
+---------------
+
+The harness (``formal/csl_stb1_formal.sv``, ``formal/stb1.sby``) drives one
+``csl_stb1`` of four entries with free allocations, translations, searches,
+write-outs, flushes and purges, with SQ ids of four bits and VA and PA
+granules of two bits. Every allocated store carries its SQ id in each data
+byte. The harness keeps, for every store part (SQ id and VA granule), the
+mask, the PA and whether its translation succeeded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Rule
+   * - ``p_stb1_pairs``
+     - A byte forwarded from STB1 carries the data of the store whose SQ id
+       is reported for it in ``fwd_o.sq_id``.
+   * - ``p_stb1_covers``
+     - A byte is forwarded only from a store part that covers it, was
+       translated, and has the PA of the load.
+
+The environment allows one E2 operation a cycle and allocates a store part
+again only after STB1 has dropped it (a failed translation, a flush, a purge
+or its write-out). The ``h_`` assertions of the harness are helper
+invariants for an unbounded proof, which has not closed (see Not proven).
+
+With these two properties, ``p_check_pass`` and ``p_complete_checked``, a
+load completes with an STB1 byte only when that byte is the data of the
+youngest older store, and with a cache byte only when no older store that
+is not yet in its bank's write buffer covers it. The link from
+``fwd_o`` through the bank into the E3 record and the E4 data, and the
+write buffer's promise that every store older than ``visible_sq_id`` is
+visible to E2, are not proven (see Not proven).
 
 Load queue
 ----------
@@ -241,11 +447,12 @@ cycle 4, as the Unit boundaries page states.
    * - ``p_replay_bound``
      - A part that became ready in cycle *e* + 1 is granted a replay slot no
        later than cycle *e* + 2 + *n*, so it is in E2 by *e* + 3 + *n*, the
-       bound of the Design page. *n* counts the cycles in which its bank
-       withheld ``replay_ready_i`` (a higher-ranked source took the slot),
-       gave the slot to an older replay, to the other part of the same
-       load or to a woken load, or in which the flush of the cycle withheld
-       a woken load.
+       LQ's share of the bound of the Design page. *n* counts the cycles in
+       which its bank withheld ``replay_ready_i`` (a higher-ranked source
+       took the slot), gave the slot to an older replay, to the other part
+       of the same load or to a woken load, or in which the offer register
+       of the bank held such a part and withdrew it (its load halted) or
+       lost it to a flush.
 
 The harness checks the replay bound for one watched part, chosen by the
 fixed free inputs ``watch_entry_i`` and ``watch_part_i``, so it holds for
@@ -267,37 +474,157 @@ slices:
 * wake-ups, walk ends, ``mshr_freed_i``, ``visible_sq_id_i``, miss answers
   and ``replay_ready_i`` are free.
 
+The harness reads the offer register of each bank's replay picker
+(``offer_valid_q``, ``offer_wake_q``, ``offer_id_q`` in ``csl_lq_replay``),
+so it must follow that register if the picker changes.
+
 The flush task once failed at step 5: after eight loads in two groups, a
 flush to LQ id 0x100, the tail of the full queue, removed entry 0. The head
 and the tail of a full queue share an index with opposite wrap bits, and
 ``lq_older`` called the head younger than the tail. The LQ now compares its
 entries with flush points through ``lq_entry_older``, and the task passes.
 
+
+Simulation checks
+-----------------
+
+Two checkers are bound into every top-level simulation (both files are
+listed in ``rtl/csl_sim.f``). They keep little state, so they add little to
+the run time of a test.
+
+``formal/csl_store_watch.sv`` is bound into ``csl_lsu`` twice, once on each
+slot of the drain's store port. Each instance watches the lowest byte of the
+first store that enters the drain on its slot, follows the youngest store
+entering the drain that covers the byte and the last drain WRITE that
+carries it, and then, once the drain reports every WRITE acknowledged and
+STB2 holds no committed store, checks the byte and watches a new one.
+
+``formal/csl_load_watch.sv`` is bound into ``csl_lq``. It follows every load
+access that read the cache to its check answer three cycles later, keeps
+per LQ entry and part whether the latest access passed its check, and checks
+every completion that the LQ sends, from the check stage or from the
+completion queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assertion
+     - Rule
+   * - ``a_watch_landed``
+     - The last WRITE of the watched byte carries the youngest store that
+       covers it (``p_landed`` and ``p_path_landed``).
+   * - ``a_watch_no_duplicate``
+     - No more WRITEs carry the watched byte than stores covering it entered
+       the drain (``p_once``).
+   * - ``a_watch_fast_checked``, ``a_watch_sent_checked``
+     - A load completes without an exception only when every part passed its
+       check in its latest access (``p_complete_checked``).
+
+The concurrent forms of the harness properties run only with their
+harnesses, which no simulation drives, so these checkers stand in for them.
+The pair order under TSO, the STB2 check rule, the STB1 pairing and the
+replay bound have no checker of their own in simulation. The LQ carries its
+own replay bound assertion.
+
+The top-level tests below were run in the four-state simulator with both checkers bound (``CSL_VARIANTS=a`` or ``b`` and ``dv/tb/test_top.py -k NAME``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Run
+     - Result
+   * - ``top_tests.single_loads_and_stores``, variant A
+     - pass
+   * - ``top_tests.single_loads_and_stores``, variant B
+     - pass
+   * - ``top_tests.load_from_two_stores_and_cache``, variant A
+     - pass
+   * - ``top_tests.load_from_two_stores_and_cache``, variant B
+     - pass
+   * - ``top_tests.single_loads_and_stores``, variant A, Verilator build
+     - not finished
+
+Deliberate test bugs
+--------------------
+
+Each bug below was applied to a copy of the file, never to the product, to
+show that the check in question can fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Deliberate test bug
+     - Check
+     - Result
+   * - In TSO mode a store merges into any open entry of its line, not only the youngest entry (``csl_drain.sv``)
+     - ``drain tso``
+     - ``p_pair_order`` fails at step 6 (run before the drain harness followed the STB2 head, not repeated)
+   * - An entry closed by a newer entry or a barrier still takes stores (``!closed_q[i]`` removed from ``open_match``, ``csl_drain.sv``)
+     - ``drain rvwmo_line``
+     - not caught within 8 cycles (run before the drain harness followed the STB2 head, not repeated)
+   * - The byte-pass rule of C4 ignores the SQ id of an STB1 byte (``csl_stb2_check.sv``)
+     - ``check bytes``
+     - ``p_check_pass`` fails at step 5
+   * - The newest-entry search of STB1 reports the SQ id of entry 0 for every byte (``csl_stb1.sv``)
+     - ``stb1 forward``
+     - ``p_stb1_pairs`` fails at step 5
+   * - The drain writes the data of slot 0 only (``write_slot[s]`` becomes ``write_slot[s] && (s == 0)`` in the data write, ``csl_drain.sv``)
+     - ``a_watch_landed`` in ``top_tests.single_loads_and_stores``, variant A
+     - fails at 1867 ns, 100 ns before the testbench's own drain check
+   * - The same
+     - ``store_path line`` at 14 cycles
+     - not caught within 12 cycles, 13 and 14 not finished
+   * - A load whose check failed or asked it to wait completes (``csl_lq.sv``)
+     - ``a_watch_fast_checked`` in ``forward_tests.stb1_overwritten_store`` and ``atomic_tests.ssbd_latency``, variant A
+     - not shown: the testbench stops the simulation on the completion in the same clock edge, before the simulator reports the assertion
+
 Not proven
 ----------
 
-* No proof is unbounded. abc pdr ran for 10 minutes on the drain harness
-  without an answer and was not tried on the LQ. k-induction was not run,
-  because it would need invariants of the internal state of each unit,
-  which were not written.
-* The drain is checked at four entries for 8 cycles and the LQ at eight
-  entries for 12 cycles. Faults that need a longer trace, a fuller drain or
-  the drain timeout are outside these checks.
-* The STB2 side of the third invariant (a check passes only when no older
-  invisible store overlaps the load) and the STB2 commit path into the drain
-  are not proven. STB2 has no harness yet.
-* No proof covers STB1, so none uses the 4-entry STB1.
+* Only ``check bytes`` is an unbounded proof. The others are bounded and
+  hold only for traces of at most their depth.
+* ``lq_bound`` (the replay bound by k-induction at k = 6) does not close. Its
+  first counterexample to induction was an unreachable state in which the
+  core model of the harness let a load be dispatched into a live LQ entry,
+  and its second is an unreachable replay offer state. The helper invariants
+  ``h_pointers`` and ``h_live`` tie the core model to the LQ. Invariants of
+  the offer registers of ``csl_lq_replay`` (an offer names a ready part of its
+  own bank) are not written. The task is listed in ``KNOWN_FAILURES``.
+* ``stb1 forward`` did not close by k-induction at k = 8 with the ``h_``
+  helper invariants, so it runs as a BMC.
+* The store path is proved for stores only: no SC, AMO, probe, fill or DTLB
+  miss, and with the write buffers reduced to a free ready. The drain's
+  behaviour toward an SC's WRITE_ACK (``write_ack_taken_o``) and the L2
+  port's ordering of an AMO behind older WRITEs are not proven.
+* The switch sequence is a model of ``csl_ctl`` written from the Design page.
+  ``csl_ctl`` itself is not part of any proof, so neither are its STATUS
+  timing and the 32-cycle switch target.
+* The bank's part of invariant 3 is not proven: that ``csl_dbank`` passes
+  ``fwd_o`` of STB1 into the E3 record unchanged and the forwarded bytes into
+  E4, and that the write buffer and the cache show every store older than
+  ``visible_sq_id`` to an E2 access. ``csl_lsu`` as a whole is not run in a
+  proof.
 * The bank's part of the replay bound (that a higher-ranked source really
   takes every slot that ``replay_ready_i`` withholds) lives in
   ``csl_dbank_arb`` and is not proven, nor is the completion within five
   cycles of E2.
-* The drain's behaviour across a change of ``tso_i`` is not proven, because
-  each task fixes the mode.
-* ``csl_lq_snoop`` is not part of any proof. The LQ unit testbench checks
-  the probe search against its reference model.
-* ``csl_lq_redispatch`` is not part of any proof. Its assertions use
-  ``$stable`` and ``$onehot0`` outside the ``SYNTHESIS`` guard that the other
-  units use, and Yosys refuses them.
-* The concurrent forms of the properties compile, but no simulation
-  testbench drives the harnesses yet, so they have not been run in the
-  simulator.
+* ``csl_lq_snoop`` and ``csl_lq_redispatch`` are not part of any proof. The
+  LQ unit testbench checks the probe search against its reference model.
+  ``csl_lq_redispatch`` uses ``$stable`` and ``$onehot0`` in assertions outside
+  the ``SYNTHESIS`` guard that the other units use, and Yosys refuses them.
+* The watched bytes of the drain and store path proofs lie in the first
+  granule of line 0 or 1, so a fault that depends on a line address bit
+  above bit 6 would be missed.
+* The drain check "an entry closed by a newer entry or a barrier takes no
+  stores" is not caught within 8 cycles (see Deliberate test bugs), which
+  was argued by hand and not proven.
+* Invariant 1 across the whole store path is checked only for the first
+  WRITEs after reset (13 cycles, see Results). Global order under TSO and
+  the final memory contents over the store path are exercised only by the
+  drain harness, at 8 cycles.
+* ``lq complete``, ``lq flush`` and ``lq cover`` were last run in full before
+  the harness was changed to follow the replay offer register (see the
+  Results table for what was run again).

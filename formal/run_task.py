@@ -19,6 +19,9 @@ PREPARE_SECONDS = 300
 # Tasks that do not pass yet, with the reason. make formal leaves them out and the pytest
 # case expects them to fail.
 KNOWN_FAILURES = {
+    "store_path-cover": "both covers are unreached at 13 cycles: with two drain entries the "
+                        "second WRITE of another line and an acknowledged switch come later; "
+                        "the depth that reaches them was not found in the time",
     "drain-rvwmo_fence": "p_pair_order fails at step 7: after a switch to TSO, a store in slot 1 "
                          "follows the joining second part of a split store in slot 0 into that "
                          "part's entry, which its first part had merged into under RVWMO ahead "
