@@ -116,7 +116,7 @@ every length.
      - the same, ordered by a barrier or TSO
      - BMC, 8 cycles
      - ``p_pair_order`` fails at step 7 (known failure)
-     - not measured
+     - 136 s
    * - ``drain tso``
      - the same, starting in TSO
      - BMC, 8 cycles
@@ -139,9 +139,9 @@ every length.
      - 49 s
    * - ``lq complete``
      - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
-     - BMC, 10 cycles
-     - not finished since the harness changed
-     - none
+     - BMC, 9 cycles
+     - no counterexample in 9 cycles; the 10-cycle run ended at its time limit
+     - 232 s
    * - ``lq flush``
      - ``p_flush_keeps_older``
      - BMC, 12 cycles
@@ -625,6 +625,8 @@ Not proven
   WRITEs after reset (13 cycles, see Results). Global order under TSO and
   the final memory contents over the store path are exercised only by the
   drain harness, at 8 cycles.
-* ``lq complete``, ``lq flush`` and ``lq cover`` were last run in full before
-  the harness was changed to follow the replay offer register (see the
-  Results table for what was run again).
+* ``lq complete`` reached 9 cycles without a counterexample and its
+  10-cycle run ended at its time limit, so the task is now bounded at 9
+  cycles. ``lq flush`` and ``lq cover`` were last run in full before the
+  harness was changed to follow the replay offer register, and their runs
+  with the current harness did not finish (see Results).

@@ -8,7 +8,7 @@ cover
 mode bmc
 cover: mode cover
 depth 12
-complete: depth 10
+complete: depth 9
 replay: depth 11
 cover: depth 15
 timeout 2400
