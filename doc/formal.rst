@@ -95,7 +95,7 @@ every length.
      - ``p_path_once``, ``p_path_byte_order``, ``p_path_committed``,
        ``p_path_pair_order`` (bytes in one line), ``p_path_landed``
      - BMC, 13 cycles
-     - pass at 13 cycles, 14 cycles not finished
+     - pass
      - 123 s
    * - ``store_path order``
      - the same, bytes in either line, starting in TSO
@@ -140,13 +140,13 @@ every length.
    * - ``lq complete``
      - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
      - BMC, 9 cycles
-     - no counterexample in 9 cycles; the 10-cycle run ended at its time limit
-     - 232 s
+     - pass (the 10-cycle run ended at its time limit after 232 CPU s)
+     - 48 s
    * - ``lq flush``
      - ``p_flush_keeps_older``
      - BMC, 12 cycles
-     - not finished since the harness changed
-     - none
+     - pass
+     - 284 s
    * - ``lq replay``
      - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
      - BMC, 11 cycles
@@ -163,21 +163,26 @@ every length.
      - undecided (known failure)
      - 41 s
 
+The tasks that ``make formal`` runs took 958 CPU s in all, without
+``lq cover``, which was not run with the current harness (it took 383 s of
+wall-clock time under a similar load before). The budget of the formal step
+is about 1,500 CPU s.
+
 The depth counts cycles from the reset cycle on, and Yosys reports a
 property one cycle after the cycle it samples. In the store path harness a
-store reaches the L2 no earlier than cycle 10 (dispatch in cycle 1, E3 in
-cycle 3, completion in cycle 6, commit in cycle 7, write-out in cycle 8, the
-drain's WRITE in cycle 9 and the L2's acceptance in cycle 10), and the drain
-can first report its WRITEs acknowledged in cycle 12. ``p_path_landed`` is
-therefore checked only from a depth of 14 cycles. The ``store_path cover``
-task shows that no trace of 13 cycles writes stores of both lines or
-acknowledges a WRITE after a switch, because the drain of ``CslCfgFormal``
-takes stores only while it is empty. At 13 cycles ``p_path_pair_order`` of
-the ``order`` task and ``p_path_landed`` are therefore never triggered, and
-only the first WRITEs are checked by ``p_path_once``, ``p_path_byte_order``,
-``p_path_committed`` and, with both bytes in one WRITE, the pair order of the
-``line`` task. The depth at which the order properties are exercised was not
-reached in the time (see Not proven).
+store passes dispatch, E3, completion three cycles later, commit, write-out,
+the drain and the L2 port's request register before the L2 accepts it, so
+the first WRITE reaches the L2 in about cycle 10 and is acknowledged later
+still. The ``store_path cover`` task shows that no trace of 13 cycles writes
+stores of both lines or acknowledges a WRITE after a switch, because the
+drain of ``CslCfgFormal`` takes stores only while it is empty, and the
+deliberate bug below (slot 1 data lost) is not caught even at 14 cycles. At
+13 cycles ``p_path_pair_order`` of the ``order`` task and ``p_path_landed``
+are therefore never triggered, and only the first WRITEs are checked by
+``p_path_once``, ``p_path_byte_order``, ``p_path_committed`` and, with both
+bytes in one WRITE, the pair order of the ``line`` task. The depth at which
+the order and landing properties are exercised was not reached in the time
+(see Not proven).
 
 In the ``lq replay`` task a part that becomes ready in cycle *r* must be
 granted by cycle *r* + 1 + *n*, so 11 cycles check the bound for every part
@@ -576,7 +581,7 @@ show that the check in question can fail.
      - fails at 1867 ns, 100 ns before the testbench's own drain check
    * - The same
      - ``store_path line`` at 14 cycles
-     - not caught within 12 cycles, 13 and 14 not finished
+     - not caught within 14 cycles (254 CPU s)
    * - A load whose check failed or asked it to wait completes (``csl_lq.sv``)
      - ``a_watch_fast_checked`` in ``forward_tests.stb1_overwritten_store`` and ``atomic_tests.ssbd_latency``, variant A
      - not shown: the testbench stops the simulation on the completion in the same clock edge, before the simulator reports the assertion
@@ -624,9 +629,8 @@ Not proven
 * Invariant 1 across the whole store path is checked only for the first
   WRITEs after reset (13 cycles, see Results). Global order under TSO and
   the final memory contents over the store path are exercised only by the
-  drain harness, at 8 cycles.
-* ``lq complete`` reached 9 cycles without a counterexample and its
-  10-cycle run ended at its time limit, so the task is now bounded at 9
-  cycles. ``lq flush`` and ``lq cover`` were last run in full before the
-  harness was changed to follow the replay offer register, and their runs
-  with the current harness did not finish (see Results).
+  drain harness, at 8 cycles, and a lost store in slot 1 of the drain is not
+  caught by the store path harness within 14 cycles.
+* ``lq complete`` reached 9 cycles, and its 10-cycle run ended at its time
+  limit, so the task is bounded at 9 cycles. ``lq cover`` was not run with
+  the current harness.
