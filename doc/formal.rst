@@ -549,7 +549,7 @@ The top-level tests below were run in the four-state simulator with both checker
    * - ``top_tests.load_from_two_stores_and_cache``, variant B
      - pass
    * - ``top_tests.single_loads_and_stores``, variant A, Verilator build
-     - not finished
+     - pass
 
 Deliberate test bugs
 --------------------
