@@ -30,7 +30,7 @@ lint:
 # workers stay busy to the end, and then reports coverage from its runs.
 TEST_SET := dv/test_units.py dv/tb dv/spike dv/model
 MUTANT_SET := dv/mutants
-FORMAL_SET := dv/test_formal.py
+FORMAL_SET := formal/test_formal.py
 PYTEST_REPORT = -q -rfEx --junitxml=$(BUILD)/$(1).xml
 
 # Unit and top-level tests, independent tests in parallel. Unit testbenches

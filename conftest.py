@@ -5,7 +5,7 @@ import resource
 
 import pytest
 
-ROOT = pathlib.Path(__file__).resolve().parent.parent
+ROOT = pathlib.Path(__file__).resolve().parent
 DURATIONS = ROOT / "dv" / "durations.csv"
 MEASURED = ROOT / "build" / "durations.csv"
 HEADER = (
