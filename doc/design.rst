@@ -783,11 +783,29 @@ split completes in C4, on the completion slot of its slice. Split loads and
 faults complete from their LQ entry on a slot that C4 leaves free. The slots
 are placed without looking at a flush of the same cycle, and a completion
 that this flush removes is then dropped from its slot, which stays empty.
-This keeps the flush compare next to the port, on identifiers that come
-from registers. STB2 completes a store three cycles after its last part was
+STB2 completes a store three cycles after its last part was
 translated. It reads the entry in the second of those cycles and drives
 ``complete_o`` from a register. Faults complete the µop at once with the
 cause of its kind.
+
+The LQ applies a flush in its own cycle, as every other unit does, because
+the core may dispatch the flushed load again in the next cycle and needs the
+flush point as its LQ id. To keep the flush short, each entry holds its
+distance from the head in a register, set a cycle ahead from the head and
+the retire count, and the LQ computes the distance of ``flush_i.lq_id`` from
+the head once. An entry is removed when its distance is not below the
+flush's. The completion slots, the redispatch pick and the probe search take
+this flag of each entry, and no entry identifier or wrap bit lies between
+the flush and them. A load's E3 result may still be written into an entry
+that the flush of the same cycle removes, because allocation sets every
+state bit of the entry again.
+
+``csl_lq`` holds the tail and the next three ids in registers. The id of a
+slot is chosen from these four by the number of LQ operations ahead of it
+in the group, so ``dispatch_rsp_o`` stays combinational and short.
+``dispatch_ready_o`` comes from a register loaded with the count from the
+current head to the next tail, which already holds the accepted group and
+the flush, so entries retired in cycle *t* count as free from cycle *t* + 2.
 
 Drain
 -----
@@ -864,7 +882,9 @@ entry released by the fill must not find the old copy still valid, because
 its update would then go to the old copy and leave the new one stale.
 
 Several redispatch causes may arise in one cycle. The LQ sends the oldest to
-the core and drops causes for loads that a flush removes.
+the core. It picks the oldest cause without looking at the flush of the same
+cycle and takes nothing when that flush removes the pick, because the flush
+then removes every younger cause as well.
 
 The probe search runs in two steps in ``csl_lq_snoop``. The probe's slot is
 cycle *p*, and the bank signals the probe done in cycle *p* + 2. A load in

@@ -387,7 +387,8 @@ for an operation of the group, or when the atomics unit lacks a record for
 an LR, SC, AMO, FENCE or FENCE.TSO of the group. The atomics unit holds eight
 records. ``dispatch_ready_o`` is asserted in every cycle outside reset in
 which the LQ, STB2 and the atomics unit each have four or more free entries.
-In between, it
+An LQ entry that ``commit_i.loads`` retires in cycle *t* counts as free from
+cycle *t* + 2. In between, it
 may depend on the group offered in the same cycle. The core must not make
 ``dispatch_valid_i`` depend on ``dispatch_ready_o``.
 

@@ -92,26 +92,8 @@ module csl_lq
   localparam int unsigned Entries = Cfg.lq_entries;
   localparam int unsigned Parts = LQ_PARTS;
   localparam int unsigned TagW = LQ_TAG_W;
-  localparam int unsigned CountW = LQ_IDX_W + 1;
 
   typedef logic [LQ_IDX_W-1:0] lq_idx_t;
-
-  // Identifier helpers
-  function automatic lq_id_t lq_add(lq_id_t id, logic [2:0] amount);
-    logic [CountW-1:0] sum;
-    sum = {1'b0, id[LQ_IDX_W-1:0]} + CountW'(amount);
-    if (sum >= CountW'(Entries)) begin
-      return {~id[LQ_ID_W-1], LQ_IDX_W'(sum - CountW'(Entries))};
-    end
-    return {id[LQ_ID_W-1], sum[LQ_IDX_W-1:0]};
-  endfunction
-
-  function automatic logic [CountW-1:0] lq_distance(lq_id_t from, lq_id_t to);
-    if (from[LQ_ID_W-1] == to[LQ_ID_W-1]) begin
-      return CountW'(to[LQ_IDX_W-1:0]) - CountW'(from[LQ_IDX_W-1:0]);
-    end
-    return CountW'(to[LQ_IDX_W-1:0]) + CountW'(Entries) - CountW'(from[LQ_IDX_W-1:0]);
-  endfunction
 
   function automatic logic [3:0] size_bytes(mem_size_e size);
     return 4'd1 << size;
@@ -130,11 +112,7 @@ module csl_lq
     return valid && !lq_entry_older(id, flush_lq_id);
   endfunction
 
-  // Queue pointers
-  lq_id_t head_q;
-  lq_id_t tail_q;
-  logic [CountW-1:0] count_q;
-  logic ready_q;
+  logic [LQ_IDX_W-1:0] head;
 
   // Entry state seen by the submodules
   logic [Entries-1:0] entry_valid;
@@ -167,14 +145,11 @@ module csl_lq
   // Dispatch
   logic [DISPATCH_WIDTH-1:0] slot_alloc;
   lq_id_t [DISPATCH_WIDTH-1:0] slot_id;
-  logic [2:0] alloc_count;
   logic dispatch_fire;
 
   // Retire and flush
   lq_id_t [COMMIT_LOADS-1:0] retire_id;
-  lq_id_t head_d;
-  lq_id_t tail_d;
-  logic [CountW-1:0] count_d;
+  logic [Entries-1:0] flushed;
 
   // Slice results in cycle 4
   logic [SLICES-1:0] e3_valid_q;
@@ -191,6 +166,7 @@ module csl_lq
   // Check results in cycle 6
   logic [SLICES-1:0] expect_check;
   lq_check_t [SLICES-1:0] check;
+  rob_id_t [Entries-1:0] entry_rob_id;
   logic [SLICES-1:0] fast_valid;
   csl_complete_slot_t [SLICES-1:0] fast_info;
   lq_id_t [SLICES-1:0] fast_lq_id;
@@ -216,61 +192,29 @@ module csl_lq
   lq_id_t last_sent_q;
   logic ev_order_violation_q;
 
-  // Allocate for loads, LR and AMO
-  always_comb begin
-    alloc_count = '0;
-    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-      slot_alloc[k] = dispatch_i.slot[k].valid &&
-          (dispatch_i.slot[k].op inside {MEM_LOAD, MEM_LR, MEM_AMO});
-      slot_id[k] = lq_add(tail_q, alloc_count);
-      alloc_count = alloc_count + 3'(slot_alloc[k]);
-    end
-  end
+  // Allocate, retire and flush
+  csl_lq_alloc #(
+      .Entries(Entries)
+  ) u_alloc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dispatch_valid_i(dispatch_valid_i),
+      .dispatch_i      (dispatch_i),
+      .dispatch_ready_o(dispatch_ready_o),
+      .dispatch_fire_o (dispatch_fire),
+      .slot_alloc_o    (slot_alloc),
+      .slot_id_o       (slot_id),
+      .commit_loads_i  (commit_loads_i),
+      .flush_valid_i   (flush_valid_i),
+      .flush_lq_id_i   (flush_i.lq_id),
+      .head_o          (head),
+      .retire_id_o     (retire_id),
+      .retiring_o      (retiring),
+      .flushed_o       (flushed),
+      .valid_i         (entry_valid)
+  );
 
-  assign dispatch_fire = dispatch_valid_i && dispatch_ready_o;
-  assign dispatch_ready_o = ready_q;
   assign dispatch_lq_id_o = slot_id;
-
-  // Advance the pointers
-  for (genvar j = 0; j < COMMIT_LOADS; j++) begin : g_retire_id
-    assign retire_id[j] = lq_add(head_q, 3'(j));
-  end
-
-  // Mark the entries that retire in this cycle
-  always_comb begin
-    retiring = '0;
-    for (int j = 0; j < COMMIT_LOADS; j++) begin
-      if (3'(j) < commit_loads_i) begin
-        retiring[retire_id[j][LQ_IDX_W-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    head_d = lq_add(head_q, commit_loads_i);
-    tail_d = tail_q;
-    if (flush_valid_i) begin
-      tail_d = flush_i.lq_id;
-    end else if (dispatch_fire) begin
-      tail_d = lq_add(tail_q, alloc_count);
-    end
-    count_d = lq_distance(head_d, tail_d);
-  end
-
-  // Keep four entries free so a whole group always fits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-      ready_q <= 1'b0;
-    end else begin
-      head_q  <= head_d;
-      tail_q  <= tail_d;
-      count_q <= count_d;
-      ready_q <= (count_d + CountW'(DISPATCH_WIDTH) <= CountW'(Entries));
-    end
-  end
 
   // Register the slice results of E3
   for (genvar b = 0; b < SLICES; b++) begin : g_slice
@@ -309,6 +253,7 @@ module csl_lq
     lq_idx_t       index;
     logic          present;
     logic          live;
+    logic          flushed_now;
     logic          is_load;
     logic          is_return;
     logic          fault;
@@ -321,11 +266,12 @@ module csl_lq
 
     assign e3 = e3_q[b];
     assign index = e3.uop.lq_id[LQ_IDX_W-1:0];
+    // An entry that the flush of this cycle removes may take its result, because
+    // allocation sets its state again. This keeps the flush off the entry state.
     assign present = e3_valid_q[b] && (index < LQ_IDX_W'(Entries)) && entry_valid[index] &&
-        (entry_wrap[index] == e3.uop.lq_id[LQ_ID_W-1]) && !flushes(
-        e3.uop.lq_id, flush_valid_i, flush_i.lq_id
-    );
+        (entry_wrap[index] == e3.uop.lq_id[LQ_ID_W-1]);
     assign live = present && !entry_halted[index];
+    assign flushed_now = flushes(e3.uop.lq_id, flush_valid_i, flush_i.lq_id);
     assign is_load = e3.uop.kind == UOP_LOAD;
     assign is_return = e3.uop.kind == UOP_RETURN;
     assign fault = e3.tlb.fault || e3.uop.agu_fault;
@@ -398,12 +344,12 @@ module csl_lq
     end
 
     // Release load data when the first check stage allows it
-    assign load_ok_o[b] = present && ((is_load && !e3.uop.split && load_hit &&
+    assign load_ok_o[b] = present && !flushed_now && ((is_load && !e3.uop.split && load_hit &&
         release_valid_i[b] && release_i[b]) || is_return);
-    assign expect_check[b] = live && is_load && load_hit;
+    assign expect_check[b] = live && !flushed_now && is_load && load_hit;
 
     // Offer parts that perform now to the ordering search
-    assign perform_valid[b] = live && is_load && load_hit;
+    assign perform_valid[b] = live && !flushed_now && is_load && load_hit;
     assign perform[b].lq_id = e3.uop.lq_id;
     assign perform[b].sq_id = e3.uop.sq_id;
     assign perform[b].granule = e3.tlb.pa[PA_W-1:3];
@@ -437,8 +383,7 @@ module csl_lq
         .slot_id_i           (slot_id),
         .commit_loads_i      (commit_loads_i),
         .retire_id_i         (retire_id),
-        .flush_valid_i       (flush_valid_i),
-        .flush_lq_id_i       (flush_i.lq_id),
+        .flushed_i           (flushed[i]),
         .wake_valid_i        (wake_valid_i),
         .wake_i              (wake_i),
         .mshr_freed_i        (mshr_freed_i),
@@ -486,77 +431,36 @@ module csl_lq
         .bank_map_i          (bank_map_i)
     );
 
-    assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];
+    assign entry_wrap[i]   = entry_id[i][LQ_ID_W-1];
+    assign entry_rob_id[i] = completion_info[i].rob_id;
   end
 
   // Follow each checked part to its result in cycle 6
   for (genvar b = 0; b < SLICES; b++) begin : g_check
-    logic [1:0] follow_valid_q;
-    lq_id_t [1:0] follow_id_q;
-    logic [1:0] follow_part_q;
-    logic [1:0] follow_split_q;
-    lq_idx_t index;
-    logic live;
-    logic visible;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        follow_valid_q <= '0;
-      end else begin
-        follow_valid_q[0] <= expect_check[b] && !flushes(
-            e3_q[b].uop.lq_id, flush_valid_i, flush_i.lq_id
-        );
-        follow_valid_q[1] <= follow_valid_q[0] && !flushes(
-            follow_id_q[0], flush_valid_i, flush_i.lq_id
-        );
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      follow_id_q[0] <= e3_q[b].uop.lq_id;
-      follow_part_q[0] <= e3_q[b].uop.part;
-      follow_split_q[0] <= e3_q[b].uop.split;
-      follow_id_q[1] <= follow_id_q[0];
-      follow_part_q[1] <= follow_part_q[0];
-      follow_split_q[1] <= follow_split_q[0];
-    end
-
-    assign index = follow_id_q[1][LQ_IDX_W-1:0];
-    // A flush in this cycle removes the entry whatever the check does to it, and
-    // the completion slot drops it, which keeps the flush off this decision.
-    assign live = follow_valid_q[1] && check_rsp_valid_i[b] && entry_valid[index] &&
-        (entry_wrap[index] == follow_id_q[1][LQ_ID_W-1]) && !entry_halted[index] &&
-        part_checking[index][follow_part_q[1]];
-    assign visible = sq_older(check_rsp_i[b].wait_sq_id, visible_sq_id_i);
-
-    // Turn the check result into the next state of the part
-    always_comb begin
-      check[b] = '0;
-      check[b].valid = live;
-      check[b].index = index;
-      check[b].part = follow_part_q[1];
-      check[b].tag = check_rsp_i[b].wait_sq_id;
-      check[b].state = PART_DONE;
-      if (check_rsp_i[b].pass) begin
-        check[b].complete = !follow_split_q[1];
-      end else if (check_rsp_i[b].wait_store) begin
-        check[b].wait_store = 1'b1;
-        check[b].state = visible ? PART_READY : PART_WAIT_STORE;
-      end else begin
-        check[b].fail = 1'b1;
-      end
-    end
-
-    // Complete a passing load on the slot of its slice
-    assign fast_valid[b] = check[b].valid && check[b].complete;
-
-    always_comb begin
-      fast_info[b] = '0;
-      fast_info[b].valid = 1'b1;
-      fast_info[b].rob_id = completion_info[index].rob_id;
-    end
-
-    assign fast_lq_id[b] = follow_id_q[1];
+    csl_lq_check #(
+        .Entries(Entries)
+    ) u_check (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .expect_i         (expect_check[b]),
+        .lq_id_i          (e3_q[b].uop.lq_id),
+        .part_i           (e3_q[b].uop.part),
+        .split_i          (e3_q[b].uop.split),
+        .flush_valid_i    (flush_valid_i),
+        .flush_lq_id_i    (flush_i.lq_id),
+        .check_rsp_valid_i(check_rsp_valid_i[b]),
+        .check_rsp_i      (check_rsp_i[b]),
+        .visible_sq_id_i  (visible_sq_id_i),
+        .valid_i          (entry_valid),
+        .wrap_i           (entry_wrap),
+        .halted_i         (entry_halted),
+        .checking_i       (part_checking),
+        .rob_id_i         (entry_rob_id),
+        .check_o          (check[b]),
+        .fast_valid_o     (fast_valid[b]),
+        .fast_o           (fast_info[b]),
+        .fast_lq_id_o     (fast_lq_id[b])
+    );
   end
 
   always_comb begin
@@ -586,7 +490,7 @@ module csl_lq
     ) u_replay (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .head_i       (head_q[LQ_IDX_W-1:0]),
+        .head_i       (head),
         .ready_i      (part_ready),
         .woken_i      (part_woken),
         .bank_i       (part_bank),
@@ -643,15 +547,14 @@ module csl_lq
       .slot_id_i      (slot_id),
       .result_i       (result),
       .e3_i           (e3_q),
-      .head_i         (head_q[LQ_IDX_W-1:0]),
+      .head_i         (head),
       .valid_i        (entry_valid),
       .id_i           (entry_id),
       .halted_i       (entry_halted),
       .done_i         (part_done),
       .performed_i    (performed),
       .granule_i      (part_granule),
-      .flush_valid_i  (flush_valid_i),
-      .flush_lq_id_i  (flush_i.lq_id),
+      .flushed_i      (flushed),
       .retire_i       (retiring),
       .squash_o       (squash)
   );
@@ -671,7 +574,7 @@ module csl_lq
       .fast_lq_id_i (fast_lq_id),
       .pending_i    (completion_pending),
       .info_i       (completion_info),
-      .lq_id_i      (entry_id),
+      .flushed_i    (flushed),
       .flush_valid_i(flush_valid_i),
       .flush_lq_id_i(flush_i.lq_id),
       .complete_o   (complete_o),
@@ -686,8 +589,9 @@ module csl_lq
       .rst_ni        (rst_ni),
       .cause_i       (cause_eligible),
       .info_i        (redispatch_info),
-      .head_i        (head_q[LQ_IDX_W-1:0]),
+      .head_i        (head),
       .commit_loads_i(commit_loads_i),
+      .flushed_i     (flushed),
       .flush_valid_i (flush_valid_i),
       .flush_lq_id_i (flush_i.lq_id),
       .valid_o       (redispatch_valid_o),
@@ -734,35 +638,14 @@ module csl_lq
     end
   end
 
-  function automatic int unsigned count_valid(logic [Entries-1:0] valid);
-    int unsigned total;
-    total = 0;
-    for (int i = 0; i < Entries; i++) begin
-      total += int'(valid[i]);
-    end
-    return total;
-  endfunction
-
-  // Occupancy
-  a_occupancy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (count_q <= CountW'(Entries)) && (int'(count_q) == count_valid(
-      entry_valid
-  )) && (count_q == lq_distance(
-      head_q, tail_q
-  )));
-
-  a_dispatch_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dispatch_fire |-> (count_q + CountW'(alloc_count) <= CountW'(Entries)));
-
-  a_flush_in_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_valid_i |-> (lq_distance(
-      head_q, flush_i.lq_id
-  ) <= count_q));
-
-  a_no_dispatch_in_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dispatch_valid_i && flush_valid_i));
+  // The flush vector agrees with the identifiers of the live entries
+  for (genvar i = 0; i < Entries; i++) begin : g_flush_check
+    a_flushed_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid[i] |-> flushed[i] == flushes(
+        entry_id[i], flush_valid_i, flush_i.lq_id
+    ));
+  end
 
   // Retire only completed entries
   for (genvar j = 0; j < COMMIT_LOADS; j++) begin : g_retire_check
@@ -771,10 +654,6 @@ module csl_lq
         (3'(j) < commit_loads_i) |->
         entry_valid[retire_id[j][LQ_IDX_W-1:0]] && entry_completed[retire_id[j][LQ_IDX_W-1:0]]);
   end
-
-  a_retire_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (commit_loads_i <= 3'(COMMIT_LOADS)) && (CountW'(commit_loads_i) <= count_q));
 
   // One offer a bank, never the same part on two banks
   for (genvar b = 0; b < SLICES; b++) begin : g_replay_check
@@ -823,11 +702,6 @@ module csl_lq
 
   // Check results agree with the parts that wait for them
   for (genvar b = 0; b < SLICES; b++) begin : g_answer_check
-    a_check_matches :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        g_check[b].follow_valid_q[1] |->
-        check_rsp_valid_i[b] && (check_rsp_i[b].lq_id == g_check[b].follow_id_q[1]));
-
     a_release_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni) expect_check[b] |-> release_valid_i[b]);
 

@@ -15,7 +15,7 @@ module csl_lq_complete
     input  lq_id_t             [ SLICES-1:0] fast_lq_id_i,
     input  logic               [Entries-1:0] pending_i,
     input  csl_complete_slot_t [Entries-1:0] info_i,
-    input  lq_id_t             [Entries-1:0] lq_id_i,
+    input  logic               [Entries-1:0] flushed_i,
     input  logic                             flush_valid_i,
     input  lq_id_t                           flush_lq_id_i,
     output csl_complete_slot_t [ SLICES-1:0] complete_o,
@@ -36,26 +36,26 @@ module csl_lq_complete
   // Pick the lowest pending entry of each group, entry i in group i mod SLICES
   for (genvar k = 0; k < SLICES; k++) begin : g_group
     logic [GroupSize-1:0] pending;
-    lq_id_t id;
+    logic [GroupSize-1:0] flushed;
 
     for (genvar j = 0; j < GroupSize; j++) begin : g_member
       assign pending[j] = pending_i[j*SLICES+k];
+      assign flushed[j] = flushed_i[j*SLICES+k];
     end
 
     assign group_first[k] = pending & (~pending + GroupSize'(1));
 
     always_comb begin
       group_info[k] = '0;
-      id = '0;
       for (int j = 0; j < GroupSize; j++) begin
         group_info[k] = group_info[k] |
             (info_i[j*SLICES+k] & {$bits(csl_complete_slot_t) {group_first[k][j]}});
-        id = id | (lq_id_i[j*SLICES+k] & {LQ_ID_W{group_first[k][j]}});
       end
     end
 
+    // Take the flush from the entry's own flag, which compares its registered age
     assign group_request[k] = |pending;
-    assign group_flushed[k] = flush_valid_i && !lq_entry_older(id, flush_lq_id_i);
+    assign group_flushed[k] = |(group_first[k] & flushed);
     assign fast_flushed[k]  = flush_valid_i && !lq_entry_older(fast_lq_id_i[k], flush_lq_id_i);
   end
 

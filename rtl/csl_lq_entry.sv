@@ -17,8 +17,7 @@ module csl_lq_entry
     input lq_id_t        [DISPATCH_WIDTH-1:0] slot_id_i,
     input logic          [               2:0] commit_loads_i,
     input lq_id_t        [  COMMIT_LOADS-1:0] retire_id_i,
-    input logic                               flush_valid_i,
-    input lq_id_t                             flush_lq_id_i,
+    input logic                               flushed_i,
 
     // Wake-up events
     input logic      [SLICES-1:0] wake_valid_i,
@@ -146,7 +145,7 @@ module csl_lq_entry
 
   // Remove on retire or flush
   always_comb begin
-    remove = valid_q && flush_valid_i && !lq_entry_older(id, flush_lq_id_i);
+    remove = valid_q && flushed_i;
     for (int j = 0; j < COMMIT_LOADS; j++) begin
       if ((3'(j) < commit_loads_i) && (retire_id_i[j][LQ_IDX_W-1:0] == EntryIndex)) begin
         remove = 1'b1;
@@ -425,11 +424,10 @@ module csl_lq_entry
 
   // Causes of this cycle count, so that a violation found in cycle 4 is on
   // the port in cycle 5, before the store can commit. Causes younger than the
-  // last request wait for its flush.
+  // last request wait for its flush. The flush of this cycle is applied after
+  // the pick, to keep it off the search.
   assign cause_eligible_o = valid_q && (cause_q || violation_i || fail_now) &&
-      !(flush_valid_i && !lq_entry_older(
-      id, flush_lq_id_i
-  )) && !(last_sent_valid_i && !lq_entry_older(
+      !(last_sent_valid_i && !lq_entry_older(
       id, last_sent_i
   ));
   assign redispatch_o.rob_id = rob_id_q;

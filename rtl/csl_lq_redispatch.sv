@@ -11,6 +11,7 @@ module csl_lq_redispatch
     input  csl_redispatch_t [ Entries-1:0] info_i,
     input  logic            [LQ_IDX_W-1:0] head_i,
     input  logic            [         2:0] commit_loads_i,
+    input  logic            [ Entries-1:0] flushed_i,
     input  logic                           flush_valid_i,
     input  lq_id_t                         flush_lq_id_i,
     output logic                           valid_o,
@@ -30,6 +31,7 @@ module csl_lq_redispatch
   logic                                            far_cause;
   logic            [     Entries-1:0]              far_grant;
   csl_redispatch_t                                 pick;
+  logic                                            pick_flushed;
   logic                                            dropped;
   logic                                            valid_q;
   csl_redispatch_t                                 redispatch_q;
@@ -88,8 +90,12 @@ module csl_lq_redispatch
     end
   end
 
+  // Drop the pick when the flush of this cycle removes it. The flush removes
+  // every entry younger than its point, so no other cause is left either.
+  assign pick_flushed = |(grant & flushed_i);
+
   // Load a new request once the register is free
-  assign take_o = any_cause && (!valid_q || ready_i || dropped);
+  assign take_o = any_cause && !pick_flushed && (!valid_q || ready_i || dropped);
   assign take_grant_o = grant & {Entries{take_o}};
   assign take_id_o = pick.lq_id;
 

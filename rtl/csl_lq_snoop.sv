@@ -39,8 +39,7 @@ module csl_lq_snoop
     input logic     [Cfg.lq_entries-1:0][LQ_PARTS-1:0] done_i,
     input logic     [Cfg.lq_entries-1:0][LQ_PARTS-1:0] performed_i,
     input granule_t [Cfg.lq_entries-1:0][LQ_PARTS-1:0] granule_i,
-    input logic                                        flush_valid_i,
-    input lq_id_t                                      flush_lq_id_i,
+    input logic     [Cfg.lq_entries-1:0]               flushed_i,
     input logic     [Cfg.lq_entries-1:0]               retire_i,
 
     // Squash causes
@@ -93,7 +92,6 @@ module csl_lq_snoop
     logic [LQ_PARTS-1:0] on_line;
     logic [LQ_PARTS-1:0] open_part;
     logic hit;
-    logic flushed;
 
     // Record the mode and kind at allocation
     always_comb begin
@@ -143,7 +141,6 @@ module csl_lq_snoop
     end
 
     assign hit = |(performed_i[i] & on_line);
-    assign flushed = flush_valid_i && !lq_entry_older(id_i[i], flush_lq_id_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -153,7 +150,7 @@ module csl_lq_snoop
         strict_q[i] <= 1'b0;
         hold_q[i] <= 1'b0;
       end else if (probe_valid_i) begin
-        hit_q[i] <= hit && !flushed && !retire_i[i];
+        hit_q[i] <= hit && !flushed_i[i] && !retire_i[i];
         open_any_q[i] <= |open_part;
         open_line_q[i] <= |(open_part & (~known_q[i] | on_line));
         strict_q[i] <= tso_q[i] || tso_i;

@@ -23,6 +23,8 @@ rtl/csl_lq_snoop.sv
 rtl/csl_lq_complete.sv
 rtl/csl_lq_redispatch.sv
 rtl/csl_lq_entry.sv
+rtl/csl_lq_alloc.sv
+rtl/csl_lq_check.sv
 rtl/csl_lq.sv
 rtl/csl_amo_pkg.sv
 rtl/csl_amo_queue.sv

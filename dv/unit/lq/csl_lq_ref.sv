@@ -124,6 +124,7 @@ module csl_lq_ref
   lq_id_t                 m_order_head;
   lq_id_t                 m_tail;
   int                     m_count;
+  int                     m_ready_count;
   bit                     m_active;
   bit                     m_last_valid;
   lq_id_t                 m_last;
@@ -304,6 +305,7 @@ module csl_lq_ref
     m_order_head = '0;
     m_tail = '0;
     m_count = 0;
+    m_ready_count = 0;
     m_active = 0;
     m_last_valid = 0;
     m_held = 0;
@@ -412,12 +414,14 @@ module csl_lq_ref
     int check_bank[N][2];
     bit next_follow[SLICES];
     bit squash_now[N];
+    lq_id_t ready_head;
 
     m_order_head = m_head;
 
     // Dispatch readiness and identifiers
-    if (dispatch_ready_i !== (m_active && (N - m_count >= 4)))
-      fail($sformatf("dispatch_ready %0b, model count %0d", dispatch_ready_i, m_count));
+    // Entries retired in the cycle before count as free one cycle later
+    if (dispatch_ready_i !== (m_active && (N - m_ready_count >= 4)))
+      fail($sformatf("dispatch_ready %0b, model count %0d", dispatch_ready_i, m_ready_count));
     cnt = 0;
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
       if (dispatch_lq_id_i[k] !== add_id(m_tail, cnt))
@@ -846,6 +850,7 @@ module csl_lq_ref
     end
 
     // Retire
+    ready_head = m_head;
     for (int j = 0; j < int'(commit_loads_i); j++) begin
       int i;
       i = int'(add_id(m_head, j) & lq_id_t'(LQ_IDX_W'('1)));
@@ -911,6 +916,7 @@ module csl_lq_ref
       end
     end
     m_count = distance(m_head, m_tail);
+    m_ready_count = distance(ready_head, m_tail);
     if (m_count > N) fail("occupancy above the depth");
     m_active   = 1;
     m_ev_order = any_viol;

@@ -1,0 +1,117 @@
+// Cassiar-LSU load queue check follower
+
+module csl_lq_check
+  import csl_pkg::*;
+  import csl_lq_pkg::*;
+#(
+    parameter int unsigned Entries = 160
+) (
+    input logic clk_i,
+    // The assertions also sample the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Load part that waits for its check, from cycle 4
+    input logic   expect_i,
+    input lq_id_t lq_id_i,
+    input logic   part_i,
+    input logic   split_i,
+
+    input logic   flush_valid_i,
+    input lq_id_t flush_lq_id_i,
+
+    // Check result of this slice in cycle 6
+    input logic           check_rsp_valid_i,
+    input csl_check_rsp_t check_rsp_i,
+    input sq_id_t         visible_sq_id_i,
+
+    // Entry views
+    input logic    [Entries-1:0]               valid_i,
+    input logic    [Entries-1:0]               wrap_i,
+    input logic    [Entries-1:0]               halted_i,
+    input logic    [Entries-1:0][LQ_PARTS-1:0] checking_i,
+    input rob_id_t [Entries-1:0]               rob_id_i,
+
+    // Next state of the checked part, and its completion in C4
+    output lq_check_t          check_o,
+    output logic               fast_valid_o,
+    output csl_complete_slot_t fast_o,
+    output lq_id_t             fast_lq_id_o
+);
+
+  logic [1:0] follow_valid_q;
+  lq_id_t [1:0] follow_id_q;
+  logic [1:0] follow_part_q;
+  logic [1:0] follow_split_q;
+  logic [LQ_IDX_W-1:0] index;
+  logic live;
+  logic visible;
+
+  // Follow the part for two cycles, dropping it on its flush
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_valid_q <= '0;
+    end else begin
+      follow_valid_q[0] <= expect_i && !(flush_valid_i && !lq_entry_older(lq_id_i, flush_lq_id_i));
+      follow_valid_q[1] <= follow_valid_q[0] && !(flush_valid_i && !lq_entry_older(
+          follow_id_q[0], flush_lq_id_i
+      ));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    follow_id_q[0] <= lq_id_i;
+    follow_part_q[0] <= part_i;
+    follow_split_q[0] <= split_i;
+    follow_id_q[1] <= follow_id_q[0];
+    follow_part_q[1] <= follow_part_q[0];
+    follow_split_q[1] <= follow_split_q[0];
+  end
+
+  assign index = follow_id_q[1][LQ_IDX_W-1:0];
+  // A flush in this cycle removes the entry whatever the check does to it, and
+  // the completion slot drops it, which keeps the flush off this decision.
+  assign live = follow_valid_q[1] && check_rsp_valid_i && valid_i[index] &&
+      (wrap_i[index] == follow_id_q[1][LQ_ID_W-1]) && !halted_i[index] &&
+      checking_i[index][follow_part_q[1]];
+  assign visible = sq_older(check_rsp_i.wait_sq_id, visible_sq_id_i);
+
+  // Turn the check result into the next state of the part
+  always_comb begin
+    check_o = '0;
+    check_o.valid = live;
+    check_o.index = index;
+    check_o.part = follow_part_q[1];
+    check_o.tag = check_rsp_i.wait_sq_id;
+    check_o.state = PART_DONE;
+    if (check_rsp_i.pass) begin
+      check_o.complete = !follow_split_q[1];
+    end else if (check_rsp_i.wait_store) begin
+      check_o.wait_store = 1'b1;
+      check_o.state = visible ? PART_READY : PART_WAIT_STORE;
+    end else begin
+      check_o.fail = 1'b1;
+    end
+  end
+
+  // Complete a passing load on the slot of its slice
+  assign fast_valid_o = check_o.valid && check_o.complete;
+
+  always_comb begin
+    fast_o = '0;
+    fast_o.valid = 1'b1;
+    fast_o.rob_id = rob_id_i[index];
+  end
+
+  assign fast_lq_id_o = follow_id_q[1];
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_check_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      follow_valid_q[1] |-> check_rsp_valid_i && (check_rsp_i.lq_id == follow_id_q[1]));
+`endif
+
+endmodule
