@@ -28,13 +28,21 @@ module csl_ctl
     output logic   drain_barrier_o,
     input  logic   drain_switch_acked_i,
 
-    // Bank map and the fence sequence
-    output csl_bank_map_e bank_map_o,
-    output logic          fence_active_o,
-    output logic          fence_freeze_o,
-    output logic          fence_clear_o,
-    input  logic          fence_quiet_i,
-    input  logic          fence_idle_i,
+    // Bank map and the fence sequence, with a copy of the map for each reader
+    output csl_bank_map_e              bank_map_o,
+    output csl_bank_map_e              bank_map_agu_o,
+    output csl_bank_map_e [SLICES-1:0] bank_map_bank_o,
+    output csl_bank_map_e              bank_map_stb2_o,
+    output csl_bank_map_e              bank_map_lq_o,
+    output csl_bank_map_e              bank_map_mshr_o,
+    output csl_bank_map_e              bank_map_l2_port_o,
+    output csl_bank_map_e              bank_map_amo_o,
+    output csl_bank_map_e              bank_map_pred_o,
+    output logic                       fence_active_o,
+    output logic                       fence_freeze_o,
+    output logic                       fence_clear_o,
+    input  logic                       fence_quiet_i,
+    input  logic                       fence_idle_i,
 
     // Status
     input logic link_up_i,
@@ -304,9 +312,40 @@ module csl_ctl
   end
 
   assign bank_map_o = map_q;
-  assign fence_active_o = fence_q != FENCE_IDLE;
-  assign fence_freeze_o = (fence_q == FENCE_FREEZE) || (fence_q == FENCE_CLEAR);
-  assign fence_clear_o = fence_q == FENCE_CLEAR;
+
+  // Load the copies at the same edge as the map in force, from the same
+  // registered request. A copy taken from the master a cycle later would let
+  // the address unit plan reroute-queue room under the old map when issue
+  // reopens. The attribute stops synthesis from merging the copies.
+  localparam int unsigned MapCopies = SLICES + 7;
+
+  csl_bank_map_e [MapCopies-1:0] map_copy;
+
+  for (genvar c = 0; c < MapCopies; c++) begin : g_map_copy
+    (* keep *) csl_bank_map_e copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_q <= MAP_FULL;
+      end else if (fence_q == FENCE_CLEAR) begin
+        copy_q <= banks_request_q;
+      end
+    end
+
+    assign map_copy[c] = copy_q;
+  end
+
+  assign bank_map_bank_o    = map_copy[SLICES-1:0];
+  assign bank_map_agu_o     = map_copy[SLICES];
+  assign bank_map_stb2_o    = map_copy[SLICES+1];
+  assign bank_map_lq_o      = map_copy[SLICES+2];
+  assign bank_map_mshr_o    = map_copy[SLICES+3];
+  assign bank_map_l2_port_o = map_copy[SLICES+4];
+  assign bank_map_amo_o     = map_copy[SLICES+5];
+  assign bank_map_pred_o    = map_copy[SLICES+6];
+  assign fence_active_o     = fence_q != FENCE_IDLE;
+  assign fence_freeze_o     = (fence_q == FENCE_FREEZE) || (fence_q == FENCE_CLEAR);
+  assign fence_clear_o      = fence_q == FENCE_CLEAR;
 
   // Show the active banks of the map in force
   always_comb begin
@@ -464,6 +503,13 @@ module csl_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) banks_write && fence_active_o |=> $stable(
       banks_request_q
   ));
+
+  // Every copy of the map equals the map in force outside a fence
+  for (genvar c = 0; c < MapCopies; c++) begin : g_copy_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !fence_active_o |-> map_copy[c] == map_q)
+    else $error("bank map copy %0d differs from the map in force", c);
+  end
 
   // Finish every fence within its bound
   localparam int unsigned FenceBound = 3000;

@@ -265,6 +265,14 @@ module csl_lsu
   logic ev_order_violation;
   logic ev_redispatch;
   csl_bank_map_e bank_map;
+  csl_bank_map_e bank_map_agu;
+  csl_bank_map_e [Banks-1:0] bank_map_bank;
+  csl_bank_map_e bank_map_stb2;
+  csl_bank_map_e bank_map_lq;
+  csl_bank_map_e bank_map_mshr;
+  csl_bank_map_e bank_map_l2_port;
+  csl_bank_map_e bank_map_amo;
+  csl_bank_map_e bank_map_pred;
 
   // Bank fence
   logic fence_active;
@@ -317,7 +325,7 @@ module csl_lsu
       .commit_stores_i  (commit_i.stores),
       .flush_valid_i    (flush_valid_i),
       .flush_sq_id_i    (flush_i.sq_id),
-      .bank_map_i       (bank_map)
+      .bank_map_i       (bank_map_pred)
   );
 
   // Issue an SC or AMO as a store kept out of STB1, on the slice that took it
@@ -351,7 +359,7 @@ module csl_lsu
       .reroute_pop_i  (reroute_pop),
       .flush_valid_i  (flush_valid_i),
       .flush_i        (flush_i),
-      .bank_map_i     (bank_map),
+      .bank_map_i     (bank_map_agu),
       .issue_hold_i   (fence_active),
       .idle_o         (agu_idle),
       .ev_reroute_o   (ev_reroute)
@@ -424,7 +432,7 @@ module csl_lsu
         .flush_valid_i    (flush_valid_i),
         .flush_i          (flush_i),
         .stb1_purge_i     (fence_clear),
-        .bank_map_i       (bank_map),
+        .bank_map_i       (bank_map_bank[bank]),
         .pair_active_i    (pair_active),
         .pair_i           (pair_event[bank^1]),
         .pair_o           (pair_event[bank]),
@@ -536,7 +544,7 @@ module csl_lsu
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
       .flush_i           (flush_i),
-      .bank_map_i        (bank_map),
+      .bank_map_i        (bank_map_stb2),
       .replay_hold_i     (fence_active),
       .sc_done_valid_i   (amo_sc_done_valid),
       .sc_done_sq_id_i   (amo_sc_done_sq_id),
@@ -627,7 +635,7 @@ module csl_lsu
       .order_sq_id_o       (order_sq_id),
       .ev_order_violation_o(ev_order_violation),
       .ev_redispatch_o     (lq_ev_redispatch),
-      .bank_map_i          (bank_map),
+      .bank_map_i          (bank_map_lq),
       .replay_hold_i       (fence_active)
   );
 
@@ -672,7 +680,7 @@ module csl_lsu
       .wake_valid_o      (wake_valid),
       .wake_o            (wake),
       .mshr_freed_o      (mshr_freed),
-      .bank_map_i        (bank_map),
+      .bank_map_i        (bank_map_mshr),
       .idle_o            (mshr_idle),
       .line_query_i      (amo_mshr_query_line),
       .line_open_o       (amo_mshr_line_open),
@@ -749,7 +757,7 @@ module csl_lsu
       .inval_done_o    (amo_inval_done),
       .ack_hold_i      (amo_ack_hold),
       .ack_hold_line_i (amo_ack_hold_line),
-      .bank_map_i      (bank_map)
+      .bank_map_i      (bank_map_l2_port)
   );
 
   // Atomics and fences
@@ -829,7 +837,7 @@ module csl_lsu
       .complete_valid_o      (amo_complete_valid),
       .complete_ready_i      (amo_complete_ready),
       .complete_o            (amo_complete),
-      .bank_map_i            (bank_map)
+      .bank_map_i            (bank_map_amo)
   );
 
   assign drain_write_ack = write_ack && !amo_write_ack_taken;
@@ -890,6 +898,14 @@ module csl_lsu
       .drain_barrier_o     (drain_barrier),
       .drain_switch_acked_i(drain_switch_acked),
       .bank_map_o          (bank_map),
+      .bank_map_agu_o      (bank_map_agu),
+      .bank_map_bank_o     (bank_map_bank),
+      .bank_map_stb2_o     (bank_map_stb2),
+      .bank_map_lq_o       (bank_map_lq),
+      .bank_map_mshr_o     (bank_map_mshr),
+      .bank_map_l2_port_o  (bank_map_l2_port),
+      .bank_map_amo_o      (bank_map_amo),
+      .bank_map_pred_o     (bank_map_pred),
       .fence_active_o      (fence_active),
       .fence_freeze_o      (fence_freeze),
       .fence_clear_o       (fence_clear),
