@@ -130,9 +130,14 @@ module csl_agu
   logic [SLICES-1:0] issue_drop;
   logic [SLICES-1:0][NextOffsetW-1:0] next_offset_q;
 
+  // Second part, formed beside the first
+  csl_uop_t [SLICES-1:0] second_uop_q;
+  logic [SLICES-1:0] second_match_q;
+  slice_t [SLICES-1:0] second_target_q;
+
   // Slice decode
-  logic [SLICES-1:0][XLEN-1:0] operand;
   logic [SLICES-1:0][XLEN-1:0] sum;
+  logic [SLICES-1:0][XLEN-1:0] next_sum;
   logic [SLICES-1:0][LowW-1:0] low_sum;
   logic [SLICES-1:0] abk_match;
   logic [SLICES-1:0] needs_split;
@@ -147,6 +152,8 @@ module csl_agu
   logic [SLICES-1:0] busy_next;
   logic [SLICES-1:0] need_grant;
   slice_t [SLICES-1:0] grant_target;
+  csl_uop_t [SLICES-1:0] first_uop;
+  csl_uop_t [SLICES-1:0] next_uop;
   csl_uop_t [SLICES-1:0] part_uop;
 
   // Budget
@@ -175,7 +182,7 @@ module csl_agu
     logic [LaneW-1:0][7:0] lane_data;
     logic [GranuleOffsetW-1:0] granule_offset;
     logic [GranuleOffsetW:0] end_offset;
-    logic [XLEN-1:0] part_va;
+    logic [XLEN-1:0] next_va;
     logic [1:0] next_bank_bits;
     logic [LowW-1:0] issue_low;
     logic [GranuleOffsetW:0] issue_end;
@@ -183,15 +190,16 @@ module csl_agu
     logic issue_nfs;
     logic second_done;
 
-    // Add base and offset, or offset plus a granule for the second part
-    assign operand[s] = second_q[s] ? {{(XLEN - NextOffsetW) {next_offset_q[s][NextOffsetW-1]}},
-                                       next_offset_q[s]}
-                                    : {{(XLEN - OffsetW) {e1_issue_q[s].offset[OffsetW-1]}},
-                                       e1_issue_q[s].offset};
-    assign sum[s] = e1_issue_q[s].base + operand[s];
-    assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + operand[s][LowW-1:0];
-    assign abk_match[s] = bank_matches(
-        e1_issue_q[s].base[LowW-1:0], operand[s][LowW-1:0], Slice, narrow
+    // Add base and offset for the first part, and offset plus a granule for the
+    // second part beside it. The second part is registered and leaves from the
+    // register in the next cycle, which keeps the add off its queue write.
+    assign sum[s] = e1_issue_q[s].base + {{(XLEN - OffsetW) {e1_issue_q[s].offset[OffsetW-1]}},
+                                          e1_issue_q[s].offset};
+    assign next_sum[s] = e1_issue_q[s].base +
+        {{(XLEN - NextOffsetW) {next_offset_q[s][NextOffsetW-1]}}, next_offset_q[s]};
+    assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + e1_issue_q[s].offset[LowW-1:0];
+    assign abk_match[s] = second_q[s] ? second_match_q[s] : bank_matches(
+        e1_issue_q[s].base[LowW-1:0], e1_issue_q[s].offset[LowW-1:0], Slice, narrow
     );
 
     // Decode the split from the low byte only
@@ -201,7 +209,7 @@ module csl_agu
     assign nfs_store[s] = e1_issue_q[s].is_store && e1_issue_q[s].nfs;
     assign next_bank_bits = low_sum[s][BankLsb+1:BankLsb] +
         2'(low_sum[s][BankLsb-1:GranuleOffsetW] == '1);
-    assign part_target[s] = nfs_store[s] ? Slice : target_of(
+    assign part_target[s] = nfs_store[s] ? Slice : second_q[s] ? second_target_q[s] : target_of(
         low_sum[s][BankLsb+1:BankLsb], Slice[0], narrow
     );
     assign next_target[s] = nfs_store[s] ? Slice : target_of(next_bank_bits, Slice[0], narrow);
@@ -211,28 +219,36 @@ module csl_agu
     assign lane_mask = {{GRANULE_BYTES{1'b0}}, size_mask(e1_issue_q[s].size)} << granule_offset;
     assign lane_data = e1_issue_q[s].is_store ? {{XLEN{1'b0}}, e1_issue_q[s].store_data} <<
         {granule_offset, 3'b000} : '0;
-    assign part_va = second_q[s] ? {sum[s][XLEN-1:GranuleOffsetW], GranuleOffsetW'(0)} : sum[s];
+    assign next_va = {next_sum[s][XLEN-1:GranuleOffsetW], GranuleOffsetW'(0)};
 
     always_comb begin
-      part_uop[s] = '0;
-      part_uop[s].kind = e1_issue_q[s].is_store ? UOP_STORE : UOP_LOAD;
-      part_uop[s].size = e1_issue_q[s].size;
-      part_uop[s].is_unsigned = e1_issue_q[s].is_unsigned;
-      part_uop[s].lq_id = e1_issue_q[s].lq_id;
-      part_uop[s].sq_id = e1_issue_q[s].sq_id;
-      part_uop[s].va = part_va;
-      part_uop[s].mask = second_q[s] ? lane_mask[LaneW-1:GRANULE_BYTES]
-                                     : lane_mask[GRANULE_BYTES-1:0];
-      part_uop[s].data = second_q[s] ? lane_data[LaneW-1:GRANULE_BYTES]
-                                     : lane_data[GRANULE_BYTES-1:0];
-      part_uop[s].split = second_q[s] || needs_split[s];
-      part_uop[s].part = second_q[s];
-      part_uop[s].skip_stb1 = e1_issue_q[s].skip_stb1;
-      part_uop[s].nfs = e1_issue_q[s].nfs;
-      part_uop[s].agu_fault = !((&part_va[XLEN-1:CanonicalLsb]) ||
-                                !(|part_va[XLEN-1:CanonicalLsb]));
-      part_uop[s].pair_copy = copy_q[s];
+      first_uop[s] = '0;
+      first_uop[s].kind = e1_issue_q[s].is_store ? UOP_STORE : UOP_LOAD;
+      first_uop[s].size = e1_issue_q[s].size;
+      first_uop[s].is_unsigned = e1_issue_q[s].is_unsigned;
+      first_uop[s].lq_id = e1_issue_q[s].lq_id;
+      first_uop[s].sq_id = e1_issue_q[s].sq_id;
+      first_uop[s].skip_stb1 = e1_issue_q[s].skip_stb1;
+      first_uop[s].nfs = e1_issue_q[s].nfs;
+      first_uop[s].pair_copy = copy_q[s];
+      next_uop[s] = first_uop[s];
+
+      first_uop[s].va = sum[s];
+      first_uop[s].mask = lane_mask[GRANULE_BYTES-1:0];
+      first_uop[s].data = lane_data[GRANULE_BYTES-1:0];
+      first_uop[s].split = needs_split[s];
+      first_uop[s].agu_fault = !((&sum[s][XLEN-1:CanonicalLsb]) || !(|sum[s][XLEN-1:CanonicalLsb]));
+
+      next_uop[s].va = next_va;
+      next_uop[s].mask = lane_mask[LaneW-1:GRANULE_BYTES];
+      next_uop[s].data = lane_data[LaneW-1:GRANULE_BYTES];
+      next_uop[s].split = 1'b1;
+      next_uop[s].part = 1'b1;
+      next_uop[s].agu_fault = !((&next_va[XLEN-1:CanonicalLsb]) ||
+                                !(|next_va[XLEN-1:CanonicalLsb]));
     end
+
+    assign part_uop[s] = second_q[s] ? second_uop_q[s] : first_uop[s];
 
     // Send the part on: the first part of an accepted µop always has its slot
     // or its queue room, and a second part waits for a promised slot or a grant.
@@ -306,6 +322,15 @@ module csl_agu
           );
           second_q[s] <= 1'b0;
         end
+      end
+    end
+
+    // Hold the second part and its bank check while it waits in E1
+    always_ff @(posedge clk_i) begin
+      if (!second_q[s]) begin
+        second_uop_q[s] <= next_uop[s];
+        second_match_q[s] <= target_of(next_bank_bits, Slice[0], narrow) == Slice;
+        second_target_q[s] <= next_target[s];
       end
     end
 
@@ -521,7 +546,7 @@ module csl_agu
     logic [1:0] sum_bank_bits;
     logic sum_match;
 
-    assign sum_bank_bits = sum[s][BankLsb+1:BankLsb];
+    assign sum_bank_bits = part_uop[s].va[BankLsb+1:BankLsb];
     assign sum_match = (Cfg.variant == VARIANT_B) ?
         (sum_bank_bits[0] == Slice[1]) && !(narrow && Slice[0]) :
         narrow ? (sum_bank_bits[0] == Slice[0] && !Slice[1]) : (sum_bank_bits == Slice);
