@@ -5,8 +5,9 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it and worked concrete cases through it. Rows 1 to 11 are the
 faults they showed. Rows 12 to 17 come from a second review of the fixed
 plan, which worked cases across virtual aliases, replicated banks, probes,
-mode switches, SFENCE.VMA and atomics. Every fix is part of the Design and
-Interface pages.
+mode switches, SFENCE.VMA and atomics. Rows 18 onward come from a review of
+the pipelining for 400 MHz. Every fix is part of the Design and Interface
+pages.
 
 Tests named below are directed top-level tests in ``dv/tb`` and unit tests
 in ``dv/unit/<unit>``. A test marked "planned" does not exist yet, and a
@@ -242,3 +243,33 @@ row whose feature is not in this release says so.
        AMO
      - run: all three pass, and the younger loads that performed before the
        AMO are squashed by its invalidation and return the value after it
+   * - 19
+     - The LQ registers the flush. The core dispatches the flushed load again
+       in the next cycle, the LQ gives it the old tail as its id, and the
+       delayed flush then removes that allocation, so the load issues with
+       an id that names no entry and the ROB hangs.
+     - Hang
+     - The LQ applies the flush in its own cycle. Each entry holds its
+       distance from the head in a register set a cycle ahead, and the
+       flush's distance from the head is computed once and compared with it.
+     - ``redispatch_after_flush`` in ``dv/tb/pipeline_tests.py``: a load
+       redispatched by an ordering violation, with 120 younger loads in the
+       LQ, and the core dispatching again in the cycle after the flush. The
+       core model checks every id against its own count
+     - run: passes on both variants. It fails on a copy of the RTL with the
+       flush registered in the LQ
+   * - 20
+     - Copies of the bank map registered from the master are a cycle late
+       when issue reopens after a fence. The address unit plans reroute-queue
+       room under the old map, three µops go to one queue of depth 3, a
+       fourth is pushed in the next cycle and dropped, and the core hangs.
+     - Hang
+     - Every copy is loaded at the same edge as the master, from the
+       registered BANKS request in the clear cycle. ``csl_ctl`` asserts that
+       every copy equals the master outside a fence.
+     - ``reroute_after_fence`` in ``dv/tb/pipeline_tests.py``: loads that the
+       new map sends to one bank wait on all four ports during a fence and
+       issue together in the first cycle after it, from four banks to two
+       and back, on both variants
+     - run: passes on both variants. It fails on a copy of the RTL in which
+       the address unit takes its copy a cycle after the master
