@@ -797,9 +797,9 @@ flush point as its LQ id. To keep the flush short, each entry holds its
 distance from the head in a register, set a cycle ahead from the head and
 the retire count, and the LQ computes the distance of ``flush_i.lq_id`` from
 the head once. An entry is removed when its distance is not below the
-flush's. The completion slots, the redispatch pick and the probe search take
-this flag of each entry, and no entry identifier or wrap bit lies between
-the flush and them. A load's E3 result may still be written into an entry
+flush's. The redispatch pick and the probe search take this flag of each
+entry, and each completion slot compares the age of the entry it picked, so
+no entry identifier or wrap bit lies between the flush and them. A load's E3 result may still be written into an entry
 that the flush of the same cycle removes, because allocation sets every
 state bit of the entry again.
 

@@ -150,6 +150,8 @@ module csl_lq
   // Retire and flush
   lq_id_t [COMMIT_LOADS-1:0] retire_id;
   logic [Entries-1:0] flushed;
+  logic [Entries-1:0][LQ_IDX_W-1:0] entry_age;
+  logic [LQ_IDX_W:0] flush_distance;
 
   // Slice results in cycle 4
   logic [SLICES-1:0] e3_valid_q;
@@ -211,6 +213,8 @@ module csl_lq
       .retire_id_o     (retire_id),
       .retiring_o      (retiring),
       .flushed_o       (flushed),
+      .age_o           (entry_age),
+      .flush_distance_o(flush_distance),
       .valid_i         (entry_valid)
   );
 
@@ -567,18 +571,19 @@ module csl_lq
   csl_lq_complete #(
       .Entries(Entries)
   ) u_complete (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .fast_valid_i (fast_valid),
-      .fast_i       (fast_info),
-      .fast_lq_id_i (fast_lq_id),
-      .pending_i    (completion_pending),
-      .info_i       (completion_info),
-      .flushed_i    (flushed),
-      .flush_valid_i(flush_valid_i),
-      .flush_lq_id_i(flush_i.lq_id),
-      .complete_o   (complete_o),
-      .sent_o       (completion_sent)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fast_valid_i    (fast_valid),
+      .fast_i          (fast_info),
+      .fast_lq_id_i    (fast_lq_id),
+      .pending_i       (completion_pending),
+      .info_i          (completion_info),
+      .age_i           (entry_age),
+      .flush_distance_i(flush_distance),
+      .flush_valid_i   (flush_valid_i),
+      .flush_lq_id_i   (flush_i.lq_id),
+      .complete_o      (complete_o),
+      .sent_o          (completion_sent)
   );
 
   // Redispatch, never for a load that retires in this cycle

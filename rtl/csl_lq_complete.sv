@@ -7,19 +7,20 @@ module csl_lq_complete
 ) (
     // The assertions sample the clock and reset
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               [ SLICES-1:0] fast_valid_i,
-    input  csl_complete_slot_t [ SLICES-1:0] fast_i,
-    input  lq_id_t             [ SLICES-1:0] fast_lq_id_i,
-    input  logic               [Entries-1:0] pending_i,
-    input  csl_complete_slot_t [Entries-1:0] info_i,
-    input  logic               [Entries-1:0] flushed_i,
-    input  logic                             flush_valid_i,
-    input  lq_id_t                           flush_lq_id_i,
-    output csl_complete_slot_t [ SLICES-1:0] complete_o,
-    output logic               [Entries-1:0] sent_o
+    input  logic               [ SLICES-1:0]               fast_valid_i,
+    input  csl_complete_slot_t [ SLICES-1:0]               fast_i,
+    input  lq_id_t             [ SLICES-1:0]               fast_lq_id_i,
+    input  logic               [Entries-1:0]               pending_i,
+    input  csl_complete_slot_t [Entries-1:0]               info_i,
+    input  logic               [Entries-1:0][LQ_IDX_W-1:0] age_i,
+    input  logic               [ LQ_IDX_W:0]               flush_distance_i,
+    input  logic                                           flush_valid_i,
+    input  lq_id_t                                         flush_lq_id_i,
+    output csl_complete_slot_t [ SLICES-1:0]               complete_o,
+    output logic               [Entries-1:0]               sent_o
 );
 
   localparam int unsigned GroupSize = Entries / SLICES;
@@ -36,26 +37,27 @@ module csl_lq_complete
   // Pick the lowest pending entry of each group, entry i in group i mod SLICES
   for (genvar k = 0; k < SLICES; k++) begin : g_group
     logic [GroupSize-1:0] pending;
-    logic [GroupSize-1:0] flushed;
+    logic [ LQ_IDX_W-1:0] age;
 
     for (genvar j = 0; j < GroupSize; j++) begin : g_member
       assign pending[j] = pending_i[j*SLICES+k];
-      assign flushed[j] = flushed_i[j*SLICES+k];
     end
 
     assign group_first[k] = pending & (~pending + GroupSize'(1));
 
     always_comb begin
       group_info[k] = '0;
+      age = '0;
       for (int j = 0; j < GroupSize; j++) begin
         group_info[k] = group_info[k] |
             (info_i[j*SLICES+k] & {$bits(csl_complete_slot_t) {group_first[k][j]}});
+        age = age | (age_i[j*SLICES+k] & {LQ_IDX_W{group_first[k][j]}});
       end
     end
 
-    // Take the flush from the entry's own flag, which compares its registered age
+    // Compare the pick's registered age with the flush point's distance, both from the head
     assign group_request[k] = |pending;
-    assign group_flushed[k] = |(group_first[k] & flushed);
+    assign group_flushed[k] = flush_valid_i && ({1'b0, age} >= flush_distance_i);
     assign fast_flushed[k]  = flush_valid_i && !lq_entry_older(fast_lq_id_i[k], flush_lq_id_i);
   end
 
