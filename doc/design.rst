@@ -229,6 +229,9 @@ Reroute
 The bank check compares the predicted bank with the bank of the address. On
 a mismatch the µop part is written into the 3-deep reroute queue of the
 right bank at the end of E1, and that bank takes it at its next free slot.
+The second part of a split access is formed in the first part's E1 cycle,
+from a second add of the offset plus 8, and registered. It leaves from that
+register in the next cycle, to its bank or its reroute queue, as before.
 The core is not involved. A store with ``nfs`` set stays on the slice where
 it was issued, because it needs only the DTLB in E2.
 
@@ -806,12 +809,30 @@ split completes in C4, on the completion slot of its slice. Split loads and
 faults complete from their LQ entry on a slot that C4 leaves free. The slots
 are placed without looking at a flush of the same cycle, and a completion
 that this flush removes is then dropped from its slot, which stays empty.
-This keeps the flush compare next to the port, on identifiers that come
-from registers. STB2 completes a store three cycles after its last part was
+STB2 completes a store three cycles after its last part was
 translated. It reads the entry in the first of those cycles, compares the
 flush with the registered SQ id in each of them, and drives ``complete_o``
 from a register. Faults complete the µop at once with the
 cause of its kind.
+
+The LQ applies a flush in its own cycle, as every other unit does, because
+the core may dispatch the flushed load again in the next cycle and needs the
+flush point as its LQ id. To keep the flush short, each entry holds its
+distance from the head in a register, set a cycle ahead from the head and
+the retire count, and the LQ computes the distance of ``flush_i.lq_id`` from
+the head once. An entry is removed when its distance is not below the
+flush's. The redispatch pick and the probe search take this flag of each
+entry, and each completion slot compares the age of the entry it picked, so
+no entry identifier or wrap bit lies between the flush and them. A load's E3 result may still be written into an entry
+that the flush of the same cycle removes, because allocation sets every
+state bit of the entry again.
+
+``csl_lq`` holds the tail and the next three ids in registers. The id of a
+slot is chosen from these four by the number of LQ operations ahead of it
+in the group, so ``dispatch_rsp_o`` stays combinational and short.
+``dispatch_ready_o`` comes from a register loaded with the count from the
+current head to the next tail, which already holds the accepted group and
+the flush, so entries retired in cycle *t* count as free from cycle *t* + 2.
 
 Drain
 -----
@@ -898,7 +919,9 @@ invalidates it, so the store is never lost from the cache. The bank asserts
 that a fill is written only while no other alias set holds its line.
 
 Several redispatch causes may arise in one cycle. The LQ sends the oldest to
-the core and drops causes for loads that a flush removes.
+the core. It picks the oldest cause without looking at the flush of the same
+cycle and takes nothing when that flush removes the pick, because the flush
+then removes every younger cause as well.
 
 The probe search runs in two steps in ``csl_lq_snoop``. The probe's slot is
 cycle *p*, and the bank signals the probe done in cycle *p* + 2. A load in
@@ -960,11 +983,16 @@ Bank fences
 -----------
 
 ``csl_ctl`` holds the bank map in force (``bank_map``, a ``csl_bank_map_e``)
-in a register and sends it to every unit that maps an address to a bank, a
-set or an alias: the address unit, the banks and their write buffers, the
-MSHRs, the LQ entries, STB2 and its replay picker, the atomics unit, the L2
-port and the predictors. ``map_banks`` in ``csl_pkg`` turns the map into
-the bank count that ``bank_of``, ``set_of``, ``set_of_line`` and
+in a register and sends a copy of it to every unit that maps an address to a
+bank, a set or an alias: the address unit, each bank with its write buffer,
+the MSHRs, the LQ entries, STB2 and its replay picker, the atomics unit, the
+L2 port and the predictors. Each copy is a register of its own, loaded at the
+same edge as the master from the registered BANKS request, so that the fan-out
+of one register does not lie on the replay pick. A copy taken from the master
+would be a cycle late when issue reopens, and the address unit would then
+plan reroute-queue room under the old map. ``csl_ctl`` asserts that every
+copy equals the master outside a fence. ``map_banks`` in ``csl_pkg`` turns
+the map into the bank count that ``bank_of``, ``set_of``, ``set_of_line`` and
 ``alias_of`` take. The map changes only in the clear cycle of a fence,
 when nothing that was computed under the old map is in flight.
 

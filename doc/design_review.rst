@@ -266,6 +266,36 @@ row whose feature is not in this release says so.
        for credit. On a copy of the design whose credit ignored the staged
        store, it failed with a refused staged store and a load returning
        old bytes
+   * - 19
+     - The LQ registers the flush. The core dispatches the flushed load again
+       in the next cycle, the LQ gives it the old tail as its id, and the
+       delayed flush then removes that allocation, so the load issues with
+       an id that names no entry and the ROB hangs.
+     - Hang
+     - The LQ applies the flush in its own cycle. Each entry holds its
+       distance from the head in a register set a cycle ahead, and the
+       flush's distance from the head is computed once and compared with it.
+     - ``redispatch_after_flush`` in ``dv/tb/pipeline_tests.py``: a load
+       redispatched by an ordering violation, with 120 younger loads in the
+       LQ, and the core dispatching again in the cycle after the flush. The
+       core model checks every id against its own count
+     - run: passes on both variants. It fails on a copy of the RTL with the
+       flush registered in the LQ
+   * - 20
+     - Copies of the bank map registered from the master are a cycle late
+       when issue reopens after a fence. The address unit plans reroute-queue
+       room under the old map, three µops go to one queue of depth 3, a
+       fourth is pushed in the next cycle and dropped, and the core hangs.
+     - Hang
+     - Every copy is loaded at the same edge as the master, from the
+       registered BANKS request in the clear cycle. ``csl_ctl`` asserts that
+       every copy equals the master outside a fence.
+     - ``reroute_after_fence`` in ``dv/tb/pipeline_tests.py``: loads that the
+       new map sends to one bank wait on all four ports during a fence and
+       issue together in the first cycle after it, from four banks to two
+       and back, on both variants
+     - run: passes on both variants. It fails on a copy of the RTL in which
+       the address unit takes its copy a cycle after the master
    * - 21
      - A registered dispatch response shows in cycle *t* the ids of cycle
        *t* - 1's group, so a store of the next group is tagged with the

@@ -388,8 +388,9 @@ an LR, SC, AMO, FENCE or FENCE.TSO of the group. The atomics unit holds eight
 records. ``dispatch_ready_o`` is asserted in every cycle outside reset in
 which the LQ, STB2 and the atomics unit each have four or more free entries.
 STB2 entries whose stores left for the write buffers in the previous cycle
-count as free only from the next cycle on. In between, it
-may depend on the group offered in the same cycle. The core must not make
+count as free only from the next cycle on, and an LQ entry that
+``commit_i.loads`` retires in cycle *t* counts as free from cycle *t* + 2.
+In between, it may depend on the group offered in the same cycle. The core must not make
 ``dispatch_valid_i`` depend on ``dispatch_ready_o``.
 
 ``dispatch_rsp_o.slot[k]`` gives the ``lq_id`` and ``sq_id`` of slot *k* in
