@@ -49,16 +49,14 @@ test-top: streams
 test-top-verilator: streams
 	CSL_SIM=verilator $(PYTEST) dv/tb/test_top.py -q
 
-# Line and branch coverage of the unit and top-level tests, run outside CI.
-# Every run is made before the status of any is judged, so a failing test
-# still leaves its figures.
-coverage: streams
-	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a
+# Line and branch coverage and the cover points, merged from the points that
+# make test leaves: the unit testbenches and the Verilator top-level runs of
+# both variants, and the cover points of every top-level run. Both reports
+# are printed before the status of either is judged.
+coverage:
 	@status=0; \
-	dv/coverage/run_units.sh || status=1; \
-	CSL_VARIANTS=a CSL_SIM=verilator CSL_COVERAGE=1 $(PYTEST) dv/tb/test_top.py -q -rfEx || status=1; \
 	python3 dv/coverage/report.py || status=1; \
-	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a | tee $(BUILD)/coverage/cover_points.txt || status=1; \
+	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a $(BUILD)/tb/coverage_b || status=1; \
 	exit $$status
 
 # Keep the CPU times of the last test run as the order of the next

@@ -8,9 +8,15 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "coverage"
-INPUTS = [BUILD / "dat", ROOT / "build" / "tb" / "coverage_dat"]
+UNIT_POINTS = BUILD / "dat"
+TOP_POINTS = ROOT / "build" / "tb" / "coverage_dat"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+VARIANTS = ("a", "b")
 TARGET = 90.0
+
+# Unit testbench runs are unit_<unit>_<seed>.dat, top-level runs top_<variant>_<module>.<test>.dat
+UNIT_FILE = re.compile(r"unit_(\w+)_(\d+)\.dat$")
+TOP_FILE = re.compile(r"top_([a-z])_(\w+)\.(\w+)\.dat$")
 
 # Every arm of an if, case or conditional operator counts as a branch
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -80,21 +86,76 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def unit_of(name):
+    """The unit of an RTL file: csl_dbank_wb.sv belongs to dbank, csl_l2_port.sv to l2_port."""
+    stem = pathlib.Path(name).stem.removeprefix("csl_")
+    return "l2_port" if stem.startswith("l2_port") else stem.split("_")[0]
+
+
+def find_inputs():
+    """Every points file, and the sets that are missing: a unit testbench or a variant with no run."""
+    units = sorted(top.parent.name for top in (ROOT / "dv" / "unit").glob("*/top"))
+    unit_runs = {unit: [] for unit in units}
+    top_runs = {variant: [] for variant in VARIANTS}
+    unknown = []
+    for path in sorted(UNIT_POINTS.glob("*.dat")):
+        match = UNIT_FILE.match(path.name)
+        if match and match.group(1) in unit_runs:
+            unit_runs[match.group(1)].append(path)
+        else:
+            unknown.append(path)
+    for path in sorted(TOP_POINTS.glob("*.dat")):
+        match = TOP_FILE.match(path.name)
+        if match and match.group(1) in top_runs:
+            top_runs[match.group(1)].append(path)
+        else:
+            unknown.append(path)
+    missing = [f"unit testbench {unit}" for unit, runs in unit_runs.items() if not runs]
+    missing += [f"top level of variant {variant}" for variant, runs in top_runs.items() if not runs]
+    missing += [f"{path.relative_to(ROOT)} (name not understood)" for path in unknown]
+    for path in [path for runs in (*unit_runs.values(), *top_runs.values()) for path in runs]:
+        if not path.stat().st_size:
+            missing.append(f"{path.relative_to(ROOT)} (empty)")
+    inputs = [path for runs in (*unit_runs.values(), *top_runs.values()) for path in runs]
+    for unit, runs in unit_runs.items():
+        print(f"coverage: unit {unit}: {len(runs)} runs")
+    for variant, runs in top_runs.items():
+        print(f"coverage: top level, variant {variant}: {len(runs)} tests")
+    return inputs, missing
+
+
+def row(title, counts):
+    return (
+        f"{title:32} lines {counts[0]:5}/{counts[1]:<5} {percent(counts[0], counts[1]):5.1f}%"
+        f"   branches {counts[2]:5}/{counts[3]:<5} {percent(counts[2], counts[3]):5.1f}%"
+    )
+
+
 def main():
-    inputs = sorted(str(path) for folder in INPUTS for path in folder.glob("*.dat"))
-    if not inputs:
-        print("coverage: no coverage points found; run the unit and top-level runs first")
+    inputs, missing = find_inputs()
+    if missing:
+        for item in missing:
+            print(f"coverage: missing points: {item}")
+        print("coverage: run make test with the coverage builds first")
         return 1
     print(f"coverage: merging {len(inputs)} runs")
+    BUILD.mkdir(parents=True, exist_ok=True)
     merged = BUILD / "merged.dat"
     info = BUILD / "merged.info"
-    subprocess.run(["verilator_coverage", "--write", str(merged), *inputs], check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
-    subprocess.run(
+    commands = [
+        ["verilator_coverage", "--write", str(merged), *map(str, inputs)],
+        ["verilator_coverage", "--write-info", str(info), str(merged)],
         ["verilator_coverage", "--annotate", str(BUILD / "annotated"), "--annotate-min", "1", str(merged)],
-        check=True,
-        stdout=subprocess.DEVNULL,
-    )
+    ]
+    for command in commands:
+        try:
+            result = subprocess.run(command, stdout=subprocess.DEVNULL)
+        except OSError as error:
+            print(f"coverage: cannot run {command[0]}: {error}")
+            return 1
+        if result.returncode:
+            print(f"coverage: {' '.join(command[:2])} failed with status {result.returncode}")
+            return 1
     ranges, reasoned = read_exclusions()
 
     # Drop the excluded lines and the branch arms that start on them
@@ -113,9 +174,10 @@ def main():
             if entry.startswith("rtl/csl_") and entry not in shipped:
                 shipped.append(entry)
 
-    # Tabulate each shipped file and the total
-    rows = []
+    # Tabulate each shipped file, each unit and the total
+    file_rows = []
     unmeasured = []
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
     totals = [0, 0, 0, 0]
     for name in shipped:
         line_hits = lines.get(name, {})
@@ -127,23 +189,22 @@ def main():
             len(arm_hits),
         ]
         totals = [total + count for total, count in zip(totals, counts)]
+        units[unit_of(name)] = [total + count for total, count in zip(units[unit_of(name)], counts)]
         if not counts[1] and not counts[3]:
             if excluded(ranges, name, 1) and excluded(ranges, name, 10**8):
-                rows.append(f"{name:32} excluded")
+                file_rows.append(f"{name:32} excluded")
             else:
-                rows.append(f"{name:32} not measured, no run holds its points")
+                file_rows.append(f"{name:32} not measured, no run holds its points")
                 unmeasured.append(name)
             continue
-        rows.append(
-            f"{name:32} lines {counts[0]:5}/{counts[1]:<5} {percent(counts[0], counts[1]):5.1f}%"
-            f"   branches {counts[2]:5}/{counts[3]:<5} {percent(counts[2], counts[3]):5.1f}%"
-        )
+        file_rows.append(row(name, counts))
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
-    rows.append(
-        f"{'total':32} lines {totals[0]:5}/{totals[1]:<5} {line_total:5.1f}%"
-        f"   branches {totals[2]:5}/{totals[3]:<5} {branch_total:5.1f}%"
-    )
+    rows = ["By unit, both variants, unit and top-level runs merged"]
+    rows += [row(f"csl_{unit}", counts) for unit, counts in sorted(units.items()) if counts[1] or counts[3]]
+    rows.append(row("total", totals))
+    rows += ["", "By file"] + file_rows + [""]
+    rows.append(f"{len(inputs)} runs merged")
     rows.append(f"{len(ranges)} exclusions in dv/coverage/exclusions.txt remove {dropped} lines and arms")
     rows.append(f"target {TARGET:.0f}% of lines and of branches")
     report = "\n".join(rows) + "\n"
