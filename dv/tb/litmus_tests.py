@@ -34,6 +34,7 @@ SHAPES = {
     "lb_fences": (litmus.lb(fenced=True), (0,)),
     "two_plus_two_w_fences": (litmus.two_plus_two_w(fenced=True), (0,)),
     "iriw_fences": (litmus.iriw(fenced=True), (2,)),
+    "corr_two_writes": (litmus.corr(writes=2), (0,)),
 }
 
 TESTS = [
@@ -133,7 +134,7 @@ class Instance:
 class LitmusRun:
     """Instances of litmus shapes on fresh lines, a few at a time in the hart's program."""
 
-    def __init__(self, rng, shapes, count, wave=4, base=streams.DATA_BASE + 0x10_0000):
+    def __init__(self, rng, shapes, count, wave=4, base=streams.DATA_BASE + 0x10_0000, roles=None):
         self.rng = rng
         self.instances = []
         self.program = []
@@ -142,7 +143,8 @@ class LitmusRun:
         next_line = base
         for number in range(count):
             shape = rng.choice(shapes)
-            test, roles = SHAPES[shape]
+            test, choices = SHAPES[shape]
+            choices = (roles or {}).get(shape, choices)
             pas = {}
             sizes = {}
             shared = rng.random() < 0.3
@@ -157,7 +159,7 @@ class LitmusRun:
                     first_word = word
                 pas[loc] = next_line + 8 * word + size * rng.randrange(8 // size)
                 sizes[loc] = size
-            instance = Instance(number, shape, rng.choice(roles), pas, sizes)
+            instance = Instance(number, shape, rng.choice(choices), pas, sizes)
             instance.trigger = rng.randint(max(0, number - 2 * wave), number)
             instance.at_commit = rng.random() < 0.5
             instance.delay = rng.randint(0, rng.choice((40, 150, 300, 600)))
@@ -341,9 +343,9 @@ def format_outcome(outcome):
     return " ".join(f"{name}={value}" for name, value in outcome)
 
 
-async def litmus_test(dut, name, shapes, mode, count=160):
+async def litmus_test(dut, name, shapes, mode, count=160, roles=None):
     rng = random.Random(seed_of(name))
-    run = LitmusRun(rng, shapes, count)
+    run = LitmusRun(rng, shapes, count, roles=roles)
     l2, core = bench_configs(rng)
     harness = make(dut, seed_of(name) & 0xFFFF_FFFF, run.program, core=core, l2=l2, watchdog=3000)
     for instance in run.instances:

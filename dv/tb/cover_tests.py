@@ -1,0 +1,303 @@
+# Tests for the cover points that the other tests leave open
+
+import collections
+import random
+
+import cocotb
+
+from ..model import litmus
+from ..model.litmus import RVWMO, TSO
+from ..model.refmodel import LOAD, STORE, MemOp
+from . import coverage, streams
+from .l2 import RemoteStep, RemoteThread
+from .litmus_tests import bench_configs, decode, drained, enter_mode, format_outcome, litmus_test, pattern, seed_of
+from .structs import L2_READ, L2_REQ
+from .top_tests import make, start, until
+
+LINE = 64
+
+TESTS = [
+    "mp_fences_tso",
+    "lb_fences_tso",
+    "two_plus_two_w_fences_tso",
+    "iriw_fences_tso",
+    "litmus_other_threads",
+    "mp_relaxed_rvwmo",
+    "iriw_relaxed_rvwmo",
+    "two_plus_two_w_relaxed_rvwmo",
+]
+
+KNOWN_FAILURES = {}
+
+
+# Fenced shapes under TSO, the hart on any thread
+
+
+def fenced_tso_test(shape, threads, count):
+    async def body(dut):
+        await litmus_test(dut, f"{shape}_tso", [shape], TSO, count=count, roles={shape: threads})
+
+    body.__name__ = f"{shape}_tso"
+    body.__qualname__ = body.__name__
+    return cocotb.test()(body)
+
+
+mp_fences_tso = fenced_tso_test("mp_fences", (0, 1), 64)
+lb_fences_tso = fenced_tso_test("lb_fences", (0, 1), 64)
+two_plus_two_w_fences_tso = fenced_tso_test("two_plus_two_w_fences", (0, 1), 64)
+iriw_fences_tso = fenced_tso_test("iriw_fences", (0, 1, 2, 3), 120)
+
+
+@cocotb.test()
+async def litmus_other_threads(dut):
+    """The threads of the litmus shapes that the litmus tests never give the hart."""
+    roles = {
+        "sb": (1,),
+        "lb": (1,),
+        "two_plus_two_w": (1,),
+        "iriw": (1, 3),
+        "corr_two_writes": (0,),
+        "sb_fences": (1,),
+    }
+    await litmus_test(dut, "litmus_other_threads", list(roles), RVWMO, count=96, roles=roles)
+
+
+# Relaxed outcomes that RVWMO allows, forced at the ports
+
+
+class Rounds:
+    """A program fed to the core one round at a time, and the values its loads commit."""
+
+    def __init__(self, dut, name, program, plan, locations):
+        self.name = name
+        self.rng = random.Random(seed_of(name))
+        l2, core = bench_configs(self.rng)
+        l2.latency = 20
+        self.harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2)
+        self.entries = self.harness.core.stream
+        self.harness.core.stream = []
+        self.plan = plan
+        for pa in locations:
+            self.harness.memory.write(pa, 8, 0)
+        self.held = set()
+        self.released = set()
+        self.harness.core.issue_filter = lambda core, uop: uop.seq not in self.held or uop.seq in self.released
+        self.values = {}
+        self.harness.core.listeners.append(self.on_core)
+        self.histogram = collections.Counter()
+        self.failures = []
+        self.reached = 0
+
+    def on_core(self, event, uop, detail):
+        if event == "commit" and uop.is_load:
+            self.values[uop.seq] = decode(uop.data, 8)
+
+    def find(self, seq):
+        return self.harness.core._find_seq(seq)
+
+    def feed(self, first, end):
+        self.harness.core.stream.extend(self.entries[first:end])
+
+    async def remote(self, steps):
+        """Run steps as another hart, in order at the L2, and return its values."""
+        thread = self.harness.l2.add_thread(RemoteThread(steps, self.harness.env.cycle))
+        await until(self.harness, lambda: thread.done, 20000, "remote steps")
+        return {name: decode(raw, 8) for name, raw in thread.values.items()}
+
+    def judge(self, test, role, outcome, relaxed):
+        self.histogram[outcome] += 1
+        coverage.sample_litmus(test, RVWMO, role, outcome)
+        verdict = litmus.Verdicts(test).check(outcome, RVWMO)
+        if verdict is not None:
+            self.failures.append(f"{format_outcome(outcome)} is {verdict}")
+        if outcome == relaxed:
+            self.reached += 1
+
+    async def finish(self, rounds, what):
+        harness = self.harness
+        for outcome, count in sorted(self.histogram.items()):
+            harness.log.info("    %-40s %5d", format_outcome(outcome), count)
+        harness.log.info("%s: %d of %d rounds gave %s", self.name, self.reached, rounds, what)
+        await drained(harness)
+        harness.log.info("%s: %s", self.name, harness.summary())
+        coverage.export(self.name)
+        if self.failures:
+            raise AssertionError(f"{len(self.failures)} forbidden outcomes: " + "; ".join(self.failures[:6]))
+        if harness.env.soft_errors:
+            raise AssertionError("; ".join(harness.env.soft_errors[:5]))
+        if self.reached < rounds // 2:
+            raise AssertionError(f"only {self.reached} of {rounds} rounds gave {what}")
+
+
+def reader_plan(rng, base, rounds):
+    """Rounds of a cold and a warm location on lines of their own page.
+
+    Each round loads the warm location, then the cold one and the warm one
+    again, which are the two loads of a litmus reader.
+    """
+    program = []
+    plan = []
+    locations = []
+    for number in range(rounds):
+        page = base + 0x1000 * number
+        warm = page + 8 * rng.randrange(8)
+        cold = warm + LINE * rng.randint(1, 8)
+        start_seq = len(program)
+        program.append(MemOp(LOAD, warm, 8, is_unsigned=True))
+        program.append(MemOp(LOAD, cold, 8, is_unsigned=True))
+        program.append(MemOp(LOAD, warm, 8, is_unsigned=True))
+        plan.append((cold, warm, start_seq, len(program)))
+        locations += [cold, warm]
+    return program, plan, locations
+
+
+def read_waiting(harness, line):
+    bus = harness.env.bus
+    if not bus.get("l2_req_valid_o"):
+        return False
+    request = L2_REQ.unpack(bus.get("l2_req_o"))
+    return request.op == L2_READ and request.line == line
+
+
+@cocotb.test()
+async def mp_relaxed_rvwmo(dut):
+    """MP reader r0=y; r1=x with the load of x performed early.
+
+    The line of x is warm and that of y is not. The L2 holds its requests, so
+    the load of y waits for its READ while the younger load of x hits. The
+    remote writer writes x and then y, and only then does the L2 take the
+    READ. A probe of x spares the performed load in RVWMO, because no older
+    load of x is open, so r0=1 r1=0 can be observed.
+    """
+    name = "mp_relaxed_rvwmo"
+    test = litmus.mp()
+    rounds = 8
+    rng = random.Random(seed_of(name) + 1)
+    program, plan, locations = reader_plan(rng, streams.DATA_BASE + 0x50_0000, rounds)
+    run = Rounds(dut, name, program, plan, locations)
+    run.held = {start_seq + 1 for *_, start_seq, _ in plan} | {start_seq + 2 for *_, start_seq, _ in plan}
+    harness = run.harness
+    await start(dut, harness)
+    await enter_mode(harness, RVWMO)
+    relaxed = test.outcome({"r0": 1, "r1": 0})
+    for y, x, start_seq, end in plan:
+        older, younger = start_seq + 1, start_seq + 2
+        run.feed(start_seq, end)
+        await until(harness, lambda: start_seq in run.values, 20000, "the warm-up load")
+
+        # Hold the L2 requests and let both loads go
+        harness.l2.hold_requests = True
+        run.released.update((older, younger))
+        await until(harness, lambda: read_waiting(harness, y // LINE) and run.find(younger).data is not None, 20000, "the READ of y and the data of x")
+
+        # Write x, then y, before the L2 takes the READ
+        await run.remote([RemoteStep("W", x, 8, pattern(1, 8)), RemoteStep("W", y, 8, pattern(1, 8))])
+        harness.l2.hold_requests = False
+        await until(harness, lambda: younger in run.values, 20000, "retirement of both loads")
+        run.judge(test, 1, test.outcome({"r0": run.values[older], "r1": run.values[younger]}), relaxed)
+    await run.finish(rounds, format_outcome(relaxed))
+
+
+@cocotb.test()
+async def iriw_relaxed_rvwmo(dut):
+    """IRIW with the hart as the reader r0=x; r1=y, its load of y performed early.
+
+    The line of y is warm and that of x is not. The L2 holds its requests, so
+    the load of x waits for its READ while the younger load of y hits. Another
+    hart then writes y, a third reads y and then x, and a fourth writes x.
+    Only then does the L2 take the READ, so r0=1 r1=0 r2=1 r3=0 can be
+    observed.
+    """
+    name = "iriw_relaxed_rvwmo"
+    test = litmus.iriw()
+    rounds = 8
+    rng = random.Random(seed_of(name) + 1)
+    program, plan, locations = reader_plan(rng, streams.DATA_BASE + 0x58_0000, rounds)
+    run = Rounds(dut, name, program, plan, locations)
+    run.held = {start_seq + 1 for *_, start_seq, _ in plan} | {start_seq + 2 for *_, start_seq, _ in plan}
+    harness = run.harness
+    await start(dut, harness)
+    await enter_mode(harness, RVWMO)
+    relaxed = test.outcome({"r0": 1, "r1": 0, "r2": 1, "r3": 0})
+    for x, y, start_seq, end in plan:
+        older, younger = start_seq + 1, start_seq + 2
+        run.feed(start_seq, end)
+        await until(harness, lambda: start_seq in run.values, 20000, "the warm-up load")
+
+        # Hold the L2 requests and let both loads go
+        harness.l2.hold_requests = True
+        run.released.update((older, younger))
+        await until(harness, lambda: read_waiting(harness, x // LINE) and run.find(younger).data is not None, 20000, "the READ of x and the data of y")
+
+        # Write y, read y and x, write x, then let the L2 take the READ
+        await run.remote([RemoteStep("W", y, 8, pattern(1, 8))])
+        registers = await run.remote([RemoteStep("R", y, 8, name="r2"), RemoteStep("R", x, 8, name="r3")])
+        await run.remote([RemoteStep("W", x, 8, pattern(1, 8))])
+        harness.l2.hold_requests = False
+        await until(harness, lambda: younger in run.values, 20000, "retirement of both loads")
+        registers.update(r0=run.values[older], r1=run.values[younger])
+        run.judge(test, 2, test.outcome(registers), relaxed)
+    await run.finish(rounds, format_outcome(relaxed))
+
+
+@cocotb.test()
+async def two_plus_two_w_relaxed_rvwmo(dut):
+    """2+2W with the hart writing x=1; y=2 after a store to another word of y's line.
+
+    In RVWMO the store of y merges into the older unsent drain entry of its
+    line, which is written before the entry of x. The L2 stops taking
+    requests once the WRITE of y's line is in, another hart writes y=1 and
+    x=2, and then the WRITE of x's line goes. Final x=1 y=1 can be observed.
+    """
+    name = "two_plus_two_w_relaxed_rvwmo"
+    test = litmus.two_plus_two_w()
+    rounds = 8
+    rng = random.Random(seed_of(name) + 1)
+    base = streams.DATA_BASE + 0x5C_0000
+    program = []
+    plan = []
+    locations = []
+    for number in range(rounds):
+        page = base + 0x1000 * number
+        x = page + 8 * rng.randrange(8)
+        y = x + LINE * rng.randint(1, 8)
+        neighbour = y // LINE * LINE + (y + 8 * rng.randint(1, 7)) % LINE
+        start_seq = len(program)
+        program.append(MemOp(STORE, neighbour, 8, rng.getrandbits(64)))
+        program.append(MemOp(STORE, x, 8, pattern(1, 8)))
+        program.append(MemOp(STORE, y, 8, pattern(2, 8)))
+        plan.append((x, y, start_seq, len(program)))
+        locations += [x, y]
+    run = Rounds(dut, name, program, plan, locations)
+    harness = run.harness
+    writes = []
+
+    # Stop taking requests once the WRITE of the watched line is in
+    watched = {"line": None}
+
+    def on_l2(event, *args):
+        if event == "write":
+            writes.append(args[0])
+            if args[0] == watched["line"]:
+                harness.l2.hold_requests = True
+
+    harness.l2.listeners.append(on_l2)
+    await start(dut, harness)
+    await enter_mode(harness, RVWMO)
+    relaxed = test.outcome({}, {"x": 1, "y": 1})
+    for x, y, start_seq, end in plan:
+        writes.clear()
+        watched["line"] = y // LINE
+        run.feed(start_seq, end)
+        await until(harness, lambda: harness.l2.hold_requests, 20000, "the WRITE of y's line")
+        watched["line"] = None
+        ahead = x // LINE in writes
+        await run.remote([RemoteStep("W", y, 8, pattern(1, 8)), RemoteStep("W", x, 8, pattern(2, 8))])
+        harness.l2.hold_requests = False
+        await until(harness, lambda: harness.core.retired >= end and x // LINE in writes, 20000, "the WRITE of x's line")
+        await drained(harness)
+        finals = {"x": decode(harness.memory.read(x, 8), 8), "y": decode(harness.memory.read(y, 8), 8)}
+        if ahead:
+            harness.log.info("round x=%#x: the WRITE of x's line went first", x)
+        run.judge(test, 0, test.outcome({}, finals), relaxed)
+    await run.finish(rounds, format_outcome(relaxed))
