@@ -328,8 +328,10 @@ Cover points
 ------------
 
 The cover points are written with cocotb-coverage and sampled from the
-models' events. Each test writes its coverage database to
-``build/tb/coverage``.
+models' events. Each top-level test writes its coverage database to
+``build/tb/coverage_a`` or ``build/tb/coverage_b`` by variant, in either
+simulator, and ``make coverage`` merges both folders and names every bin
+that no test hit. An unhit bin fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -365,8 +367,7 @@ models' events. Each test writes its coverage database to
        bytes
    * - top.forward.check
      - First issue of the load at the ports: data in cycle 4, cancelled, no
-       return in cycle 4, cycle-4 data replaced, redispatch with
-       ``skip_stb1``, other redispatch, flushed by an older µop
+       return in cycle 4, redispatch with ``skip_stb1``, other redispatch
    * - top.forward.sources_x_check
      - Sources crossed with check outcome
    * - top.forward.case
@@ -375,6 +376,33 @@ models' events. Each test writes its coverage database to
        flush meeting a wrong-port store in its first 3 cycles (wrong-path or
        redispatch flush), and a forwarding load split across a granule, a
        line or a page
+
+A few outcomes that the rules allow are left out of the cover points,
+because this design never produces them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bin left out
+     - Reason
+   * - ``cycle4_replaced`` of top.forward.check
+     - The Interface page lets a later return replace cycle-4 data, but the
+       design releases data in cycle 4 only to a load whose STB2 check then
+       either passes with that data or names it in a redispatch request, and
+       such a load never completes (Data release in the design
+       description). The check outcome of a replaced value is therefore a
+       redispatch
+   * - ``flushed`` of top.forward.check
+     - A load that a flush for an older µop removes is dispatched again and
+       judged by its first issue after the last such dispatch, so the
+       judged issue is never one that such a flush ended. Flushes of loads
+       are counted by ``wrong_path_flush`` of top.core.event
+   * - ``r0=1 r1=1`` of top.litmus.LB.rvwmo
+     - A store reaches the L2 only after it commits, and it commits only
+       after the older load of its thread has completed with its value, so
+       no other hart can read the store before that load has read memory.
+       The same outcome under TSO is forbidden and checked
 
 Litmus tests
 ------------
@@ -596,8 +624,9 @@ when a STATUS read in cycle *t* + 3,000 or later still shows FENCING.
        arrive. The test's own checks pass
 
 The cover points ``top.litmus.<shape>.<mode>`` have one bin for each outcome
-that the model allows for that shape and mode, and ``top.litmus.hart_thread``
-one bin for each thread the hart can run. ``top.switch.event`` records
+that the model allows for that shape and mode, except the one left out under
+Cover points, and ``top.litmus.hart_thread`` one bin for each thread of each
+shape. ``top.switch.event`` records
 switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
 pending, a switch in the fenced map, a MODE write while a switch is
 pending, a switch whose point a flush moved back, a probe that
@@ -607,6 +636,50 @@ records fences to two and to four banks, a fence written with a READ in
 flight and with 16 READs in flight, a µop offered at the fence, a FILL and
 a probe taken during a fence, a fence written while a switch is pending,
 and a second BANKS write during a fence, refused.
+
+Coverage tests
+--------------
+
+The tests in ``dv/tb/cover_tests.py`` reach the bins that the other tests
+leave open. The litmus runs use the machinery of the litmus tests above,
+with the same checks. The relaxed-outcome tests hold the L2 request
+channel (``l2_req_ready_i`` low) to order the hart's accesses against the
+other harts' steps, judge every round's outcome with the litmus model, and
+fail when fewer than half of their rounds give the relaxed outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - mp_fences_tso, lb_fences_tso, two_plus_two_w_fences_tso
+     - 64 instances of the fenced shape under TSO, the hart on either thread
+   * - iriw_fences_tso
+     - 120 instances of fenced IRIW under TSO, the hart on any of the four
+       threads
+   * - litmus_other_threads
+     - 96 instances under RVWMO with the hart on the threads that the
+       litmus tests never give it: the second side of SB, LB, 2+2W and
+       fenced SB, the second writer and reader of IRIW, and the writer of
+       CoRR with two writes
+   * - mp_relaxed_rvwmo
+     - Eight rounds of the MP reader ``r0=y; r1=x``. The line of x is warm
+       and the READ of y is held, so the younger load of x performs first.
+       The remote writer then writes x and y, and the READ is taken.
+       Needs ``r0=1 r1=0``, which RVWMO allows
+   * - iriw_relaxed_rvwmo
+     - Eight rounds of IRIW with the hart as the reader ``r0=x; r1=y``. The
+       line of y is warm and the READ of x is held, so the load of y
+       performs first. One remote hart writes y, another reads y and x, a
+       third writes x, and the READ is taken. Needs
+       ``r0=1 r1=0 r2=1 r3=0``
+   * - two_plus_two_w_relaxed_rvwmo
+     - Eight rounds of 2+2W with the hart writing ``x=1; y=2`` after a store
+       to another word of the line of y, so that the store of y merges into
+       the older drain entry of its line and leaves first. The L2 takes no
+       request after the WRITE of that line until the remote hart has
+       written ``y=1; x=2``. Needs final ``x=1 y=1``
 
 Pair tests
 ----------

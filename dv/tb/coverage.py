@@ -27,7 +27,8 @@ L2_EVENTS = [
 ]
 CORE_EVENTS = ["redispatch", "wrong_path_flush", "trap", "mispredicted_issue", "redispatch_of_completed_load"]
 FORWARD_SOURCE_BINS = ["none", "one_store", "stores", "one_store_and_cache", "stores_and_cache"]
-CHECK_BINS = ["cycle4", "cancelled", "no_return", "cycle4_replaced", "redispatch_skip_stb1", "redispatch_other", "flushed"]
+# Replaced cycle-4 data and a flush of the judged issue are left out, as the test plan explains
+CHECK_BINS = ["cycle4", "cancelled", "no_return", "redispatch_skip_stb1", "redispatch_other"]
 FORWARD_CASES = [
     "two_stores_and_cache_in_cycle4",
     "store_left_stb1",
@@ -39,9 +40,6 @@ FORWARD_CASES = [
     "split_page",
 ]
 
-# Corner cases of the requirements that this release cannot reach from its ports
-UNREACHABLE = [
-]
 
 
 def sources_of(outcome):
@@ -143,12 +141,19 @@ FENCE_EVENTS = [
 ]
 
 
+# Allowed outcomes that this design cannot produce, as the test plan explains
+NEVER_PRODUCED = {
+    ("LB", litmus.RVWMO): ["r0=1 r1=1"],
+}
+
+
 def outcome_text(outcome):
     return " ".join(f"{name}={value}" for name, value in outcome)
 
 
 def _litmus_point(test, mode):
-    bins = sorted(outcome_text(outcome) for outcome in litmus.allowed(test, mode))
+    never = NEVER_PRODUCED.get((test.name, mode), [])
+    bins = sorted(outcome_text(outcome) for outcome in litmus.allowed(test, mode) if outcome_text(outcome) not in never)
 
     @CoverPoint(f"top.litmus.{test.name}.{mode}", xf=lambda outcome: outcome_text(outcome), bins=bins)
     def sample(outcome):
