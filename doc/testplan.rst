@@ -656,7 +656,7 @@ fail when fewer than half of their rounds give the relaxed outcome.
    * - mp_fences_tso, lb_fences_tso, two_plus_two_w_fences_tso
      - 64 instances of the fenced shape under TSO, the hart on either thread
    * - iriw_fences_tso
-     - 120 instances of fenced IRIW under TSO, the hart on any of the four
+     - 240 instances of fenced IRIW under TSO, the hart on any of the four
        threads
    * - litmus_other_threads
      - 96 instances under RVWMO with the hart on the threads that the
@@ -680,6 +680,13 @@ fail when fewer than half of their rounds give the relaxed outcome.
        the older drain entry of its line and leaves first. The L2 takes no
        request after the WRITE of that line until the remote hart has
        written ``y=1; x=2``. Needs final ``x=1 y=1``
+   * - iriw_orders_rvwmo, iriw_orders_tso
+     - IRIW and fenced IRIW with the hart as the writer of x. For each of
+       the 15 sequentially consistent outcomes, the other harts' steps that
+       come before the hart's write in an order giving that outcome run
+       while the L2 holds its requests, after the hart's store has
+       committed. The L2 then takes the WRITE of x, and the other steps
+       follow. Needs every one of the 15 outcomes of both shapes
 
 Pair tests
 ----------

@@ -1,6 +1,7 @@
 # Tests for the cover points that the other tests leave open
 
 import collections
+import itertools
 import random
 
 import cocotb
@@ -25,6 +26,8 @@ TESTS = [
     "mp_relaxed_rvwmo",
     "iriw_relaxed_rvwmo",
     "two_plus_two_w_relaxed_rvwmo",
+    "iriw_orders_rvwmo",
+    "iriw_orders_tso",
 ]
 
 KNOWN_FAILURES = {}
@@ -45,7 +48,7 @@ def fenced_tso_test(shape, threads, count):
 mp_fences_tso = fenced_tso_test("mp_fences", (0, 1), 64)
 lb_fences_tso = fenced_tso_test("lb_fences", (0, 1), 64)
 two_plus_two_w_fences_tso = fenced_tso_test("two_plus_two_w_fences", (0, 1), 64)
-iriw_fences_tso = fenced_tso_test("iriw_fences", (0, 1, 2, 3), 120)
+iriw_fences_tso = fenced_tso_test("iriw_fences", (0, 1, 2, 3), 240)
 
 
 @cocotb.test()
@@ -301,3 +304,128 @@ async def two_plus_two_w_relaxed_rvwmo(dut):
             harness.log.info("round x=%#x: the WRITE of x's line went first", x)
         run.judge(test, 0, test.outcome({}, finals), relaxed)
     await run.finish(rounds, format_outcome(relaxed))
+
+
+# Every sequentially consistent order of IRIW around the hart's write
+
+
+def orders(test, role):
+    """One order of the other threads' steps around the hart's single write, for each outcome it gives.
+
+    Returns {outcome: (steps before, steps after)}, each step an (op, thread)
+    pair, found by trying every interleaving that keeps each thread's order.
+    """
+    threads = [[(op, number) for op in thread if op.kind != litmus.FENCE] for number, thread in enumerate(test.threads)]
+    assert len(threads[role]) == 1 and threads[role][0][0].kind == litmus.WRITE
+    others = [thread for number, thread in enumerate(threads) if number != role]
+    found = {}
+    slots = [index for index, thread in enumerate(others) for _ in thread]
+    for arrangement in sorted(set(itertools.permutations(slots))):
+        positions = [0] * len(others)
+        sequence = []
+        for index in arrangement:
+            sequence.append(others[index][positions[index]])
+            positions[index] += 1
+        for split in range(len(sequence) + 1):
+            order = sequence[:split] + threads[role] + sequence[split:]
+            memory = collections.defaultdict(int)
+            registers = {}
+            for op, _ in order:
+                if op.kind == litmus.WRITE:
+                    memory[op.loc] = op.value
+                else:
+                    registers[op.reg] = memory[op.loc]
+            outcome = test.outcome(registers, dict(memory))
+            found.setdefault(outcome, (sequence[:split], sequence[split:]))
+    return found
+
+
+async def iriw_orders(dut, name, mode):
+    """IRIW and fenced IRIW with the hart as the writer of x, in every order of the other harts.
+
+    For each outcome of each shape, the other harts' steps that come before
+    the hart's write run at the L2 while it holds its requests, after the
+    hart's store has committed. The L2 then takes the WRITE of x, and the
+    remaining steps follow. Every outcome is judged with the litmus model,
+    and the outcome of every order must be seen.
+    """
+    rng = random.Random(seed_of(name))
+    base = streams.DATA_BASE + 0x68_0000
+    rounds = []
+    program = []
+    locations = []
+    for shape in (litmus.iriw(), litmus.iriw(fenced=True)):
+        for outcome, (before, after) in sorted(orders(shape, 0).items()):
+            page = base + 0x1000 * len(rounds)
+            x = page + 8 * rng.randrange(8)
+            pas = {"x": x, "y": x + LINE * rng.randint(1, 8)}
+            start_seq = len(program)
+            program.append(MemOp(STORE, x, 8, pattern(1, 8)))
+            rounds.append((shape, outcome, before, after, pas, start_seq, len(program)))
+            locations += list(pas.values())
+    run = Rounds(dut, name, program, rounds, locations)
+    harness = run.harness
+    writes = []
+    harness.l2.listeners.append(lambda event, *args: writes.append(args[0]) if event == "write" else None)
+
+    def steps(ops, pas):
+        result = []
+        for op, _ in ops:
+            if op.kind == litmus.WRITE:
+                result.append(RemoteStep("W", pas[op.loc], 8, pattern(op.value, 8)))
+            else:
+                result.append(RemoteStep("R", pas[op.loc], 8, name=op.reg))
+        return result
+
+    await start(dut, harness)
+    await enter_mode(harness, mode)
+    seen = collections.defaultdict(set)
+    for shape, planned, before, after, pas, start_seq, end in rounds:
+        registers = {}
+
+        # Hold the hart's WRITE until the earlier steps are done
+        harness.l2.hold_requests = True
+        run.feed(start_seq, end)
+        await until(harness, lambda: harness.core.retired >= end, 20000, "commit of the store of x")
+        if before:
+            registers.update(await run.remote(steps(before, pas)))
+        writes.clear()
+        harness.l2.hold_requests = False
+        await until(harness, lambda: pas["x"] // LINE in writes, 20000, "the WRITE of x")
+        if after:
+            registers.update(await run.remote(steps(after, pas)))
+        outcome = shape.outcome(registers)
+        seen[shape.name].add(outcome)
+        run.histogram[(shape.name, outcome)] += 1
+        coverage.sample_litmus(shape, mode, 0, outcome)
+        verdict = litmus.Verdicts(shape).check(outcome, mode)
+        if verdict is not None:
+            run.failures.append(f"{shape.name} {format_outcome(outcome)} is {verdict}")
+        if outcome != planned:
+            harness.log.info("%s: order for %s gave %s", shape.name, format_outcome(planned), format_outcome(outcome))
+
+    # Every planned outcome must have been seen
+    await drained(harness)
+    missing = []
+    for shape in (litmus.iriw(), litmus.iriw(fenced=True)):
+        planned = {entry[1] for entry in rounds if entry[0].name == shape.name}
+        harness.log.info("%s: %s, %d of %d planned outcomes seen", name, shape.name, len(seen[shape.name] & planned), len(planned))
+        missing += [f"{shape.name} {format_outcome(outcome)}" for outcome in sorted(planned - seen[shape.name])]
+    harness.log.info("%s: %s", name, harness.summary())
+    coverage.export(name)
+    if run.failures:
+        raise AssertionError(f"{len(run.failures)} forbidden outcomes: " + "; ".join(run.failures[:6]))
+    if harness.env.soft_errors:
+        raise AssertionError("; ".join(harness.env.soft_errors[:5]))
+    if missing:
+        raise AssertionError(f"{len(missing)} planned outcomes not seen: " + "; ".join(missing[:6]))
+
+
+@cocotb.test()
+async def iriw_orders_rvwmo(dut):
+    await iriw_orders(dut, "iriw_orders_rvwmo", RVWMO)
+
+
+@cocotb.test()
+async def iriw_orders_tso(dut):
+    await iriw_orders(dut, "iriw_orders_tso", TSO)
