@@ -642,10 +642,12 @@ Coverage tests
 
 The tests in ``dv/tb/cover_tests.py`` reach the bins that the other tests
 leave open. The litmus runs use the machinery of the litmus tests above,
-with the same checks. The relaxed-outcome tests hold the L2 request
-channel (``l2_req_ready_i`` low) to order the hart's accesses against the
-other harts' steps, judge every round's outcome with the litmus model, and
-fail when fewer than half of their rounds give the relaxed outcome.
+with the same checks. The other tests run rounds of one litmus instance
+each and hold the L2 request channel (``l2_req_ready_i`` low) to order the
+hart's accesses against the other harts' steps. They judge every round's
+outcome with the litmus model and fail on a forbidden outcome. A
+relaxed-outcome test also fails when fewer than half of its rounds give the
+relaxed outcome.
 
 .. list-table::
    :header-rows: 1
