@@ -689,6 +689,11 @@ relaxed outcome.
        while the L2 holds its requests, after the hart's store has
        committed. The L2 then takes the WRITE of x, and the other steps
        follow. Needs every one of the 15 outcomes of both shapes
+   * - misaligned_atomics
+     - 48 misaligned LR, SC and AMOs of both sizes, each after an aligned
+       store to its word and before an aligned load of it. Every atomic
+       must trap with the reference model's cause, and the loads and the
+       final memory must match the model
 
 Pair tests
 ----------

@@ -8,12 +8,12 @@ import cocotb
 
 from ..model import litmus
 from ..model.litmus import RVWMO, TSO
-from ..model.refmodel import LOAD, STORE, MemOp
+from ..model.refmodel import AMO, LOAD, LR, SC, STORE, MemOp
 from . import coverage, streams
 from .l2 import RemoteStep, RemoteThread
 from .litmus_tests import bench_configs, decode, drained, enter_mode, format_outcome, litmus_test, pattern, seed_of
 from .structs import L2_READ, L2_REQ
-from .top_tests import make, start, until
+from .top_tests import make, run_program, start, until
 
 LINE = 64
 
@@ -28,6 +28,7 @@ TESTS = [
     "two_plus_two_w_relaxed_rvwmo",
     "iriw_orders_rvwmo",
     "iriw_orders_tso",
+    "misaligned_atomics",
 ]
 
 KNOWN_FAILURES = {}
@@ -429,3 +430,28 @@ async def iriw_orders_rvwmo(dut):
 @cocotb.test()
 async def iriw_orders_tso(dut):
     await iriw_orders(dut, "iriw_orders_tso", TSO)
+
+
+@cocotb.test()
+async def misaligned_atomics(dut):
+    """Misaligned LR, SC and AMOs of both sizes between aligned loads and stores of their words.
+
+    Each misaligned atomic must trap with the cause of the reference model,
+    write nothing and leave the loads after it their values.
+    """
+    name = "misaligned_atomics"
+    rng = random.Random(seed_of(name))
+    base = streams.DATA_BASE + 0x6C_0000
+    program = []
+    for index in range(48):
+        size = rng.choice((4, 8))
+        va = base + LINE * index + size * rng.randrange(LINE // size)
+        kind = (AMO, AMO, LR, SC)[index % 4]
+        program.append(MemOp(STORE, va, size, rng.getrandbits(8 * size)))
+        program.append(MemOp(kind, va + rng.choice([offset for offset in (1, 2, 4) if offset < size]), size, rng.getrandbits(8 * size), amo_op=rng.randrange(9)))
+        program.append(MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5))
+    harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program)
+    harness.log.info("%s: %d µops, %d misaligned atomics", name, len(program), len(program) // 3)
+    await run_program(dut, harness, name)
+    if harness.core.stats["traps"] != len(program) // 3:
+        raise AssertionError(f"{harness.core.stats['traps']} traps, {len(program) // 3} misaligned atomics")
