@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 # worker is handed only one or two at a time
 PYTEST := python3 -m pytest -p no:cacheprovider -n $(JOBS) --maxschedchunk 1 --durations=15
 
-.PHONY: all lint test mutants regress test-units test-top test-top-verilator coverage coverage-report clean-coverage ci-tests streams durations elab model formal synth ci clean
+.PHONY: all lint test mutants regress test-units test-top test-top-verilator coverage clean-coverage ci-tests streams durations elab model formal synth ci clean
 
 all: lint test elab
 
@@ -57,14 +57,16 @@ test-top: streams
 test-top-verilator: streams
 	CSL_SIM=verilator $(PYTEST) dv/tb/test_top.py -q
 
-# Line and branch coverage and the cover points of the last test run
-coverage-report:
-	python3 dv/coverage/report.py
-	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a $(BUILD)/tb/coverage_b | tee $(BUILD)/coverage/cover_points.txt
-	@echo "coverage: passed"
-
-coverage: test
-	$(MAKE) coverage-report
+# Line and branch coverage and the cover points, merged from the points that
+# make test leaves: the unit testbenches and the Verilator top-level runs of
+# both variants, and the cover points of every top-level run. Both reports
+# are printed before the status of either is judged.
+coverage:
+	@status=0; \
+	python3 dv/coverage/report.py || status=1; \
+	python3 -m dv.tb.coverage_report $(BUILD)/tb/coverage_a $(BUILD)/tb/coverage_b || status=1; \
+	if [ $$status -eq 0 ]; then echo "coverage: clean"; else echo "coverage: FAILED"; fi; \
+	exit $$status
 
 clean-coverage:
 	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/tb/coverage_dat $(BUILD)/tb/coverage_a $(BUILD)/tb/coverage_b
@@ -75,7 +77,7 @@ clean-coverage:
 ci:
 	@status=0; \
 	$(MAKE) -k -j3 -Oline lint elab ci-tests || status=1; \
-	$(MAKE) coverage-report || status=1; \
+	$(MAKE) coverage || status=1; \
 	exit $$status
 
 ci-tests: streams clean-coverage
