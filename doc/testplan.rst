@@ -1206,6 +1206,36 @@ identifiers equal the flush's:
   unit refuses the group for want of records, and the kept records are
   dropped only by that dispatch or by a ``go``, so dispatch stops.
 
+Unit testbench of the LQ
+------------------------
+
+The LQ testbench in ``dv/unit/lq`` plays the core, the slices, STB2, the
+MSHRs, the walker and the probe search around one ``csl_lq`` of
+``CslCfgA`` (160 entries), and its model predicts every output cycle by
+cycle. The model's probe rule and flush removal are written from the
+Interface page alone (Probes and squashes, Redispatch and flush). It also
+checks that the redispatch port stays high for a squashed load until the
+core takes a request for it or an older load, except while the core owes a
+flush. A load that completes with an exception is never retired, and the
+core flushes it once it is the oldest, as it does for a trap.
+
+The run goes through fixed phases: aligned hits, split loads, store
+ordering, misses and walks, a full queue, flushes to the tail of a full LQ
+and of a full STB2, probes under RVWMO, probes with mode changes, probes of
+split loads with one part faulted or failed, random traffic with flushes,
+and a reset under traffic. Each phase requires the events it was written
+for, and every completion is checked against the model.
+
+``+length=N`` runs each phase for N percent of its long form, and for
+1,000 cycles at least. ``dv/unit/run_unit.sh`` passes no length, so CI runs
+the default of 40. ``+length=100`` is the long form. You run it by
+starting the binary that run_unit.sh built::
+
+   build/unit/lq/obj/Vcsl_lq_tb +seed=1 +length=100
+
+``+trace_from=C`` prints the model's view of slice results, checks, replay
+grants, probe judgements and redispatch requests from cycle C on.
+
 Cases from the second review
 ----------------------------
 

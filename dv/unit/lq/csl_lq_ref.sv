@@ -73,7 +73,8 @@ module csl_lq_ref
     output int unsigned flushes_o,
     output int unsigned wraps_o,
     output int unsigned squashes_o,
-    output int unsigned squashes_retired_o
+    output int unsigned squashes_retired_o,
+    output int unsigned squash_halted_o
 );
 
   localparam int N = Cfg.lq_entries;
@@ -115,6 +116,10 @@ module csl_lq_ref
   bit                     m_halted       [     N];
   bit                     m_tso          [     N];
   bit                     m_known        [     N] [2];
+  bit                     m_fault        [     N] [2];
+  bit                     m_failed       [     N] [2];
+  bit                     m_fail_seen    [     N];
+  bit                     m_watch        [     N];
   bit                     m_squash       [     N];
   bit                     m_viol         [     N];
   bit                     m_fail         [     N];
@@ -130,6 +135,8 @@ module csl_lq_ref
   bit                     m_held;
   csl_redispatch_t        m_held_payload;
   bit                     m_ev_order;
+  bit                     m_owed;
+  lq_id_t                 m_owed_id;
 
   // Slice results registered for cycle 4
   bit                     r_valid        [SLICES];
@@ -151,6 +158,7 @@ module csl_lq_ref
   int                     f_part         [SLICES] [2];
 
   longint unsigned        cycle;
+  longint unsigned        trace_from;
 
   function automatic lq_id_t id_of(int i);
     return {m_wrap[i], LQ_IDX_W'(i)};
@@ -228,7 +236,36 @@ module csl_lq_ref
     return value;
   endfunction
 
+  function automatic string describe(int i);
+    string text;
+    text = $sformatf(
+        "entry %0d id %h valid %0b amo %0b split %0b halted %0b fail %0b viol %0b tso %0b", i,
+        id_of(i), m_valid[i], m_amo[i], m_split[i], m_halted[i], m_fail_seen[i], m_viol[i],
+        m_tso[i]);
+    for (int p = 0; p < 2; p++) begin
+      text = {
+        text,
+        $sformatf(
+            ", part %0d %s line %h known %0b fault %0b failed %0b", p, m_state[i][p].name(),
+            m_gran[i][p][PA_W-4:LINE_OFFSET_W-3], m_known[i][p], m_fault[i][p], m_failed[i][p])
+      };
+    end
+    return text;
+  endfunction
+
+  function automatic bit tracing();
+    return cycle >= trace_from;
+  endfunction
+
   function automatic void fail(string what);
+    $display("lq ref: head %h tail %h, last request %0b %h, owed %0b %h", m_head, m_tail,
+             m_last_valid, m_last, m_owed, m_owed_id);
+    if (redispatch_valid_i) begin
+      $display("lq ref: the LQ names lq id %h rob %0d skip %0b", redispatch_i.lq_id,
+               redispatch_i.rob_id, redispatch_i.skip_stb1);
+      $display("lq ref: %s", describe(int'(redispatch_i.lq_id[LQ_IDX_W-1:0])));
+    end
+    if (m_held) $display("lq ref: model holds %s", describe(int'(m_held_payload.lq_id[LQ_IDX_W-1:0])));
     $fatal(1, "lq ref: cycle %0d: %s", cycle, what);
   endfunction
 
@@ -299,7 +336,9 @@ module csl_lq_ref
       m_fail[i] = 0;
       m_busy[i] = 0;
       m_squash[i] = 0;
+      m_watch[i] = 0;
     end
+    m_owed = 0;
     m_head = '0;
     m_order_head = '0;
     m_tail = '0;
@@ -329,7 +368,9 @@ module csl_lq_ref
     wraps_o = 0;
     squashes_o = 0;
     squashes_retired_o = 0;
+    squash_halted_o = 0;
     cycle = 0;
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = '1;
     reset_model();
   end
 
@@ -351,45 +392,73 @@ module csl_lq_ref
     return m_gran[i][p][PA_W-4:LINE_OFFSET_W-3] == probe_line_i;
   endfunction
 
-  // A probe is judged in the cycle before its acknowledgement. Candidates are
-  // loads with a part on the line that read the bank before the probe's slot
-  // and has neither failed nor waited since. A part of an older load is open
-  // until its check has passed.
+  // Part 1 exists once a result shows the load split, and counts until then
+  function automatic bit part_exists(int i, int p);
+    return p == 0 || m_split[i] || m_state[i][0] == S_IDLE;
+  endfunction
+
+  // Last bank read hit with a translation, and its check has not gone against it
+  function automatic bit part_performed(int i, int p);
+    return part_exists(i, p) && m_state[i][p] inside {S_CHECK, S_DONE} && m_known[i][p] &&
+        !m_fault[i][p] && !m_failed[i][p];
+  endfunction
+
+  function automatic bit part_open(int i, int p);
+    if (!part_exists(i, p)) return 0;
+    return m_fail_seen[i] || m_fault[i][p] || m_state[i][p] != S_DONE;
+  endfunction
+
+  // Judge a probe of probe_line_i, which comes in the cycle before the
+  // acknowledgement (a - 1). The state read here is the one left by a - 2.
   function automatic void record_probe();
-    bit open_any [N];
-    bit open_line[N];
-    for (int j = 0; j < N; j++) begin
-      open_any[j]  = 0;
-      open_line[j] = 0;
+    bit older_open[N];
+    bit older_open_line[N];
+    bit open_any;
+    bit open_line;
+
+    // Open loads, accumulated from the head in program order
+    open_any  = 0;
+    open_line = 0;
+    for (int k = 0; k < m_count; k++) begin
+      int j;
+      j = int'(add_id(m_head, k) & lq_id_t'(LQ_IDX_W'('1)));
+      older_open[j] = open_any;
+      older_open_line[j] = open_line;
       if (!m_valid[j] || m_amo[j]) continue;
       for (int p = 0; p < 2; p++) begin
-        if (m_halted[j] || m_state[j][p] != S_DONE) begin
-          open_any[j] = 1;
-          if (!m_known[j][p] || on_probe_line(j, p)) open_line[j] = 1;
-        end
+        if (!part_open(j, p)) continue;
+        open_any = 1;
+        if (!m_known[j][p] || on_probe_line(j, p)) open_line = 1;
       end
     end
-    for (int i = 0; i < N; i++) begin
+
+    if (tracing()) begin
+      for (int k = 0; k < m_count; k++) begin
+        int j;
+        j = int'(add_id(m_head, k) & lq_id_t'(LQ_IDX_W'('1)));
+        $display("lq ref:   %s", describe(j));
+      end
+    end
+
+    // Candidates and their squash causes
+    for (int k = 0; k < m_count; k++) begin
+      int i;
       bit candidate;
-      bit strict;
-      bit cause;
+      bit tso_applies;
+      i = int'(add_id(m_head, k) & lq_id_t'(LQ_IDX_W'('1)));
+      if (!m_valid[i] || m_amo[i] || flushed(id_of(i)) || retiring(id_of(i))) continue;
       candidate = 0;
-      if (!m_valid[i] || m_amo[i] || m_halted[i] || flushed(id_of(i)) || retiring(id_of(i)))
-        continue;
-      for (int p = 0; p < 2; p++) begin
-        if ((p == 0 || m_split[i]) && (m_state[i][p] inside {S_DONE, S_CHECK}) && on_probe_line(
-                i, p
-            ))
-          candidate = 1;
-      end
+      for (int p = 0; p < 2; p++) candidate |= part_performed(i, p) && on_probe_line(i, p);
       if (!candidate) continue;
-      strict = m_tso[i] || tso_i;
-      cause  = hold_valid_i && !precedes(id_of(i), hold_lq_id_i);
-      for (int j = 0; j < N; j++) begin
-        if (m_valid[j] && precedes(id_of(j), id_of(i)) && (strict ? open_any[j] : open_line[j]))
-          cause = 1;
-      end
-      m_squash[i] = cause;
+      tso_applies = m_tso[i] || tso_i;
+      m_squash[i] = (hold_valid_i && !precedes(id_of(i), hold_lq_id_i)) ||
+          (tso_applies ? older_open[i] : older_open_line[i]);
+      if (tracing())
+        $display(
+            "lq ref: cycle %0d probe of line %h, candidate %h squash %0b (hold %0b %h, tso %0b, older open %0b, on the line %0b)",
+            cycle, probe_line_i, id_of(i), m_squash[i], hold_valid_i, hold_lq_id_i, tso_applies,
+            older_open[i], older_open_line[i]);
+      if (m_squash[i] && (m_fault[i][0] || m_fault[i][1] || m_fail_seen[i])) squash_halted_o++;
     end
   endfunction
 
@@ -436,12 +505,14 @@ module csl_lq_ref
         csl_e3_t e;
         e = r_e3[b];
         i = int'(e.uop.lq_id[LQ_IDX_W-1:0]);
-        present = i < N && m_valid[i] && m_wrap[i] == e.uop.lq_id[LQ_ID_W-1] &&
-            !flushed(e.uop.lq_id);
+        present = i < N && m_valid[i] && m_wrap[i] == e.uop.lq_id[LQ_ID_W-1];
         if (present && e.uop.kind == UOP_RETURN) exp_ok = 1;
         if (present && e.uop.kind == UOP_LOAD && !e.uop.split && e.tlb.hit && !e.tlb.fault &&
             !e.uop.agu_fault && e.hit && release_valid_i[b] && release_i[b])
           exp_ok = 1;
+
+        // Data of a load that this cycle's flush removes is void either way
+        if (present && flushed(e.uop.lq_id)) exp_ok = load_ok_i[b];
       end
       if (load_ok_i[b] !== exp_ok)
         fail($sformatf("bank %0d load_ok %0b, expected %0b", b, load_ok_i[b], exp_ok));
@@ -464,7 +535,9 @@ module csl_lq_ref
       if (v && ret && !(m_split[e] && !m_ret_sent[e] && m_state[e][0] == S_DONE &&
                         m_state[e][1] == S_DONE && bank_of(m_addr[e], Cfg.banks) == SLICE_W'(b)))
         v = 0;
-      if (v && flushed(id_of(e))) v = 0;
+
+      // An offer of a load that this cycle's flush removes may stand or be withdrawn
+      if (v && flushed(id_of(e)) && !replay_valid_i[b]) v = 0;
       offer_valid[b] = v;
       offer_entry[b] = e;
       offer_part[b]  = p;
@@ -581,11 +654,22 @@ module csl_lq_ref
         fail($sformatf("entry %0d passed its check but did not complete in cycle 6", i));
     end
 
-    // Redispatch port and events
-    if (redispatch_valid_i !== m_held)
+    // Redispatch port and events. A request for a load that this cycle's flush
+    // removes may be withdrawn in this cycle already.
+    if (redispatch_valid_i !== m_held &&
+        !(m_held && !redispatch_valid_i && flushed(m_held_payload.lq_id)))
       fail($sformatf("redispatch valid %0b, expected %0b", redispatch_valid_i, m_held));
-    if (m_held && redispatch_i !== m_held_payload)
+    if (redispatch_valid_i && redispatch_i !== m_held_payload)
       fail($sformatf("redispatch payload %h, expected %h", redispatch_i, m_held_payload));
+
+    // Hold the port for a squashed load until the core takes a request for it
+    // or an older load, except while the core owes a flush
+    if (!flush_valid_i && !m_owed && !redispatch_valid_i) begin
+      for (int i = 0; i < N; i++) begin
+        if (m_valid[i] && m_watch[i])
+          fail($sformatf("redispatch port idle while squashed entry %0d waits", i));
+      end
+    end
     if (ev_order_violation_i !== m_ev_order) fail("order violation event");
     if (ev_redispatch_i !== (redispatch_valid_i && redispatch_ready_i)) fail("redispatch event");
 
@@ -598,9 +682,10 @@ module csl_lq_ref
       new_viol[i] = 0;
     end
 
-    // Squashes of the probe recorded last cycle, except for loads that retire now
+    // Squashes of the probe judged last cycle, except for loads that retire now
     for (int i = 0; i < N; i++) begin
       squash_now[i] = m_squash[i] && m_valid[i] && !retiring(id_of(i));
+      if (squash_now[i] && !flushed(id_of(i))) m_watch[i] = 1;
       if (squash_now[i]) squashes_o++;
       if (m_squash[i] && m_valid[i] && retiring(id_of(i))) squashes_retired_o++;
       m_squash[i] = 0;
@@ -662,6 +747,7 @@ module csl_lq_ref
                 if (wake_i[k].error) begin
                   if (!new_exc[i]) new_cause[i] = CauseLoadAccess;
                   new_exc[i] = 1;
+                  m_fault[i][p] = 1;
                 end else begin
                   m_state[i][p] = S_READY;
                   m_woken[i][p] = 1;
@@ -676,6 +762,7 @@ module csl_lq_ref
                 if (!new_exc[i])
                   new_cause[i] = walk_done_access_i ? CauseLoadAccess : CauseLoadPage;
                 new_exc[i] = 1;
+                m_fault[i][p] = 1;
               end else begin
                 m_state[i][p] = S_READY;
               end
@@ -700,6 +787,29 @@ module csl_lq_ref
           m_woken[e][offer_part[b]] = 0;
         end
       end
+    end
+
+    if (tracing()) begin
+      for (int b = 0; b < SLICES; b++) begin
+        if (r_valid[b])
+          $display(
+              "lq ref: cycle %0d bank %0d result %s lq %h sq %h part %0d tlb hit %0b fault %0b hit %0b line %h",
+              cycle, b, r_e3[b].uop.kind.name(), r_e3[b].uop.lq_id, r_e3[b].uop.sq_id,
+              r_e3[b].uop.part, r_e3[b].tlb.hit, r_e3[b].tlb.fault, r_e3[b].hit,
+              r_e3[b].tlb.pa[PA_W-1:LINE_OFFSET_W]);
+        if (check_rsp_valid_i[b])
+          $display("lq ref: cycle %0d bank %0d check lq %h pass %0b wait %0b", cycle, b,
+                   check_rsp_i[b].lq_id, check_rsp_i[b].pass, check_rsp_i[b].wait_store);
+        if (replay_valid_i[b] && replay_ready_i[b])
+          $display("lq ref: cycle %0d bank %0d replay granted lq %h part %0d", cycle, b,
+                   replay_uop_i[b].lq_id, replay_uop_i[b].part);
+      end
+      if (redispatch_valid_i)
+        $display("lq ref: cycle %0d redispatch lq %h ready %0b", cycle, redispatch_i.lq_id,
+                 redispatch_ready_i);
+      if (flush_valid_i) $display("lq ref: cycle %0d flush to lq %h", cycle, flush_i.lq_id);
+      if (commit_loads_i != 0) $display("lq ref: cycle %0d retire %0d", cycle, commit_loads_i);
+      if (hold_valid_i) $display("lq ref: cycle %0d hold from %h", cycle, hold_lq_id_i);
     end
 
     // Slice results of cycle 4
@@ -741,6 +851,7 @@ module csl_lq_ref
       if (fault) begin
         if (!new_exc[i]) new_cause[i] = e.tlb.fault ? e.tlb.cause : CauseLoadPage;
         new_exc[i] = 1;
+        m_fault[i][p] = 1;
       end else if (!e.tlb.hit) begin
         if (!walk_woken) begin
           next = S_WALK;
@@ -748,6 +859,7 @@ module csl_lq_ref
         end else if (walk_fault || walk_access) begin
           if (!new_exc[i]) new_cause[i] = walk_access ? CauseLoadAccess : CauseLoadPage;
           new_exc[i] = 1;
+          m_fault[i][p] = 1;
         end else begin
           next = S_READY;
         end
@@ -789,7 +901,9 @@ module csl_lq_ref
           end
         end else begin
           if (m_skip[i]) fail($sformatf("entry %0d with skip_stb1 failed its check", i));
-          m_fail[i]   = 1;
+          m_fail[i] = 1;
+          m_fail_seen[i] = 1;
+          m_failed[i][p] = 1;
           m_halted[i] = 1;
         end
       end
@@ -813,7 +927,15 @@ module csl_lq_ref
     begin
       bit dropped;
       dropped = m_held && flushed(m_held_payload.lq_id);
+      if (m_owed && flushed(m_owed_id)) m_owed = 0;
       if (m_held && redispatch_ready_i) begin
+        if (!dropped) begin
+          for (int i = 0; i < N; i++) begin
+            if (!precedes(id_of(i), m_held_payload.lq_id)) m_watch[i] = 0;
+          end
+          if (!m_owed || precedes(m_held_payload.lq_id, m_owed_id)) m_owed_id = m_held_payload.lq_id;
+          m_owed = 1;
+        end
         m_held = 0;
         redispatches_o++;
       end else if (dropped) begin
@@ -899,6 +1021,10 @@ module csl_lq_ref
           m_tso[i] = tso_i;
           m_known[i][0] = 0;
           m_known[i][1] = 0;
+          m_fault[i] = '{0, 0};
+          m_failed[i] = '{0, 0};
+          m_fail_seen[i] = 0;
+          m_watch[i] = 0;
           m_squash[i] = 0;
           cnt++;
         end

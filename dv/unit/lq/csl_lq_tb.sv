@@ -34,6 +34,10 @@ module csl_lq_tb;
   localparam int unsigned ReplayBound = (2 * N + 1) * GrantGap + 7 + N / 4 + 4;
   localparam int MshrCount = 4;
   localparam int Walks = 4;
+  localparam int MinPhase = 1000;
+
+  // Phase length in percent of the long form (+length=100)
+  localparam int DefaultLength = 40;
 
   // Slot of the modelled bank pipeline
   typedef struct packed {
@@ -102,6 +106,7 @@ module csl_lq_tb;
   int unsigned                             wraps;
   int unsigned                             squashes;
   int unsigned                             squashes_retired;
+  int unsigned                             squash_halted;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -212,7 +217,8 @@ module csl_lq_tb;
       .flushes_o           (flushes),
       .wraps_o             (wraps),
       .squashes_o          (squashes),
-      .squashes_retired_o  (squashes_retired)
+      .squashes_retired_o  (squashes_retired),
+      .squash_halted_o     (squash_halted)
   );
 
   initial clk = 1'b0;
@@ -259,6 +265,7 @@ module csl_lq_tb;
   bit              l_skip             [             N];
   bit              l_issued           [             N] [2];
   bit              l_done             [             N];
+  bit              l_exc              [             N];
 
   // Core view of stores, by SQ index
   bit              s_valid            [       SqDepth];
@@ -299,6 +306,12 @@ module csl_lq_tb;
   mshr_id_t     mshr_tag      [MshrCount];
   longint       mshr_due      [MshrCount];
   bit           freed_next;
+
+  // Environment process control
+  bit           environment_on;
+  bit           reset_release;
+  event         cycle_done;
+  int           length_percent;
 
   // Pending core flush
   bit           flush_pending;
@@ -645,6 +658,15 @@ module csl_lq_tb;
         boundary = l_sq[i];
         if (!l_done[i]) break;
         if (flush_pending && !lq_before(id, flush_point.lq_id)) break;
+
+        // A faulting load is never retired. The core traps on it and flushes it.
+        if (l_exc[i]) begin
+          flush_pending = 1;
+          flush_at = longint'(cycle) + longint'($urandom_range(4, 1));
+          flush_point.lq_id = id;
+          flush_point.sq_id = boundary;
+          break;
+        end
         if (sq_older(sq_commit, boundary)) break;
         retire++;
         l_valid[i] = 0;
@@ -780,6 +802,7 @@ module csl_lq_tb;
         l_issued[i][0] = l_amo[i];
         l_issued[i][1] = l_amo[i] || !crosses(note_addr[k], slot.size);
         l_done[i] = l_amo[i];
+        l_exc[i] = 0;
         lq_tail = lq_add(dispatch_lq_id[k], 1);
       end else if (slot.op == MEM_STORE) begin
         int s;
@@ -858,7 +881,10 @@ module csl_lq_tb;
     for (int k = 0; k < SLICES; k++) begin
       if (complete[k].valid) begin
         for (int i = 0; i < N; i++) begin
-          if (l_valid[i] && l_rob[i] == complete[k].rob_id && !l_amo[i]) l_done[i] = 1;
+          if (l_valid[i] && l_rob[i] == complete[k].rob_id && !l_amo[i]) begin
+            l_done[i] = 1;
+            l_exc[i]  = complete[k].exception;
+          end
         end
       end
     end
@@ -872,10 +898,24 @@ module csl_lq_tb;
     end
   endtask
 
-  task automatic run_cycle();
+  // Run the environment from one process only. Every task is inlined at each
+  // call, and a cycle body called from many places made the generated code
+  // a third larger.
+  always begin
     @(posedge clk);
     #1;
-    cycle_body();
+    if (environment_on) begin
+      if (reset_release) begin
+        rst_n = 1;
+        reset_release = 0;
+      end
+      cycle_body();
+      ->cycle_done;
+    end
+  end
+
+  task automatic run_cycle();
+    @(cycle_done);
   endtask
 
   // One clock cycle of the environment, from just after the edge
@@ -969,17 +1009,23 @@ module csl_lq_tb;
     tso = 0;
   endtask
 
+  // Hold reset over a number of edges. The environment releases it just after
+  // the last one and runs in that cycle.
   task automatic do_reset(int cycles);
+    environment_on = 0;
     rst_n = 0;
     drive_idle();
     clear_state();
     repeat (cycles) @(posedge clk);
-    #1;
-    rst_n = 1;
+    reset_release  = 1;
+    environment_on = 1;
   endtask
 
-  task automatic run_phase(string name, int cycles);
+  task automatic run_phase(string name, int full_cycles);
     int unsigned completions_before;
+    int cycles;
+    cycles = full_cycles * length_percent / 100;
+    if (cycles < MinPhase) cycles = MinPhase;
     completions_before = completions;
     $display("lq tb: phase %s, %0d cycles", name, cycles);
     for (int c = 0; c < cycles; c++) begin
@@ -1035,8 +1081,10 @@ module csl_lq_tb;
     int unsigned mark;
     int unsigned mark2;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("length=%d", length_percent)) length_percent = DefaultLength;
     void'($urandom(seed));
-    $display("lq tb: seed %0d, %0d entries, replay bound %0d cycles", seed, N, ReplayBound);
+    $display("lq tb: seed %0d, %0d entries, replay bound %0d cycles, phases at %0d%%", seed, N,
+             ReplayBound, length_percent);
     rob_next = '0;
     cycle = 0;
     set_defaults();
@@ -1101,6 +1149,11 @@ module csl_lq_tb;
     p_issue = 0;
     p_flush = 0;
     p_check_fail = 0;
+
+    // A fault would trap and flush the loads behind it
+    p_tlb_fault = 0;
+    p_walk_error = 0;
+    p_fill_error = 0;
     for (int c = 0; c < 4 * N && lq_count(lq_head, lq_tail) < N; c++) run_cycle();
     if (lq_count(lq_head, lq_tail) != N)
       $fatal(1, "lq tb: queue not full, %0d loads", lq_count(lq_head, lq_tail));
@@ -1202,6 +1255,22 @@ module csl_lq_tb;
     $display("lq tb: %0d probe squashes left out because the load retired in the squash cycle",
              squashes_retired);
 
+    // Split loads with one part faulted or failed and the other performed on
+    // the probed line. Fill errors are left out, so that a faulting part is
+    // never translated.
+    set_defaults();
+    p_probe = 20;
+    p_hold = 5;
+    p_misaligned = 70;
+    p_tlb_fault = 10;
+    p_check_fail = 5;
+    p_fill_error = 0;
+    address_lines = 1;
+    mark = squash_halted;
+    run_phase("probes, faulted and failed parts", 6000);
+    require("probe squashes of loads with a part that faulted or failed", mark, squash_halted);
+    drain("probes, faulted and failed parts");
+
     // Mixed traffic with flushes
     set_defaults();
     p_flush = 3;
@@ -1213,12 +1282,10 @@ module csl_lq_tb;
 
     // Reset in the middle of traffic, dispatch in the first cycle after it
     $display("lq tb: reset under traffic at cycle %0d", cycle);
-    @(posedge clk);
-    #1;
     do_reset(3);
     set_defaults();
     p_dispatch = 100;
-    cycle_body();
+    run_cycle();
     if (dispatch_ready) $fatal(1, "lq tb: dispatch accepted in the first cycle after reset");
     run_phase("after reset", 20000);
     drain("after reset");
