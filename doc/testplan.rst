@@ -1221,10 +1221,11 @@ core flushes it once it is the oldest, as it does for a trap.
 
 The run goes through fixed phases: aligned hits, split loads, store
 ordering, misses and walks, a full queue, flushes to the tail of a full LQ
-and of a full STB2, probes under RVWMO, probes with mode changes, probes of
-split loads with one part faulted or failed, random traffic with flushes,
-and a reset under traffic. Each phase requires the events it was written
-for, and every completion is checked against the model.
+and of a full STB2, random traffic with flushes, a reset under traffic,
+probes of split loads with one part faulted or failed, probes under RVWMO
+and probes with mode changes. Each phase requires the events it was written
+for, and every completion is checked against the model. The probe phases
+come last because they meet the known failures below.
 
 ``+length=N`` runs each phase for N percent of its long form, and for
 1,000 cycles at least. ``dv/unit/run_unit.sh`` passes no length, so CI runs
@@ -1235,6 +1236,25 @@ starting the binary that run_unit.sh built::
 
 ``+trace_from=C`` prints the model's view of slice results, checks, replay
 grants, probe judgements and redispatch requests from cycle C on.
+
+Known failures
+~~~~~~~~~~~~~~
+
+The model follows the squash rule under Probes and squashes on the
+Interface page, and the LQ departs from it in two cases, so most seeds stop
+in the probe phases with a redispatch mismatch:
+
+* An older load that was translated, missed and faulted on a FILL with
+  ``error`` set keeps its line, so under RVWMO it holds back only
+  candidates on that line. The LQ squashes candidates on other lines behind
+  it as well (``redispatch valid 1, expected 0``). The extra request costs
+  time only.
+* A split load whose part on the probed line performed and whose other part
+  faulted is a candidate by the text, and the model squashes it. The LQ
+  asks for no redispatch of it (``redispatch valid 0, expected 1``). The
+  load completes with an exception and never returns a value, so the
+  ordering requirement does not need the squash either way.
+
 
 Cases from the second review
 ----------------------------

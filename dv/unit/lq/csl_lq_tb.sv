@@ -1177,7 +1177,6 @@ module csl_lq_tb;
           1, "lq tb: %0d of %0d loads completed after the flush to the tail", completions - mark, N
       );
 
-    // Probe records against performed loads, with barriers, in RVWMO and TSO
     // Flush to the tail of a full STB2 in the cycle in which its oldest store
     // is in E3. The store's search must still find the younger load it
     // overlaps, which performed before.
@@ -1233,6 +1232,46 @@ module csl_lq_tb;
     p_issue = 70;
     drain("flush to the tail of a full STB2");
 
+    // Mixed traffic with flushes
+    set_defaults();
+    p_flush = 3;
+    mark = flushes;
+    mark2 = wraps;
+    run_phase("random", 30000);
+    require("flushes", mark, flushes);
+    require("identifier wraps", mark2, wraps);
+
+    // Reset in the middle of traffic, dispatch in the first cycle after it
+    $display("lq tb: reset under traffic at cycle %0d", cycle);
+    do_reset(3);
+    set_defaults();
+    p_dispatch = 100;
+    run_cycle();
+    if (dispatch_ready) $fatal(1, "lq tb: dispatch accepted in the first cycle after reset");
+    run_phase("after reset", 20000);
+    drain("after reset");
+
+    // Probe phases come last because the run stops at the first mismatch and
+    // they meet two known LQ faults with most seeds. The LQ squashes behind an
+    // older load that a fill error faulted, and it asks for no redispatch of
+    // a split load whose other part faulted.
+    // Split loads with one part faulted or failed and the other performed on
+    // the probed line. Fill errors are left out, so that a faulting part is
+    // never translated.
+    set_defaults();
+    p_probe = 20;
+    p_hold = 5;
+    p_misaligned = 70;
+    p_tlb_fault = 10;
+    p_check_fail = 5;
+    p_fill_error = 0;
+    address_lines = 1;
+    mark = squash_halted;
+    run_phase("probes, faulted and failed parts", 6000);
+    require("probe squashes of loads with a part that faulted or failed", mark, squash_halted);
+    drain("probes, faulted and failed parts");
+
+    // Probe records against performed loads, with barriers, in RVWMO and TSO
     set_defaults();
     p_probe = 20;
     p_hold = 10;
@@ -1254,41 +1293,6 @@ module csl_lq_tb;
     drain("probes, mode changes");
     $display("lq tb: %0d probe squashes left out because the load retired in the squash cycle",
              squashes_retired);
-
-    // Split loads with one part faulted or failed and the other performed on
-    // the probed line. Fill errors are left out, so that a faulting part is
-    // never translated.
-    set_defaults();
-    p_probe = 20;
-    p_hold = 5;
-    p_misaligned = 70;
-    p_tlb_fault = 10;
-    p_check_fail = 5;
-    p_fill_error = 0;
-    address_lines = 1;
-    mark = squash_halted;
-    run_phase("probes, faulted and failed parts", 6000);
-    require("probe squashes of loads with a part that faulted or failed", mark, squash_halted);
-    drain("probes, faulted and failed parts");
-
-    // Mixed traffic with flushes
-    set_defaults();
-    p_flush = 3;
-    mark = flushes;
-    mark2 = wraps;
-    run_phase("random", 30000);
-    require("flushes", mark, flushes);
-    require("identifier wraps", mark2, wraps);
-
-    // Reset in the middle of traffic, dispatch in the first cycle after it
-    $display("lq tb: reset under traffic at cycle %0d", cycle);
-    do_reset(3);
-    set_defaults();
-    p_dispatch = 100;
-    run_cycle();
-    if (dispatch_ready) $fatal(1, "lq tb: dispatch accepted in the first cycle after reset");
-    run_phase("after reset", 20000);
-    drain("after reset");
 
     $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
              completions, returns, replays, violations, redispatches);
