@@ -1504,14 +1504,19 @@ the acknowledgement. The LQ judges the probe in
 cycle *a* - 1 from the state of its loads in that cycle. A load is a
 candidate when it has a part on X that read the bank in cycle *a* - 4 or
 earlier, the check of that part has not failed or made it wait in cycle
-*a* - 2 or earlier, and ``commit_i.loads`` has not retired the load in
-cycle *a* or earlier. A candidate is squashed when one of these holds in
-cycle *a* - 1:
+*a* - 2 or earlier, no part of the load faulted in cycle *a* - 2 or
+earlier, and ``commit_i.loads`` has not retired the load in cycle *a* or
+earlier. A candidate is squashed when one of these holds in cycle *a* - 1:
 
 * in either mode, an older FENCE, AMO or acquire has not completed;
 * when RVWMO applies to the load, an older load has an open part whose
-  line is X or not yet translated;
+  line is X or not yet translated, or a part that faulted;
 * when TSO applies to the load, an older load has an open part.
+
+A load with a faulted part completes with an exception and returns no value,
+so it is no candidate, and a squash behind it costs nothing because the
+exception flushes every younger load. The LQ therefore counts a faulted part
+as a part on every line.
 
 A part stays open until its check has passed in cycle *a* - 2 or earlier.
 A part that has not yet read the bank, waits for a replay or faulted is

@@ -14,16 +14,16 @@ UNITS = sorted(
     key=lambda name: (SLOW_FIRST.index(name) if name in SLOW_FIRST else len(SLOW_FIRST), name),
 )
 
-# CI runs seeds 1 and 2 with the short stimulus of dv/unit/UNIT/ci.args, if
-# the unit has one; make regress runs eight seeds with each testbench's own
-# default stimulus
+# CI runs seeds 1 and 2 with each testbench's default stimulus, and make
+# regress runs eight seeds with the long form in dv/unit/UNIT/regress.args,
+# where a unit has one
 REGRESS = os.environ.get("CSL_LENGTH", "ci") == "regress"
 SEEDS = tuple(range(1, 9)) if REGRESS else (1, 2)
 
 
 def plusargs(unit):
-    path = ROOT / "dv" / "unit" / unit / "ci.args"
-    if REGRESS or not path.exists():
+    path = ROOT / "dv" / "unit" / unit / "regress.args"
+    if not REGRESS or not path.exists():
         return []
     return [word for line in path.read_text().splitlines() for word in line.split("#")[0].split()]
 

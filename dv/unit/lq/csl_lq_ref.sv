@@ -430,7 +430,7 @@ module csl_lq_ref
       for (int p = 0; p < 2; p++) begin
         if (!part_open(j, p)) continue;
         open_any = 1;
-        if (!m_known[j][p] || on_probe_line(j, p)) open_line = 1;
+        if (!m_known[j][p] || m_fault[j][p] || on_probe_line(j, p)) open_line = 1;
       end
     end
 
@@ -449,6 +449,9 @@ module csl_lq_ref
       bit tso_applies;
       i = int'(add_id(m_head, k) & lq_id_t'(LQ_IDX_W'('1)));
       if (!m_valid[i] || m_amo[i] || flushed(id_of(i)) || retiring(id_of(i))) continue;
+
+      // Skip a load with a faulted part, which returns no value
+      if (m_fault[i][0] || m_fault[i][1]) continue;
       candidate = 0;
       for (int p = 0; p < 2; p++) candidate |= part_performed(i, p) && on_probe_line(i, p);
       if (!candidate) continue;
