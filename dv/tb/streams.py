@@ -35,7 +35,7 @@ def random_op(rng, lines, store_fraction=0.4, sizes=(1, 2, 4, 8), misaligned=0.2
 # CI runs the random streams at a fraction of their length, and make regress
 # (CSL_LENGTH=regress) at their full length
 LENGTH = os.environ.get("CSL_LENGTH", "ci")
-CI_FRACTION = float(os.environ.get("CSL_CI_FRACTION", "0.5"))
+CI_FRACTION = float(os.environ.get("CSL_CI_FRACTION", "0.3"))
 
 
 def scaled(count):

@@ -59,7 +59,7 @@ def seed_of(module, test):
 def four_state_set(variant):
     """The tests of a variant that CI runs in the four-state simulator.
 
-    Besides the named set, each variant takes one test in eight of the suite in
+    Besides the named set, each variant takes one test in twelve of the suite in
     its own order, variant A from the first and variant B from the second, so
     that the four-state simulator sees a part of each variant and Verilator,
     which counts line and branch coverage, runs the rest.
@@ -72,7 +72,7 @@ def four_state_set(variant):
 
 
 # One test in FOUR_STATE_STRIDE of each variant runs in the four-state simulator
-FOUR_STATE_STRIDE = int(os.environ.get("CSL_FOUR_STATE_STRIDE", "8"))
+FOUR_STATE_STRIDE = int(os.environ.get("CSL_FOUR_STATE_STRIDE", "12"))
 
 
 def simulator_of(variant, module, test):
