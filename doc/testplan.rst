@@ -1422,36 +1422,26 @@ ordering, misses and walks, a full queue, flushes to the tail of a full LQ
 and of a full STB2, random traffic with flushes, a reset under traffic,
 probes of split loads with one part faulted or failed, probes under RVWMO
 and probes with mode changes. Each phase requires the events it was written
-for, and every completion is checked against the model. The probe phases
-come last because they meet the known failures below.
+for, and every completion is checked against the model.
 
 ``+length=N`` runs each phase for N percent of its long form, and for
-1,000 cycles at least. ``dv/unit/run_unit.sh`` passes no length, so CI runs
-the default of 40. ``+length=100`` is the long form. You run it by
-starting the binary that run_unit.sh built::
-
-   build/unit/lq/obj/Vcsl_lq_tb +seed=1 +length=100
+1,000 cycles at least. CI runs the default of 40, and ``make regress``
+passes ``+length=100``, the long form, from ``dv/unit/lq/regress.args``.
 
 ``+trace_from=C`` prints the model's view of slice results, checks, replay
 grants, probe judgements and redispatch requests from cycle C on.
 
-Known failures
-~~~~~~~~~~~~~~
+Faulted parts
+~~~~~~~~~~~~~
 
 The model follows the squash rule under Probes and squashes on the
-Interface page, and the LQ departs from it in two cases, so most seeds stop
-in the probe phases with a redispatch mismatch:
-
-* An older load that was translated, missed and faulted on a FILL with
-  ``error`` set keeps its line, so under RVWMO it holds back only
-  candidates on that line. The LQ squashes candidates on other lines behind
-  it as well (``redispatch valid 1, expected 0``). The extra request costs
-  time only.
-* A split load whose part on the probed line performed and whose other part
-  faulted is a candidate by the text, and the model squashes it. The LQ
-  asks for no redispatch of it (``redispatch valid 0, expected 1``). The
-  load completes with an exception and never returns a value, so the
-  ordering requirement does not need the squash either way.
+Interface page. Two cases with faulted parts were settled there after the
+model first disagreed with the LQ. An older load that faulted on a FILL
+with ``error`` set holds back candidates on every line under RVWMO, not
+only on its own line, and a split load whose other part faulted is no
+candidate. Both follow from the fact that a faulted load returns no value
+and its exception flushes every younger load. The phase of probes of split
+loads with a faulted part checks both.
 
 
 Cases from the second review
