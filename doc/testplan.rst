@@ -1440,8 +1440,7 @@ model first disagreed with the LQ. An older load that faulted on a FILL
 with ``error`` set holds back candidates on every line under RVWMO, not
 only on its own line, and a split load whose other part faulted is no
 candidate. Both follow from the fact that a faulted load returns no value
-and its exception flushes every younger load. The phase of probes of split
-loads with a faulted part checks both.
+and its exception flushes every younger load. The probe phases check both.
 
 
 Cases from the second review
