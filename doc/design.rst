@@ -829,8 +829,12 @@ keeps the entry that took the first part from the L2 while ``visible_sq_id``
 still names the store, since the STB2 head moves on only when the last part
 has left. A second part in the same line always joins that entry, even when
 a barrier has been placed in between, so the store leaves in one WRITE in
-both modes. A second part in the next line follows the ordinary rules for
-its own line. Barriers from the atomics unit come only after the whole store has
+both modes. A younger store of the same line in the other slot of that cycle
+follows the part into the entry, but under TSO only when the entry is the
+youngest. The first part may have merged under RVWMO into an entry ahead of
+an entry that holds an older store of another line, and the younger store
+then opens a new entry to avoid passing that store. A second part in the
+next line follows the ordinary rules for its own line. Barriers from the atomics unit come only after the whole store has
 left STB2, but a mode switch whose point lies before the store can place
 its barrier between the parts. The barrier then closes the entry of the
 first part, and no younger store merges into it.

@@ -22,11 +22,6 @@ KNOWN_FAILURES = {
     "store_path-cover": "both covers are unreached at 13 cycles: with two drain entries the "
                         "second WRITE of another line and an acknowledged switch come later; "
                         "the depth that reaches them was not found in the time",
-    "drain-rvwmo_fence": "p_pair_order fails at step 7: after a switch to TSO, a store in slot 1 "
-                         "follows the joining second part of a split store in slot 0 into that "
-                         "part's entry, which its first part had merged into under RVWMO ahead "
-                         "of an older store's entry, so the TSO store is written before the "
-                         "older store",
     "lq_bound-bound": "k-induction of the replay bound does not close at k = 6: its "
                       "counterexample to induction breaks h_live, the agreement of the core "
                       "model with the LQ's entries, in an unreachable state",

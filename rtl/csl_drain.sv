@@ -89,6 +89,7 @@ module csl_drain
   logic part_pending;
   logic joining;
   logic head_waits;
+  logic join_blocks_tso;
   logic [Slots-1:0] recent_slot;
 
   // Store decode
@@ -145,6 +146,11 @@ module csl_drain
       (store_line[0] == line_q[recent_index_q]);
   assign head_waits = part_pending && (head_q == recent_index_q);
 
+  // Under TSO a store of the joining part's line opens a new entry unless the joined entry is
+  // the youngest. The first part may have merged under RVWMO ahead of an entry that holds an
+  // older store of another line, and that store must reach the L2 first.
+  assign join_blocks_tso = joining && tso_i && (recent_index_q != youngest);
+
   // Choose merge targets and allocations
   always_comb begin
     merge_vector = '0;
@@ -186,7 +192,7 @@ module csl_drain
     allocate[0] = store_valid_i[0] && !merge[0];
     target[0]   = allocate[0] ? tail_q : merge_index[0];
 
-    if (store_valid_i[0] && !store_i[0].barrier && same_line &&
+    if (store_valid_i[0] && !store_i[0].barrier && same_line && !join_blocks_tso &&
         !(joining && (closed_q[recent_index_q] || switch_barrier_i || barrier_i))) begin
       allocate[1] = 1'b0;
       target[1]   = target[0];
@@ -485,6 +491,11 @@ module csl_drain
   a_merge_tso_youngest :
   assert property (@(posedge clk_i) disable iff (reset_active)
     tso_i && write_slot[0] && !allocate[0] && !joining |-> merge_index[0] == youngest);
+
+  // A store in slot 1 merges under TSO only into the youngest entry or the one slot 0 opens
+  a_merge_tso_slot1 :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    tso_i && write_slot[1] && !allocate[1] |-> allocate[0] || (target[1] == youngest));
 
   a_merge_open :
   assert property (@(posedge clk_i) disable iff (reset_active)
