@@ -884,6 +884,48 @@ module tb_csl_drain;
     tso <= 1'b0;
   endtask
 
+  // Directed: a split store joins an entry ahead of an older store, then TSO applies
+  task automatic test_join_switch();
+    line_t a = 50'h5a0;
+    line_t b = 50'h5c0;
+    line_t expected[$];
+    csl_store_commit_t older;
+    csl_store_commit_t first;
+    csl_store_commit_t second;
+    csl_store_commit_t younger;
+
+    $display("test join_switch: A, then B and a split store to A under RVWMO, then TSO");
+    tso <= 1'b0;
+    ready_percent = 0;
+    ack_enable = 1'b1;
+    sent_lines.delete();
+    sent_masks.delete();
+    push_one(make_store(a, 0, 8'h01, 64'h01, 1'b0));
+
+    // Merge the first part into the entry of A, older than the entry of B
+    older = make_store(b, 0, 8'h01, 64'h02, 1'b0);
+    first = make_store(a, 2, 8'hf0, 64'h06050403_00000000, 1'b0);
+    second = first;
+    second.pa = {a, 3'd3, 3'b000};
+    second.mask = 8'h01;
+    second.data = 64'h07;
+    push(older, 1'b1, first, 1'b1, 2'b10, 2'b00);
+
+    // Switch to TSO and send the second part with a younger store to A beside it
+    tso <= 1'b1;
+    younger = make_store(a, 4, 8'h01, 64'h08, 1'b0);
+    push(second, 1'b1, younger, 1'b1, 2'b00, 2'b01);
+    drain_all(300);
+    expected = '{a, b, a};
+    expect_sent(expected, "the TSO store is written after the older store of B");
+    if (sent_masks[0] != 64'h0000_0000_01f0_0001) begin
+      fail($sformatf("joined entry WRITE mask %h", sent_masks[0]));
+    end
+    expect_byte(a, 24, 8'h07, "second part byte");
+    expect_byte(a, 32, 8'h08, "younger store byte");
+    tso <= 1'b0;
+  endtask
+
   // Random traffic on a small set of lines, with split stores whose second part comes later
   task automatic random_phase(string name, int cycles, int store_percent, int barrier_percent,
                               int tso_mode, int ready_pct, int lines);
@@ -1017,6 +1059,7 @@ module tb_csl_drain;
     test_query();
     test_backpressure();
     test_split();
+    test_join_switch();
     check_memory("directed");
 
     switch_percent = 2;
