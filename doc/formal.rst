@@ -96,12 +96,12 @@ every length.
        ``p_path_pair_order`` (bytes in one line), ``p_path_landed``
      - BMC, 13 cycles
      - pass
-     - 123 s
+     - 76 s
    * - ``store_path order``
      - the same, bytes in either line, starting in TSO
      - BMC, 13 cycles
      - pass, but see below
-     - 94 s
+     - 91 s
    * - ``store_path cover``
      - ``c_path_pair_written``, ``c_path_landed_after_switch``
      - cover, 13 cycles
@@ -111,22 +111,22 @@ every length.
      - ``p_once``, ``p_byte_order``, ``p_pair_order``, ``p_landed``
      - BMC, 8 cycles
      - pass
-     - 91 s
+     - 75 s
    * - ``drain rvwmo_fence``
      - the same, ordered by a barrier or TSO
      - BMC, 8 cycles
-     - ``p_pair_order`` fails at step 7 (known failure)
-     - 136 s
+     - pass
+     - 61 s
    * - ``drain tso``
      - the same, starting in TSO
      - BMC, 8 cycles
      - pass
-     - 86 s
+     - 65 s
    * - ``drain cover``
      - ``c_pair_written``, ``c_younger_landed``
      - cover, 8 cycles
      - both reached (steps 5 and 7)
-     - 33 s
+     - 32 s
    * - ``check bytes``
      - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
      - k-induction, k = 6
@@ -163,7 +163,8 @@ every length.
      - undecided (known failure)
      - 41 s
 
-The tasks that ``make formal`` runs took 958 CPU s in all, without
+The tasks that ``make formal`` runs took 931 CPU s in all, with the drain
+and store path figures from a later run of those tasks, without
 ``lq cover``, which was not run with the current harness (it took 383 s of
 wall-clock time under a similar load before). The budget of the formal step
 is about 1,500 CPU s.
@@ -251,21 +252,22 @@ The environment follows the contracts of the Unit boundaries page:
 * ``barrier_i`` is free except between the two parts of a split store;
 * a MODE write may come in any cycle with either mode, and the switch
   sequence then arms, tracks and places its barrier as ``csl_ctl`` does;
-* the write buffers' ready, the drain's line query, READ requests (held
-  until taken), ``l2_req_ready_i`` and WRITE_ACKs of accepted WRITEs are
-  free, and the link stays up once it is up.
+* the write buffers' credit (``wb_credit_i``, any free count from 0 to
+  the write-buffer size in every cycle), the drain's line query, READ
+  requests (held until taken), ``l2_req_ready_i`` and WRITE_ACKs of
+  accepted WRITEs are free, and the link stays up once it is up.
 
-The write buffers are represented by their ready, which is free in every
-cycle. This admits every behaviour of the real buffers. No SC, AMO, probe,
-fill or DTLB miss is driven, and the STB2 load check is left out (a black
-box, because its outputs go to the LQ only).
+The write buffers are represented by their credit. A buffer takes every
+store that its credit admitted, so ``wb_ready_i`` of ``u_stb2`` is tied
+high. Any sequence of free counts admits every behaviour of the real
+buffers. No SC, AMO, probe, fill or DTLB miss is driven, and the STB2 load
+check is left out (a black box, because its outputs go to the LQ only).
 
 The harness attaches at the STB2 commit and write-out interface (the
 ``drain_*``, ``wb_*`` and ``visible_sq_id_o`` ports) and at the L2 request
-port. A change between the STB2 head and the write buffers, such as a
-register stage with a write-buffer credit, changes the ``wb_ready_i``
-connection of ``u_stb2`` in the harness, and the store path and drain tasks
-must then be run again.
+port. A change between the STB2 head and the write buffers changes the
+``wb_credit_i`` and ``wb_ready_i`` connections of ``u_stb2`` in the
+harness, and the store path and drain tasks must then be run again.
 
 Store drain
 -----------
@@ -318,19 +320,17 @@ bytes. A store that is lost and overwritten by a younger store in a later
 WRITE cannot be told apart at the L2 from one merged into the same entry, so
 it is caught only through one of its other bytes.
 
-The ``rvwmo_fence`` task fails at step 7, and it is listed in
-``KNOWN_FAILURES``. In the counterexample the drain runs in RVWMO. In cycle 3
-the first watched store (line 1) and the first part of a split store
+The ``rvwmo_fence`` task passes. An earlier version of the drain failed
+``p_pair_order`` at step 7, in this case. The drain runs in RVWMO, and in
+cycle 3 the first watched store (line 1) and the first part of a split store
 (line 0) arrive, and that part merges into an older open entry of line 0. A
-MODE write puts TSO in force from cycle 4, when the second part of the split
-store arrives in slot 0 and joins that entry, and the second watched store,
-also in line 0, arrives in slot 1. Because both slots hold one line, slot 1
-follows slot 0 into the joined entry instead of taking the youngest entry as
-TSO requires, so the entry is written in cycle 5 and the first watched store
-only in cycle 6. A store that reached the drain while TSO applied thus
-became visible before an older store, which the Mode switches section of the
-Interface page forbids. ``a_merge_tso_youngest`` of ``csl_drain`` exempts a
-joining part and does not check slot 1.
+MODE write puts TSO in force from cycle 4, when the second part arrives in
+slot 0 and joins that entry, and the second watched store, also in line 0,
+arrives in slot 1. Slot 1 followed slot 0 into the joined entry, so that
+entry was written before the first watched store. The drain now opens a new
+entry for slot 1 under TSO unless the joined entry is the youngest, and
+``a_merge_tso_slot1`` checks the merge target of slot 1 under TSO. The drain
+unit testbench runs the same sequence as ``test_join_switch``.
 
 To keep the solver within its time, the watched bytes lie in the first
 granule of their line and every store and query uses one of two lines. Stores
@@ -601,7 +601,7 @@ Not proven
 * ``stb1 forward`` did not close by k-induction at k = 8 with the ``h_``
   helper invariants, so it runs as a BMC.
 * The store path is proved for stores only: no SC, AMO, probe, fill or DTLB
-  miss, and with the write buffers reduced to a free ready. The drain's
+  miss, and with the write buffers reduced to a free credit. The drain's
   behaviour toward an SC's WRITE_ACK (``write_ack_taken_o``) and the L2
   port's ordering of an AMO behind older WRITEs are not proven.
 * The switch sequence is a model of ``csl_ctl`` written from the Design page.

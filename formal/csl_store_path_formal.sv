@@ -9,7 +9,8 @@ module csl_store_path_formal
     localparam int unsigned Lanes = 2,
     localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES),
     localparam int unsigned GranuleW = LINE_OFFSET_W - GranuleShift,
-    localparam int unsigned IndexW = $clog2(Cfg.stb2_entries)
+    localparam int unsigned IndexW = $clog2(Cfg.stb2_entries),
+    localparam int unsigned WbCreditW = $clog2(Cfg.wb_entries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,7 +32,7 @@ module csl_store_path_formal
     input logic [Lanes-1:0][GRANULE_BYTES-1:0] e3_mask_i,
 
     // Write buffers, fences, mode writes and the miss path
-    input logic [SLICES-1:0] wb_ready_i,
+    input logic [SLICES-1:0][WbCreditW-1:0] wb_credit_i,
     input logic              barrier_i,
     input logic              mode_write_i,
     input logic              mode_tso_i,
@@ -158,7 +159,8 @@ module csl_store_path_formal
       .drain_ready_i     (drain_ready),
       .wb_valid_o        (wb_valid),
       .wb_o              (wb_store),
-      .wb_ready_i        (wb_ready_i),
+      .wb_credit_i       (wb_credit_i),
+      .wb_ready_i        ('1),
       .visible_sq_id_o   (visible_sq_id),
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
@@ -651,6 +653,12 @@ module csl_store_path_formal
 
   // Place a fence barrier only between whole stores
   assume property (@(posedge clk_i) !barrier_i || !half_q);
+
+  // Report any free count up to the write-buffer size. A buffer takes every store that its
+  // credit admitted, so its ready is tied high.
+  for (genvar bank = 0; bank < SLICES; bank++) begin : g_credit
+    assume property (@(posedge clk_i) wb_credit_i[bank] <= WbCreditW'(Cfg.wb_entries));
+  end
 
   // Hold a READ until the port takes it, keep the link up, and acknowledge only WRITEs that
   // the L2 took, in order
