@@ -601,7 +601,8 @@ module csl_lq_formal
 `ifdef CHECK_BOUND
   // Helpers for the induction: the core model agrees with the LQ's own pointers and entries
   h_pointers :
-  assert property (@(posedge clk_i) !rst_ni || ((head_q == u_lq.head_q) && (tail_q == u_lq.tail_q)));
+  assert property (@(posedge clk_i) !rst_ni || ((head_q == u_lq.u_alloc.head_q) &&
+      (tail_q == u_lq.u_alloc.tail_q[0])));
 
   logic [LQ_IDX_W:0] occupancy;
 
