@@ -46,6 +46,9 @@ module csl_lq_formal
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned CountW = 8;
   localparam int unsigned ReplaySlack = 2;
+  // Compare the replay counts one bit wider, because the slack added to a count near
+  // saturation would otherwise wrap to a small number
+  localparam int unsigned SumW = CountW + 1;
 
   typedef logic [EntryW-1:0] entry_t;
 
@@ -611,6 +614,62 @@ module csl_lq_formal
   h_occupancy :
   assert property (@(posedge clk_i) !rst_ni || (occupancy <= (LQ_IDX_W + 1)'(Entries)));
 
+  // Keep both pointers inside the queue and the held tail window in step
+  h_range :
+  assert property (@(posedge clk_i) !rst_ni || ((head_q[LQ_IDX_W-1:0] < LQ_IDX_W'(Entries)) &&
+      (tail_q[LQ_IDX_W-1:0] < LQ_IDX_W'(Entries))));
+
+  for (genvar j = 1; j < DISPATCH_WIDTH; j++) begin : g_window
+    h_window :
+    assert property (@(posedge clk_i) !rst_ni || (u_lq.u_alloc.tail_q[j] == id_add(
+        tail_q, 3'(j)
+    )));
+  end
+
+  // Dispatch ready only with room for a full dispatch group
+  h_ready :
+  assert property (@(posedge clk_i) !rst_ni || !u_lq.u_alloc.ready_q ||
+      (occupancy <= (LQ_IDX_W + 1)'(Entries - DISPATCH_WIDTH)));
+
+  // Count no more excused slots than cycles since the watched part became ready
+  h_counts :
+  assert property (@(posedge clk_i) !rst_ni || !watch_q || (excused_q <= since_q));
+
+  // Hold at most one offer a bank, named and described as the pick that loaded it
+  for (genvar b = 0; b < SLICES; b++) begin : g_offer
+    logic [Entries-1:0] entry;
+    logic return_offer;
+    csl_uop_t uop;
+
+    assign entry = u_lq.g_replay[b].u_replay.offer_entry_q;
+    assign return_offer = u_lq.g_replay[b].u_replay.offer_return_q;
+    assign uop = u_lq.g_replay[b].u_replay.offer_uop_q;
+
+    h_offer_one :
+    assert property (@(posedge clk_i) !rst_ni || (((entry & (entry - Entries'(1))) == '0) &&
+        (picked[b] == (entry != '0)) && (!picked_woken[b] || picked[b]) &&
+        !(return_offer && u_lq.g_replay[b].u_replay.offer_part_q)));
+
+    h_offer_uop :
+    assert property (@(posedge clk_i) !rst_ni || !picked[b] || ((uop.lq_id == picked_id[b]) &&
+        (uop.part == u_lq.g_replay[b].u_replay.offer_part_q) &&
+        (uop.kind == (return_offer ? UOP_RETURN : UOP_LOAD))));
+
+    for (genvar i = 0; i < Entries; i++) begin : g_named
+      logic part;
+
+      assign part = u_lq.g_replay[b].u_replay.offer_part_q;
+
+      h_offer_id :
+      assert property (@(posedge clk_i) !rst_ni || !entry[i] || (picked_id[b] == u_lq.entry_id[i]));
+
+      // Keep the wake-up rank of an offer while its part stays ready
+      h_offer_woken :
+      assert property (@(posedge clk_i) !rst_ni || !entry[i] || return_offer ||
+          !u_lq.part_ready[i][part] || (picked_woken[b] == u_lq.part_woken[i][part]));
+    end
+  end
+
   for (genvar i = 0; i < Entries; i++) begin : g_helper
     entry_t rank;
 
@@ -621,6 +680,9 @@ module csl_lq_formal
         (!live_q[i] || (id_q[i] == id_add(
         head_q, 3'(rank)
     )))));
+
+    h_age :
+    assert property (@(posedge clk_i) !rst_ni || (u_lq.u_alloc.age_q[i] == LQ_IDX_W'(rank)));
 
     h_live :
     assert property (@(posedge clk_i) !rst_ni || ((live_q[i] == u_lq.entry_valid[i]) &&
@@ -640,7 +702,7 @@ module csl_lq_formal
   // Grant a ready part within the slack plus the slots taken ahead of it
   p_replay_bound :
   assert property (@(posedge clk_i) !rst_ni || !watch_active || watch_granted ||
-      ((since_now + CountW'(1)) <= (CountW'(ReplaySlack) + excused_now)));
+      (SumW'(since_now) + SumW'(1) <= SumW'(ReplaySlack) + SumW'(excused_now)));
 `endif
 `else
   for (genvar k = 0; k < SLICES; k++) begin : g_complete
@@ -675,8 +737,8 @@ module csl_lq_formal
 
   p_replay_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    watch_active && !watch_granted |-> (since_now + CountW'(1)) <= (CountW'(ReplaySlack) +
-      excused_now));
+    watch_active && !watch_granted |-> SumW'(since_now) + SumW'(1) <= SumW'(ReplaySlack) +
+      SumW'(excused_now));
 `endif
 
 endmodule

@@ -27,9 +27,6 @@ KNOWN_FAILURES = {
                          "part's entry, which its first part had merged into under RVWMO ahead "
                          "of an older store's entry, so the TSO store is written before the "
                          "older store",
-    "lq_bound-bound": "k-induction of the replay bound does not close at k = 6: its "
-                      "counterexample to induction breaks h_live, the agreement of the core "
-                      "model with the LQ's entries, in an unreachable state",
 }
 
 
