@@ -22,9 +22,6 @@ KNOWN_FAILURES = {
     "store_path-cover": "both covers are unreached at 13 cycles: with two drain entries the "
                         "second WRITE of another line and an acknowledged switch come later; "
                         "the depth that reaches them was not found in the time",
-    "lq_bound-bound": "k-induction of the replay bound does not close at k = 6: its "
-                      "counterexample to induction breaks h_live, the agreement of the core "
-                      "model with the LQ's entries, in an unreachable state",
 }
 
 
