@@ -26,8 +26,9 @@ module csl_store_watch
   localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES);
   localparam int unsigned CountW = 16;
 
-  // Watch the lowest byte of the first store that reaches the drain in the given slot after
-  // each time the drain and STB2 empty
+  // Watch the lowest byte of the first store that reaches an empty drain in the given slot.
+  // A watch starts only when the drain is empty, because an older entry may hold the same
+  // byte and be written on its own after the watched store opens an entry of its own.
   logic watch_valid_q;
   logic landed;
   line_t watch_line_q;
@@ -56,7 +57,7 @@ module csl_store_watch
     for (int b = GRANULE_BYTES - 1; b >= 0; b--) begin
       if (first_mask[b]) first_byte = GranuleShift'(b);
     end
-    watch_active = watch_valid_q || (take[Slot] && (first_mask != '0));
+    watch_active = watch_valid_q || (take[Slot] && (first_mask != '0) && acked_i);
     watch_line = watch_valid_q ? watch_line_q : store_i[Slot].pa[PA_W-1:LINE_OFFSET_W];
     watch_offset = watch_valid_q ? watch_offset_q :
         {store_i[Slot].pa[LINE_OFFSET_W-1:GranuleShift], first_byte};
