@@ -24,7 +24,7 @@ never from the RTL under proof.
        from memory) and ``lq complete`` (a load completes only after its
        check passed)
    * - 4. A replayed load completes within a stated bound
-     - ``lq replay``, with ``lq_bound`` as the attempt at an unbounded proof
+     - ``lq replay`` (bounded) and ``lq_bound`` (unbounded)
 
 Running the proofs
 ------------------
@@ -74,13 +74,12 @@ an entry written earlier. Every other field stays as in ``CslCfgFormal``
 Results
 -------
 
-Every figure below was measured with ``make formal`` (through
-``formal/run_task.py``) on a machine shared with other jobs, with a load
-average between 30 and 50 on eight cores, so wall-clock times were five to
-ten times the CPU times given here. A bounded check (BMC) proves that no trace
-of at most the stated number of cycles from reset violates the property. It
-is not a proof for longer traces. A proof by k-induction holds for traces of
-every length.
+Every figure below was measured through ``formal/run_task.py`` on a machine
+shared with other jobs, with a load average between 16 and 50 on eight
+cores, so wall-clock times were up to ten times the CPU times given here. A
+bounded check (BMC) proves that no trace of at most the stated number of
+cycles from reset violates the property. It is not a proof for longer
+traces. A proof by k-induction holds for traces of every length.
 
 .. list-table::
    :header-rows: 1
@@ -141,32 +140,32 @@ every length.
      - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
      - BMC, 9 cycles
      - pass (the 10-cycle run ended at its time limit after 232 CPU s)
-     - 48 s
+     - 64 s
    * - ``lq flush``
      - ``p_flush_keeps_older``
      - BMC, 12 cycles
      - pass
-     - 284 s
+     - 271 s
    * - ``lq replay``
      - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
      - BMC, 11 cycles
      - pass
-     - 63 s
+     - 81 s
    * - ``lq cover``
      - ``c_split_complete``, ``c_late_grant``
      - cover, 15 cycles
-     - not run since the harness changed
-     - none
+     - both reached (steps 7 and 13)
+     - 847 s
    * - ``lq_bound bound``
      - the replay properties and the ``h_`` helpers
      - k-induction, k = 6
-     - undecided (known failure)
-     - 41 s
+     - proved
+     - 33 s
 
-The tasks that ``make formal`` runs took 958 CPU s in all, without
-``lq cover``, which was not run with the current harness (it took 383 s of
-wall-clock time under a similar load before). The budget of the formal step
-is about 1,500 CPU s.
+The LQ tasks were run side by side with a load average between 16 and 25,
+and the others by ``make formal``. The tasks that ``make formal`` runs took
+1,859 CPU s in all, of which ``lq cover`` took 847 s. This is over the
+budget of the formal step, which is about 1,500 CPU s.
 
 The depth counts cycles from the reset cycle on, and Yosys reports a
 property one cycle after the cycle it samples. In the store path harness a
@@ -481,7 +480,41 @@ slices:
 
 The harness reads the offer register of each bank's replay picker
 (``offer_valid_q``, ``offer_wake_q``, ``offer_id_q`` in ``csl_lq_replay``),
-so it must follow that register if the picker changes.
+so it must follow that register if the picker changes. The ``lq_bound``
+task also reads the rest of that register and the pointers, the held tail
+window, the dispatch ready register and the entry ages of ``csl_lq_alloc``.
+
+The ``lq_bound`` task proves the replay properties by k-induction at
+k = 6. Its ``h_`` assertions are helper invariants, which are proved with
+them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Helper
+     - Rule
+   * - ``h_pointers``, ``h_range``, ``h_window``
+     - The head and tail of the core model are those of ``csl_lq_alloc``,
+       both index an entry, and the held tail window counts up from the
+       tail.
+   * - ``h_occupancy``, ``h_ranked``, ``h_live``, ``h_age``
+     - The entries from the head up to the tail, and only those, are live,
+       each with the id of its position, in the core model and in the LQ,
+       and every entry age is the distance from the head.
+   * - ``h_ready``
+     - Dispatch is ready only while a full dispatch group fits.
+   * - ``h_counts``
+     - The watched part has no more excused slots than cycles waited.
+   * - ``h_offer_one``, ``h_offer_uop``, ``h_offer_id``, ``h_offer_woken``
+     - An offer register holds at most one part, its µop names that part,
+       its id is that of the entry, and while the part stays ready the
+       offer keeps the part's wake-up rank.
+
+The two replay counters saturate at 255, so the unbounded proof checks
+the bound exactly only for waits of up to 254 cycles. A longer wait
+requires more than 250 slots withheld by the bank or taken ahead of the
+part.
 
 The flush task once failed at step 5: after eight loads in two groups, a
 flush to LQ id 0x100, the tail of the full queue, removed entry 0. The head
@@ -582,6 +615,12 @@ show that the check in question can fail.
    * - The same
      - ``store_path line`` at 14 cycles
      - not caught within 14 cycles (254 CPU s)
+   * - The replay picker never asks for part 0 of entry 0 (``&& (i != 0)`` added to ``part0_request``, ``csl_lq_replay.sv``)
+     - ``lq replay``
+     - ``p_replay_bound`` fails at step 8
+   * - A held replay offer is never replaced by an older or woken pick (``|| pick_better`` removed from ``load_pick``, ``csl_lq_replay.sv``)
+     - ``lq replay``, ``lq_bound bound``
+     - not caught within 11 cycles, and the induction no longer closes (whether the change can break the bound was not analysed)
    * - A load whose check failed or asked it to wait completes (``csl_lq.sv``)
      - ``a_watch_fast_checked`` in ``forward_tests.stb1_overwritten_store`` and ``atomic_tests.ssbd_latency``, variant A
      - not shown: the testbench stops the simulation on the completion in the same clock edge, before the simulator reports the assertion
@@ -589,15 +628,8 @@ show that the check in question can fail.
 Not proven
 ----------
 
-* Only ``check bytes`` is an unbounded proof. The others are bounded and
-  hold only for traces of at most their depth.
-* ``lq_bound`` (the replay bound by k-induction at k = 6) does not close. Its
-  first counterexample to induction was an unreachable state in which the
-  core model of the harness let a load be dispatched into a live LQ entry,
-  and its second is an unreachable replay offer state. The helper invariants
-  ``h_pointers`` and ``h_live`` tie the core model to the LQ. Invariants of
-  the offer registers of ``csl_lq_replay`` (an offer names a ready part of its
-  own bank) are not written. The task is listed in ``KNOWN_FAILURES``.
+* Only ``check bytes`` and ``lq_bound`` are unbounded proofs. The others
+  are bounded and hold only for traces of at most their depth.
 * ``stb1 forward`` did not close by k-induction at k = 8 with the ``h_``
   helper invariants, so it runs as a BMC.
 * The store path is proved for stores only: no SC, AMO, probe, fill or DTLB
@@ -632,5 +664,4 @@ Not proven
   drain harness, at 8 cycles, and a lost store in slot 1 of the drain is not
   caught by the store path harness within 14 cycles.
 * ``lq complete`` reached 9 cycles, and its 10-cycle run ended at its time
-  limit, so the task is bounded at 9 cycles. ``lq cover`` was not run with
-  the current harness.
+  limit, so the task is bounded at 9 cycles.
