@@ -399,6 +399,11 @@ dispatched after reset receives LQ id 0, and the first STB2 operation SQ id
 0. After a flush, the next LQ operation receives ``flush_i.lq_id`` and the
 next STB2 operation ``flush_i.sq_id``.
 
+The response is combinational from ``dispatch_i`` in the cycle of the
+transfer. The core must therefore drive ``dispatch_i`` within the first
+quarter of the cycle and take ``dispatch_rsp_o`` in its last quarter
+(625 ps each at 400 MHz), which leaves the LSU half the cycle for the path.
+
 In the cycle after a group is accepted, ``predict_o.slot[k]`` gives the
 prediction for slot *k* (see Predictions).
 

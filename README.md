@@ -39,6 +39,8 @@ Viñals, Llabería), sections 2.3 and 5.
 - Variant B: two pairs of replicated banks, 32 KiB effective. Both banks of
   a pair take every fill and probe in the same slot, share one pseudo-LRU
   state and evict the same way, and a load can use either bank of its pair.
+  LQ replays, split-load returns and STB2 store replays are spread over both
+  banks of a pair.
   A store that may forward is issued on both ports of its pair and written
   into both STB1s, and counts as one store everywhere else.
 - A 16-entry STB1 in every bank: allocation when a store executes, a free
@@ -53,6 +55,8 @@ Viñals, Llabería), sections 2.3 and 5.
   only if it came from that store's STB1 entry, or from the cache when no
   such store is waiting. A failed check asks the core to redispatch with
   `skip_stb1`, and such a load waits for the store to reach the bank.
+  Committing stores pass a register stage on their way to the write
+  buffers and leave STB2 only against a registered write-buffer credit.
 - A 160-entry LQ with the store-execute ordering search, replay with a
   bounded wait behind reroutes, and the probe squash of performed loads
   (same line in RVWMO, any older unperformed load in TSO, and behind an
@@ -65,6 +69,8 @@ Viñals, Llabería), sections 2.3 and 5.
   Issue stops, the slices, banks and MSHRs empty, the write buffers are
   dropped, every line and every STB1 entry is invalidated and the new map
   is put in force, while dispatch, commit, STB2, the LQ and the drain go on.
+  Every unit reads its own copy of the bank map, loaded at the same edge as
+  the map in force.
 - FENCE and FENCE.TSO through the atomics unit, with drain barriers and the
   wait for acknowledgements of a FENCE with W before R.
 - LR, SC and AMO at the head of the ROB: LR through the load path with a
@@ -248,95 +254,81 @@ and 12 of the 28 hart threads of top.litmus.hart_thread.
 Each line names a test that fails, a target that is missed or a feature that
 is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
-their test module.
+their test module, `formal/run_task.py` or the mutant table.
 
-- 400 MHz is missed after two synthesis runs. The second run (commit
-  81bfee6, which holds the LQ replay offer register and the registered
-  atomics completion and predictor read, but not the registered STB2
-  dispatch and completion) gives 1,926,912 cells with 208,607 registers, a
-  miss of 457 ps by the layout estimate, a worst endpoint slack of -903 ps
-  and a total negative slack of -20,704 ns, against 653 ps and -1,054 ps in
-  the first run. Because the worst path misses by far, synthesis relaxes its
-  aim for the whole clock, so other paths can miss by as much until the
-  worst are mended. The worst paths, grouped by unit, are:
+- 400 MHz is not shown to be met. The paths of the second synthesis run
+  (commit 81bfee6, -903 ps at the worst endpoint, 457 ps missed by the
+  layout estimate) were redesigned: a write-out register stage with a
+  write-buffer credit between STB2 and the write buffers, STB2 and LQ
+  readiness without the retire term, dispatch ids from held tail windows,
+  the LQ flush through registered entry ages, a copy of the bank map for
+  every unit, and a registered second part in the address slices. The whole
+  block has not been synthesized since, and variant B never has been, so
+  the whole-block figures below are still those of the second run. Unit
+  runs (`make synth SYNTH_TOP=...`, variant A, where synthesis relaxes the
+  whole clock to the worst path) still miss:
 
-  | Unit | Start | End | Slack (ps) |
-  |---|---|---|---|
-  | csl_stb2 into csl_dbank_wb | `head_q` of STB2 | `data_q` of bank 1's write buffer (the 20 worst endpoints) | -903 (endpoint) |
-  | csl_agu | `second_q` | `entry_q` of a reroute queue | -457 (estimate) |
-  | csl_ctl into csl_lq | `map_q` | `offer_uop_q` of the LQ replay offer | -441 (estimate) |
-  | csl_lq | `wrap_q` of an LQ entry | load valid of `complete_o` | -438 (estimate) |
-  | csl_stb2 | `head_q` | `dispatch_ready_q` | -437 (estimate) |
-  | csl_lq | `flush_i` | `redispatch_q` and `state_q` of an LQ entry | -422 (estimate) |
-  | csl_stb2 | `hold_index_q` | `complete_o` | -405 (estimate) |
-  | top level | `dispatch_i` | `dispatch_rsp_o` | -202 (estimate) |
+  | Unit | Worst endpoint slack (ps) | Worst path |
+  |---|---|---|
+  | csl_lq | -1,408 | the store-execute ordering search, `e3_q` to `order_lq_id_o` (-1,181 by the layout estimate); the replay pick from `bank_map_i` to `offer_uop_q` (-861); `flush_i` to the load valid of `complete_o` (-739), where the flush distance is built as a ripple subtract that fans out to 180 loads |
+  | csl_stb2 | -312 | `bank_map_i` into the replay picker, with the unit's 30% input delay on a port that a register drives in the block |
+  | csl_agu | -161 | |
+  | csl_ctl | -66 | the event counter adder |
 
-  The LQ entry-to-entry path, the LQ path into the bank E2 registers, the
-  atomics completion and the predictor read of the first run are no longer
-  among them. The registered STB2 dispatch and completion came after this
-  run and have not been synthesized. The run took 30 minutes with three
-  threads.
-- The atomics unit drops one kept fence record a cycle, so a fence behind
-  several kept records misses its bound of 4 cycles after its go (the
-  atomics unit testbench, seed 74, and its variant B build, seeds 63, 124,
-  230 and 266; CI runs seeds 1 and 2). Kept fences that fill the unit's 8
-  records can stall dispatch for good when the core reuses their ROB ids
-  (seeds 38 and 291 of an earlier stream). The interface allows a kept
-  fence nothing but extra squashes, so both are RTL faults.
-- The atomics unit compares its older stores with `sq_older`, which cannot
-  tell a full STB2's tail from its head, so an AMO or FENCE dispatched into
-  a full STB2 may treat its older stores as gone too early. This was found
-  by reading and has not been run. The mode switch had the same fault and
-  now compares live entries.
-- The atomics unit testbench does not run the fenced bank map.
-- In variant B every LQ replay, split-load return and STB2 store replay uses
-  the lower bank of its pair, so replay bandwidth is half that of variant A,
-  and `pair_replays` fails. Spreading the replays over both banks by LQ entry
-  and SQ index parity was tried and taken back, because with it
-  `fences_with_aliases` returned an older value for a byte that a
-  granule-crossing store wrote through another alias. A fill that overtook
-  a probe of its line under another alias, since fixed, gave the same
-  symptom, and the spreading has not been tried again.
-- In variant B a pair-issued store that misses the DTLB replays through the
-  lower bank and is written into that bank's STB1 only, so loads of the
-  upper bank cannot forward from it, which costs time only.
-- No unit testbench holds a pair of banks. The pair rules are checked by the
-  top-level pair tests and the pair assertions of `csl_lsu` only, and
-  `dv/unit/agu_b` never pair-issues.
-- CI misses its run-time limits. A clean `.ci/run` took about 46 minutes
-  on 8 cores, where 45 are allowed, and the two-core estimate with variant
-  B on its Verilator build is about 147 minutes, where 120 are allowed. The
-  LQ unit testbench's seed 1 (1,449 CPU seconds), the two variants'
-  four-state suites (about 5,400 s each) and the mutants (2,232 s) are the
-  largest parts, and none has been shortened.
-- Variant B has not been synthesized, so the two paths of the exchange
-  between the banks of a pair are not timed: the lower bank's victim into
-  the upper bank's fill write, and each bank's free-slot flags into its
-  partner's slot grant.
-- An upper part of a split store whose lower part's STB1 entry was replaced
-  before the upper part allocated is dropped from STB1 with the lower part's
-  write-out, so a load of its bytes in the cycles between the two write-outs
-  fails its check and is redispatched. It costs time only and needs 15 other
-  allocations in the bank between the two parts.
-- A fill waits at its bank while a probe of its line under another alias
-  waits there, because the L2 sends that probe first and a write-buffer
-  update released by the fill would otherwise write the old copy. A probe
-  of another alias that arrives after the fill was granted still meets the
-  fill in its write cycle. The fence tests on variant A meet that case
-  (`fences_with_remote_writes`, `bank_fence_during_litmus`), and an
-  assertion that refused it was taken out again, so whether a write-buffer
-  update can then reach the old copy has not been analysed.
-- A woken load reaches the bank arbiter one cycle after the probe hold of
-  its line ends, and still outranks the probe in that cycle, so the hold is
-  met with no margin.
-- The drain proofs (`make formal`) have not been run since the drain began
-  to hold the entry of a split store's first part, and their harness leaves
-  the drain's `visible_sq_id_i` and switch inputs unconnected.
-- The bounded proofs are shallow (the drain at 4 entries for 8 cycles, the
-  LQ flush and replay tasks at 12 cycles, the LQ completion task at 10,
-  because the eleventh cycle ran past 900 s), STB2 has none, and
-  `make formal` runs outside CI. Its figures come from running each task
-  alone.
+- Atomics: eight kept fences whose ROB ids the core gives only to µops
+  outside the LSU fill the atomics unit's records, and dispatch then stops
+  for good when the ROB holds no other atomic (the atomics testbench with
+  `+kept_rob_gap` shows it). Closing it needs the ROB id of the first
+  removed µop in `flush_i`, an interface change. This is a hang.
+- Atomics, found by reading and not run: a fence at the tail of a full LQ or
+  STB2 that a flush from the head entry removes compares as older through
+  `lq_older` or `sq_older` and stays as a live record, which would block the
+  head. The atomics unit model was updated by the unit's designer, so it is
+  not independent, and the removal of a pending go by a flush has no
+  directed test.
+- In variant B a pair-issued store that misses the DTLB replays through one
+  bank of its pair, chosen by SQ index, and is written into that bank's STB1
+  only, so loads of the other bank cannot forward from it, which costs time
+  only. Writing both STB1s needs both banks to grant the replay in one slot.
+- No unit testbench holds a pair of banks. `dv/unit/agu_b` pair-issues
+  stores, and the bank pair rules are checked by the top-level pair tests
+  and the pair assertions of `csl_lsu` only.
+- The write-buffer credit counts every store as a new entry, so a store to
+  a line that a full write buffer already holds waits for an entry to free,
+  and the stage moves the visible point, the replay of waiting loads and
+  the mode-switch point one cycle later. This costs time only.
+- During a bank fence, woken loads are held from the banks while probes are
+  not, so a probe can take a slot ahead of them. The fence clears the line,
+  so they miss again, which costs time only. The one-cycle margin of the
+  probe hold assumes that a woken load reaches the arbiter four cycles after
+  the fill's write, which an assertion checks.
+- `release_tests.alias_progress` checks each completion against a bound
+  taken from the latest event the load could have waited for, which is
+  weaker than the design's bound. If the core never issues an older load of
+  a line, younger loads through two aliases keep being squashed, which the
+  LSU cannot prevent.
+- Formal: `store_path cover` reaches neither cover point at 13 cycles, so
+  the store path proof checks only the first WRITEs after reset, with the
+  write buffers reduced to a free credit, and a lost slot-1 store is not
+  caught within 14 cycles. The bank's share of invariant 3 and of the
+  replay bound is not proved. The LQ replay bound is proved by k-induction
+  for waits of up to 254 cycles, where the harness counters stop. The load
+  completion checker bound into the simulations has no demonstrated catch.
+  The formal step took about 1,860 CPU seconds when its tasks were run one
+  by one, over its budget of about 1,500.
+- Mutants 40, 42 and 55 are waived as equivalent by argument, one more than
+  the two allowed, so `test_waivers` is an expected failure. eqy proved
+  every partition of mutant 40 except `switch_acked_o`, which it left
+  undecided. Mutant 55 needs a proof over the whole LQ, which was not run,
+  and mutant 42 changes the cause only when the exception bit is 0, where
+  the cause has no meaning. Rows 1 to 41 were first run before they were
+  committed. A seed of a unit testbench in the four-state simulator gives
+  other stimulus than the same seed on Verilator.
+- The LQ unit testbench's replay-offer rule and redispatch pick are still
+  the LQ designer's, so they are not independent, and the squash-hold check
+  is skipped in flush cycles.
+- The cover-point report fails on any unhit bin, and some bins are reached
+  only by random timing, so an RTL change that moves timing can lose one.
 - The Spike programs with atomics hold every µop younger than an open SC
   and drop wrong-path blocks between an LR and its SC, because a fill into
   the reserved set may legally fail an SC and a Spike trace cannot follow
@@ -348,40 +340,13 @@ their test module.
   to retire, which is close to the 8 iterations that a bank lasts, so it is
   worse than chance. On the generated stream no store is predicted NFS, for
   the same reason, so the NFS figure above does not exercise NFS stores.
-- The predictor unit testbench's model is written from the specification,
-  but under the two-bank map it checks only the bank range and bit 0,
-  because the documents do not say how the map enters training. It commits
-  a store only after its first part has been in E3, so the training of a
-  store that never executed is not checked. The LQ unit testbench's
-  replay-offer rule was rewritten by the designer who changed the replay
-  pick, so that rule is not independent, and the model's probe rule and
-  flush removal are still the LQ designer's. A rewrite of those two parts
-  from the interface text, by a verifier who did not read the RTL, stopped
-  on every seed run (seeds 1 to 3, on this LQ and on the one before the
-  replay offer register) in the RVWMO probe phase, where the LQ raises a
-  redispatch request that the rewritten rule does not expect. The rewrite
-  was not merged, and which side is wrong has not been found. One open
-  question is whether a split load with one part faulted or failed and the
-  other part performed on the probed line is a probe candidate, which the
-  rewrite excludes.
+- The predictor unit testbench's model checks only the bank range and bit 0
+  under the two-bank map, because the documents do not say how the map
+  enters training, and it commits a store only after its first part has
+  been in E3, so the training of a store that never executed is not checked.
 - Exceptions of LR, SC and AMO complete one cycle after the unit decides
   them, and the next exception after one that was taken waits two cycles.
-- A failed check's redispatch request reaches the port in cycle 7, one cycle
-  later than the architecture's stage plan gives. Passing loads complete in
-  cycle 6.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
   bank arbiters.
-- Mutant 40 is waived as equivalent by a hand argument (the held bit of a
-  written drain entry is never read before it is written again), with no
-  eqy or mcy run. The LQ and STB2 mutants run their unit testbenches in the
-  four-state simulator, whose stimulus for a seed differs from the
-  Verilator run of the same testbench. The mutant table was first run
-  before it was committed.
-- Place and route is not built.
-- The coverage figures are from commit bba2852, before bank fencing, the
-  variant B pairs, the atomics paths and the timing changes. Line coverage
-  from Verilator counts the lines of statement blocks only, so continuous
-  assignments are not measured. Toggle coverage is not collected. The LQ
-  unit testbench has not been run with coverage, and `make coverage` runs
-  outside CI because its runs took about two hours.
+LAYOUT_ISSUES
