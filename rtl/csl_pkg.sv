@@ -114,6 +114,49 @@ package csl_pkg;
       reset_tso: 1'b0
   };
 
+  // Reduced queues and tables for the layout of the largest units
+  localparam csl_cfg_t CslCfgLayoutA = '{
+      variant: VARIANT_A,
+      banks: 4,
+      stb1_entries: 16,
+      stb2_entries: 32,
+      window_entries: 8,
+      lq_entries: 32,
+      mshr_entries: 16,
+      drain_entries: 8,
+      wb_entries: 8,
+      wb_force_level: 6,
+      dtlb_entries: 64,
+      walks: 4,
+      reroute_depth: 3,
+      bank_pred_entries: 128,
+      store_set_entries: 128,
+      nfs_entries: 64,
+      drain_timeout: 64,
+      reset_tso: 1'b0
+  };
+
+  localparam csl_cfg_t CslCfgLayoutB = '{
+      variant: VARIANT_B,
+      banks: 4,
+      stb1_entries: 16,
+      stb2_entries: 32,
+      window_entries: 8,
+      lq_entries: 32,
+      mshr_entries: 16,
+      drain_entries: 8,
+      wb_entries: 8,
+      wb_force_level: 6,
+      dtlb_entries: 64,
+      walks: 4,
+      reroute_depth: 3,
+      bank_pred_entries: 128,
+      store_set_entries: 128,
+      nfs_entries: 64,
+      drain_timeout: 64,
+      reset_tso: 1'b0
+  };
+
   // Small configuration for proofs
   localparam csl_cfg_t CslCfgFormal = '{
       variant: VARIANT_A,
@@ -137,7 +180,13 @@ package csl_pkg;
   };
 
   // Default configuration of the build
+`ifdef CSL_CFG_LAYOUT
 `ifdef CSL_VARIANT_B
+  localparam csl_cfg_t CslCfgDefault = CslCfgLayoutB;
+`else
+  localparam csl_cfg_t CslCfgDefault = CslCfgLayoutA;
+`endif
+`elsif CSL_VARIANT_B
   localparam csl_cfg_t CslCfgDefault = CslCfgB;
 `else
   localparam csl_cfg_t CslCfgDefault = CslCfgA;
