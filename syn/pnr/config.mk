@@ -34,6 +34,7 @@ export HOLD_SLACK_MARGIN ?= 10
 
 # Hooks
 export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
+export POST_CTS_TCL = $(PNR_DIR)/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
 
 export NUM_CORES ?= 4

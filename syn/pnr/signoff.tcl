@@ -12,7 +12,7 @@ set macros 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical $master] >= 0} {
+  if {[lsearch -exact $physical [$master getName]] >= 0} {
     continue
   }
   if {[$master isBlock]} {
