@@ -12,19 +12,33 @@ foreach lib $libs {
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Read the design from its file list
+# Read the design from its file list, with its defines and those of SYNTH_DEFINES
 set sources {}
+set defines {}
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  set defines $::env(SYNTH_DEFINES)
+}
 set handle [open $filelist]
 foreach line [split [read $handle] "\n"] {
   set line [string trim $line]
-  if {$line ne "" && ![string match "#*" $line] && ![string match "+*" $line]} {
+  if {[regexp {^\+define\+(.+)$} $line -> names]} {
+    lappend defines {*}[split $names +]
+  } elseif {$line ne "" && ![string match "#*" $line] && ![string match "+*" $line]} {
     lappend sources $line
   }
 }
 close $handle
 lappend sources rtl/sim/fakeram7_64x256.sv
+set read_options [list -top $top -include rtl -blackbox fakeram7_64x256]
+foreach define $defines {
+  if {![string match "*=*" $define]} {
+    set define "$define=1"
+  }
+  lappend read_options -define $define
+}
+puts "synth: defines [join $defines { }]"
 set_design_rules -same_polarity
-read_rtl -top $top -include rtl -blackbox fakeram7_64x256 $sources
+read_rtl {*}$read_options $sources
 link_design $top
 read_sdc syn/csl_lsu.sdc
 

@@ -23,14 +23,42 @@ elab:
 	@echo "elab: clean"
 
 # Synthesis at the slow corner, of the whole block unless SYNTH_TOP names a unit
+# (SYNTH_CONFIG=layout takes the reduced queues and tables of the layout)
 SYNTH_TOP ?= csl_lsu
-SYNTH_NAME := $(if $(filter csl_lsu,$(SYNTH_TOP)),$(SYNTH_VARIANT),$(SYNTH_TOP)_$(SYNTH_VARIANT))
+SYNTH_CONFIG ?= full
+SYNTH_SUFFIX := $(if $(filter layout,$(SYNTH_CONFIG)),_layout)
+SYNTH_NAME := $(if $(filter csl_lsu,$(SYNTH_TOP)),$(SYNTH_VARIANT),$(SYNTH_TOP)_$(SYNTH_VARIANT))$(SYNTH_SUFFIX)
 synth:
 	@mkdir -p $(BUILD)/synth
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	gatesyn tools/synth.tcl $(SYNTH_TOP) rtl/csl_lsu_$(SYNTH_VARIANT).f $(BUILD)/synth/$(SYNTH_NAME) \
+	SYNTH_DEFINES="$(if $(SYNTH_SUFFIX),CSL_CFG_LAYOUT)" gatesyn tools/synth.tcl $(SYNTH_TOP) rtl/csl_lsu_$(SYNTH_VARIANT).f $(BUILD)/synth/$(SYNTH_NAME) \
 	  $(SYNTH_THREADS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	  2>&1 | tee $(BUILD)/synth/synth_$(SYNTH_NAME).log
 	@grep -q . $(BUILD)/synth/$(SYNTH_NAME)/$(SYNTH_TOP).v || { echo "synth: no netlist"; exit 1; }
 	@grep -q "^synth: worst endpoints" $(BUILD)/synth/synth_$(SYNTH_NAME).log || { echo "synth: no timing report"; exit 1; }
 include tools/cocotb_sim.mk
+
+# Layout of every unit of both variants, or of PNR_UNIT alone: synthesis,
+# the stock flow on laypnr and eqcheck of the routed netlist
+include syn/pnr/units.mk
+PNR_UNIT ?=
+PNR_LIST := $(or $(PNR_UNIT),$(PNR_UNITS))
+PNR_NAMES := $(foreach unit,$(PNR_LIST),$(foreach variant,$(PNR_VARIANTS),$(unit)_$(variant)))
+.PHONY: pnr
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $(BUILD)/pnr/failed
+	@$(foreach unit,$(PNR_LIST),$(foreach variant,$(PNR_VARIANTS), \
+	  PNR_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" tools/pnr.sh $(unit)_$(variant) \
+	    $(or $(PNR_TOP_$(unit)),$(unit)) $(variant) $(or $(PNR_DEFINES_$(unit)),-) \
+	    $(or $(PNR_SOURCES_$(unit)),-) || echo $(unit)_$(variant) >> $(BUILD)/pnr/failed;))
+	python3 syn/pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_NAMES)) | tee $(BUILD)/pnr/summary.txt
+	@if [ -s $(BUILD)/pnr/failed ]; then echo "pnr: failed: $$(tr '\n' ' ' < $(BUILD)/pnr/failed)"; exit 1; fi
+	@echo "pnr: every unit passed"
+
+# Gate-level tests of the whole block's netlist of variant A from make synth
+# (GATE_CONFIG=layout for the netlist of make synth SYNTH_CONFIG=layout)
+GATE_CONFIG ?= full
+.PHONY: gate
+gate:
+	bash tools/sim_gate.sh $(BUILD)/synth/a$(if $(filter layout,$(GATE_CONFIG)),_layout)/csl_lsu.v $(GATE_CONFIG)
