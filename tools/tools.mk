@@ -43,15 +43,16 @@ include tools/cocotb_sim.mk
 include syn/pnr/units.mk
 PNR_UNIT ?=
 PNR_LIST := $(or $(PNR_UNIT),$(PNR_UNITS))
-PNR_NAMES := $(foreach unit,$(PNR_LIST),$(foreach variant,$(PNR_VARIANTS),$(unit)_$(variant)))
+pnr_name = $(1)_$(2)$(if $(PNR_DEFINES_$(1)),_reduced)
+PNR_NAMES := $(foreach unit,$(PNR_LIST),$(foreach variant,$(PNR_VARIANTS),$(call pnr_name,$(unit),$(variant))))
 .PHONY: pnr
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	@rm -f $(BUILD)/pnr/failed
 	@$(foreach unit,$(PNR_LIST),$(foreach variant,$(PNR_VARIANTS), \
-	  PNR_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" tools/pnr.sh $(unit)_$(variant) \
-	    $(or $(PNR_TOP_$(unit)),$(unit)) $(variant) $(or $(PNR_DEFINES_$(unit)),-) \
-	    $(or $(PNR_SOURCES_$(unit)),-) || echo $(unit)_$(variant) >> $(BUILD)/pnr/failed;))
+	  PNR_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" tools/pnr.sh $(call pnr_name,$(unit),$(variant)) \
+	    $(unit) $(variant) $(or $(PNR_DEFINES_$(unit)),-) - \
+	    || echo $(call pnr_name,$(unit),$(variant)) >> $(BUILD)/pnr/failed;))
 	python3 syn/pnr/summary.py $(addprefix $(BUILD)/pnr/,$(PNR_NAMES)) | tee $(BUILD)/pnr/summary.txt
 	@if [ -s $(BUILD)/pnr/failed ]; then echo "pnr: failed: $$(tr '\n' ' ' < $(BUILD)/pnr/failed)"; exit 1; fi
 	@echo "pnr: every unit passed"
