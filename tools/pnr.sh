@@ -58,12 +58,11 @@ if grep -q -E "^(x|undriven|full_case|parallel_case) " "$work/synth/ref.findings
   echo "pnr: $name: the reference holds x or undriven values, checked with golden_x: dont_care"
   grep -E "^(x|undriven|full_case|parallel_case) " "$work/synth/ref.findings" | sed "s/^/pnr: $name:   /"
 fi
+# The macro libraries are listed too, because the reference takes the macros
+# as library cells, which are compared at their pins
 lib_list=""
 for lib in $PNR_LIBS; do
-  case $lib in
-    *fakeram*) ;;
-    *) lib_list="$lib_list${lib_list:+, }'$lib'" ;;
-  esac
+  lib_list="$lib_list${lib_list:+, }'$lib'"
 done
 cat >"$check/job.yaml" <<JOB
 input_paths:
