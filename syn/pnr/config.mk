@@ -28,8 +28,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Hold is repaired with a margin, because the fast corner gains on the
-# detailed route what the global route estimate missed
+# Hold is repaired with a margin, so that hold slack stays positive once
+# the extracted parasitics of the detailed route replace the estimates
 export HOLD_SLACK_MARGIN ?= 10
 
 # Hooks
