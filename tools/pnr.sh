@@ -44,6 +44,13 @@ echo "pnr: $name: the flow finished in $(( $(date +%s) - start )) s"
 results=$work/results/asap7/$name/base
 test -s "$results/6_final.v" || { echo "pnr: $name: no routed netlist"; exit 1; }
 
+# Drop the databases, layouts and parasitics, which take several gigabytes
+# for the larger units, unless PNR_KEEP is set. The reports, the routed
+# netlist and its constraints stay.
+if [ -z "${PNR_KEEP:-}" ]; then
+  rm -f "$results"/*.odb "$results"/*.def "$results"/*.gds "$results"/*.spef "$results/route.guide"
+fi
+
 # Prove the routed netlist equal to the reference. eqcheck refuses inputs in
 # its working folder, so they lie one folder below it.
 echo "pnr: $name: eqcheck of the routed netlist"
@@ -84,6 +91,7 @@ set +e
 (cd "$check" && eqcheck --config job.yaml) >"$check/eqcheck.log" 2>&1
 status=$?
 set -e
+rm -rf "$check/in/stages"
 if [ "$status" -ne 0 ]; then
   tail -10 "$check/eqcheck.log"
   echo "pnr: $name: eqcheck exit $status, the routed netlist is not proved equal (log in $check/eqcheck.log)"
