@@ -91,7 +91,7 @@ set +e
 (cd "$check" && eqcheck --config job.yaml) >"$check/eqcheck.log" 2>&1
 status=$?
 set -e
-rm -rf "$check/in/stages"
+rm -rf "$check/in/stages" "$work/synth/stages"
 if [ "$status" -ne 0 ]; then
   tail -10 "$check/eqcheck.log"
   echo "pnr: $name: eqcheck exit $status, the routed netlist is not proved equal (log in $check/eqcheck.log)"
