@@ -285,7 +285,7 @@ performs this LSU's writes in that order.
 The harness follows the STB2 head as STB2 gives it: every store gets the SQ
 id that follows the one before it, a split store sends its second part (at
 the next granule, with the same SQ id) in the same cycle as its first part
-or later, and ``visible_sq_id_i`` stays on a split store until both parts
+or later, and ``stb2_head_i`` stays on a split store until both parts
 have left. Fence barriers (``barrier_i``) are free except between the two
 parts of a split store, and MODE writes drive the switch sequence model,
 which arms the drain, tracks a switch point that is up to eight stores ahead

@@ -209,9 +209,10 @@ the same cycle). The stage drives ``wb_valid`` in the next cycle, and the
 write buffer must take the store (``wb_ready`` high), which STB2 asserts.
 ``visible_sq_id_o`` is the id of the oldest store not yet in its bank's
 write buffer. Every store older than it is visible to any E2 access from
-the current cycle on. It stays on a split store until both of its parts have
-left, so the drain also reads it to tell when the second part of a store is
-still to come.
+the current cycle on. ``head_sq_id_o`` is the id of the oldest store still
+in STB2, which stays on a split store until both of its parts have left, so
+the drain reads it to tell when the second part of a store is still to come.
+The visible point can trail it while the stage holds an older store.
 
 Load checks
 -----------

@@ -110,7 +110,7 @@ module csl_drain_formal
       .store_valid_i   (store_valid_i),
       .store_i         (store_i),
       .store_ready_o   (store_ready),
-      .visible_sq_id_i (head_id_q),
+      .stb2_head_i     (head_id_q),
       .tso_i           (tso),
       .barrier_i       (barrier_i),
       .switch_arm_i    (switch_arm),

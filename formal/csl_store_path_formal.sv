@@ -94,6 +94,7 @@ module csl_store_path_formal
   logic [SLICES-1:0] wb_valid;
   csl_store_commit_t [SLICES-1:0] wb_store;
   sq_id_t visible_sq_id;
+  sq_id_t stb2_head_id;
   logic stb2_empty;
   csl_flush_t flush;
   sq_id_t tail_q;
@@ -162,6 +163,7 @@ module csl_store_path_formal
       .wb_credit_i       (wb_credit_i),
       .wb_ready_i        ('1),
       .visible_sq_id_o   (visible_sq_id),
+      .head_sq_id_o      (stb2_head_id),
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
       .flush_i           (flush),
@@ -200,7 +202,7 @@ module csl_store_path_formal
       .store_valid_i   (drain_valid),
       .store_i         (drain_store),
       .store_ready_o   (drain_ready),
-      .visible_sq_id_i (visible_sq_id),
+      .stb2_head_i     (stb2_head_id),
       .tso_i           (tso),
       .barrier_i       (barrier_i),
       .switch_arm_i    (switch_arm),

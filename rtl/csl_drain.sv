@@ -12,7 +12,7 @@ module csl_drain
     input  logic              [COMMIT_STORES-1:0] store_valid_i,
     input  csl_store_commit_t [COMMIT_STORES-1:0] store_i,
     output logic                                  store_ready_o,
-    input  sq_id_t                                visible_sq_id_i,
+    input  sq_id_t                                stb2_head_i,
 
     // Ordering mode, the barrier of a fence, release or AMO, and the switch sequence
     input  logic   tso_i,
@@ -141,7 +141,7 @@ module csl_drain
   // Keep the entry of a first part from the L2 while the STB2 head still names its store, and
   // let the second part join it. Parts that share a bank leave STB2 in different cycles, and a
   // store inside one line must still reach the L2 in one WRITE.
-  assign part_pending = recent_valid_q && (visible_sq_id_i == recent_sq_id_q);
+  assign part_pending = recent_valid_q && (stb2_head_i == recent_sq_id_q);
   assign joining = part_pending && store_valid_i[0] && (store_i[0].sq_id == recent_sq_id_q) &&
       (store_line[0] == line_q[recent_index_q]);
   assign head_waits = part_pending && (head_q == recent_index_q);

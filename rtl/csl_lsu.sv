@@ -171,6 +171,7 @@ module csl_lsu
   csl_store_commit_t [COMMIT_STORES-1:0] drain_store;
   logic drain_ready;
   sq_id_t visible_sq_id;
+  sq_id_t stb2_head_sq_id;
   logic stb2_empty;
 
   // L2 port internals
@@ -545,6 +546,7 @@ module csl_lsu
       .wb_o              (wb_store),
       .wb_ready_i        (wb_ready),
       .visible_sq_id_o   (visible_sq_id),
+      .head_sq_id_o      (stb2_head_sq_id),
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
       .flush_i           (flush_i),
@@ -701,7 +703,7 @@ module csl_lsu
       .store_valid_i   (drain_valid),
       .store_i         (drain_store),
       .store_ready_o   (drain_ready),
-      .visible_sq_id_i (visible_sq_id),
+      .stb2_head_i     (stb2_head_sq_id),
       .tso_i           (tso_mode),
       .barrier_i       (amo_drain_barrier),
       .switch_arm_i    (drain_arm),

@@ -43,6 +43,7 @@ module csl_stb2
     output csl_store_commit_t [       SLICES-1:0]               wb_o,
     input  logic              [       SLICES-1:0]               wb_ready_i,
     output sq_id_t                                              visible_sq_id_o,
+    output sq_id_t                                              head_sq_id_o,
     output logic                                                empty_o,
 
     // Recovery
@@ -452,6 +453,9 @@ module csl_stb2
       commit_q <= commit_d;
     end
   end
+
+  // The head stays on a split store until its last part has left STB2
+  assign head_sq_id_o = head_q;
 
   // Entry state
 

@@ -49,7 +49,7 @@ module csl_drain_proof
       .store_valid_i   (store_valid_i),
       .store_i         (store_i),
       .store_ready_o   (store_ready),
-      .visible_sq_id_i (visible_sq_id_i),
+      .stb2_head_i     (visible_sq_id_i),
       .tso_i           (tso_i),
       .barrier_i       (barrier_i),
       .switch_arm_i    (switch_arm_i),

@@ -53,7 +53,7 @@ module tb_csl_drain;
       .store_valid_i   (store_valid),
       .store_i         (store),
       .store_ready_o   (store_ready),
-      .visible_sq_id_i (visible_sq_id),
+      .stb2_head_i     (visible_sq_id),
       .tso_i           (tso),
       .barrier_i       (1'b0),
       .switch_arm_i    (switch_arm),
