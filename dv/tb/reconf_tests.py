@@ -231,7 +231,7 @@ async def switch_while_pending(dut):
     name = "switch_while_pending"
     rng = random.Random(SEED * 7919 + 5)
     lines = streams.line_pool(rng, 24, span_pages=4)
-    program = streams.random_ops(rng, 2000, lines, store_fraction=0.5, misaligned=0.2)
+    program = streams.random_ops(rng, 2000, lines, full_length=True, store_fraction=0.5, misaligned=0.2)
     harness = make(dut, rng.getrandbits(32), program, l2=L2Config(latency=20, request_ready=0.8))
     reconf = Reconfigurer(harness, VARIANT)
     hold = {"on": False}

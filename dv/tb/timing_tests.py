@@ -121,10 +121,10 @@ async def dispatch_near_full(dut):
     for block, line in enumerate(fresh):
         program.append(MemOp(LOAD, line, 8))
         if block % 2 == 0:
-            program += streams.random_ops(rng, 80, pool, store_fraction=0.6, misaligned=0.0)
+            program += streams.random_ops(rng, 80, pool, full_length=True, store_fraction=0.6, misaligned=0.0)
             program += [MemOp(STORE, rng.choice(pool) + 8 * rng.randrange(8), 8, rng.getrandbits(64)) for _ in range(72)]
         else:
-            program += streams.random_ops(rng, 80, pool, store_fraction=0.4, misaligned=0.0)
+            program += streams.random_ops(rng, 80, pool, full_length=True, store_fraction=0.4, misaligned=0.0)
             program += [MemOp(LOAD, rng.choice(pool) + 8 * rng.randrange(8), 8) for _ in range(130)]
     harness.log.info("dispatch_near_full: %d µops in %d blocks", len(program), len(fresh))
 
