@@ -94,7 +94,9 @@ Viñals, Llabería), sections 2.3 and 5.
 - A register block with ID, configuration, status, MODE, sticky error and
   eight 64-bit event counters (`include/csl_regs.h`).
 
-Place and route is not built (see Known issues).
+Layout runs unit by unit (`make pnr`, see Layout below). This release is not
+release 1.0: 400 MHz is not shown for the whole block, and the known issues
+below include a hang.
 
 ## Building and testing
 
@@ -183,7 +185,7 @@ minutes on eight. RUNTIME_FIGURES
 `doc/interface.rst` specifies every port and register. `doc/design.rst`
 describes the pipeline and the rules, `doc/units.rst` the contract between
 units, `doc/design_review.rst` the review findings, `doc/models.rst` the
-Murphi models, `doc/formal.rst` the bounded proofs and `doc/testplan.rst`
+Murphi models, `doc/formal.rst` the proofs and `doc/testplan.rst`
 the tests and cover points.
 
 ## Measured results
@@ -212,6 +214,19 @@ requirements' figures.
 | Line coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 97.7% (1,176 of 1,204 arms) | `make coverage` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,926,912 cells (208,607 registers), area 310,016 µm², clock missed by 457 ps by the layout estimate and by 903 ps at the worst endpoint (commit 81bfee6); the first run, on commit bba2852, missed by 653 ps and 1,054 ps | `make synth` |
+
+`make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
+a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
+checks of the store path from STB2 commit through the drain to the L2
+request port (13 cycles) and of the drain with mode switches and fence
+barriers (8 cycles). Invariant 3 is proved in parts: the STB2 check's
+youngest-older-store rule per byte by k-induction (k = 6), STB1 forwarding
+(7 cycles) and LQ completion (9 cycles). Invariant 4, the replay bound, is
+proved by k-induction (k = 6) beside bounded checks of 11 and 12 cycles.
+`doc/formal.rst` gives every task, its depth and its CPU time. The store
+and load properties also run as concurrent assertions bound into every
+top-level simulation (`formal/csl_store_watch.sv`,
+`formal/csl_load_watch.sv`).
 
 The Murphi models (`make model`) pass in all four configurations: the L2
 protocol with 2,957,059 states and, with a link reset, 989,871 states; the
@@ -248,6 +263,39 @@ top.forward.check, `invalidation_during_switch_to_tso` of top.switch.event,
 every bin of the TSO litmus shapes with fences other than SB (no such tests
 exist), the relaxed outcomes that RVWMO allows for MP, LB, 2+2W and IRIW,
 and 12 of the 28 hart threads of top.litmus.hart_thread.
+
+### Layout
+
+`make pnr` synthesizes each unit of `syn/pnr/units.mk` for both variants,
+lays it out with the stock OpenROAD-flow-scripts flow on ASAP7 at 2,500 ps
+with the slow (WC) and fast (BC) corners, checks the routed netlist against
+the RTL for equivalence and prints the table below with
+`syn/pnr/summary.py`. `PNR_UNIT` runs one unit. The flow settings and hooks
+are in `syn/pnr`, and the constraints are `syn/csl_lsu.sdc`. csl_pred,
+csl_stb2 and csl_lq run at the reduced sizes of `CSL_CFG_LAYOUT` (STB2 and
+LQ 32 entries, bank and store-set tables 128, NFS table 64) because of their
+size at full configuration, and every other unit, csl_dbank with its nine
+macros included, at full size. Slacks are in ps, and every routed netlist
+below was proved equal to its RTL.
+
+| Unit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|---|
+| csl_l2_port, A / B | 12,956 / 13,390 | 1,238 / 1,256 | 527.7 / 505.9 | 30.2 / 30.2 | 748.6 / 736.1 | 10.6 / 10.5 | 0 | 0 |
+| csl_ctl, A / B | 4,931 / 4,993 | 690 / 700 | 178.9 / 220.2 | 75.6 / 75.3 | 775.2 / 774.8 | 9.6 / 9.8 | 0 | 0 |
+| csl_drain, A and B | 38,739 | 4,592 | 128.6 | 78.6 | 662.6 | 9.3 | 0 | 0 |
+| csl_mshr, A / B | 36,517 / 29,836 | 4,089 / 3,298 | 113.2 / 98.2 | 66.6 / 68.6 | 555.8 / 547.6 | 9.5 / 9.8 | 0 | 0 |
+| csl_dtlb, A and B | 76,495 | 9,160 | 102.4 | 78.2 | 961.6 | 9.6 | 0 | 0 |
+| csl_dbank, A / B | 114,492 / 106,669 | 26,735 / 26,258 | **-43.1 / -33.0** | 30.1 / 30.0 | 508.0 / 503.2 | 9.8 / 8.9 | 0 | 0 |
+| csl_agu, A / B | 27,443 / 26,801 | 3,188 / 3,116 | 65.1 / 34.6 | 76.7 / 77.0 | 671.5 / 677.9 | 9.9 / 9.6 | 0 | 0 |
+| csl_amo, A / B | 53,790 / 54,034 | 6,385 / 6,371 | 267.8 / 193.1 | 59.3 / 60.4 | 651.7 / 588.5 | 10.8 / 10.3 | 0 | 0 |
+| csl_pred reduced, A / B | 70,339 / 49,012 | 8,314 / 5,914 | 245.1 / 358.1 | 75.8 / 76.3 | 1003.4 / 1054.1 | 8.2 / 8.6 | 0 | 0 |
+| csl_stb2 reduced, A | 237,806 | 27,751 | 20.2 | 70.5 | 528.1 | 6.5 | 0 | 0 |
+| csl_lq reduced, A | 156,320 | 18,663 | 69.5 | 61.8 | 541.0 | 8.8 | 0 | 0 |
+
+Cell counts leave out fill and tap cells and hold the hold buffers. The
+variant B runs of the reduced STB2 and LQ did not finish. The runs were made
+unit by unit with the script that `make pnr` calls, and the whole list has
+not been run as one command.
 
 ## Known issues
 
@@ -349,4 +397,24 @@ their test module, `formal/run_task.py` or the mutant table.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
   bank arbiters.
-LAYOUT_ISSUES
+- Layout (`make pnr`): both csl_dbank runs miss setup at the slow corner,
+  by 43.1 ps (variant A, from `read_sent_line_i` into the write buffer's
+  `wait_q`) and 33.0 ps (variant B, from `wb_i` into the write buffer's
+  `line_q`). The clock reaches the bank's registers 360 to 400 ps late at
+  the slow corner while inputs have a 20 ps minimum delay, so hold repair
+  adds buffers on these long paths. Registering these inputs at the bank is
+  the likely fix. `csl_stb2_b_reduced` and `csl_lq_b_reduced` did not finish,
+  csl_pred, csl_stb2 and csl_lq ran only at the reduced configuration, and
+  paths that cross units are covered only by the 30% port budgets of each
+  unit. The reduced whole block synthesizes with a worst endpoint slack of
+  -342.8 ps (STB2 `head_q` to a bank's write-buffer `alias_q`, STB2 to the
+  drain's `data_q`, a bank's `e2_idx_q` to an LQ entry's `state_q`). Hold
+  repair adds many buffers (9,722 in csl_l2_port). Some fast-corner arcs of
+  XOR2 and XNOR2 cells are missing from the libraries and are not timed.
+  The equivalence checks run with registers matched freely and, for most
+  units, with the X values that synthesis reports taken as don't-care. The
+  staging registers of banks 1 and 3 in the variant B MSHR are undriven.
+- The gate-level tests (`make gate GATE_CONFIG=layout`) ran on the reduced
+  whole block only, because the full-size netlist of about 1.9 million
+  cells needs more memory than the machine leaves, and the RAM model lets
+  an unknown macro enable pass as a disabled one.
