@@ -692,7 +692,7 @@ complete on ``complete_o.load``. Stores, LR, SC, AMO and fences complete on
      - The µop raised an exception
    * - ``cause``
      - 5
-     - Exception cause (see below)
+     - Exception cause (see below), 0 when ``exception`` is 0
    * - ``tval``
      - 64
      - Virtual address of the first byte of the faulting part

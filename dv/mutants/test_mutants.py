@@ -8,9 +8,7 @@ ROWS = mutants.read_table()
 MAX_WAIVERS = 2
 
 # Known failures, run as expected failures
-KNOWN_FAILURES = {
-    "test_waivers": "mutants 40, 42 and 55 are argued equivalent without a proof, one more than the two allowed",
-}
+KNOWN_FAILURES = {}
 
 
 def ci_units():
@@ -60,7 +58,7 @@ def test_table():
     print(f"{len(ROWS)} mutants, {len(CI_ROWS)} in CI for units {sorted(units) or 'none'}")
 
 
-@pytest.mark.xfail("test_waivers" in KNOWN_FAILURES, reason=KNOWN_FAILURES.get("test_waivers"), strict=True)
+@pytest.mark.xfail("test_waivers" in KNOWN_FAILURES, reason=KNOWN_FAILURES.get("test_waivers", ""), strict=True)
 def test_waivers():
     waived = [row for row in ROWS if mutants.is_waived(row)]
     for row in waived:

@@ -901,7 +901,8 @@ package tb_amo_model_pkg;
       else if (record.op == MEM_AMO && record.amo_response && record.amo_error)
         cause = CauseStoreAccess;
       else exception = 1'b0;
-      if (p.complete.exception != exception || (exception && (p.complete.cause != cause ||
+      if (p.complete.exception != exception || (!exception && p.complete.cause != '0) ||
+          (exception && (p.complete.cause != cause ||
                                                               p.complete.tval != record.va))) begin
         mismatch("exception", $sformatf(
                  "%s rob %0h: exception %0d cause %0d tval %0h, expected %0d cause %0d",
