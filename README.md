@@ -364,14 +364,12 @@ their test module, `formal/run_task.py` or the mutant table.
   completion checker bound into the simulations has no demonstrated catch.
   The formal step took about 1,860 CPU seconds when its tasks were run one
   by one, over its budget of about 1,500.
-- Mutants 40, 42 and 55 are waived as equivalent by argument, one more than
-  the two allowed, so `test_waivers` is an expected failure. eqy proved
-  every partition of mutant 40 except `switch_acked_o`, which it left
-  undecided. Mutant 55 needs a proof over the whole LQ, which was not run,
-  and mutant 42 changes the cause only when the exception bit is 0, where
-  the cause has no meaning. Rows 1 to 41 were first run before they were
-  committed. A seed of a unit testbench in the four-state simulator gives
-  other stimulus than the same seed on Verilator.
+- Mutants 40 and 55 are waived as equivalent by argument, the two that the
+  rules allow. eqy proved every partition of mutant 40 except
+  `switch_acked_o`, which it left undecided, and mutant 55 needs a proof
+  over the whole LQ, which was not run. Rows 1 to 41 were first run before
+  they were committed. A seed of a unit testbench in the four-state
+  simulator gives other stimulus than the same seed on Verilator.
 - The LQ unit testbench's replay-offer rule and redispatch pick are still
   the LQ designer's, so they are not independent, and the squash-hold check
   is skipped in flush cycles.
