@@ -1020,7 +1020,9 @@ Requests
    * - ``alias_bits``
      - 2
      - READ
-     - VA[13:12] of the miss, the alias under which the line is filled
+     - Alias under which the line is filled: VA[13:12] of the miss while
+       four banks are in force in variant A, and {0, VA[12]} under the
+       two-bank map and in variant B, whose two pairs count as two banks
    * - ``mshr_id``
      - 4
      - READ
