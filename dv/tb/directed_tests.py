@@ -126,7 +126,7 @@ async def wb_fill_same_set(dut):
     """Write-buffer updates and fills meeting on one set of one bank."""
     rng = random.Random(seed_for(1))
     lines = [BASE + 0x1_0000 + 0x4000 * index + 0x100 * 5 + 0x40 * 2 for index in range(7)]
-    program = streams.random_ops(rng, 700, lines, store_fraction=0.5, misaligned=0.1)
+    program = streams.random_ops(rng, 700, lines, full_length=True, store_fraction=0.5, misaligned=0.1)
     harness = make(dut, seed_for(1), program, l2=L2Config(latency=12, fill_jitter=8))
     set_lines = {line_of(line) for line in lines}
     commits = []
