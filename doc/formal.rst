@@ -75,7 +75,7 @@ Results
 -------
 
 Every figure below was measured through ``formal/run_task.py`` on a machine
-shared with other jobs, with a load average between 16 and 50 on eight
+shared with other jobs, with a load average between 12 and 50 on eight
 cores, so wall-clock times were up to ten times the CPU times given here. A
 bounded check (BMC) proves that no trace of at most the stated number of
 cycles from reset violates the property. It is not a proof for longer
@@ -135,7 +135,7 @@ traces. A proof by k-induction holds for traces of every length.
      - ``p_stb1_pairs``, ``p_stb1_covers``
      - BMC, 7 cycles
      - pass
-     - 49 s
+     - 27 s
    * - ``lq complete``
      - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
      - BMC, 9 cycles
@@ -164,7 +164,7 @@ traces. A proof by k-induction holds for traces of every length.
 
 The LQ tasks were run side by side with a load average between 16 and 25,
 and the drain and store path tasks one at a time. Added up, the tasks that
-``make formal`` runs took about 1,860 CPU s, of which ``lq cover`` took
+``make formal`` runs took about 1,840 CPU s, of which ``lq cover`` took
 847 s. This is over the budget of the formal step, which is about
 1,500 CPU s.
 
@@ -381,7 +381,8 @@ The harness (``formal/csl_stb1_formal.sv``, ``formal/stb1.sby``) drives one
 write-outs, flushes and purges, with SQ ids of four bits and VA and PA
 granules of two bits. Every allocated store carries its SQ id in each data
 byte. The harness keeps, for every store part (SQ id and VA granule), the
-mask, the PA and whether its translation succeeded.
+mask, the PA, whether its translation succeeded and whether the bank marked
+it as an upper part (``alloc_upper_i``).
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +399,11 @@ mask, the PA and whether its translation succeeded.
 
 The environment allows one E2 operation a cycle and allocates a store part
 again only after STB1 has dropped it (a failed translation, a flush, a purge
-or its write-out). The ``h_`` assertions of the harness are helper
+or its write-out). ``alloc_upper_i`` is free except at the start of a line
+(VA granule 0), where a second part belongs to another bank. A part marked
+as upper is dropped by the second write-out of its SQ id after its
+allocation, and every other part by the first, whether or not a lower part
+of the same store is held. The ``h_`` assertions of the harness are helper
 invariants for an unbounded proof, which has not closed (see Not proven).
 
 With these two properties, ``p_check_pass`` and ``p_complete_checked``, a
@@ -408,6 +413,15 @@ is not yet in its bank's write buffer covers it. The link from
 ``fwd_o`` through the bank into the E3 record and the E4 data, and the
 write buffer's promise that every store older than ``visible_sq_id`` is
 visible to E2, are not proven (see Not proven).
+
+The task once failed at step 4 on ``h_entry_known`` after the bank took over
+the marking of upper parts. The harness left ``alloc_upper_i`` undriven and
+still called a part upper only when a lower part of its SQ id was held. In
+the trace, SQ id 12 allocates at granule 3 as an upper part with no lower
+part in STB1, and the first write-out of SQ id 12 leaves the entry valid, as
+the Design page requires, while the harness had dropped it. The harness now
+drives ``alloc_upper_i`` and follows the marking, and the task passes. The
+two properties are unchanged.
 
 Load queue
 ----------
@@ -608,7 +622,10 @@ show that the check in question can fail.
      - ``p_check_pass`` fails at step 5
    * - The newest-entry search of STB1 reports the SQ id of entry 0 for every byte (``csl_stb1.sv``)
      - ``stb1 forward``
-     - ``p_stb1_pairs`` fails at step 5
+     - ``h_found_pairs`` and ``h_found_known`` fail at step 5, and with the ``h_`` assertions disabled ``p_stb1_pairs`` and ``p_stb1_covers`` fail at step 5
+   * - A part that is not marked upper stays after its write-out (``!upper_q[i] ||`` removed from ``leave_kill``, ``csl_stb1.sv``)
+     - ``stb1 forward``
+     - ``h_entry_known`` fails at step 4, and with the ``h_`` assertions disabled ``p_stb1_covers`` fails at step 6
    * - The drain writes the data of slot 0 only (``write_slot[s]`` becomes ``write_slot[s] && (s == 0)`` in the data write, ``csl_drain.sv``)
      - ``a_watch_landed`` in ``top_tests.single_loads_and_stores``, variant A
      - fails at 1867 ns, 100 ns before the testbench's own drain check
@@ -632,6 +649,11 @@ Not proven
   are bounded and hold only for traces of at most their depth.
 * ``stb1 forward`` did not close by k-induction at k = 8 with the ``h_``
   helper invariants, so it runs as a BMC.
+* The STB1 harness takes the upper-part marking as a free input. That the
+  bank marks exactly the second part of a split store in one line
+  (``stb1_upper`` in ``csl_dbank``) is not proven, and neither is that an
+  upper part stays until its own write-out, which affects only how often
+  STB1 forwards.
 * The store path is proved for stores only: no SC, AMO, probe, fill or DTLB
   miss, and with the write buffers reduced to a free credit. The drain's
   behaviour toward an SC's WRITE_ACK (``write_ack_taken_o``) and the L2

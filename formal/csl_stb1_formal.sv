@@ -15,6 +15,7 @@ module csl_stb1_formal
     input logic [       SpaceW-1:0] alloc_va_i,
     input logic [GRANULE_BYTES-1:0] alloc_mask_i,
     input logic [          IdW-1:0] alloc_sq_id_i,
+    input logic                     alloc_upper_i,
     input logic                     translate_ok_i,
     input logic [       SpaceW-1:0] translate_pa_i,
 
@@ -56,6 +57,7 @@ module csl_stb1_formal
       .alloc_mask_i  (alloc_mask_i),
       .alloc_data_i  (alloc_data),
       .alloc_sq_id_i (sq_id_t'(alloc_sq_id_i)),
+      .alloc_upper_i (alloc_upper_i),
       .translate_ok_i(translate_ok_i),
       .translate_pa_i(PaGranuleW'(translate_pa_i)),
       .search_valid_i(search_valid_i),
@@ -114,9 +116,9 @@ module csl_stb1_formal
   end
 
   // Track the store parts that STB1 may still hold: from their allocation until their
-  // translation fails or a flush, a purge or their write-out removes them. The upper part of a
-  // split store whose lower part was held at its allocation outlives the first write-out of
-  // its SQ id.
+  // translation fails or a flush, a purge or their write-out removes them. A part that the bank
+  // marked as an upper part outlives the first write-out of its SQ id, whether or not its lower
+  // part is held.
   logic [Ids-1:0][Spaces-1:0] part_held_q;
   logic [Ids-1:0][Spaces-1:0] part_upper_q;
   logic [Ids-1:0][Spaces-1:0] part_left_q;
@@ -146,10 +148,6 @@ module csl_stb1_formal
                     (last_va_q == SpaceW'(va)))) begin
             part_held_q[id][va] <= 1'b0;
           end
-          if (alloc_valid_i && (alloc_sq_id_i == IdW'(id)) && (va > int'(alloc_va_i)) &&
-              part_held_q[id][va]) begin
-            part_upper_q[id][va] <= 1'b1;
-          end
         end
       end
       if (alloc_valid_i && !removed(
@@ -158,13 +156,8 @@ module csl_stb1_formal
         part_held_q[alloc_sq_id_i][alloc_va_i] <= 1'b1;
       end
       if (alloc_valid_i) begin
-        part_upper_q[alloc_sq_id_i][alloc_va_i] <= 1'b0;
+        part_upper_q[alloc_sq_id_i][alloc_va_i] <= alloc_upper_i;
         part_left_q[alloc_sq_id_i][alloc_va_i]  <= 1'b0;
-        for (int va = 0; va < Spaces; va++) begin
-          if ((va < int'(alloc_va_i)) && part_held_q[alloc_sq_id_i][va]) begin
-            part_upper_q[alloc_sq_id_i][alloc_va_i] <= 1'b1;
-          end
-        end
       end
     end
   end
@@ -246,6 +239,9 @@ module csl_stb1_formal
 
   // One E2 slot a cycle
   assume property (@(posedge clk_i) !(alloc_valid_i && search_valid_i));
+
+  // Mark no upper part at the start of a line, because its lower part lies in another bank
+  assume property (@(posedge clk_i) !alloc_upper_i || (alloc_va_i != '0));
 
   // Allocate a store part again only once STB1 no longer holds it
   assume property (@(posedge clk_i) !alloc_valid_i || !part_held_q[alloc_sq_id_i][alloc_va_i]);
