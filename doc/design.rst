@@ -725,7 +725,10 @@ the arbiter in that fourth cycle, one of the four spent in the LQ pick
 stage, so the hold overlaps its arrival by one cycle. From then on the woken
 load outranks the probe, and the LQ offers the woken loads of a bank back to
 back until the last is granted. The arbiter asserts that a probe of the
-filled line is never granted before the first woken load of the fill. A
+filled line is never granted before the first woken load of the fill. The
+clear cycle of a bank fence ends this check, because it invalidates the line.
+Woken loads that arrive after it replay under the new map and miss, which in
+variant B can bring them to a bank of the pair that saw none of them before. A
 FILL with ``error`` set is not written, and its loads complete with a load
 access fault.
 

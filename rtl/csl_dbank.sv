@@ -240,6 +240,7 @@ module csl_dbank
       .probe_fill_line_i (probe_fill_line),
       .probe_held_o      (probe_held),
       .wake_hidden_i     (lq_replay_wake_i && !lq_replay_valid_i),
+      .fence_clear_i     (fence_clear_i),
       .running_o         (running),
       .slot_allow_o      (slot_allow_o),
       .grant_e1_o        (grant_e1),

@@ -30,6 +30,7 @@ module csl_dbank_arb #(
     input  logic probe_fill_line_i,
     output logic probe_held_o,
     input  logic wake_hidden_i,
+    input  logic fence_clear_i,
 
     // Partner bank of a replicated pair, which takes fills and probes in the same slot
     input  logic partner_fill_ok_i,
@@ -304,6 +305,9 @@ module csl_dbank_arb #(
   // cycles after the hold still counts as late. A bank fence hides woken loads from the slot
   // while it lets probes go, and clears the line before they return. Later woken loads can belong
   // to other fills, because a fence moves loads to the banks of the new map.
+  // The clear cycle ends the check. It invalidates the line, so a probe granted after it finds no
+  // copy, and a woken load that arrives after it replays under the new map and misses. In variant
+  // B the loads of a fill can wait on the other bank of the pair and reach this bank only then.
   localparam int unsigned WindowW = $clog2(2 * WakeDelay + 1);
   logic wake_seen_q;
   logic probe_early_q;
@@ -317,6 +321,9 @@ module csl_dbank_arb #(
       wake_seen_q   <= 1'b0;
       probe_early_q <= 1'b0;
       window_q      <= WindowW'(2 * WakeDelay);
+    end else if (fence_clear_i) begin
+      probe_early_q <= 1'b0;
+      window_q      <= '0;
     end else begin
       wake_seen_q <= wake_seen_q || wake_valid_i || wake_hidden_i;
       if (grant_probe_o && probe_fill_line_i && !wake_seen_q) begin

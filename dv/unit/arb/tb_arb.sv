@@ -56,6 +56,7 @@ module tb_arb;
       .probe_fill_line_i (probe_fill_line),
       .probe_held_o      (probe_held),
       .wake_hidden_i     (1'b0),
+      .fence_clear_i     (1'b0),
       .running_o         (running),
       .slot_allow_o      (slot_allow),
       .grant_e1_o        (grant_e1),
