@@ -204,16 +204,18 @@ requirements' figures.
 | STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
 | STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,129 loads (stream seed 41); every miss is printed | `make test` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 12 (`switch_time`); at most 5 cycles over 80 switches in the ctl unit test (seed 1); at most 4 cycles over the 8 switches of `spike_misaligned_fencing` with seed 16, where a redispatch flush 30 cycles after a write moved its point back | `make test` |
-| Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 76 cycles over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
+| Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 76 cycles (variant A) and 86 (variant B) over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
 | Load-to-use latency with SSBD on, isolated hits | 4 cycles | 4 cycles (48 of 48 loads), and 4 with SSBD off | `make test` (`ssbd_latency`) |
-| Load-to-use latency with SSBD on, behind a store with no address | none | 23 cycles (48 of 48 loads), 4 with SSBD off | `make test` (`ssbd_latency`) |
-| Bank prediction accuracy, one load PC with a fixed bank | none | 93.0% (186 of 200) | `make test` (`predicted_fixed_bank`) |
-| Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 17.2% (849 of 4,931), 0.829 loads a cycle | `make test` (`predicted_loop`) |
+| Load-to-use latency with SSBD on, behind a store with no address | none | 25 to 26 cycles (48 of 48 loads, mean 25.2), 4 with SSBD off | `make test` (`ssbd_latency`) |
+| Bank prediction accuracy, one load PC with a fixed bank | none | 91.0% (182 of 200) | `make test` (`predicted_fixed_bank`) |
+| Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 18.9% (938 of 4,976), 0.823 loads a cycle | `make test` (`predicted_loop`) |
 | Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.9% (3,137 of 13,127), 0.578 loads a cycle | `make test` (`predicted_stream`) |
-| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,297 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
+| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,309 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
+| Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 144 cycles (variant A) and 77 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
+| Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 965 (A) and 1,095 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
 | Line coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 97.7% (1,176 of 1,204 arms) | `make coverage` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner | no negative slack | 1,926,912 cells (208,607 registers), area 310,016 µm², clock missed by 457 ps by the layout estimate and by 903 ps at the worst endpoint (commit 81bfee6); the first run, on commit bba2852, missed by 653 ps and 1,054 ps | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 1,897,978 cells (211,161 registers), area 307,101 µm², clock missed by 460 ps by the layout estimate and by 605 ps at the worst endpoint (commit 785b146); the second run, on commit 81bfee6, missed by 457 ps and 903 ps | `make synth` |
 
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
@@ -304,25 +306,33 @@ is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
 their test module, `formal/run_task.py` or the mutant table.
 
-- 400 MHz is not shown to be met. The paths of the second synthesis run
-  (commit 81bfee6, -903 ps at the worst endpoint, 457 ps missed by the
-  layout estimate) were redesigned: a write-out register stage with a
-  write-buffer credit between STB2 and the write buffers, STB2 and LQ
-  readiness without the retire term, dispatch ids from held tail windows,
-  the LQ flush through registered entry ages, a copy of the bank map for
-  every unit, and a registered second part in the address slices. The whole
-  block has not been synthesized since, and variant B never has been, so
-  the whole-block figures below are still those of the second run. Unit
-  runs (`make synth SYNTH_TOP=...`, variant A, where synthesis relaxes the
-  whole clock to the worst path) still miss:
+- 400 MHz is missed. The paths of the second synthesis run (commit
+  81bfee6, -903 ps at the worst endpoint, 457 ps by the layout estimate)
+  were redesigned: a write-out register stage with a write-buffer credit
+  between STB2 and the write buffers, STB2 and LQ readiness without the
+  retire term, dispatch ids from held tail windows, the LQ flush through
+  registered entry ages, a copy of the bank map for every unit, and a
+  registered second part in the address slices. The third whole-block run
+  of variant A (`make synth`, commit 785b146) gives 1,897,978 cells with
+  211,161 registers and an area of 307,101 µm², a miss of 460 ps by the
+  layout estimate, -605 ps at the worst endpoint and a total negative
+  slack of -2,017 ns (-20,704 ns before). The STB2 path into the write
+  buffers is gone from the worst paths. Because the worst path misses by
+  far, synthesis relaxes its aim for the whole clock, so other paths can
+  miss by as much until the worst are mended. The worst paths are:
 
-  | Unit | Worst endpoint slack (ps) | Worst path |
-  |---|---|---|
-  | csl_lq | -1,408 | the store-execute ordering search, `e3_q` to `order_lq_id_o` (-1,181 by the layout estimate); the replay pick from `bank_map_i` to `offer_uop_q` (-861); `flush_i` to the load valid of `complete_o` (-739), where the flush distance is built as a ripple subtract that fans out to 180 loads |
-  | csl_stb2 | -312 | `bank_map_i` into the replay picker, with the unit's 30% input delay on a port that a register drives in the block |
-  | csl_agu | -161 | |
-  | csl_ctl | -66 | the event counter adder |
+  | Unit | Start | End | Slack (ps) |
+  |---|---|---|---|
+  | csl_pred | `flush_i` | `sq_load_key` of the store-set predictor (the worst endpoints) | -605 (endpoint) |
+  | csl_lq | `follow_id_q` of the check follower | `complete_o`, a path to a port | -460 (estimate) |
+  | csl_lq | `offer_valid_q` of a replay offer | `offer_uop_q` of the same offer | -224 (estimate) |
+  | csl_agu | `flush_i` | `entry_q` of a reroute queue | -161 (estimate) |
+  | top level | `dispatch_i` | `dispatch_rsp_o` | -15 (estimate) |
 
+  Unit runs (`make synth SYNTH_TOP=...`, variant A, where the unit's ports
+  carry 30% budgets) also miss: csl_lq by 1,408 ps at the worst endpoint
+  (the store-execute ordering search, `e3_q` to `order_lq_id_o`), csl_stb2
+  by 312, csl_agu by 161 and csl_ctl by 66. VARIANT_B_SYNTH
 - Atomics: eight kept fences whose ROB ids the core gives only to µops
   outside the LSU fill the atomics unit's records, and dispatch then stops
   for good when the ROB holds no other atomic (the atomics testbench with
@@ -341,6 +351,12 @@ their test module, `formal/run_task.py` or the mutant table.
 - No unit testbench holds a pair of banks. `dv/unit/agu_b` pair-issues
   stores, and the bank pair rules are checked by the top-level pair tests
   and the pair assertions of `csl_lsu` only.
+- `directed_tests.reroute_one_bank` fails on variant B: in its stream of
+  400 loads, each issued on a port of the wrong pair, no cycle issues on
+  three or more ports, where the test asks for one. Before the timing
+  changes a single cycle did (seed 3), and the stream now retires 7 cycles
+  sooner, so issue bandwidth did not fall, but the cause of the narrower
+  issue has not been analysed. It is listed in `KNOWN_FAILURES_B`.
 - The write-buffer credit counts every store as a new entry, so a store to
   a line that a full write buffer already holds waits for an entry to free,
   and the stage moves the visible point, the replay of waiting loads and
