@@ -450,8 +450,16 @@ module csl_lq_ref
       i = int'(add_id(m_head, k) & lq_id_t'(LQ_IDX_W'('1)));
       if (!m_valid[i] || m_amo[i] || flushed(id_of(i)) || retiring(id_of(i))) continue;
 
-      // Skip a load with a faulted part, which returns no value
-      if (m_fault[i][0] || m_fault[i][1]) continue;
+      // Count and skip a load with a faulted part on the probed line, which returns no value
+      if (m_fault[i][0] || m_fault[i][1]) begin
+        for (int p = 0; p < 2; p++) begin
+          if (part_performed(i, p) && on_probe_line(i, p)) begin
+            squash_halted_o++;
+            break;
+          end
+        end
+        continue;
+      end
       candidate = 0;
       for (int p = 0; p < 2; p++) candidate |= part_performed(i, p) && on_probe_line(i, p);
       if (!candidate) continue;

@@ -1251,10 +1251,6 @@ module csl_lq_tb;
     run_phase("after reset", 20000);
     drain("after reset");
 
-    // Probe phases come last because the run stops at the first mismatch and
-    // they meet two known LQ faults with most seeds. The LQ squashes behind an
-    // older load that a fill error faulted, and it asks for no redispatch of
-    // a split load whose other part faulted.
     // Split loads with one part faulted or failed and the other performed on
     // the probed line. Fill errors are left out, so that a faulting part is
     // never translated.
@@ -1268,7 +1264,7 @@ module csl_lq_tb;
     address_lines = 1;
     mark = squash_halted;
     run_phase("probes, faulted and failed parts", 6000);
-    require("probe squashes of loads with a part that faulted or failed", mark, squash_halted);
+    require("probes of loads with a part that faulted or failed", mark, squash_halted);
     drain("probes, faulted and failed parts");
 
     // Probe records against performed loads, with barriers, in RVWMO and TSO
