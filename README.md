@@ -178,7 +178,33 @@ the machine, and `.ci/run` fails when one is missing.
 ### Run time
 
 CI must finish within 100 minutes on a machine of two cores and aims at 30
-minutes on eight. RUNTIME_FIGURES
+minutes on eight.
+
+A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
+environment into which the script installed the PyPI packages) of commit
+785b146 on six cores of the eight-core machine, while a synthesis run took
+the spare cycles at low priority, took 36 minutes: `make ci` 2,170 s,
+ending `548 passed, 6 failed`. The six failures are fixed or listed as
+known failures in the commits after it: the LQ testbench's requirement for
+the settled probe rule (both seeds, which also left the LQ testbench's
+coverage points out), mutant 38, `reroute_one_bank` on variant B and the
+cover-point check of unhit bins. The pytest session summed 10,318 CPU
+seconds:
+
+| Part | CPU seconds |
+|---|---|
+| Variant A top-level tests, Verilator (118 tests with the build) / four-state (15) | 1,775 / 567 |
+| Variant B top-level tests, Verilator (125 tests with the build) / four-state (14) | 1,883 / 440 |
+| Unit testbenches (17 units, 2 seeds each, with their builds) | 2,591 |
+| Mutants (64 rows and 2 table checks) | 1,079 |
+| Proofs (14 tasks) | 1,974 |
+| Model and program-flow checks | 9 |
+
+Lint and elaboration run beside the session and took about 400 CPU seconds
+more. The two-core estimate, the CPU seconds over two plus the installation,
+is about 90 minutes. TWO_CORE_RUN The proofs take about 1,970 CPU seconds
+against a budget of about 1,500 (`lq cover` alone about 850).
+
 
 ## Documents
 
@@ -191,7 +217,8 @@ the tests and cover points.
 ## Measured results
 
 Every figure below names the make target that measured it. Targets are the
-requirements' figures.
+requirements' figures. The test figures come from the CI runs of commits
+f6e4f4d and 785b146, which hold the same design for these tests.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -201,20 +228,21 @@ requirements' figures.
 | Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`pair_sustained_loads`) |
 | Sustained loads on a conflict-free stream, variant B, bank of the pair chosen at issue | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
-| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,277 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
-| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,129 loads (stream seed 41); every miss is printed | `make test` (`stb1_coverage`) |
-| Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 12 (`switch_time`); at most 5 cycles over 80 switches in the ctl unit test (seed 1); at most 4 cycles over the 8 switches of `spike_misaligned_fencing` with seed 16, where a redispatch flush 30 cycles after a write moved its point back | `make test` |
+| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,304 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.6% of 1,217 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
+| Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 3 over 12 (`switch_time`, both variants); at most 5 cycles over 80 switches in the ctl unit test (seed 1); at most 4 cycles over the 8 switches of `spike_misaligned_fencing` with seed 16, where a redispatch flush 30 cycles after a write moved its point back | `make test` |
 | Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 76 cycles (variant A) and 86 (variant B) over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
 | Load-to-use latency with SSBD on, isolated hits | 4 cycles | 4 cycles (48 of 48 loads), and 4 with SSBD off | `make test` (`ssbd_latency`) |
 | Load-to-use latency with SSBD on, behind a store with no address | none | 25 to 26 cycles (48 of 48 loads, mean 25.2), 4 with SSBD off | `make test` (`ssbd_latency`) |
 | Bank prediction accuracy, one load PC with a fixed bank | none | 91.0% (182 of 200) | `make test` (`predicted_fixed_bank`) |
 | Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 18.9% (938 of 4,976), 0.823 loads a cycle | `make test` (`predicted_loop`) |
-| Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.9% (3,137 of 13,127), 0.578 loads a cycle | `make test` (`predicted_stream`) |
+| Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.7% (3,246 of 13,695), 0.575 loads a cycle; 49.3% and 0.705 on variant B | `make test` (`predicted_stream`) |
 | STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,309 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
 | Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 144 cycles (variant A) and 77 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 965 (A) and 1,095 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
-| Line coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 99.1% (2,972 of 2,999 lines) | `make coverage` |
-| Branch coverage of the RTL, unit and top-level tests, commit bba2852 | 90% | 97.7% (1,176 of 1,204 arms) | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests of both variants, commit 785b146 | 90% | 99.5% (3,567 of 3,585 lines), without the LQ unit testbench's points | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests of both variants, commit 785b146 | 90% | 98.5% (1,411 of 1,432 arms), without the LQ unit testbench's points | `make coverage` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,699,329 cells (202,421 registers), area 284,635 µm², clock missed by 300 ps by the layout estimate and by 670 ps at the worst endpoint (commit 785b146) | `make synth SYNTH_VARIANT=b` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 1,897,978 cells (211,161 registers), area 307,101 µm², clock missed by 460 ps by the layout estimate and by 605 ps at the worst endpoint (commit 785b146); the second run, on commit 81bfee6, missed by 457 ps and 903 ps | `make synth` |
 
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
@@ -236,35 +264,33 @@ store pipeline with 208,562 states and, with two lines, a remote write and a
 mode switch, 2,423,472 states. Each configuration ran in under three minutes
 on a loaded machine.
 
-The coverage figures were taken on commit bba2852, before bank fencing, the
-variant B pairs and the atomics paths were merged, and have not been taken
-since. They come from seeds 1 and 2 of every unit testbench except
-the LQ's and from every top-level test of variant A on Verilator. The
-exclusions are the three packages, in which Verilator places no points, and
-the RAM wrapper, whose macro branch holds no statements. By unit they are:
+The coverage figures come from the CI run of commit 785b146 above: seeds 1
+and 2 of every unit testbench but the LQ's, whose runs stopped on a
+requirement of the testbench that the next commit mends, and every
+top-level test that ran on Verilator (118 of variant A and 125 of variant
+B). They were merged by `dv/coverage/report.py` with the check of the LQ
+testbench's points set aside. The exclusions are the three packages, in
+which Verilator places no points, and the RAM wrapper, whose macro branch
+holds no statements. By unit they are:
 
 | Unit | Lines | Branches |
 |---|---|---|
-| csl_agu | 94.2% (178 of 189) | 91.2% (83 of 91) |
+| csl_agu | 98.5% (203 of 206) | 97.8% (91 of 93) |
+| csl_amo, with its queue | 99.5% (391 of 393) | 98.9% (183 of 185) |
+| csl_ctl | 100.0% (170 of 170) | 98.6% (73 of 74) |
+| csl_dbank, with its arbiter, array and write buffer | 99.3% (531 of 535) | 98.7% (221 of 224) |
+| csl_drain | 100.0% (197 of 197) | 100.0% (108 of 108) |
 | csl_dtlb | 100.0% (210 of 210) | 100.0% (70 of 70) |
-| csl_dbank, with its arbiter and write buffer | 98.9% (465 of 470) | 97.4% (184 of 189) |
-| csl_stb1 | 100.0% (95 of 95) | 93.8% (30 of 32) |
-| csl_stb2 | 99.6% (502 of 504) | 96.5% (139 of 144) |
-| csl_lq | 99.6% (503 of 505) | 99.0% (198 of 200) |
-| csl_mshr | 100.0% (160 of 160) | 100.0% (59 of 59) |
-| csl_l2_port | 100.0% (54 of 54) | 100.0% (36 of 36) |
-| csl_drain | 100.0% (166 of 166) | 100.0% (86 of 86) |
-| csl_amo | 100.0% (306 of 306) | 100.0% (155 of 155) |
-| csl_ctl | 100.0% (122 of 122) | 100.0% (47 of 47) |
-| csl_pred | 97.4% (190 of 195) | 95.3% (81 of 85) |
-| csl_lsu | 91.3% (21 of 23) | 80.0% (8 of 10) |
+| csl_l2_port | 100.0% (67 of 67) | 100.0% (43 of 43) |
+| csl_lq, with its parts | 99.6% (541 of 543) | 99.1% (213 of 215) |
+| csl_lsu | 100.0% (98 of 98) | 100.0% (57 of 57) |
+| csl_mshr | 100.0% (170 of 170) | 100.0% (61 of 61) |
+| csl_pred, with its tables | 98.0% (245 of 250) | 95.9% (93 of 97) |
+| csl_stb1 | 100.0% (116 of 116) | 89.5% (34 of 38) |
+| csl_stb2, with its parts | 99.7% (628 of 630) | 98.2% (164 of 167) |
 
-Of the test plan's cover points, 86 bins were not hit in the same
-top-level run. They include the `cycle4_replaced` and `flushed` outcomes of
-top.forward.check, `invalidation_during_switch_to_tso` of top.switch.event,
-every bin of the TSO litmus shapes with fences other than SB (no such tests
-exist), the relaxed outcomes that RVWMO allows for MP, LB, 2+2W and IRIW,
-and 12 of the 28 hart threads of top.litmus.hart_thread.
+Of the test plan's 54 cover points, nine bins were not hit in the same run
+(see Known issues).
 
 ### Layout
 
@@ -332,7 +358,15 @@ their test module, `formal/run_task.py` or the mutant table.
   Unit runs (`make synth SYNTH_TOP=...`, variant A, where the unit's ports
   carry 30% budgets) also miss: csl_lq by 1,408 ps at the worst endpoint
   (the store-execute ordering search, `e3_q` to `order_lq_id_o`), csl_stb2
-  by 312, csl_agu by 161 and csl_ctl by 66. VARIANT_B_SYNTH
+  by 312, csl_agu by 161 and csl_ctl by 66. Variant B, synthesized whole
+  for the first time (`make synth SYNTH_VARIANT=b`, commit 785b146), gives
+  1,699,329 cells with 202,421 registers and an area of 284,635 µm², a miss
+  of 300 ps by the layout estimate, -670 ps at the worst endpoint (STB2
+  `head_q` into the drain's `data_q`) and a total negative slack of
+  -2,755 ns. Its latest paths are the LQ check follower and entry wrap bits
+  into `complete_o` (-300 and -293 ps), the replay offer (-239 ps) and a
+  bank map copy into a replay offer (-232 ps). The paths of the exchange
+  between the banks of a pair are not among the worst.
 - Atomics: eight kept fences whose ROB ids the core gives only to µops
   outside the LSU fill the atomics unit's records, and dispatch then stops
   for good when the ROB holds no other atomic (the atomics testbench with
