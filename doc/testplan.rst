@@ -331,7 +331,7 @@ The cover points are written with cocotb-coverage and sampled from the
 models' events. Each top-level test writes its coverage database to
 ``build/tb/coverage_a`` or ``build/tb/coverage_b`` by variant, in either
 simulator, and ``make coverage`` merges both folders and names every bin
-that no test hit. An unhit bin fails the target.
+that no test hit. Unhit bins are reported and do not fail the target.
 
 .. list-table::
    :header-rows: 1
