@@ -162,7 +162,7 @@ def test_l2_link_reset_drops_owed_work():
 def random_program(seed, count, lines=12):
     rng = random.Random(seed)
     pool = streams.line_pool(rng, lines, span_pages=2)
-    program = streams.random_ops(rng, count, pool, misaligned=0.3)
+    program = streams.random_ops(rng, count, pool, full_length=True, misaligned=0.3)
     return rng, pool, program
 
 

@@ -187,8 +187,10 @@ the spare cycles at low priority, took 36 minutes: `make ci` 2,170 s,
 ending `548 passed, 6 failed`. The six failures are fixed or listed as
 known failures in the commits after it: the LQ testbench's requirement for
 the settled probe rule (both seeds, which also left the LQ testbench's
-coverage points out), mutant 38, `reroute_one_bank` on variant B and the
-cover-point check of unhit bins. The pytest session summed 10,318 CPU
+coverage points out), mutant 38, `reroute_one_bank` on variant B, a check
+of the testbench's own checks that the shortened random stream no longer
+triggered (`test_selfcheck`, now at full length), and the cover-point check
+of unhit bins. No clean run of the final commit was made. The pytest session summed 10,318 CPU
 seconds:
 
 | Part | CPU seconds |
