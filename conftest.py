@@ -9,7 +9,7 @@ ROOT = pathlib.Path(__file__).resolve().parent
 DURATIONS = ROOT / "dv" / "durations.csv"
 MEASURED = ROOT / "build" / "durations.csv"
 HEADER = (
-    "# CPU seconds of each test (node id, seconds), written to build/durations.csv by dv/conftest.py "
+    "# CPU seconds of each test (node id, seconds), written to build/durations.csv by conftest.py "
     "after every pytest run and copied here by make durations. The runner starts the longest tests first.\n"
 )
 
