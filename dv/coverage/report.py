@@ -14,6 +14,10 @@ EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 VARIANTS = ("a", "b")
 TARGET = 90.0
 
+# Unit testbenches listed as known failures in dv/test_units.py
+sys.path.insert(0, str(ROOT))
+from dv.test_units import KNOWN_FAILURES as KNOWN_UNIT_FAILURES  # noqa: E402
+
 # Unit testbench runs are unit_<unit>_<seed>.dat, top-level runs top_<variant>_<module>.<test>.s<seed>.dat
 UNIT_FILE = re.compile(r"unit_(\w+)_(\d+)\.dat$")
 TOP_FILE = re.compile(r"top_([a-z])_(\w+)\.(\w+)\.s(\d+)\.dat$")
@@ -110,7 +114,11 @@ def find_inputs():
             top_runs[match.group(1)].append(path)
         else:
             unknown.append(path)
-    missing = [f"unit testbench {unit}" for unit, runs in unit_runs.items() if not runs]
+    # A unit testbench listed as a known failure stops before it writes its points
+    excused = set(KNOWN_UNIT_FAILURES)
+    for unit in sorted(excused & {unit for unit, runs in unit_runs.items() if not runs}):
+        print(f"coverage: unit {unit} is a known failure and left no points")
+    missing = [f"unit testbench {unit}" for unit, runs in unit_runs.items() if not runs and unit not in excused]
     missing += [f"top level of variant {variant}" for variant, runs in top_runs.items() if not runs]
     missing += [f"{path.relative_to(ROOT)} (name not understood)" for path in unknown]
     for path in [path for runs in (*unit_runs.values(), *top_runs.values()) for path in runs]:

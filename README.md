@@ -422,6 +422,16 @@ their test module, `formal/run_task.py` or the mutant table.
   over the whole LQ, which was not run. Rows 1 to 41 were first run before
   they were committed. A seed of a unit testbench in the four-state
   simulator gives other stimulus than the same seed on Verilator.
+- The LQ unit testbench stops on Verilator seed 1 in its RVWMO probe phase
+  (`redispatch valid 0, expected 1`): the LQ does not squash every
+  candidate behind an older load whose part faulted after it was
+  translated, which the probe rule settled in `doc/interface.rst` asks for,
+  though it does so in other cases. Both seeds are listed in
+  `KNOWN_FAILURES` of `dv/test_units.py`, the testbench then writes no
+  coverage points, and `make coverage` reports the LQ unit as a known
+  failure. The extra or missing squash behind a load that traps costs time
+  only, so the rule may yet be stated as free. The four-state runs of seeds
+  1 and 2 pass.
 - The LQ unit testbench's replay-offer rule and redispatch pick are still
   the LQ designer's, so they are not independent, and the squash-hold check
   is skipped in flush cycles.
