@@ -204,7 +204,11 @@ seconds:
 
 Lint and elaboration run beside the session and took about 400 CPU seconds
 more. The two-core estimate, the CPU seconds over two plus the installation,
-is about 90 minutes. TWO_CORE_RUN The proofs take about 1,970 CPU seconds
+is about 90 minutes. A clean run of commit f6e4f4d on two cores (cores 0
+and 1 by `taskset`, so `nproc` gives 2), started beside the six-core run,
+had run about four fifths of the top-level tests after 80 minutes and had
+not finished when this was written, so the two-core limit of 100 minutes is
+not yet shown by a measured run. The proofs take about 1,970 CPU seconds
 against a budget of about 1,500 (`lq cover` alone about 850).
 
 
