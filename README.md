@@ -206,9 +206,10 @@ Lint and elaboration run beside the session and took about 400 CPU seconds
 more. The two-core estimate, the CPU seconds over two plus the installation,
 is about 90 minutes. A clean run of commit f6e4f4d on two cores (cores 0
 and 1 by `taskset`, so `nproc` gives 2), started beside the six-core run,
-had run about four fifths of the top-level tests after 80 minutes and had
-not finished when this was written, so the two-core limit of 100 minutes is
-not yet shown by a measured run. The proofs take about 1,970 CPU seconds
+took 86 minutes (5,162 s, `make ci` 5,143 s, 9,853 CPU seconds in the pytest
+session) and ended `544 passed, 10 failed`, with the failures above and
+two that the next commits also mend (`wb_fill_same_set` on both variants,
+which needs its full stream, and the STB1 proof's harness). The proofs take about 1,970 CPU seconds
 against a budget of about 1,500 (`lq cover` alone about 850).
 
 
