@@ -1,5 +1,6 @@
 # Top-level cocotb test modules and their tests
 
+import functools
 import importlib
 import os
 import pathlib
@@ -56,6 +57,7 @@ def seed_of(module, test):
     return 1 + names.index(test)
 
 
+@functools.lru_cache(maxsize=None)
 def four_state_set(variant):
     """The tests of a variant that CI runs in the four-state simulator.
 
