@@ -91,24 +91,27 @@ module csl_load_watch
     end
   end
 
-  function automatic logic checked(index_t entry);
-    return passed_now[entry][0] && (!split_q[entry] || passed_now[entry][1]);
-  endfunction
+  // Name the entries whose every part passed. The assertions index this vector, because a function
+  // that read the registers itself would see their values after the clock edge.
+  logic [Entries-1:0] checked;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      checked[i] = passed_now[i][0] && (!split_q[i] || passed_now[i][1]);
+    end
+  end
 
   // Complete a load only when every part read the cache and passed its check
   for (genvar b = 0; b < SLICES; b++) begin : g_fast
     a_watch_fast_checked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) fast_valid_i[b] |-> checked(
-        index_t'(fast_lq_id_i[b])
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fast_valid_i[b] |-> checked[index_t'(fast_lq_id_i[b])]);
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_sent
     a_watch_sent_checked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sent_i[i] && !sent_info_i[i].exception |-> checked(
-        index_t'(i)
-    ));
+      sent_i[i] && !sent_info_i[i].exception |-> checked[i]);
   end
 
 endmodule
