@@ -114,7 +114,7 @@ module csl_bank_slot_formal #(
     end
   end
 
-  // Slots of the sources counted in the bound of the Design page
+  // Slots given to the sources counted in the replay bound
   logic higher;
   logic port_wait;
   logic port_granted;
