@@ -28,7 +28,6 @@ KNOWN_FAILURES = {
 # one at a time with this script.
 SLOW_TASKS = {
     "bank_load-fresh": "the bank with its arrays takes several CPU minutes to prepare and check",
-    "bank_load-cover": "the bank with its arrays takes several CPU minutes to prepare and check",
 }
 
 
