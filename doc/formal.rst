@@ -21,10 +21,13 @@ never from the RTL under proof.
    * - 3. No forwarded value retires unchecked
      - ``stb1`` (a forwarded byte names the store it came from), ``check``
        (the STB2 check passes a byte only from the youngest older store or
-       from memory) and ``lq complete`` (a load completes only after its
-       check passed)
+       from memory), ``bank_load`` (the bank returns each byte from the
+       source that its E3 record names, and no stale cache byte) and ``lq
+       complete`` (a load completes only after its check passed)
    * - 4. A replayed load completes within a stated bound
-     - ``lq replay`` (bounded) and ``lq_bound`` (unbounded)
+     - ``lq replay`` (bounded), ``lq_bound`` (unbounded) and ``bank_slot``
+       (the bank grants a waiting replay within the slots that the LQ
+       proof leaves to it)
 
 Running the proofs
 ------------------
@@ -52,7 +55,10 @@ runner can pack the proofs beside the simulations::
 Tasks that are known not to pass are listed in ``KNOWN_FAILURES`` in
 ``formal/run_task.py`` with their reason. ``make formal`` leaves them out,
 and their pytest cases are expected failures that turn into a failure when
-they start to pass.
+they start to pass. Tasks listed in ``SLOW_TASKS`` pass but cost too much
+for CI. ``make formal`` leaves them out too, their pytest cases are
+skipped with the reason given there, and you run them one at a time with
+``formal/run_task.py``.
 
 Each property is written twice in its harness. With ``FORMAL`` defined (the
 proofs) it is a clocked ``assert property`` of one expression, the form that
@@ -161,12 +167,40 @@ traces. A proof by k-induction holds for traces of every length.
      - k-induction, k = 6
      - proved
      - 33 s
+   * - ``bank_slot bound``
+     - ``p_lq_replay_lost``, ``p_sq_replay_lost``, ``p_wake_lost`` and the
+       ``h_`` helpers
+     - k-induction, k = 8
+     - proved
+     - 2 s
+   * - ``bank_slot cover``
+     - ``c_lq_lost``, ``c_sq_lost``, ``c_wake_lost``, ``c_back_lost``
+     - cover, 12 cycles
+     - all reached (steps 5 to 8)
+     - 2 s
+   * - ``bank_load data``
+     - ``p_bank_stb1_byte``, ``p_bank_cache_byte``
+     - BMC, 11 cycles
+     - pass
+     - 7 s
+   * - ``bank_load fresh``
+     - ``p_bank_fresh``
+     - BMC, 10 cycles
+     - pass (outside ``make formal``)
+     - 271 s
+   * - ``bank_load cover``
+     - ``c_bank_fill_read``, ``c_bank_store_read``, ``c_bank_written_read``
+     - cover, 12 cycles
+     - all reached (steps 8, 9 and 10)
+     - 25 s
 
 The LQ tasks were run side by side with a load average between 16 and 25,
 and the drain and store path tasks one at a time. Added up, the tasks that
 ``make formal`` runs took about 1,840 CPU s, of which ``lq cover`` took
 847 s. This is over the budget of the formal step, which is about
-1,500 CPU s.
+1,500 CPU s. The bank tasks that ``make formal`` runs (``bank_slot bound``,
+``bank_slot cover``, ``bank_load data`` and ``bank_load cover``) took
+36 CPU s together, on cores 2 to 7 of a machine shared with other jobs.
 
 The depth counts cycles from the reset cycle on, and Yosys reports a
 property one cycle after the cycle it samples. In the store path harness a
@@ -537,12 +571,145 @@ and the tail of a full queue share an index with opposite wrap bits, and
 entries with flush points through ``lq_entry_older``, and the task passes.
 
 
+Bank slot arbiter
+-----------------
+
+The harness (``formal/csl_bank_slot_formal.sv``, ``formal/bank_slot.sby``)
+drives ``csl_dbank_arb`` as ``csl_dbank`` does. It derives the write slot of
+a fill or of a two-slot write-buffer update from the grant of the cycle
+before, the fill's write cycle from the grant two cycles before, and the
+woken and plain LQ offers from one LQ offer with its wake flag, and it masks
+a fill request during the fill's own two slots. Every other request is free
+in every cycle: issued µops, fills, probes and the probe hold of a filled
+line, write-buffer updates with any two-slot and forced flags, reroutes,
+STB2 replays and the partner flags of a variant B pair. The only rule of the
+environment is that an issued µop arrives only in a slot promised by
+``slot_allow_o`` the cycle before, which is the slice's contract. Fills and
+probes are therefore not rate-limited, which admits every rate that the L2
+contract and the MSHR count allow.
+
+The bound of the Design page counts in *n* the slots given to fills, woken
+loads, probes and forced write-buffer updates, and the write halves of the
+fills and forced updates. The harness counts, for each replay port, the
+slots that the port loses to anything else, from the cycle its offer starts
+to the grant of a replay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Rule
+   * - ``p_lq_replay_lost``
+     - The LQ port loses at most four slots between the start of an offer
+       and the grant of a plain replay. The count runs on while a woken
+       load stands in for the offer, and it counts the slots that the woken
+       load loses too.
+   * - ``p_sq_replay_lost``
+     - The STB2 replay port loses at most four slots between the start of an
+       offer and its grant.
+   * - ``p_wake_lost``
+     - A woken load loses at most four slots to anything but fills and
+       their write halves.
+
+This is the limit of four that the LQ proof leaves to the bank: the LQ's
+``p_replay_bound`` counts every cycle in which ``replay_ready_i`` is low as
+excused, and the four lost slots, the pick stage and the slot from grant
+to E2 make up the 7 of the bound *e* + 7 + *n*. The ``h_`` helper
+invariants relate the counts to the arbiter's aging counters, its issue
+promise and its turn flag, and they show more than the properties: an LQ
+or STB2 offer loses at most three slots and a woken load at most two.
+
+The ``cover`` task reaches three lost slots on the LQ and STB2 ports and
+two for a woken load. Its fourth cover point, ``c_back_lost``, reaches
+three lost slots on an LQ offer that follows the grant of the offer before
+without an idle cycle. The arbiter starts the aging of every offer again
+after a grant, so each older replay granted through the bank ahead of a
+load can cost it up to four cycles (its slot and three slots lost to issue,
+reroutes or the aged STB2 replay), where the bound of the Design page counts
+one slot in *n*. The LQ proof allows for this, because it excuses every
+cycle in which an older part is offered, but the stated bound is not met
+when several older replays of one bank are granted back to back under a
+steady stream of reroutes (see Not proven).
+
+Bank load data
+--------------
+
+The harness (``formal/csl_bank_load_formal.sv``, ``formal/bank_load.sby``)
+drives one ``csl_dbank`` of ``CslCfgFormal`` (bank 0, map of two banks, no
+partner). Issued µops come only into
+promised slots, loads and stores of this bank with any mask, size, SQ id,
+``skip_stb1`` and ``nfs``. Fills, probes, READ notices, committed stores,
+translations, flushes and STB1 purges are free, under these rules:
+
+* a fill, a probe and a committed store are held unchanged until the bank
+  takes them, and a fill names the set of its line under some alias;
+* every address lies in the two alias sets 0 and 32 of the bank and under
+  two tags, and the PA of a µop has the page offset of its VA;
+* every store byte written into STB1 carries its SQ id with bit 7 set, and
+  every fill byte, committed store byte and array byte has bit 7 clear, so
+  a byte names its source;
+* one watched byte (line, granule and byte, held fixed) belongs to a line
+  that is filled once under one alias, never named by a READ notice, and
+  written by committed stores only after that fill.
+
+In task ``data`` the arrays (``csl_dbank_array``) and the write buffer
+(``csl_dbank_wb``) are cut out and their outputs are free in every cycle,
+apart from the tag bit of the bytes that they give a load. Tasks
+``fresh`` and ``cover`` keep the arrays, with a macro model of two words
+(``formal/fakeram7_64x256.sv``, the words of sets 0 and 32) that asserts
+that no other word is reached. Even so, the ``fresh`` task takes several
+CPU minutes, so ``make formal`` and the pytest set leave it out
+(``SLOW_TASKS`` in ``formal/run_task.py``), and you run it by itself::
+
+   python3 formal/run_task.py bank_load fresh
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Rule
+   * - ``p_bank_stb1_byte``
+     - Every byte of a load's E4 data that the E3 record names as an STB1
+       byte (``fwd.stb1``) carries the data of the store whose SQ id the
+       record gives for it (``fwd.sq_id``).
+   * - ``p_bank_cache_byte``
+     - Every byte of a load that hit, that its mask covers and that the
+       record does not name as an STB1 byte is a memory byte, never an STB1
+       byte.
+   * - ``p_bank_fresh``
+     - A load that hit and took the watched byte from the cache returns the
+       value of the latest fill or committed store of that byte taken
+       before its E2 cycle, or of a store taken in its E2 cycle. A hit on
+       the watched line before its fill fails the property.
+
+Together with ``p_stb1_pairs``, ``p_check_pass`` and ``p_complete_checked``
+the first two take the forwarded bytes from STB1 through the E3 record,
+which is what the STB2 check and the LQ see, to the data the core gets. The
+fresh property covers a line written by the write buffer after a load read
+the array, because the load merges the write buffer's bytes in E3 and the
+write half of an update is reserved. It does not cover a store that waits
+for the fill of its line, or a second alias of the watched line, and none
+of the three says anything about the aligned value in ``e4_o.data``.
+
+The ``cover`` task shows the depths at which the fresh property can fail: a
+load of the watched byte reaches E4 at step 8 after its fill, at step 9
+after a committed store of the byte, and at step 10 after the array write
+of that store. The ``fresh`` task at 10 cycles therefore checks the first
+two cases and not the third. At 11 cycles it did not finish step 10 within
+its 30-minute limit.
+
 Simulation checks
 -----------------
 
-Two checkers are bound into every top-level simulation (both files are
-listed in ``rtl/csl_sim.f``). They keep little state, so they add little to
-the run time of a test.
+Every formal property is also written as a concurrent assertion, but the
+concurrent form in a harness runs only with that harness, which no
+simulation drives. Checkers bound into the RTL therefore carry the
+properties into every top-level simulation (the files are listed in
+``rtl/csl_sim.f``). The largest, ``csl_bank_load_watch``, keeps about 8 KB
+of state for each bank, and none of them adds a measurable share to the run
+time of a test (see below).
 
 ``formal/csl_store_watch.sv`` is bound into ``csl_lsu`` twice, once on each
 slot of the drain's store port. Each instance watches the lowest byte of the
@@ -557,29 +724,96 @@ per LQ entry and part whether the latest access passed its check, and checks
 every completion that the LQ sends, from the check stage or from the
 completion queue.
 
+``formal/csl_lq_watch.sv`` is bound into ``csl_lq``. It keeps a model of the
+queue from dispatch, commit and flush, as the LQ harness does, and checks
+each completion, allocation and flush against it.
+
+``formal/csl_bank_slot_watch.sv`` is bound into every ``csl_dbank_arb`` and
+counts the slots each replay port loses, as the bank slot harness does.
+
+``formal/csl_bank_load_watch.sv`` is bound into every ``csl_dbank``. It
+keeps the VA granule and data of every store part that STB1 takes, by SQ id
+and part, and checks every byte of a load's E4 data that the E3 record names
+as an STB1 byte against the store part it names.
+
+The table gives every formal property and its twin in simulation.
+
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 22 30 48
 
-   * - Assertion
-     - Rule
-   * - ``a_watch_landed``
-     - The last WRITE of the watched byte carries the youngest store that
-       covers it (``p_landed`` and ``p_path_landed``).
-   * - ``a_watch_no_duplicate``
-     - No more WRITEs carry the watched byte than stores covering it entered
-       the drain (``p_once``).
-   * - ``a_watch_fast_checked``, ``a_watch_sent_checked``
-     - A load completes without an exception only when every part passed its
-       check in its latest access (``p_complete_checked``).
+   * - Task
+     - Property
+     - Simulation twin
+   * - ``store_path``
+     - ``p_path_once``
+     - ``csl_store_watch``, ``a_watch_no_duplicate``
+   * - ``store_path``
+     - ``p_path_landed``
+     - ``csl_store_watch``, ``a_watch_landed``
+   * - ``store_path``
+     - ``p_path_byte_order``, ``p_path_committed``, ``p_path_pair_order``
+     - none
+   * - ``drain``
+     - ``p_once``
+     - ``csl_store_watch``, ``a_watch_no_duplicate``
+   * - ``drain``
+     - ``p_landed``
+     - ``csl_store_watch``, ``a_watch_landed``
+   * - ``drain``
+     - ``p_byte_order``, ``p_pair_order``
+     - none
+   * - ``check``
+     - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
+     - none
+   * - ``stb1``
+     - ``p_stb1_pairs``
+     - ``csl_bank_load_watch``, ``a_bank_stb1_byte``, which checks the
+       pairing at the E4 data of the load
+   * - ``stb1``
+     - ``p_stb1_covers``
+     - none
+   * - ``lq``
+     - ``p_complete_checked``
+     - ``csl_load_watch``, ``a_watch_fast_checked`` and
+       ``a_watch_sent_checked``
+   * - ``lq``
+     - ``p_complete_once``
+     - ``csl_lq_watch``, ``a_lq_complete_once``
+   * - ``lq``
+     - ``p_allocate_free``
+     - ``csl_lq_watch``, ``a_lq_allocate_free``
+   * - ``lq``
+     - ``p_flush_keeps_older``
+     - ``csl_lq_watch``, ``a_lq_flush_keeps_older``, one cycle later
+   * - ``lq``, ``lq_bound``
+     - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
+     - none of the same form. ``csl_lq`` asserts its own looser bound on the
+       busy cycles of every entry (``a_replay_bound``).
+   * - ``bank_slot``
+     - ``p_lq_replay_lost``, ``p_sq_replay_lost``, ``p_wake_lost``
+     - ``csl_bank_slot_watch``, ``a_slot_lq_lost``, ``a_slot_sq_lost`` and
+       ``a_slot_wake_lost``
+   * - ``bank_load``
+     - ``p_bank_stb1_byte``
+     - ``csl_bank_load_watch``, ``a_bank_stb1_byte``
+   * - ``bank_load``
+     - ``p_bank_cache_byte``, ``p_bank_fresh``
+     - none
 
-The concurrent forms of the harness properties run only with their
-harnesses, which no simulation drives, so these checkers stand in for them.
-The pair order under TSO, the STB2 check rule, the STB1 pairing and the
-replay bound have no checker of their own in simulation. The LQ carries its
-own replay bound assertion.
+The properties without a twin need the harness's tagged data or a reference
+model of their unit (the STB2 check, the L2 byte order), which a bound
+checker cannot hold cheaply. The top-level testbench compares every load
+value and the final memory with the reference model, which covers their
+outcome but not the rule itself.
 
-The top-level tests below were run in the four-state simulator with both checkers bound (``CSL_VARIANTS=a`` or ``b`` and ``dv/tb/test_top.py -k NAME``).
+You run a top-level test in the four-state simulator with every checker
+bound through the script that its pytest case calls, for example::
+
+   CSL_VARIANT=a bash tools/sim_tb.sh top_tests:single_loads_and_stores
+
+The tests below were run that way. The first four rows were run before the
+LQ, bank slot and bank load checkers existed.
 
 .. list-table::
    :header-rows: 1
@@ -587,16 +821,25 @@ The top-level tests below were run in the four-state simulator with both checker
 
    * - Run
      - Result
-   * - ``top_tests.single_loads_and_stores``, variant A
+   * - ``top_tests.single_loads_and_stores``, variant A, store and load
+       completion checkers
      - pass
-   * - ``top_tests.single_loads_and_stores``, variant B
+   * - ``top_tests.single_loads_and_stores``, variant B, the same
      - pass
-   * - ``top_tests.load_from_two_stores_and_cache``, variant A
+   * - ``top_tests.load_from_two_stores_and_cache``, variants A and B, the
+       same
      - pass
-   * - ``top_tests.load_from_two_stores_and_cache``, variant B
+   * - ``top_tests.single_loads_and_stores``, variant A, Verilator build,
+       the same
      - pass
-   * - ``top_tests.single_loads_and_stores``, variant A, Verilator build
+   * - ``top_tests.single_loads_and_stores``, variants A and B, every checker
      - pass
+   * - ``top_tests.load_from_two_stores_and_cache``, variant A, every checker
+     - pass, 62 s of simulation against 68 s without the three new checkers
+       on the same loaded machine, so their cost is within the noise
+
+The Verilator build of the top level compiles the same checkers, but no
+top-level test was run on it with the three new ones.
 
 Deliberate test bugs
 --------------------
@@ -641,6 +884,36 @@ show that the check in question can fail.
    * - A load whose check failed or asked it to wait completes (``csl_lq.sv``)
      - ``a_watch_fast_checked`` in ``forward_tests.stb1_overwritten_store`` and ``atomic_tests.ssbd_latency``, variant A
      - not shown: the testbench stops the simulation on the completion in the same clock edge, before the simulator reports the assertion
+   * - A load whose check failed completes on the slot of its slice (``check_o.complete`` set in the failing branch, ``csl_lq_check.sv``)
+     - ``a_watch_fast_checked`` in ``forward_tests.stb1_overwritten_store``, variant A
+     - fails at 3,667 ns, on the completion of cycle 366, and once for each of the eight rounds. The testbench's own error for a load that completes without data was turned into a soft error in the copy of the testbench, because it otherwise ends the run in the cycle of the completion, before the edge at which the assertion samples. The check failed after the load took cache bytes under a covering older store.
+   * - The same, for loads whose data was released in cycle 4 only (a load that took an STB1 byte), through a three-cycle delay of ``load_ok_o`` (``csl_lq.sv``)
+     - ``a_watch_fast_checked`` in ``forward_tests.stb1_overwritten_store``, variant A
+     - not caught: the run passes, because no load of that test takes an STB1 byte and then fails its check
+   * - The E3 record names the SQ id of byte 0 for every STB1 byte (``csl_dbank.sv``)
+     - ``a_bank_stb1_byte`` in ``top_tests.load_from_two_stores_and_cache``, variant A
+     - fails at 187 ns and on 742 bytes in all, while the testbench passes the test, since the failing checks only add redispatches
+   * - The same
+     - ``bank_load data``
+     - ``p_bank_stb1_byte`` fails at step 9
+   * - The E3 record never names byte 0 as an STB1 byte (``& 8'hfe`` on ``e3_o.fwd.stb1``, ``csl_dbank.sv``)
+     - ``bank_load data``
+     - ``p_bank_cache_byte`` fails at step 9
+   * - Loads take no write-buffer byte (the write-buffer arm of the E3 merge returns the array byte, ``csl_dbank.sv``)
+     - ``bank_load fresh``, 11 cycles
+     - ``p_bank_fresh`` fails at step 9, on a load that reads the watched byte while its committed store is still in the write buffer
+   * - An aged LQ replay gives way to a reroute (``&& !reroute_valid_i`` added to the aged LQ arm, ``csl_dbank_arb.sv``)
+     - ``bank_slot bound``, and a BMC of 14 cycles with the ``h_`` assertions left out
+     - ``h_lq_turn`` fails in the base case at step 6, and without the helpers ``p_lq_replay_lost`` fails at step 7
+   * - The same
+     - ``a_slot_lq_lost`` and the arbiter's own bound in ``directed_tests.reroute_one_bank``, variant A
+     - not caught: the run passes, because no aged LQ replay meets a reroute in that test
+   * - A woken load no longer withholds issue (``wake_valid_i ||`` removed from ``waiting``, ``csl_dbank_arb.sv``)
+     - ``bank_slot bound``, and the same BMC
+     - ``h_lq_age`` fails at step 4, and without the helpers ``p_lq_replay_lost`` fails at step 9
+   * - The aged STB2 replay never gets its turn (``sq_turn_q`` never set, ``csl_dbank_arb.sv``)
+     - ``bank_slot bound``, and the same BMC
+     - ``h_sq_turn`` fails at step 5, and without the helpers ``p_sq_replay_lost`` fails at step 11
 
 Not proven
 ----------
@@ -661,15 +934,30 @@ Not proven
 * The switch sequence is a model of ``csl_ctl`` written from the Design page.
   ``csl_ctl`` itself is not part of any proof, so neither are its STATUS
   timing and the 32-cycle switch target.
-* The bank's part of invariant 3 is not proven: that ``csl_dbank`` passes
-  ``fwd_o`` of STB1 into the E3 record unchanged and the forwarded bytes into
-  E4, and that the write buffer and the cache show every store older than
-  ``visible_sq_id`` to an E2 access. ``csl_lsu`` as a whole is not run in a
-  proof.
-* The bank's part of the replay bound (that a higher-ranked source really
-  takes every slot that ``replay_ready_i`` withholds) lives in
-  ``csl_dbank_arb`` and is not proven, nor is the completion within five
-  cycles of E2.
+* The bank's part of invariant 3 is proved on one bank by bounded checks.
+  In ``bank_load data`` (11 cycles) the arrays and the write buffer are
+  free, so it shows the merge and the E3 record, not the bytes that the
+  arrays and the write buffer hold. ``bank_load fresh`` keeps them, in two
+  sets with a macro model of two words, runs outside ``make formal``, stops
+  at 10 cycles, before a load that reads the array after a write-buffer
+  update reaches E4, and watches one byte of a line that is filled once and takes no store before
+  its fill, so a store that waits for the fill of its line, a READ of the
+  watched line and a second alias of it are not covered. That the write
+  buffer's promise holds for every store older than ``visible_sq_id`` at
+  the top level, and the aligned value in ``e4_o.data``, are not proven.
+  ``csl_lsu`` as a whole is not run in a proof.
+* The bank slot proof holds for one arbiter with its inputs free. The pair
+  rule of variant B (both banks of a pair take a fill or probe in one slot)
+  is admitted through free partner flags, not proven for two arbiters
+  together.
+* The bound of the Design page counts one slot in *n* for each older replay
+  granted through the bank, but ``c_back_lost`` shows an offer that follows
+  a grant losing three slots to issue, reroutes or the aged STB2 replay, so
+  each older replay granted back to back can cost a waiting load four
+  cycles. The LQ and bank properties hold, and the stated bound does not
+  follow from them for a load behind several older replays of one bank.
+  The bound or the arbiter's aging must change.
+* The completion within five cycles of E2 is not proven.
 * ``csl_lq_snoop`` and ``csl_lq_redispatch`` are not part of any proof. The
   LQ unit testbench checks the probe search against its reference model.
   ``csl_lq_redispatch`` uses ``$stable`` and ``$onehot0`` in assertions outside

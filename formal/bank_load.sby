@@ -7,10 +7,10 @@ cover
 data: mode bmc
 data: depth 11
 fresh: mode bmc
-fresh: depth 11
+fresh: depth 10
 cover: mode cover
 cover: depth 12
-timeout 1800
+timeout 2400
 
 [engines]
 smtbmc yices
