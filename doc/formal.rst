@@ -902,6 +902,9 @@ show that the check in question can fail.
    * - Loads take no write-buffer byte (the write-buffer arm of the E3 merge returns the array byte, ``csl_dbank.sv``)
      - ``bank_load fresh``, 11 cycles
      - ``p_bank_fresh`` fails at step 9, on a load that reads the watched byte while its committed store is still in the write buffer
+   * - A completion from the check stage is not recorded as sent (``fast_sent`` never set, ``csl_lq.sv``), with the testbench's error for a completion in the wrong state turned into a soft error in the copy
+     - ``a_lq_complete_once`` in ``top_tests.single_loads_and_stores``, variant A
+     - not caught by the twin, because no load completed a second time. The LQ's own ``a_retire_completed`` fails at 557 ns, when the core retires a load that the LQ does not count as completed.
    * - An aged LQ replay gives way to a reroute (``&& !reroute_valid_i`` added to the aged LQ arm, ``csl_dbank_arb.sv``)
      - ``bank_slot bound``, and a BMC of 14 cycles with the ``h_`` assertions left out
      - ``h_lq_turn`` fails in the base case at step 6, and without the helpers ``p_lq_replay_lost`` fails at step 7
