@@ -628,9 +628,10 @@ after a grant, so each older replay granted through the bank ahead of a
 load can cost it up to four cycles (its slot and three slots lost to issue,
 reroutes or the aged STB2 replay), where the bound of the Design page counts
 one slot in *n*. The LQ proof allows for this, because it excuses every
-cycle in which an older part is offered, but the stated bound is not met
-when several older replays of one bank are granted back to back under a
-steady stream of reroutes (see Not proven).
+cycle in which an older part is offered, but the stated bound does not
+follow from the two proofs when several older replays of one bank are
+granted back to back under a steady stream of reroutes. No top-level run
+was made to show such a case (see Not proven).
 
 Bank load data
 --------------
