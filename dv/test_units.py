@@ -8,7 +8,7 @@ import pytest
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 # The largest testbenches take longest to build, so they start first
-SLOW_FIRST = ("lq", "stb2", "dbank", "mshr", "amo", "pred")
+SLOW_FIRST = ("lq", "stb2", "dbank", "dbank_pair", "mshr", "amo", "pred")
 UNITS = sorted(
     (p.parent.name for p in (ROOT / "dv" / "unit").glob("*/top")),
     key=lambda name: (SLOW_FIRST.index(name) if name in SLOW_FIRST else len(SLOW_FIRST), name),
