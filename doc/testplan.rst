@@ -1442,6 +1442,89 @@ only on its own line, and a split load whose other part faulted is no
 candidate. Both follow from the fact that a faulted load returns no value
 and its exception flushes every younger load. The probe phases check both.
 
+Unit testbench of a bank pair
+-----------------------------
+
+The testbench in ``dv/unit/dbank_pair`` holds banks 2 and 3 of ``CslCfgB``
+under the full map, wired as ``csl_lsu`` wires a pair. Each bank takes
+``pair_i`` from the other, and fills, probes, READ-sent pulses and committed
+stores reach both banks in the same cycle. Only the lower bank's fill and
+probe handshakes are answered, as at the top level. The testbench plays the
+address unit, the LQ and STB2 replay pickers, the DTLB, the MSHRs and the L2.
+Its model holds memory with a short history of each byte, the executed stores
+by SQ id and the cycles in which each line was filled and probed in each
+alias set. It is written from the Interface and Unit boundaries pages and
+reads no internal signal of the banks.
+
+A twin load is one load issued on both ports of the pair in the same cycle,
+which the testbench does whenever both banks promised the slot
+(``slot_allow_o``). Every store that may forward is pair-issued, with
+``pair_copy`` set on the upper half, so both STB1s hold the same entries and
+a twin load must give the same result in both banks. The checks are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - Twin loads
+     - The same hit, the same way on a hit and the same STB1 bytes from the
+       same SQ ids in E3, and the same bytes in E4
+   * - Load bytes
+     - Each byte of a hit either comes from the store that ``e3_o.fwd``
+       names, which covers the byte and was still in STB1 when the load was
+       in E2, or matches memory as it was before or in the load's E2 cycle
+   * - Hits
+     - A load hits only on a copy filled after the last probe of its line in
+       its alias set and after the last reset, unless STB1 supplies every byte
+   * - Fill and probe slots
+     - ``fill_ready_o`` and ``probe_ready_o`` are equal in both banks in
+       every cycle. No µop is granted in either bank in the slot of a probe or
+       in the two slots before a ``fill_ready_o``
+   * - Probe acknowledgement
+     - One ``probe_done_o`` of the lower bank per probe, in probe order, at
+       the same distance from the slot of every probe
+   * - Committed stores
+     - A store is sent to both banks only against the credit of both
+       (``wb_credit_o``), and ``wb_ready_o`` is then high in both
+   * - Slot order
+     - With a fill, a woken load, a probe, a reroute and both replays
+       waiting on both banks, the woken load is granted in cycle 0, the
+       probe in cycle 3 with ``fill_ready_o``, the LQ replay in cycle 4, the
+       STB2 replay in cycle 5 and the reroute in cycle 6, alike in both banks
+   * - Pipeline
+     - Every granted µop is in E2 in the next cycle, then in ``e3_o`` and
+       ``e4_o``, and no other µop appears there
+   * - Reset
+     - Ready, valid and done outputs are low while ``rst_ni`` is low. After
+       a reset in mid-traffic, an LQ replay is offered to each bank and a
+       probe to both in the first cycle, and both loads must miss
+
+The run goes through directed phases and then random traffic. The phases
+are twin loads of cold and cached lines, a sweep of six lines of one set,
+committed stores while the lower bank has no idle slot, probes of lines held
+in both banks, pair-issued stores to absent lines read on each port, and the
+slot order. The random traffic (20,000 cycles) has twin and single loads and
+stores, reroutes, STB2 replays of ``nfs`` stores, DTLB misses, fills with
+``error`` set, remote writes, probes under either alias and one reset in its
+middle. The run fails when a count that a check depends on stays at zero,
+for example fills and probes offered while only one bank had its slot taken.
+You run one seed with::
+
+   VERILATOR_JOBS=2 dv/unit/run_unit.sh dbank_pair 1
+
+or in the four-state simulator with ``tools/sim_unit.sh dbank_pair 1``.
+``+cycles=N`` sets the length of the random traffic, and ``make regress``
+passes ``+cycles=100000`` from ``dv/unit/dbank_pair/regress.args``.
+``+trace`` prints every E3 access of both banks.
+
+The testbench drives no flush, STB1 purge, bank fence, split load or store
+replay into STB1, and it does not look at the upper bank's ``fill_done_o``
+and ``probe_done_o``, which ``csl_lsu`` leaves unconnected in a pair. The
+slots of write-buffer updates do not show at the ports, so only their
+effect on the bytes that loads return is checked.
+
 
 Cases from the second review
 ----------------------------
@@ -1462,7 +1545,7 @@ on the Interface and Design pages.
      - Both pass
    * - Replicated banks of variant B choose different victims
      - ``pair_replacement`` in ``dv/tb/pair_tests.py``, with the pair
-       assertions of ``csl_lsu``
+       assertions of ``csl_lsu``, and the twin loads of ``dv/unit/dbank_pair``
      - Passes in variant B
    * - A remote write sends no probe for a line that was only forwarded
      - The L2 model probes before every remote write; ``remote_writes_and_probes``
