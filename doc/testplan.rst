@@ -1507,8 +1507,10 @@ committed stores while the lower bank has no idle slot, probes of lines held
 in both banks, pair-issued stores to absent lines read on each port, and the
 slot order. The random traffic (20,000 cycles) has twin and single loads and
 stores, reroutes, STB2 replays of ``nfs`` stores, DTLB misses, fills with
-``error`` set, remote writes, probes under either alias and one reset in its
-middle. The run fails when a count that a check depends on stays at zero,
+``error`` set, remote writes, probes under either alias, flushes and one
+reset in its middle. A flush removes its µops from both banks and their
+stores from both STB1s, and a load in E2 in the flush cycle may still read
+such a store. The run fails when a count that a check depends on stays at zero,
 for example fills and probes offered while only one bank had its slot taken.
 You run one seed with::
 
@@ -1519,8 +1521,8 @@ or in the four-state simulator with ``tools/sim_unit.sh dbank_pair 1``.
 passes ``+cycles=100000`` from ``dv/unit/dbank_pair/regress.args``.
 ``+trace`` prints every E3 access of both banks.
 
-The testbench drives no flush, STB1 purge, bank fence, split load or store
-replay into STB1, and it does not look at the upper bank's ``fill_done_o``
+The testbench drives no STB1 purge, bank fence, split load or store replay
+into STB1, and it does not look at the upper bank's ``fill_done_o``
 and ``probe_done_o``, which ``csl_lsu`` leaves unconnected in a pair. The
 slots of write-buffer updates do not show at the ports, so only their
 effect on the bytes that loads return is checked.

@@ -58,6 +58,8 @@ module csl_dbank_pair_tb;
   logic              [ALIAS_W-1:0] read_sent_alias;
   logic                            wb_valid;
   csl_store_commit_t               wb_store;
+  logic                            flush_valid;
+  csl_flush_t                      flush_point;
 
   for (genvar side = 0; side < Sides; side++) begin : g_bank
     csl_dbank #(
@@ -99,8 +101,8 @@ module csl_dbank_pair_tb;
         .tlb_rsp_i        (tlb_rsp[side]),
         .e3_o             (e3[side]),
         .e4_o             (e4[side]),
-        .flush_valid_i    (1'b0),
-        .flush_i          ('0),
+        .flush_valid_i    (flush_valid),
+        .flush_i          (flush_point),
         .stb1_purge_i     (1'b0),
         .bank_map_i       (MAP_FULL),
         .fence_freeze_i   (1'b0),
@@ -226,6 +228,8 @@ module csl_dbank_pair_tb;
   bit hold_sources;
   bit issue_stream[Sides];
   bit twin_now;
+  bit flush_now;
+  csl_flush_t flush_cur;
   bit hold_commits;
   bit trace;
 
@@ -333,7 +337,7 @@ module csl_dbank_pair_tb;
   int unsigned count_twin_loads, count_twin_hits, count_twin_misses, count_twin_stores;
   int unsigned count_hits, count_misses, count_fills, count_fill_errors, count_probes, count_wb;
   int unsigned count_stb1_bytes, count_resets, count_first_cycle;
-  int unsigned count_fill_partner_busy, count_probe_partner_busy;
+  int unsigned count_fill_partner_busy, count_probe_partner_busy, count_flushes;
   int unsigned random_cycles;
 
   function automatic int find_mshr(longint unsigned line);
@@ -348,6 +352,12 @@ module csl_dbank_pair_tb;
       if (mshr[m].state == M_FREE) return m;
     end
     return -1;
+  endfunction
+
+  function automatic bit killed(csl_uop_t uop);
+    if (!flush_now) return 1'b0;
+    if (uop.kind == UOP_STORE) return !sq_older(uop.sq_id, flush_cur.sq_id);
+    return !lq_older(uop.lq_id, flush_cur.lq_id);
   endfunction
 
   // Open a miss, probing the old alias first as the L2 does
@@ -428,8 +438,12 @@ module csl_dbank_pair_tb;
     read_sent_alias = '0;
     wb_valid = 1'b0;
     wb_store = '0;
+    flush_valid = 1'b0;
+    flush_point = '0;
     twin_now = 1'b0;
     if (!rst_ni) return;
+    flush_valid = flush_now;
+    flush_point = flush_cur;
 
     // Issue on both ports of the pair
     if (!hold_sources && twin_q.size() > 0 && allow_last == '1 && $urandom_range(3) != 0) begin
@@ -599,6 +613,60 @@ module csl_dbank_pair_tb;
       end
     end
   endtask
+
+  // Remove the flushed µops from every source, and uncommitted stores from STB1
+  function automatic void apply_flush();
+    for (int s = 0; s < Sides; s++) begin
+      for (int i = 0; i < issue_q[s].size(); i++)
+      if (killed(issue_q[s][i])) begin
+        issue_q[s].delete(i);
+        i--;
+      end
+      for (int i = 0; i < reroute_q[s].size(); i++)
+      if (killed(reroute_q[s][i])) begin
+        reroute_q[s].delete(i);
+        i--;
+      end
+      for (int i = 0; i < sq_q[s].size(); i++)
+      if (killed(sq_q[s][i])) begin
+        sq_q[s].delete(i);
+        i--;
+      end
+      for (int i = 0; i < lq_q[s].size(); i++) begin
+        if (killed(lq_q[s][i])) begin
+          lq_q[s].delete(i);
+          lq_wake_q[s].delete(i);
+          i--;
+        end
+      end
+    end
+    for (int i = 0; i < twin_q.size(); i++)
+    if (killed(twin_q[i])) begin
+      twin_q.delete(i);
+      i--;
+    end
+    for (int i = 0; i < parked.size(); i++)
+    if (killed(parked[i].uop)) begin
+      parked.delete(i);
+      i--;
+    end
+    for (int i = 0; i < waiters.size(); i++)
+    if (killed(waiters[i].uop)) begin
+      waiters.delete(i);
+      i--;
+    end
+    for (int i = 0; i < commit_q.size(); i++) begin
+      if (!sq_older(commit_q[i].store.sq_id, flush_cur.sq_id)) begin
+        stores[int'(commit_q[i].store.sq_id)].left_at = cycle;
+        commit_q.delete(i);
+        i--;
+      end
+    end
+    next_lq   = flush_cur.lq_id;
+    next_sq   = flush_cur.sq_id;
+    flush_now = 1'b0;
+    count_flushes++;
+  endfunction
 
   // Sample outputs, check them and update the model
   task automatic sample ();
@@ -896,7 +964,9 @@ module csl_dbank_pair_tb;
       tlb_next_ok[s] = 1'b0;
       if (e2_valid[s]) begin
         tlb_next[s].pa = PA_W'(translate(e2_uop[s].va));
-        if (tlb_inject && !st_e2[s].twin && e2_uop[s].kind == UOP_LOAD && $urandom_range(
+        if (tlb_inject && !st_e2[s].twin && e2_uop[s].kind == UOP_LOAD && !results.exists(
+                int'(e2_uop[s].lq_id)
+            ) && $urandom_range(
                 99
             ) < 3) begin
           tlb_next[s].miss = 1'b1;
@@ -910,20 +980,22 @@ module csl_dbank_pair_tb;
     // Advance the expected pipeline
     for (int s = 0; s < Sides; s++) begin
       next_e2[s] = '{default: 0};
-      if (grants[s] == 1) begin
+      if (grants[s] == 1 && !killed(granted[s])) begin
         next_e2[s].valid = 1'b1;
         next_e2[s].twin = granted_twin[s];
         next_e2[s].uop = granted[s];
         next_e2[s].e2_cycle = cycle + 1;
       end
-      st_e4[s] = st_e3[s];
-      st_e3[s] = st_e2[s];
+      st_e4[s] = (st_e3[s].valid && !killed(st_e3[s].uop)) ? st_e3[s] : '{default: 0};
+      st_e3[s] = (st_e2[s].valid && !killed(st_e2[s].uop)) ? st_e2[s] : '{default: 0};
       if (st_e3[s].valid) begin
         st_e3[s].tlb_ok = tlb_next_ok[s];
         st_e3[s].pa = longint'(tlb_next[s].pa);
       end
       st_e2[s] = next_e2[s];
     end
+
+    if (flush_now) apply_flush();
 
     // Parked loads replay when due, in the bank of their LQ index
     for (int i = 0; i < parked.size(); i++) begin
@@ -1277,6 +1349,19 @@ module csl_dbank_pair_tb;
                           LINE_OFFSET_W
                           });
       end
+      if ($urandom_range(999) < 3 && !flush_now) begin
+        flush_cur.lq_id = next_lq;
+        flush_cur.sq_id = next_sq;
+        for (int k = 0; k < int'($urandom_range(3)); k++) begin
+          flush_cur.sq_id = (flush_cur.sq_id[SQ_IDX_W-1:0] == 0) ?
+              {~flush_cur.sq_id[SQ_ID_W-1], SQ_IDX_W'(Cfg.stb2_entries - 1)} : flush_cur.sq_id - 1;
+        end
+        for (int k = 0; k < int'($urandom_range(4)); k++) begin
+          flush_cur.lq_id = (flush_cur.lq_id[LQ_IDX_W-1:0] == 0) ?
+              {~flush_cur.lq_id[LQ_ID_W-1], LQ_IDX_W'(Cfg.lq_entries - 1)} : flush_cur.lq_id - 1;
+        end
+        flush_now = 1'b1;
+      end
       if (with_reset && t == cycles / 2) reset_midway();
       if (t % 5000 == 0) begin
         $display("  cycle %0d: twin loads %0d (hits %0d) twin stores %0d fills %0d probes %0d",
@@ -1314,6 +1399,7 @@ module csl_dbank_pair_tb;
     commit_q.delete();
     wb_q.delete();
     wb_next_have = 1'b0;
+    flush_now = 1'b0;
     remote_pending.delete();
     l2_alias.delete();
     installed_at.delete();
@@ -1337,7 +1423,7 @@ module csl_dbank_pair_tb;
     for (int s = 0; s < Sides; s++) begin
       csl_uop_t uop;
       do
-      uop = make_load(line_va(0, 0, 0) | 64'h8, SIZE_D, 1'b0);
+      uop = make_load(line_va(s, 0, 0) | 64'h8, SIZE_D, 1'b0);
       while (side_of_lq(
           uop.lq_id
       ) != s);
@@ -1378,6 +1464,7 @@ module csl_dbank_pair_tb;
     hold_commits = 1'b0;
     trace = $test$plusargs("trace");
     probe_latency = -1;
+    flush_cur = '0;
     clear_state();
     step(4);
     @(negedge clk_i);
@@ -1400,9 +1487,10 @@ module csl_dbank_pair_tb;
              count_resets, count_first_cycle);
     $display("counts: fills %0d and probes %0d offered while one bank had its slot taken",
              count_fill_partner_busy, count_probe_partner_busy);
+    $display("counts: flushes %0d", count_flushes);
     if (count_twin_hits == 0 || count_twin_misses == 0 || count_twin_stores == 0 ||
         count_fill_errors == 0 || count_stb1_bytes == 0 || count_first_cycle == 0 ||
-        count_fill_partner_busy == 0 || count_probe_partner_busy == 0) begin
+        count_fill_partner_busy == 0 || count_probe_partner_busy == 0 || count_flushes == 0) begin
       $fatal(1, "a count that the checks rely on stayed at zero");
     end
     $display("TEST PASSED");

@@ -389,8 +389,8 @@ their test module, `formal/run_task.py` or the mutant table.
   bank of its pair, chosen by SQ index, and is written into that bank's STB1
   only, so loads of the other bank cannot forward from it, which costs time
   only. Writing both STB1s needs both banks to grant the replay in one slot.
-- The bank pair unit testbench (`dv/unit/dbank_pair`) drives no flush,
-  STB1 purge, bank fence, split load or store replay into STB1, so the pair
+- The bank pair unit testbench (`dv/unit/dbank_pair`) drives no STB1
+  purge, bank fence, split load or store replay into STB1, so the pair
   rules in those cases are checked by the top-level pair tests and the pair
   assertions of `csl_lsu` only. It also cannot see the slots of write-buffer
   updates, and checks only the bytes that loads return after them.
