@@ -1458,9 +1458,10 @@ reads no internal signal of the banks.
 
 A twin load is one load issued on both ports of the pair in the same cycle,
 which the testbench does whenever both banks promised the slot
-(``slot_allow_o``). Every store that may forward is pair-issued, with
-``pair_copy`` set on the upper half, so both STB1s hold the same entries and
-a twin load must give the same result in both banks. The checks are:
+(``slot_allow_o``). Outside one directed phase, every store that may
+forward is pair-issued, with ``pair_copy`` set on the upper half, so both
+STB1s hold the same entries and a twin load must give the same result in
+both banks. The checks are:
 
 .. list-table::
    :header-rows: 1
@@ -1485,6 +1486,10 @@ a twin load must give the same result in both banks. The checks are:
    * - Probe acknowledgement
      - One ``probe_done_o`` of the lower bank per probe, in probe order, at
        the same distance from the slot of every probe
+   * - Store accepted alone
+     - A store issued on one port only (``pair_copy`` clear) forwards to a
+       load of its own bank, and a load of the other bank takes no byte of
+       it from STB1 and misses on the absent line
    * - Committed stores
      - A store is sent to both banks only against the credit of both
        (``wb_credit_o``), and ``wb_ready_o`` is then high in both
@@ -1504,14 +1509,15 @@ a twin load must give the same result in both banks. The checks are:
 The run goes through directed phases and then random traffic. The phases
 are twin loads of cold and cached lines, a sweep of six lines of one set,
 committed stores while the lower bank has no idle slot, probes of lines held
-in both banks, pair-issued stores to absent lines read on each port, and the
-slot order. The random traffic (20,000 cycles) has twin and single loads and
-stores, reroutes, STB2 replays of ``nfs`` stores, DTLB misses, fills with
-``error`` set, remote writes, probes under either alias, flushes and one
-reset in its middle. A flush removes its µops from both banks and their
-stores from both STB1s, and a load in E2 in the flush cycle may still read
-such a store. The run fails when a count that a check depends on stays at zero,
-for example fills and probes offered while only one bank had its slot taken.
+in both banks, pair-issued stores to absent lines read on each port, stores
+issued on one port alone, and the slot order. The random traffic (20,000
+cycles) has twin loads, pair-issued stores, single loads, reroutes, STB2
+replays of ``nfs`` stores, DTLB misses, fills with ``error`` set, remote
+writes, probes under either alias, flushes and one reset in its middle. A
+flush removes its µops from both banks and their stores from both STB1s, and
+a load in E2 in the flush cycle may still read such a store. The run fails
+when a count that a check depends on stays at zero, for example fills and
+probes offered while only one bank had its slot taken.
 You run one seed with::
 
    VERILATOR_JOBS=2 dv/unit/run_unit.sh dbank_pair 1

@@ -258,11 +258,12 @@ module csl_dbank_pair_tb;
 
   // Results of tracked loads
   typedef struct {
-    bit              done;
-    bit              seen[Sides];
-    bit              first_hit[Sides];
-    logic [XLEN-1:0] data;
-    longint          data_cycle;
+    bit                       done;
+    bit                       seen[Sides];
+    bit                       first_hit[Sides];
+    logic [GRANULE_BYTES-1:0] first_stb1[Sides];
+    logic [XLEN-1:0]          data;
+    longint                   data_cycle;
   } result_t;
   result_t results[int];
 
@@ -564,6 +565,7 @@ module csl_dbank_pair_tb;
     if (results.exists(key) && !results[key].seen[s] && st_e3[s].tlb_ok) begin
       results[key].seen[s] = 1'b1;
       results[key].first_hit[s] = e3[s].hit;
+      results[key].first_stb1[s] = e3[s].fwd.stb1;
     end
     st_e3[s].stb1 = e3[s].fwd.stb1 & st_e3[s].uop.mask;
     st_e3[s].stb1_sq = e3[s].fwd.sq_id;
@@ -728,7 +730,8 @@ module csl_dbank_pair_tb;
     // Loads in E3, and twin loads against each other
     for (int s = 0; s < Sides; s++) begin
       if (st_e3[s].valid && st_e3[s].uop.kind == UOP_LOAD) load_in_e3(s);
-      if (st_e3[s].valid && st_e3[s].uop.kind == UOP_STORE && s == 0 && !st_e3[s].uop.nfs) begin
+      if (st_e3[s].valid && st_e3[s].uop.kind == UOP_STORE && (s == 0 || !st_e3[s].twin) &&
+          !st_e3[s].uop.nfs) begin
         int key;
         key = int'(st_e3[s].uop.sq_id);
         stores[key] = '{
@@ -1252,6 +1255,39 @@ module csl_dbank_pair_tb;
     $display("test pair store: 8 stores forwarded in both banks");
   endtask
 
+  // Directed: a store accepted on one port alone is in the STB1 of that bank only
+  task automatic test_store_alone();
+    result_t result;
+    $display("test store alone: stores issued on one port, loads on both");
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned va;
+      csl_uop_t store;
+      int own;
+      own = round % 2;
+      va = line_va(round % 4, 1, 4 + 2 * (round / 4)) | 64'(round << 3);
+      store = make_store(va, 8'hFF, 1'b0);
+      hold_commits = 1'b1;
+      issue_q[own].push_back(store);
+      while (issue_q[own].size() > 0) step();
+      step(2);
+      side_load(own, va, result);
+      if (!result.first_hit[own] || result.data !== store.data) begin
+        $fatal(1, "test store alone: bank %0d read %h hit %0d, store %h", Lower + own, result.data,
+               result.first_hit[own], store.data);
+      end
+      side_load(1 - own, va, result);
+      if (result.first_hit[1-own] || result.first_stb1[1-own] != 0) begin
+        $fatal(1, "test store alone: bank %0d took STB1 bytes %b and hit %0d on an absent line",
+               Lower + 1 - own, result.first_stb1[1-own], result.first_hit[1-own]);
+      end
+      hold_commits = 1'b0;
+      wait_drained(500, "test store alone");
+      twin_load(va, result);
+      if (result.data !== store.data) $fatal(1, "test store alone: committed store lost");
+    end
+    $display("test store alone: 8 stores forwarded only in their own bank");
+  endtask
+
   // Directed: every source waits, on both banks at once
   task automatic test_priority();
     longint granted[Sides][string];
@@ -1476,6 +1512,7 @@ module csl_dbank_pair_tb;
     test_write_buffer();
     test_probe();
     test_pair_store();
+    test_store_alone();
     test_priority();
     test_random(random_cycles, 1'b1);
 
