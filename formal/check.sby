@@ -7,7 +7,7 @@ depth 6
 timeout 900
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL --top csl_check_formal csl_pkg.sv csl_stb2_check.sv csl_check_formal.sv

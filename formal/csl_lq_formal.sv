@@ -594,11 +594,27 @@ module csl_lq_formal
         split_q[entry_t'(complete[k].rob_id[LQ_IDX_W-1:0])];
   end
 
+`ifdef COVER_SPLIT
+  // Reach the split completion along one load. No flush, retirement, miss answer, wake-up,
+  // walk end or freed MSHR comes, and dispatch uses slot 0 only, which the contracts allow
+  // and which leaves the solver fewer choices in each of the cycles that the return needs.
+  assume property (@(posedge clk_i) !flush_valid_i && (commit_loads_i == '0));
+  assume property (@(posedge clk_i) (miss_rsp_valid_i == '0) && (wake_valid_i == '0));
+  assume property (@(posedge clk_i) !mshr_freed_i && !walk_done_valid_i);
+  for (genvar k = 1; k < DISPATCH_WIDTH; k++) begin : g_one_slot
+    assume property (@(posedge clk_i) !dispatch_i.slot[k].valid);
+  end
+`endif
+
+`ifndef COVER_GRANT
   c_split_complete :
   cover property (@(posedge clk_i) rst_ni && (split_done != '0));
+`endif
 
+`ifndef COVER_SPLIT
   c_late_grant :
   cover property (@(posedge clk_i) rst_ni && watch_q && watch_granted && (excused_q != '0));
+`endif
 `endif
 
 `ifdef CHECK_BOUND
