@@ -6,6 +6,7 @@ module csl_store_path_formal
     parameter csl_cfg_t Cfg = CslCfgFormal,
     parameter bit ResetTso = 1'b0,
     parameter bit SameLine = 1'b1,
+    parameter bit Stream = 1'b0,
     localparam int unsigned Lanes = 2,
     localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES),
     localparam int unsigned GranuleW = LINE_OFFSET_W - GranuleShift,
@@ -668,6 +669,19 @@ module csl_store_path_formal
   assume property (@(posedge clk_i) !link_up || link_ready_i);
   assume property (@(posedge clk_i) !l2_ack_i || (owed_q != 8'd0));
 
+  // Narrow the environment for deep streams. The L2 takes every request at once, the write
+  // buffers always have room, and no flush, READ or line query comes. Each is a behaviour that
+  // the contracts allow, and leaving the others out lets the solver reach stores deep in a
+  // stream.
+  if (Stream) begin : g_stream
+    assume property (@(posedge clk_i) l2_req_ready_i);
+    assume property (@(posedge clk_i) !flush_valid_i);
+    assume property (@(posedge clk_i) !read_valid_i && !query_valid_i);
+    for (genvar bank = 0; bank < SLICES; bank++) begin : g_room
+      assume property (@(posedge clk_i) wb_credit_i[bank] == WbCreditW'(Cfg.wb_entries));
+    end
+  end
+
   // Properties
 `ifdef FORMAL
   // Carry the first watched store to the L2 in one WRITE
@@ -692,6 +706,8 @@ module csl_store_path_formal
   p_path_landed :
   assert property (@(posedge clk_i) !rst_ni || !(acked && (commit_q == visible_sq_id) &&
       !half_q) || ((first_memory_q == first_expect_q) && (second_memory_q == second_expect_q)));
+
+  // Reach the order, landing and switch cases
 `ifdef CHECK_COVER
   c_path_pair_written :
   cover property (@(posedge clk_i) rst_ni && ordered && second_taken_q &&
@@ -699,7 +715,13 @@ module csl_store_path_formal
 
   c_path_landed_after_switch :
   cover property (@(posedge clk_i) rst_ni && acked && first_written_q && tso != ResetTso);
+
+  // Write a store that was committed behind two older ones
+  c_path_behind_written :
+  cover property (@(posedge clk_i) rst_ni && write_first && first_taken_q &&
+      (write_first_tag == first_tag_q) && (first_tag_q > tag_t'(2)));
 `endif
+
 `else
   p_path_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

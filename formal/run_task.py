@@ -18,11 +18,7 @@ PREPARE_SECONDS = 300
 
 # Tasks that do not pass yet, with the reason. make formal leaves them out and the pytest
 # case expects them to fail.
-KNOWN_FAILURES = {
-    "store_path-cover": "both covers are unreached at 13 cycles: with two drain entries the "
-                        "second WRITE of another line and an acknowledged switch come later; "
-                        "the depth that reaches them was not found in the time",
-}
+KNOWN_FAILURES = {}
 
 
 def tasks(sby):
