@@ -74,115 +74,138 @@ an entry written earlier. Every other field stays as in ``CslCfgFormal``
 Results
 -------
 
-Every figure below was measured through ``formal/run_task.py`` on a machine
-shared with other jobs, with a load average between 12 and 50 on eight
-cores, so wall-clock times were up to ten times the CPU times given here. A
-bounded check (BMC) proves that no trace of at most the stated number of
-cycles from reset violates the property. It is not a proof for longer
-traces. A proof by k-induction holds for traces of every length.
+Every figure below was measured through ``formal/run_task.py`` (or sby
+itself with the same file and task) under ``taskset -c 2-7``, one task at
+a time or up to three side by side, on a machine shared with other jobs
+with a load average between 20 and 30 on eight cores. Wall-clock times were
+up to twice the CPU times given here. A bounded check (BMC) proves that no
+trace of at most the stated number of cycles from reset violates the
+property. It is not a proof for longer traces. A proof by k-induction holds
+for traces of every length. A cover task passes only when it reaches every
+cover point within its depth.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 34 18 18 12
+   :widths: 18 32 20 18 12
 
    * - Task
      - Properties
-     - Kind and depth
+     - Kind, depth and engine
      - Result
      - CPU time
    * - ``store_path line``
      - ``p_path_once``, ``p_path_byte_order``, ``p_path_committed``,
        ``p_path_pair_order`` (bytes in one line), ``p_path_landed``
-     - BMC, 13 cycles
+     - BMC, 13 cycles, abc bmc3
      - pass
-     - 76 s
+     - 99 s
    * - ``store_path order``
      - the same, bytes in either line, starting in TSO
-     - BMC, 13 cycles
-     - pass, but see below
-     - 91 s
+     - BMC, 13 cycles, abc bmc3
+     - pass
+     - 169 s
+   * - ``store_path stream``
+     - the same, bytes in either line, starting in RVWMO, in the stream
+       environment
+     - BMC, 16 cycles, smtbmc bitwuzla
+     - pass
+     - 268 s
    * - ``store_path cover``
-     - ``c_path_pair_written``, ``c_path_landed_after_switch``
-     - cover, 13 cycles
-     - both unreached (known failure)
-     - 46 s
+     - ``c_path_pair_written``, ``c_path_landed_after_switch``,
+       ``c_path_behind_written``, in the stream environment
+     - cover, 16 cycles, smtbmc bitwuzla
+     - all three reached (steps 14, 14 and 15)
+     - 102 s
    * - ``drain rvwmo_line``
      - ``p_once``, ``p_byte_order``, ``p_pair_order``, ``p_landed``
-     - BMC, 8 cycles
+     - BMC, 8 cycles, abc bmc3
      - pass
-     - 75 s
+     - 66 s
    * - ``drain rvwmo_fence``
      - the same, ordered by a barrier or TSO
-     - BMC, 8 cycles
+     - BMC, 8 cycles, abc bmc3
      - pass
-     - 61 s
+     - 58 s
    * - ``drain tso``
      - the same, starting in TSO
-     - BMC, 8 cycles
+     - BMC, 8 cycles, abc bmc3
      - pass
-     - 65 s
+     - 56 s
    * - ``drain cover``
      - ``c_pair_written``, ``c_younger_landed``
-     - cover, 8 cycles
+     - cover, 8 cycles, smtbmc yices
      - both reached (steps 5 and 7)
-     - 32 s
+     - 28 s
    * - ``check bytes``
      - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
-     - k-induction, k = 6
+     - k-induction, k = 6, smtbmc bitwuzla
      - proved
-     - 87 s
+     - 13 s
    * - ``stb1 forward``
      - ``p_stb1_pairs``, ``p_stb1_covers``
-     - BMC, 7 cycles
+     - BMC, 7 cycles, abc bmc3
      - pass
-     - 27 s
+     - 29 s
    * - ``lq complete``
      - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
-     - BMC, 9 cycles
+     - BMC, 9 cycles, abc bmc3
      - pass (the 10-cycle run ended at its time limit after 232 CPU s)
-     - 64 s
+     - 52 s
    * - ``lq flush``
      - ``p_flush_keeps_older``
-     - BMC, 12 cycles
+     - BMC, 12 cycles, smtbmc bitwuzla
      - pass
-     - 271 s
+     - 80 s
    * - ``lq replay``
      - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
-     - BMC, 11 cycles
+     - BMC, 11 cycles, smtbmc bitwuzla
      - pass
-     - 81 s
-   * - ``lq cover``
-     - ``c_split_complete``, ``c_late_grant``
-     - cover, 15 cycles
-     - both reached (steps 7 and 13)
-     - 847 s
+     - 64 s
+   * - ``lq cover_split``
+     - ``c_split_complete``, with the cover's own assumptions below
+     - cover, 14 cycles, smtbmc boolector
+     - reached at step 13
+     - 79 s
+   * - ``lq cover_grant``
+     - ``c_late_grant``
+     - cover, 8 cycles, smtbmc boolector
+     - reached at step 7
+     - 32 s
    * - ``lq_bound bound``
      - the replay properties and the ``h_`` helpers
-     - k-induction, k = 6
+     - k-induction, k = 6, smtbmc yices
      - proved
-     - 33 s
+     - 45 s
 
-The LQ tasks were run side by side with a load average between 16 and 25,
-and the drain and store path tasks one at a time. Added up, the tasks that
-``make formal`` runs took about 1,840 CPU s, of which ``lq cover`` took
-847 s. This is over the budget of the formal step, which is about
-1,500 CPU s.
+The figures of ``drain``, ``stb1 forward``, ``lq complete`` and
+``lq_bound`` are those of the CI accounting in ``dv/durations.csv``. These
+tasks did not change, and their runs were not repeated. Every other figure
+is from a run of the committed file and task. Added up,
+the tasks that ``make formal`` runs take about 1,240 CPU s, inside the
+budget of the formal step of about 1,500 CPU s. Before the engines were
+chosen per task, the same set took about 1,970 CPU s, of which the single
+``lq cover`` task took 968 s. ``abc pdr`` was tried on ``store_path line``
+and ``lq flush`` and was stopped without a result after about two and five
+minutes, so both stay bounded.
 
 The depth counts cycles from the reset cycle on, and Yosys reports a
 property one cycle after the cycle it samples. In the store path harness a
 store passes dispatch, E3, completion three cycles later, commit, write-out,
 the drain and the L2 port's request register before the L2 accepts it, so
-the first WRITE reaches the L2 in about cycle 10 and is acknowledged later
-still. The ``store_path cover`` task shows that no trace of 13 cycles writes
-stores of both lines or acknowledges a WRITE after a switch, because the
-drain of ``CslCfgFormal`` takes stores only while it is empty, and the
-deliberate bug below (slot 1 data lost) is not caught even at 14 cycles. At
-13 cycles ``p_path_pair_order`` of the ``order`` task and ``p_path_landed``
-are therefore never triggered, and only the first WRITEs are checked by
-``p_path_once``, ``p_path_byte_order``, ``p_path_committed`` and, with both
-bytes in one WRITE, the pair order of the ``line`` task. The depth at which
-the order and landing properties are exercised was not reached in the time
-(see Not proven).
+the first WRITE reaches the L2 in cycle 11 in every cover trace. The ``line``
+and ``order`` tasks, with every input free, stop at 13 cycles and check the
+first WRITEs after reset. The ``stream`` task reaches further because its
+environment leaves out backpressure, flushes and READs (see Store path).
+In the cover trace of ``c_path_behind_written``, three stores are
+dispatched in cycle 2, the two oldest leave STB2 together in cycle 9, the
+third, which is watched, leaves in cycle 12 once the drain is empty again,
+and the L2 accepts its WRITE in cycle 14. At 16 cycles the ``stream`` task
+therefore checks a store committed behind two older ones through to its
+WRITE, and the landing (``p_path_landed``) of a store that left STB2 in
+slot 1 beside an older one (see Deliberate test bugs). The landing of a
+store behind two older ones was first reached at step 17, by a cover of
+22 cycles that was run once and is not part of the task set, so no task
+checks it.
 
 In the ``lq replay`` task a part that becomes ready in cycle *r* must be
 granted by cycle *r* + 1 + *n*, so 11 cycles check the bound for every part
@@ -229,8 +252,9 @@ watched byte, in the order in which the L2 accepts WRITEs.
    * - ``p_path_pair_order``
      - Once the L2 holds the second watched store (or a younger store) in
        its byte, it holds the first watched store (or a younger store) in
-       its byte. In task ``line`` the two bytes are in one line. In task
-       ``order`` they may be in either line and the rule applies when a fence
+       its byte. In task ``line`` the two bytes are in one line. In tasks
+       ``order`` and ``stream`` they may be in either line and the rule
+       applies when a fence
        barrier or a switch barrier was placed after the first store had left
        STB2 and before the second did, or when TSO applied as the second
        store left STB2.
@@ -261,6 +285,40 @@ store that its credit admitted, so ``wb_ready_i`` of ``u_stb2`` is tied
 high. Any sequence of free counts admits every behaviour of the real
 buffers. No SC, AMO, probe, fill or DTLB miss is driven, and the STB2 load
 check is left out (a black box, because its outputs go to the LQ only).
+
+Tasks ``line`` and ``order`` drive every input as listed. Task ``stream``
+and the covers run in a narrower environment (parameter ``Stream``), so that
+the solver reaches stores further down a stream of stores:
+
+* the L2 takes every request in the cycle it is offered
+  (``l2_req_ready_i`` high);
+* every write buffer reports its full credit;
+* no flush, READ or line query comes.
+
+Each of these is one behaviour that the contracts allow, so the narrower
+environment admits a subset of the traces of the full one. It leaves out
+backpressure from the L2 and the write buffers, and flushes. Dispatch,
+E3, commit, fence barriers, MODE writes, the link and the WRITE_ACKs stay as
+free as in ``order``. ``stream`` starts in RVWMO, so a pair is ordered by a
+barrier or by a switch to TSO.
+
+The covers show that the properties of ``stream`` are exercised:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover
+     - Reached state
+   * - ``c_path_pair_written``
+     - The L2 holds both watched stores, in bytes of different lines, and
+       the pair was ordered by a barrier or TSO.
+   * - ``c_path_landed_after_switch``
+     - Every WRITE is acknowledged after the first watched store was
+       written, in the mode that the reset did not select.
+   * - ``c_path_behind_written``
+     - The L2 accepts the WRITE of the first watched store, which was
+       committed behind at least two older stores.
 
 The harness attaches at the STB2 commit and write-out interface (the
 ``drain_*``, ``wb_*`` and ``visible_sq_id_o`` ports) and at the L2 request
@@ -492,6 +550,14 @@ slices:
 * wake-ups, walk ends, ``mshr_freed_i``, ``visible_sq_id_i``, miss answers
   and ``replay_ready_i`` are free.
 
+Each LQ cover point has a task of its own. ``c_split_complete`` (a split
+load completes without an exception) needs a return µop, so it lies 13
+cycles deep. Its task adds assumptions that keep to one legal behaviour
+and leave the solver fewer choices in each cycle: dispatch uses slot 0
+only, and no flush, retirement, miss answer, wake-up, walk end or freed
+MSHR comes. ``c_late_grant`` (a watched part granted after a slot was taken
+ahead of it) runs in the full environment.
+
 The harness reads the offer register of each bank's replay picker
 (``offer_valid_q``, ``offer_wake_q``, ``offer_id_q`` in ``csl_lq_replay``),
 so it must follow that register if the picker changes. The ``lq_bound``
@@ -632,6 +698,35 @@ show that the check in question can fail.
    * - The same
      - ``store_path line`` at 14 cycles
      - not caught within 14 cycles (254 CPU s)
+   * - The same
+     - ``store_path stream``
+     - ``p_path_landed`` fails at step 15, for a store that left STB2 in
+       slot 1 beside an older store of the other line
+   * - The L2 port keeps its request valid after the L2 took it, so the
+       last request is sent again (``request_valid_q <= request_valid_q ||
+       ...``, ``csl_l2_port.sv``)
+     - ``store_path line``
+     - not caught within 13 cycles
+   * - The same
+     - ``store_path stream``
+     - ``p_path_once`` fails at step 13
+   * - When both slots open an entry in one cycle, slot 0 takes the second
+       entry and slot 1 the first, so the younger store is written first
+       (four lines added after the allocation, ``csl_drain.sv``)
+     - ``store_path order``
+     - not caught within 13 cycles
+   * - The same
+     - ``store_path stream``
+     - ``p_path_pair_order`` fails at step 13, for a pair that left STB2
+       together just after a switch to TSO
+   * - The entry data is written for slot 1 before slot 0, so the older
+       store's bytes win where both stores of one line write (the slot loop
+       of the data write reversed, ``csl_drain.sv``)
+     - ``store_path stream``
+     - not caught within 16 cycles. Two stores of one line share a bank, so
+       they never leave STB2 in one cycle, and the order of the slots in the
+       data write has no effect behind STB2 (argued from the RTL, not
+       proven)
    * - The replay picker never asks for part 0 of entry 0 (``&& (i != 0)`` added to ``part0_request``, ``csl_lq_replay.sv``)
      - ``lq replay``
      - ``p_replay_bound`` fails at step 8
@@ -680,10 +775,21 @@ Not proven
 * The drain check "an entry closed by a newer entry or a barrier takes no
   stores" is not caught within 8 cycles (see Deliberate test bugs), which
   was argued by hand and not proven.
-* Invariant 1 across the whole store path is checked only for the first
-  WRITEs after reset (13 cycles, see Results). Global order under TSO and
-  the final memory contents over the store path are exercised only by the
-  drain harness, at 8 cycles, and a lost store in slot 1 of the drain is not
-  caught by the store path harness within 14 cycles.
+* With every input free, invariant 1 across the whole store path is
+  checked for the first WRITEs after reset only (13 cycles, ``line`` and
+  ``order``). Deeper stores are checked by ``stream`` at 16 cycles, without
+  L2 or write-buffer backpressure and without flushes. The landing of a
+  store behind two older ones (first reached at step 17 by a cover of
+  22 cycles run once) is beyond every task's depth, and global order under
+  TSO for stores other than the first few is exercised only by the drain
+  harness, at 8 cycles.
+* With the two drain entries of ``CslCfgFormal`` the drain takes stores
+  only while it is empty, and it holds the entry of a first part while the
+  STB2 head still names the store. A store split inside one line sends both
+  parts to one bank, so its parts leave STB2 in different cycles, and the
+  second part then waits for a drain that cannot write. Read from the RTL
+  and not run, this means that the store path tasks never drain past such a
+  store, so later stores of that trace are not checked. The drain has eight
+  entries in every shipped configuration.
 * ``lq complete`` reached 9 cycles, and its 10-cycle run ended at its time
   limit, so the task is bounded at 9 cycles.

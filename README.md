@@ -209,8 +209,10 @@ and 1 by `taskset`, so `nproc` gives 2), started beside the six-core run,
 took 86 minutes (5,162 s, `make ci` 5,143 s, 9,853 CPU seconds in the pytest
 session) and ended `544 passed, 10 failed`, with the failures above and
 two that the next commits also mend (`wb_fill_same_set` on both variants,
-which needs its full stream, and the STB1 proof's harness). The proofs take about 1,970 CPU seconds
-against a budget of about 1,500 (`lq cover` alone about 850).
+which needs its full stream, and the STB1 proof's harness). The proofs then took about 1,970 CPU seconds
+against a budget of about 1,500 (`lq cover` alone about 850). With an
+engine chosen per task and the LQ cover split in two, they take about
+1,240, measured task by task (`doc/formal.rst`).
 
 
 ## Documents
@@ -255,11 +257,15 @@ f6e4f4d and 785b146, which hold the same design for these tests.
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
 checks of the store path from STB2 commit through the drain to the L2
-request port (13 cycles) and of the drain with mode switches and fence
+request port, 13 cycles with every input free and 16 cycles without
+backpressure or flushes, where a store committed behind two others is
+followed to its WRITE, and of the drain with mode switches and fence
 barriers (8 cycles). Invariant 3 is proved in parts: the STB2 check's
 youngest-older-store rule per byte by k-induction (k = 6), STB1 forwarding
 (7 cycles) and LQ completion (9 cycles). Invariant 4, the replay bound, is
-proved by k-induction (k = 6) beside bounded checks of 11 and 12 cycles.
+proved by k-induction (k = 6) beside a bounded check of 11 cycles. Every
+cover point of the proofs is reached. The 16 tasks take about 1,240 CPU
+seconds, measured task by task.
 `doc/formal.rst` gives every task, its depth and its CPU time. The store
 and load properties also run as concurrent assertions bound into every
 top-level simulation (`formal/csl_store_watch.sv`,
@@ -412,15 +418,18 @@ their test module, `formal/run_task.py` or the mutant table.
   weaker than the design's bound. If the core never issues an older load of
   a line, younger loads through two aliases keep being squashed, which the
   LSU cannot prevent.
-- Formal: `store_path cover` reaches neither cover point at 13 cycles, so
-  the store path proof checks only the first WRITEs after reset, with the
-  write buffers reduced to a free credit, and a lost slot-1 store is not
-  caught within 14 cycles. The bank's share of invariant 3 and of the
-  replay bound is not proved. The LQ replay bound is proved by k-induction
-  for waits of up to 254 cycles, where the harness counters stop. The load
+- Formal: with every input free, the store path proof checks only the
+  first WRITEs after reset (13 cycles). The 16-cycle `stream` task goes
+  deeper but leaves out L2 and write-buffer backpressure and flushes, and
+  the landing of a store behind two older ones lies beyond its depth. With
+  the two drain entries of the proof configuration, a store split inside
+  one line blocks the drain (found by reading, not run), so the store path
+  tasks check nothing behind such a store. Planted faults that lose,
+  duplicate or reorder a store are caught by `stream` only, not by the
+  13-cycle tasks. The bank's share of invariant 3 and of the replay
+  bound is not proved. The LQ replay bound is proved by k-induction for
+  waits of up to 254 cycles, where the harness counters stop. The load
   completion checker bound into the simulations has no demonstrated catch.
-  The formal step took about 1,860 CPU seconds when its tasks were run one
-  by one, over its budget of about 1,500.
 - Mutants 40 and 55 are waived as equivalent by argument, the two that the
   rules allow. eqy proved every partition of mutant 40 except
   `switch_acked_o`, which it left undecided, and mutant 55 needs a proof
