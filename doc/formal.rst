@@ -150,7 +150,7 @@ cover point within its depth.
      - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
      - BMC, 9 cycles, abc bmc3
      - pass (the 10-cycle run ended at its time limit after 232 CPU s)
-     - 52 s
+     - 93 s
    * - ``lq flush``
      - ``p_flush_keeps_older``
      - BMC, 12 cycles, smtbmc bitwuzla
@@ -175,14 +175,16 @@ cover point within its depth.
      - the replay properties and the ``h_`` helpers
      - k-induction, k = 6, smtbmc yices
      - proved
-     - 45 s
+     - 67 s
 
-The figures of ``drain``, ``stb1 forward``, ``lq complete`` and
-``lq_bound`` are those of the CI accounting in ``dv/durations.csv``. These
-tasks did not change, and their runs were not repeated. Every other figure
-is from a run of the committed file and task. Added up,
-the tasks that ``make formal`` runs take about 1,240 CPU s, inside the
-budget of the formal step of about 1,500 CPU s. Before the engines were
+The figures of ``drain`` and ``stb1 forward`` are those of the CI
+accounting in ``dv/durations.csv``. These tasks did not change, and their
+runs were not repeated. Every other figure is from a run of the committed
+file and task. The load inflates CPU time as well: ``lq complete`` and
+``lq_bound``, which did not change either, took 93 s and 67 s here against
+52 s and 45 s in the CI accounting. Added up, the tasks that
+``make formal`` runs take about 1,300 CPU s, inside the budget of the
+formal step of about 1,500 CPU s. Before the engines were
 chosen per task, the same set took about 1,970 CPU s, of which the single
 ``lq cover`` task took 968 s. ``abc pdr`` was tried on ``store_path line``
 and ``lq flush`` and was stopped without a result after about two and five

@@ -212,7 +212,7 @@ two that the next commits also mend (`wb_fill_same_set` on both variants,
 which needs its full stream, and the STB1 proof's harness). The proofs then took about 1,970 CPU seconds
 against a budget of about 1,500 (`lq cover` alone about 850). With an
 engine chosen per task and the LQ cover split in two, they take about
-1,240, measured task by task (`doc/formal.rst`).
+1,300, measured task by task (`doc/formal.rst`).
 
 
 ## Documents
@@ -264,7 +264,7 @@ barriers (8 cycles). Invariant 3 is proved in parts: the STB2 check's
 youngest-older-store rule per byte by k-induction (k = 6), STB1 forwarding
 (7 cycles) and LQ completion (9 cycles). Invariant 4, the replay bound, is
 proved by k-induction (k = 6) beside a bounded check of 11 cycles. Every
-cover point of the proofs is reached. The 16 tasks take about 1,240 CPU
+cover point of the proofs is reached. The 16 tasks take about 1,300 CPU
 seconds, measured task by task.
 `doc/formal.rst` gives every task, its depth and its CPU time. The store
 and load properties also run as concurrent assertions bound into every
