@@ -75,7 +75,7 @@ Results
 -------
 
 Every figure below was measured through ``formal/run_task.py`` (or sby
-itself with the same file and task) under ``taskset -c 2-7``, one task at
+itself with the same file and task) on six of the eight cores, one task at
 a time or up to three side by side, on a machine shared with other jobs
 with a load average between 20 and 30 on eight cores. Wall-clock times were
 up to twice the CPU times given here. A bounded check (BMC) proves that no
