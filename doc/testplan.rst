@@ -403,6 +403,16 @@ because this design never produces them:
        after the older load of its thread has completed with its value, so
        no other hart can read the store before that load has read memory.
        The same outcome under TSO is forbidden and checked
+   * - ``r2=0 r0=0 r1=0`` of top.litmus.SB+amo.rvwmo
+     - With ``r1=0`` the other hart reads x before the AMO writes it, and so
+       after its own write of y, so the AMO completes only after the probe
+       of that write has been acknowledged. For ``r0=0`` the load of y must
+       hold a value read before that probe's slot, and every such load is a
+       candidate of the probe and is squashed, because an older AMO has not
+       completed (Probes and squashes on the Interface page). A load that
+       reads again after the acknowledgement gets y=1 (rules 3 and 5 of the
+       L2 contract). The same outcome under TSO is forbidden and checked.
+       ``sequential_orders_rvwmo`` checks the squash
 
 Litmus tests
 ------------
@@ -481,8 +491,10 @@ started in RVWMO.
      - 300 loads, 70% of them to one word, while a remote writer writes
        that word with rising values every 20 to 45 cycles. Every pair of
        loads in program order is checked against CoRR with two writes, and
-       the largest issue-to-completion time is printed. The watchdog is
-       3,000 cycles
+       the largest issue-to-completion time is printed. The two values of a
+       pair are renamed 1 and 2 in rising order, so a pair can give only
+       ``r0=0 r1=0``, ``r0=0 r1=1``, ``r0=1 r1=1`` and ``r0=1 r1=2``. The
+       watchdog is 3,000 cycles
    * - mode_switch_during_litmus
      - all shapes
      - 200 mixed instances while MODE is written at random points, toggling
@@ -624,7 +636,7 @@ when a STATUS read in cycle *t* + 3,000 or later still shows FENCING.
        arrive. The test's own checks pass
 
 The cover points ``top.litmus.<shape>.<mode>`` have one bin for each outcome
-that the model allows for that shape and mode, except the one left out under
+that the model allows for that shape and mode, except those left out under
 Cover points, and ``top.litmus.hart_thread`` one bin for each thread of each
 shape. ``top.switch.event`` records
 switches to TSO and to RVWMO, SSBD on and off, a switch with stores still
@@ -643,8 +655,9 @@ Coverage tests
 The tests in ``dv/tb/cover_tests.py`` reach the bins that the other tests
 leave open. The litmus runs use the machinery of the litmus tests above,
 with the same checks. The other tests run rounds of one litmus instance
-each and hold the L2 request channel (``l2_req_ready_i`` low) to order the
-hart's accesses against the other harts' steps. They judge every round's
+each and order the hart's accesses against the other harts' steps by
+holding the L2 request channel (``l2_req_ready_i`` low) or the hart's
+issue. They judge every round's
 outcome with the litmus model and fail on a forbidden outcome. A
 relaxed-outcome test also fails when fewer than half of its rounds give the
 relaxed outcome.
@@ -694,6 +707,18 @@ relaxed outcome.
        store to its word and before an aligned load of it. Every atomic
        must trap with the reference model's cause, and the loads and the
        final memory must match the model
+   * - sequential_orders_rvwmo, sequential_orders_tso
+     - One round for each sequentially consistent outcome of CoRR with two
+       writes, the hart as the reader, and of SB under RVWMO or
+       SB+amo.aq.rl under TSO, the hart on the first thread (9 rounds).
+       The hart's lines are warmed, and its accesses then issue one at a
+       time in the order that gives the outcome, each once the step before
+       it has ended: a load or AMO when it retires, a store when STATUS
+       shows it acknowledged, and the other hart's steps when the L2 has
+       performed them. Needs every planned outcome. Under RVWMO, two more
+       SB+amo rounds issue the load of y and let it return data while the
+       AMO is held, write y and read x at the L2, and then issue the AMO.
+       The probe must squash the load, so ``r0=1`` is needed
 
 Pair tests
 ----------
@@ -1079,7 +1104,7 @@ a failed SC, each AMO operation in each size, ``aq``, ``rl`` and both, each
 misaligned kind, an AMO error, a redispatched LR or AMO, FENCE, FENCE.TSO,
 a probe between LR and SC, and LR/SC across a mode switch. The points
 ``top.litmus.<shape>.<mode>`` of the AMO shapes have a bin for each outcome
-the model allows.
+the model allows, except the one left out under Cover points.
 
 Atomics smoke tests
 -------------------

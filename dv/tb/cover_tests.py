@@ -29,6 +29,8 @@ TESTS = [
     "iriw_orders_rvwmo",
     "iriw_orders_tso",
     "misaligned_atomics",
+    "sequential_orders_rvwmo",
+    "sequential_orders_tso",
 ]
 
 KNOWN_FAILURES = {}
@@ -72,11 +74,11 @@ async def litmus_other_threads(dut):
 class Rounds:
     """A program fed to the core one round at a time, and the values its loads commit."""
 
-    def __init__(self, dut, name, program, plan, locations):
+    def __init__(self, dut, name, program, plan, locations, latency=20):
         self.name = name
         self.rng = random.Random(seed_of(name))
         l2, core = bench_configs(self.rng)
-        l2.latency = 20
+        l2.latency = latency
         self.harness = make(dut, seed_of(name) & 0xFFFF_FFFF, program, core=core, l2=l2)
         self.entries = self.harness.core.stream
         self.harness.core.stream = []
@@ -95,6 +97,8 @@ class Rounds:
     def on_core(self, event, uop, detail):
         if event == "commit" and uop.is_load:
             self.values[uop.seq] = decode(uop.data, 8)
+        elif event == "commit" and uop.kind == "amo":
+            self.values[uop.seq] = decode(uop.value, 8)
 
     def find(self, seq):
         return self.harness.core._find_seq(seq)
@@ -455,3 +459,191 @@ async def misaligned_atomics(dut):
     await run_program(dut, harness, name)
     if harness.core.stats["traps"] != len(program) // 3:
         raise AssertionError(f"{harness.core.stats['traps']} traps, {len(program) // 3} misaligned atomics")
+
+
+# Every sequentially consistent outcome, one step at a time
+
+
+def sequential_orders(test):
+    """One interleaving of all threads for each outcome that some interleaving gives.
+
+    Returns {outcome: [(thread, op), ...]} with the fences left out, because
+    the steps run one at a time.
+    """
+    threads = [[op for op in thread if op.kind != litmus.FENCE] for thread in test.threads]
+    slots = [index for index, thread in enumerate(threads) for _ in thread]
+    found = {}
+    for arrangement in sorted(set(itertools.permutations(slots))):
+        positions = [0] * len(threads)
+        memory = collections.defaultdict(int)
+        registers = {}
+        order = []
+        for index in arrangement:
+            op = threads[index][positions[index]]
+            positions[index] += 1
+            order.append((index, op))
+            if op.kind in (litmus.READ, litmus.AMO):
+                registers[op.reg] = memory[op.loc]
+            if op.kind in (litmus.WRITE, litmus.AMO):
+                memory[op.loc] = op.value
+        found.setdefault(test.outcome(registers, dict(memory)), order)
+    return found
+
+
+# Shapes and the hart's thread in each mode
+SEQUENTIAL_SHAPES = {
+    RVWMO: [(litmus.corr(writes=2), 1), (litmus.sb(), 0)],
+    TSO: [(litmus.corr(writes=2), 1), (litmus.sb_amo(aq=True, rl=True), 0)],
+}
+
+
+async def sequential_rounds(dut, name, mode):
+    """Every sequentially consistent outcome of the mode's shapes, each in a round of its own.
+
+    The hart's accesses issue one at a time in program order, each only once
+    the step before it in the chosen interleaving has ended: a load or AMO
+    once it has retired, a store once STATUS shows it acknowledged, and the
+    other harts' steps once the L2 has performed them. Every round is judged
+    with the litmus model, and each planned outcome must be seen. Under
+    RVWMO, two SB+amo rounds then let the load of y perform ahead of the
+    AMO, and the probe of the other hart's write of y must squash it, so
+    r0=1 is needed.
+    """
+    rng = random.Random(seed_of(name))
+    base = streams.DATA_BASE + 0x70_0000
+    program = []
+    rounds = []
+    locations = []
+    for test, role in SEQUENTIAL_SHAPES[mode]:
+        for outcome, order in sorted(sequential_orders(test).items()):
+            page = base + 0x1000 * len(rounds)
+            x = page + 8 * rng.randrange(8)
+            pas = {"x": x, "y": x + LINE * rng.randint(1, 8)}
+            pas = {loc: pas[loc] for loc in test.locations}
+            first = len(program)
+
+            # Warm the hart's lines, so that the probes find them cached
+            for loc in test.locations:
+                program.append(MemOp(LOAD, pas[loc], 8, is_unsigned=True))
+            seqs = []
+            for op in test.threads[role]:
+                seqs.append(len(program))
+                if op.kind == litmus.READ:
+                    program.append(MemOp(LOAD, pas[op.loc], 8, is_unsigned=True))
+                elif op.kind == litmus.WRITE:
+                    program.append(MemOp(STORE, pas[op.loc], 8, pattern(op.value, 8)))
+                elif op.kind == litmus.AMO:
+                    program.append(MemOp(AMO, pas[op.loc], 8, pattern(op.value, 8), aq=op.aq, rl=op.rl))
+            rounds.append((test, role, outcome, order, pas, first, seqs, len(program)))
+            locations += list(pas.values())
+
+    # Add SB+amo rounds whose load of y performs ahead of the AMO
+    early = []
+    for _ in range(2 if mode == RVWMO else 0):
+        page = base + 0x1000 * (len(rounds) + len(early))
+        x = page + 8 * rng.randrange(8)
+        pas = {"x": x, "y": x + LINE * rng.randint(1, 8)}
+        first = len(program)
+        program.append(MemOp(LOAD, pas["x"], 8, is_unsigned=True))
+        program.append(MemOp(LOAD, pas["y"], 8, is_unsigned=True))
+        program.append(MemOp(AMO, pas["x"], 8, pattern(1, 8)))
+        program.append(MemOp(LOAD, pas["y"], 8, is_unsigned=True))
+        early.append((pas, first, first + 2, first + 3, len(program)))
+        locations += list(pas.values())
+    run = Rounds(dut, name, program, rounds, locations, latency=rng.choice((6, 12)))
+    run.held = {seq for *_, seqs, _ in rounds for seq in seqs} | {seq for _, _, amo, load, _ in early for seq in (amo, load)}
+    harness = run.harness
+    await start(dut, harness)
+    await enter_mode(harness, mode)
+    harness.log.info("%s: %d rounds under %s, L2 latency %d", name, len(rounds), mode.upper(), harness.l2.config.latency)
+    missing = []
+    for test, role, planned, order, pas, first, seqs, end in rounds:
+        run.feed(first, end)
+        await until(harness, lambda: harness.core.retired >= seqs[0], 20000, "the warm-up loads")
+        registers = {}
+        hart_ops = iter(seqs)
+        index = 0
+        while index < len(order):
+            thread, op = order[index]
+
+            # Run the other harts' steps up to the next hart access
+            if thread != role:
+                steps = []
+                while index < len(order) and order[index][0] != role:
+                    _, step = order[index]
+                    if step.kind == litmus.WRITE:
+                        steps.append(RemoteStep("W", pas[step.loc], 8, pattern(step.value, 8)))
+                    else:
+                        steps.append(RemoteStep("R", pas[step.loc], 8, name=step.reg))
+                    index += 1
+                registers.update(await run.remote(steps))
+                continue
+
+            # Release the hart's next access and wait for it to end
+            seq = next(hart_ops)
+            run.released.add(seq)
+            await until(harness, lambda: harness.core.retired > seq, 20000, f"retirement of {op.kind} {op.loc}")
+            if op.kind == litmus.WRITE:
+                await drained(harness)
+            else:
+                registers[op.reg] = run.values[seq]
+            index += 1
+        outcome = test.outcome(registers)
+        run.histogram[(test.name, outcome)] += 1
+        if (test.name, mode) in coverage.AMO_LITMUS_POINTS:
+            coverage.sample_amo_litmus(test, mode, outcome)
+        else:
+            coverage.sample_litmus(test, mode, role, outcome)
+        verdict = litmus.Verdicts(test).check(outcome, mode)
+        if verdict is not None:
+            run.failures.append(f"{test.name} {format_outcome(outcome)} is {verdict}")
+        if outcome != planned:
+            missing.append(f"{test.name} {format_outcome(planned)} gave {format_outcome(outcome)}")
+        harness.log.info("%s: %s, order for %s gave %s", name, test.name, format_outcome(planned), format_outcome(outcome))
+
+    # Write y while the load of y holds its old value behind the incomplete AMO, then let the AMO go
+    test = litmus.sb_amo()
+    kept = []
+    for pas, first, amo, load, end in early:
+        run.feed(first, end)
+        await until(harness, lambda: harness.core.retired >= amo, 20000, "the warm-up loads")
+        run.released.add(load)
+        await until(harness, lambda: run.find(load) is not None and run.find(load).data is not None, 20000, "the data of y")
+        registers = await run.remote([RemoteStep("W", pas["y"], 8, pattern(1, 8)), RemoteStep("R", pas["x"], 8, name="r1")])
+        run.released.add(amo)
+        await until(harness, lambda: harness.core.retired >= end, 20000, "retirement of the AMO and the load")
+        registers.update(r2=run.values[amo], r0=run.values[load])
+        outcome = test.outcome(registers)
+        run.histogram[(test.name, outcome)] += 1
+        coverage.sample_amo_litmus(test, mode, outcome)
+        verdict = litmus.Verdicts(test).check(outcome, mode)
+        if verdict is not None:
+            run.failures.append(f"{test.name} {format_outcome(outcome)} is {verdict}")
+        redispatched = any(event[0] == "redispatch" for event in run.find(load).history)
+        harness.log.info("%s: %s with the load of y first gave %s, load redispatched %s", name, test.name, format_outcome(outcome), redispatched)
+        if registers["r0"] != 1:
+            kept.append(f"x={pas['x']:#x} y={pas['y']:#x}: {format_outcome(outcome)}")
+
+    await drained(harness)
+    for (shape, outcome), count in sorted(run.histogram.items()):
+        harness.log.info("    %-14s %-24s %3d", shape, format_outcome(outcome), count)
+    harness.log.info("%s: %d of %d planned outcomes seen, %s", name, len(rounds) - len(missing), len(rounds), harness.summary())
+    coverage.export(name)
+    if run.failures:
+        raise AssertionError(f"{len(run.failures)} forbidden outcomes: " + "; ".join(run.failures[:6]))
+    if harness.env.soft_errors:
+        raise AssertionError("; ".join(harness.env.soft_errors[:5]))
+    if missing:
+        raise AssertionError(f"{len(missing)} planned outcomes not seen: " + "; ".join(missing[:6]))
+    if kept:
+        raise AssertionError(f"{len(kept)} loads of y behind an incomplete AMO kept the value from before the remote write: " + "; ".join(kept))
+
+
+@cocotb.test()
+async def sequential_orders_rvwmo(dut):
+    await sequential_rounds(dut, "sequential_orders_rvwmo", RVWMO)
+
+
+@cocotb.test()
+async def sequential_orders_tso(dut):
+    await sequential_rounds(dut, "sequential_orders_tso", TSO)

@@ -144,6 +144,8 @@ FENCE_EVENTS = [
 # Allowed outcomes that this design cannot produce, as the test plan explains
 NEVER_PRODUCED = {
     ("LB", litmus.RVWMO): ["r0=1 r1=1"],
+    # A load that read y before the remote write is squashed by its probe, because the older AMO is incomplete
+    ("SB+amo", litmus.RVWMO): ["r2=0 r0=0 r1=0"],
 }
 
 
