@@ -296,8 +296,8 @@ holds no statements. By unit they are:
 | csl_stb1 | 100.0% (116 of 116) | 89.5% (34 of 38) |
 | csl_stb2, with its parts | 99.7% (628 of 630) | 98.2% (164 of 167) |
 
-Of the test plan's 54 cover points, nine bins were not hit in the same run
-(see Known issues).
+Of the test plan's 54 cover points, nine bins were not hit in the same run.
+Eight now have directed tests and one was taken out (see Known issues).
 
 ### Layout
 
@@ -441,11 +441,15 @@ their test module, `formal/run_task.py` or the mutant table.
   the LQ designer's, so they are not independent, and the squash-hold check
   is skipped in flush cycles.
 - Nine bins of the test plan's cover points were not hit in the CI run of
-  commit 785b146: `r0=0 r1=1` and `r0=0 r1=2` of CoRR2 under RVWMO, four of
-  the six CoRR2 outcomes under TSO, `r2=0 r0=0 r1=1` of SB+amo.aq.rl under
-  TSO, `r2=0 r0=0 r1=0` of SB+amo under RVWMO and `r0=1 r1=1` of SB under
-  RVWMO. They are reached only by random timing, and the shorter CI streams
-  and the simulator split missed them. None has a test of its own yet.
+  commit 785b146. Eight of them (`r0=0 r1=1` and `r0=0 r1=2` of CoRR2 under
+  RVWMO, four CoRR2 outcomes under TSO, `r2=0 r0=0 r1=1` of SB+amo.aq.rl
+  under TSO and `r0=1 r1=1` of SB under RVWMO) are now reached on purpose by
+  `cover_tests.sequential_orders_rvwmo` and `sequential_orders_tso`, which
+  were run alone on both variants in both simulators. `r2=0 r0=0 r1=0` of
+  SB+amo under RVWMO was taken out of the cover points, because the probe
+  squash rule prevents it (see the test plan). No whole `make ci` run has
+  been made since, so `make coverage` of such a run has not yet shown every
+  bin hit.
 - Mutant 38 (the redispatch cause of a failed check in the LQ entry)
   survives the LQ unit testbench in the four-state simulator now that the
   testbench's probe rule agrees with the LQ, which had stopped the run
