@@ -414,6 +414,9 @@ because this design never produces them:
        L2 contract). The same outcome under TSO is forbidden and checked.
        ``sequential_orders_rvwmo`` checks the squash
 
+The litmus outcomes among them are checked as well as left out. A test that
+sees one of them fails, although the model allows it.
+
 Litmus tests
 ------------
 

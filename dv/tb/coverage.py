@@ -173,7 +173,15 @@ def sample_litmus_role(name, role):
     pass
 
 
+def check_produced(test, mode, outcome):
+    """Fail on an outcome that the test plan leaves out because this design never produces it."""
+    text = outcome_text(outcome)
+    if text in NEVER_PRODUCED.get((test.name, mode), []):
+        raise AssertionError(f"{test.name} {text} under {mode.upper()}, which the interface rules keep this design from producing")
+
+
 def sample_litmus(test, mode, role, outcome):
+    check_produced(test, mode, outcome)
     LITMUS_POINTS[(test.name, mode)](outcome)
     sample_litmus_role(test.name, role)
 
@@ -226,6 +234,7 @@ AMO_LITMUS_POINTS = {(test.name, mode): _litmus_point(test, mode) for test in AM
 
 
 def sample_amo_litmus(test, mode, outcome):
+    check_produced(test, mode, outcome)
     AMO_LITMUS_POINTS[(test.name, mode)](outcome)
 
 

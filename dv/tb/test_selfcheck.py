@@ -4,8 +4,9 @@ import random
 
 import pytest
 
+from dv.model import litmus
 from dv.model.refmodel import LOAD, STORE, MemOp
-from dv.tb import streams
+from dv.tb import coverage, streams
 from dv.tb.behavioural import BehaviouralLsu
 from dv.tb.core import CoreConfig
 from dv.tb.env import BenchError
@@ -229,3 +230,14 @@ def test_fault_and_trap_flow():
     assert harness.outcomes[1].faults
     with pytest.raises(BenchError, match="committed without the fault"):
         run(harness, lsu)
+
+
+def test_left_out_litmus_outcomes_fail():
+    lb = litmus.lb()
+    sb_amo = litmus.sb_amo()
+    coverage.sample_litmus(lb, litmus.RVWMO, 0, lb.outcome({"r0": 1, "r1": 0}))
+    coverage.sample_amo_litmus(sb_amo, litmus.RVWMO, sb_amo.outcome({"r2": 0, "r0": 1, "r1": 0}))
+    with pytest.raises(AssertionError, match="LB r0=1 r1=1"):
+        coverage.sample_litmus(lb, litmus.RVWMO, 0, lb.outcome({"r0": 1, "r1": 1}))
+    with pytest.raises(AssertionError, match="SB\\+amo r2=0 r0=0 r1=0"):
+        coverage.sample_amo_litmus(sb_amo, litmus.RVWMO, sb_amo.outcome({"r2": 0, "r0": 0, "r1": 0}))
