@@ -144,6 +144,8 @@ FENCE_EVENTS = [
 # Allowed outcomes that this design cannot produce, as the test plan explains
 NEVER_PRODUCED = {
     ("LB", litmus.RVWMO): ["r0=1 r1=1"],
+    # A load that read y before the remote write is squashed by its probe, because the older AMO is incomplete
+    ("SB+amo", litmus.RVWMO): ["r2=0 r0=0 r1=0"],
 }
 
 
@@ -171,7 +173,15 @@ def sample_litmus_role(name, role):
     pass
 
 
+def check_produced(test, mode, outcome):
+    """Fail on an outcome that the test plan leaves out because this design never produces it."""
+    text = outcome_text(outcome)
+    if text in NEVER_PRODUCED.get((test.name, mode), []):
+        raise AssertionError(f"{test.name} {text} under {mode.upper()}, which the interface rules keep this design from producing")
+
+
 def sample_litmus(test, mode, role, outcome):
+    check_produced(test, mode, outcome)
     LITMUS_POINTS[(test.name, mode)](outcome)
     sample_litmus_role(test.name, role)
 
@@ -224,6 +234,7 @@ AMO_LITMUS_POINTS = {(test.name, mode): _litmus_point(test, mode) for test in AM
 
 
 def sample_amo_litmus(test, mode, outcome):
+    check_produced(test, mode, outcome)
     AMO_LITMUS_POINTS[(test.name, mode)](outcome)
 
 

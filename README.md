@@ -211,8 +211,10 @@ and 1 by `taskset`, so `nproc` gives 2), started beside the six-core run,
 took 86 minutes (5,162 s, `make ci` 5,143 s, 9,853 CPU seconds in the pytest
 session) and ended `544 passed, 10 failed`, with the failures above and
 two that the next commits also mend (`wb_fill_same_set` on both variants,
-which needs its full stream, and the STB1 proof's harness). The proofs take about 1,970 CPU seconds
-against a budget of about 1,500 (`lq cover` alone about 850).
+which needs its full stream, and the STB1 proof's harness). The proofs then took about 1,970 CPU seconds
+against a budget of about 1,500 (`lq cover` alone about 850). With an
+engine chosen per task and the LQ cover split in two, they take about
+1,300, measured task by task (`doc/formal.rst`).
 
 
 ## Documents
@@ -257,16 +259,20 @@ f6e4f4d and 785b146, which hold the same design for these tests.
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
 checks of the store path from STB2 commit through the drain to the L2
-request port (13 cycles) and of the drain with mode switches and fence
+request port, 13 cycles with every input free and 16 cycles without
+backpressure or flushes, where a store committed behind two others is
+followed to its WRITE, and of the drain with mode switches and fence
 barriers (8 cycles). Invariant 3 is proved in parts: the STB2 check's
 youngest-older-store rule per byte by k-induction (k = 6), STB1 forwarding
 (7 cycles), the bank's load data path (11 cycles) and LQ completion (9
 cycles). Invariant 4, the replay bound, is proved by k-induction on the LQ
-side (k = 6) and on the bank slot arbiter (k = 8), beside bounded checks of
-11 and 12 cycles. `doc/formal.rst` gives every task, its depth and its CPU
-time, and every property's twin among the concurrent assertions bound into
-every top-level simulation (`formal/csl_*_watch.sv`, listed in
-`rtl/csl_sim.f`).
+side (k = 6) and on the bank slot arbiter (k = 8), beside a bounded check
+of 11 cycles. Every cover point of the proofs is reached. The 16 tasks
+before the bank tasks take about 1,300 CPU seconds, measured task by task,
+and the four bank tasks that CI runs about 36 more. `doc/formal.rst` gives
+every task, its depth and its CPU time, and every property's twin among
+the concurrent assertions bound into every top-level simulation
+(`formal/csl_*_watch.sv`, listed in `rtl/csl_sim.f`).
 
 The Murphi models (`make model`) pass in all four configurations: the L2
 protocol with 2,957,059 states and, with a link reset, 989,871 states; the
@@ -299,8 +305,8 @@ holds no statements. By unit they are:
 | csl_stb1 | 100.0% (116 of 116) | 89.5% (34 of 38) |
 | csl_stb2, with its parts | 99.7% (628 of 630) | 98.2% (164 of 167) |
 
-Of the test plan's 54 cover points, nine bins were not hit in the same run
-(see Known issues).
+Of the test plan's 54 cover points, nine bins were not hit in the same run.
+Eight now have directed tests and one was taken out (see Known issues).
 
 ### Layout
 
@@ -392,9 +398,11 @@ their test module, `formal/run_task.py` or the mutant table.
   bank of its pair, chosen by SQ index, and is written into that bank's STB1
   only, so loads of the other bank cannot forward from it, which costs time
   only. Writing both STB1s needs both banks to grant the replay in one slot.
-- No unit testbench holds a pair of banks. `dv/unit/agu_b` pair-issues
-  stores, and the bank pair rules are checked by the top-level pair tests
-  and the pair assertions of `csl_lsu` only.
+- The bank pair unit testbench (`dv/unit/dbank_pair`) drives no STB1
+  purge, bank fence, split load or store replay into STB1, so the pair
+  rules in those cases are checked by the top-level pair tests and the pair
+  assertions of `csl_lsu` only. It also cannot see the slots of write-buffer
+  updates, and checks only the bytes that loads return after them.
 - `directed_tests.reroute_one_bank` fails on variant B: in its stream of
   400 loads, each issued on a port of the wrong pair, no cycle issues on
   three or more ports, where the test asks for one. Before the timing
@@ -423,22 +431,25 @@ their test module, `formal/run_task.py` or the mutant table.
   weaker than the design's bound. If the core never issues an older load of
   a line, younger loads through two aliases keep being squashed, which the
   LSU cannot prevent.
-- Formal: `store_path cover` reaches neither cover point at 13 cycles, so
-  the store path proof checks only the first WRITEs after reset, with the
-  write buffers reduced to a free credit, and a lost slot-1 store is not
-  caught within 14 cycles. The LQ replay bound is proved by k-induction
-  for waits of up to 254 cycles, where the harness counters stop. The
-  bank's load data proof is bounded (11 cycles) with the arrays and the
-  write buffer free. Its check of stale cache bytes with the arrays
-  (`bank_load fresh`) takes several CPU minutes, so `make formal` and CI
-  leave it out (`SLOW_TASKS` in `formal/run_task.py`). It reaches 10
-  cycles, short of a load that reads the array after a write-buffer
-  update, covers two sets of one bank, and leaves out stores that wait for
-  the fill of their line and a second alias of the watched line. Fourteen
-  formal properties have no simulation twin (listed in `doc/formal.rst`),
-  and the bank slot and LQ twins were not shown to catch a planted fault
-  in a top-level run. The formal step took about 1,860 CPU seconds when
-  its tasks were run one by one, over its budget of about 1,500.
+- Formal: with every input free, the store path proof checks only the
+  first WRITEs after reset (13 cycles). The 16-cycle `stream` task goes
+  deeper but leaves out L2 and write-buffer backpressure and flushes, and
+  the landing of a store behind two older ones lies beyond its depth. With
+  the two drain entries of the proof configuration, a store split inside
+  one line blocks the drain (found by reading, not run), so the store path
+  tasks check nothing behind such a store. Planted faults that lose,
+  duplicate or reorder a store are caught by `stream` only, not by the
+  13-cycle tasks. The LQ replay bound is proved by k-induction for waits
+  of up to 254 cycles, where the harness counters stop. The bank's load
+  data proof is bounded (11 cycles) with the arrays and the write buffer
+  free. Its check of stale cache bytes with the arrays (`bank_load
+  fresh`) takes several CPU minutes, so `make formal` and CI leave it out
+  (`SLOW_TASKS` in `formal/run_task.py`). It reaches 10 cycles, short of a
+  load that reads the array after a write-buffer update, covers two sets
+  of one bank, and leaves out stores that wait for the fill of their line
+  and a second alias of the watched line. Fourteen formal properties have
+  no simulation twin (listed in `doc/formal.rst`), and the bank slot and
+  LQ twins were not shown to catch a planted fault in a top-level run.
 - Mutants 40 and 55 are waived as equivalent by argument, the two that the
   rules allow. eqy proved every partition of mutant 40 except
   `switch_acked_o`, which it left undecided, and mutant 55 needs a proof
@@ -459,11 +470,15 @@ their test module, `formal/run_task.py` or the mutant table.
   the LQ designer's, so they are not independent, and the squash-hold check
   is skipped in flush cycles.
 - Nine bins of the test plan's cover points were not hit in the CI run of
-  commit 785b146: `r0=0 r1=1` and `r0=0 r1=2` of CoRR2 under RVWMO, four of
-  the six CoRR2 outcomes under TSO, `r2=0 r0=0 r1=1` of SB+amo.aq.rl under
-  TSO, `r2=0 r0=0 r1=0` of SB+amo under RVWMO and `r0=1 r1=1` of SB under
-  RVWMO. They are reached only by random timing, and the shorter CI streams
-  and the simulator split missed them. None has a test of its own yet.
+  commit 785b146. Eight of them (`r0=0 r1=1` and `r0=0 r1=2` of CoRR2 under
+  RVWMO, four CoRR2 outcomes under TSO, `r2=0 r0=0 r1=1` of SB+amo.aq.rl
+  under TSO and `r0=1 r1=1` of SB under RVWMO) are now reached on purpose by
+  `cover_tests.sequential_orders_rvwmo` and `sequential_orders_tso`, which
+  were run alone on both variants in both simulators. `r2=0 r0=0 r1=0` of
+  SB+amo under RVWMO was taken out of the cover points, because the probe
+  squash rule prevents it (see the test plan). No whole `make ci` run has
+  been made since, so `make coverage` of such a run has not yet shown every
+  bin hit.
 - Mutant 38 (the redispatch cause of a failed check in the LQ entry)
   survives the LQ unit testbench in the four-state simulator now that the
   testbench's probe rule agrees with the LQ, which had stopped the run
