@@ -120,6 +120,7 @@ module csl_lq
   logic [Entries-1:0] entry_completed;
   logic [Entries-1:0] entry_busy;
   logic [Entries-1:0] entry_halted;
+  logic [Entries-1:0] entry_faulted;
   logic [Entries-1:0][Parts-1:0] part_ready;
   logic [Entries-1:0][Parts-1:0] part_woken;
   logic [Entries-1:0][Parts-1:0] part_done;
@@ -435,8 +436,9 @@ module csl_lq
         .bank_map_i          (bank_map_i)
     );
 
-    assign entry_wrap[i]   = entry_id[i][LQ_ID_W-1];
+    assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];
     assign entry_rob_id[i] = completion_info[i].rob_id;
+    assign entry_faulted[i] = completion_info[i].exception;
   end
 
   // Follow each checked part to its result in cycle 6
@@ -556,6 +558,7 @@ module csl_lq
       .valid_i        (entry_valid),
       .id_i           (entry_id),
       .halted_i       (entry_halted),
+      .faulted_i      (entry_faulted),
       .done_i         (part_done),
       .performed_i    (performed),
       .granule_i      (part_granule),

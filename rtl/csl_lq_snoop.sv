@@ -36,6 +36,7 @@ module csl_lq_snoop
     input logic     [Cfg.lq_entries-1:0]               valid_i,
     input lq_id_t   [Cfg.lq_entries-1:0]               id_i,
     input logic     [Cfg.lq_entries-1:0]               halted_i,
+    input logic     [Cfg.lq_entries-1:0]               faulted_i,
     input logic     [Cfg.lq_entries-1:0][LQ_PARTS-1:0] done_i,
     input logic     [Cfg.lq_entries-1:0][LQ_PARTS-1:0] performed_i,
     input granule_t [Cfg.lq_entries-1:0][LQ_PARTS-1:0] granule_i,
@@ -152,7 +153,7 @@ module csl_lq_snoop
       end else if (probe_valid_i) begin
         hit_q[i] <= hit && !flushed_i[i] && !retire_i[i];
         open_any_q[i] <= |open_part;
-        open_line_q[i] <= |(open_part & (~known_q[i] | on_line));
+        open_line_q[i] <= |(open_part & (~known_q[i] | on_line |{LQ_PARTS{faulted_i[i]}}));
         strict_q[i] <= tso_q[i] || tso_i;
         hold_q[i] <= hold_valid_i && !lq_entry_older(id_i[i], hold_lq_id_i);
       end
@@ -203,6 +204,18 @@ module csl_lq_snoop
 
   a_line_within_any :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (open_line_q & ~open_any_q) == '0);
+
+  // Count a faulted load on every line, also one that faulted after translation
+  entry_vector_t faulted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (probe_valid_i) begin
+      faulted_q <= valid_i & load_q & faulted_i;
+    end
+  end
+
+  a_fault_every_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) search_q |-> (faulted_q & ~open_line_q) == '0);
 
   // Recompute each squash from the identifiers rather than the head
   always @(posedge clk_i) begin
