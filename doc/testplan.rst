@@ -1420,8 +1420,9 @@ core flushes it once it is the oldest, as it does for a trap.
 The run goes through fixed phases: aligned hits, split loads, store
 ordering, misses and walks, a full queue, flushes to the tail of a full LQ
 and of a full STB2, random traffic with flushes, a reset under traffic,
-probes of split loads with one part faulted or failed, probes under RVWMO
-and probes with mode changes. Each phase requires the events it was written
+probes of split loads with one part faulted or failed, probes under RVWMO,
+probes with mode changes, and failed checks while the redispatch port holds
+a request for a younger load. Each phase requires the events it was written
 for, and every completion is checked against the model.
 
 ``+length=N`` runs each phase for N percent of its long form, and for
@@ -1441,6 +1442,18 @@ with ``error`` set holds back candidates on every line under RVWMO, not
 only on its own line, and a split load whose other part faulted is no
 candidate. Both follow from the fact that a faulted load returns no value
 and its exception flushes every younger load. The probe phases check both.
+
+Failed checks behind a held request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load whose check fails while the redispatch register holds a request for
+a younger load, which the core has not yet accepted, cannot take the
+register in cycle 6. It must keep its cause and be requested later with
+``skip_stb1`` set, or it never completes. The last phase fails one check in
+four and lets the core accept a request in one cycle of ten, so such
+failures come often, and it requires at least one of them. The model keeps
+the held request until the core accepts it, as the LQ does, and then
+expects the request for the older load.
 
 
 Cases from the second review

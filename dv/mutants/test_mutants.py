@@ -8,10 +8,7 @@ ROWS = mutants.read_table()
 MAX_WAIVERS = 2
 
 # Known failures, run as expected failures
-KNOWN_FAILURES = {
-    "m38-lq": "survives the LQ unit testbench in the four-state simulator since the probe rule of loads "
-    "with a faulted part was settled, which had made the earlier run stop first; not analysed",
-}
+KNOWN_FAILURES = {}
 
 
 def ci_units():

@@ -107,6 +107,7 @@ module csl_lq_tb;
   int unsigned                             squashes;
   int unsigned                             squashes_retired;
   int unsigned                             squash_halted;
+  int unsigned                             failed_behind;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -294,17 +295,17 @@ module csl_lq_tb;
     logic           valid;
     csl_check_rsp_t rsp;
   } check_stage_t;
-  check_stage_t check_c5      [   SLICES];
-  check_stage_t check_c6      [   SLICES];
-  check_stage_t check_next    [   SLICES];
-  int           refused       [   SLICES];
+  check_stage_t check_c5       [   SLICES];
+  check_stage_t check_c6       [   SLICES];
+  check_stage_t check_next     [   SLICES];
+  int           refused        [   SLICES];
 
   // Walker and MSHRs
-  bit           walk_busy     [    Walks];
-  longint       walk_due      [    Walks];
-  bit           mshr_busy     [MshrCount];
-  mshr_id_t     mshr_tag      [MshrCount];
-  longint       mshr_due      [MshrCount];
+  bit           walk_busy      [    Walks];
+  longint       walk_due       [    Walks];
+  bit           mshr_busy      [MshrCount];
+  mshr_id_t     mshr_tag       [MshrCount];
+  longint       mshr_due       [MshrCount];
   bit           freed_next;
 
   // Environment process control
@@ -970,6 +971,15 @@ module csl_lq_tb;
     for (int b = 0; b < SLICES; b++) arbitrate(b);
     redispatch_ready = redispatch_valid && !lq_flushed(redispatch.lq_id) &&
         (percent() < p_redispatch_ready);
+
+    // Count failed checks of loads older than a request that the port keeps
+    for (int b = 0; b < SLICES; b++) begin
+      if (check_rsp_valid[b] && !check_rsp[b].pass && !check_rsp[b].wait_store &&
+          redispatch_valid && !redispatch_ready && lq_before(
+              check_rsp[b].lq_id, redispatch.lq_id
+          ))
+        failed_behind++;
+    end
     observe();
 
     // The bank kills work of a flushed entry after E3
@@ -1087,6 +1097,7 @@ module csl_lq_tb;
              ReplayBound, length_percent);
     rob_next = '0;
     cycle = 0;
+    failed_behind = 0;
     set_defaults();
     do_reset(5);
 
@@ -1289,6 +1300,17 @@ module csl_lq_tb;
     drain("probes, mode changes");
     $display("lq tb: %0d probe squashes left out because the load retired in the squash cycle",
              squashes_retired);
+
+    // Failed checks while the port holds a request for a younger load. The
+    // failed load keeps its cause and is requested after that flush.
+    set_defaults();
+    p_check_fail = 25;
+    p_redispatch_ready = 10;
+    p_flush = 0;
+    mark = failed_behind;
+    run_phase("failed checks behind a held request", MinPhase);
+    require("failed checks older than the held request", mark, failed_behind);
+    drain("failed checks behind a held request");
 
     $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
              completions, returns, replays, violations, redispatches);
