@@ -23,10 +23,7 @@ SEEDS = tuple(range(1, 9)) if REGRESS else (1, 2)
 
 # Unit testbenches that stop on a known disagreement, each in the README's
 # known issues. A testbench that stops writes no coverage points.
-KNOWN_FAILURES = {
-    "lq": "the LQ does not squash every candidate behind an older load whose part faulted after it was "
-    "translated, which the settled probe rule asks for (Verilator seed 1, RVWMO probe phase)",
-}
+KNOWN_FAILURES = {}
 
 
 def plusargs(unit):

@@ -427,30 +427,22 @@ their test module, `formal/run_task.py` or the mutant table.
   over the whole LQ, which was not run. Rows 1 to 41 were first run before
   they were committed. A seed of a unit testbench in the four-state
   simulator gives other stimulus than the same seed on Verilator.
-- The LQ unit testbench stops on Verilator seed 1 in its RVWMO probe phase
-  (`redispatch valid 0, expected 1`): the LQ does not squash every
-  candidate behind an older load whose part faulted after it was
-  translated, which the probe rule settled in `doc/interface.rst` asks for,
-  though it does so in other cases. Both seeds are listed in
-  `KNOWN_FAILURES` of `dv/test_units.py`, the testbench then writes no
-  coverage points, and `make coverage` reports the LQ unit as a known
-  failure. The extra or missing squash behind a load that traps costs time
-  only, so the rule may yet be stated as free. The four-state runs of seeds
-  1 and 2 pass.
 - The LQ unit testbench's replay-offer rule and redispatch pick are still
   the LQ designer's, so they are not independent, and the squash-hold check
   is skipped in flush cycles.
+- A FILL error that reaches a load whose check has already failed is
+  ignored by the LQ, because that load is redispatched and takes no
+  exception, while the LQ testbench's model marks the part faulted and
+  counts it on every line. They can then differ on the squash of a younger
+  load, which no port shows, because the older load is requested first
+  and its flush removes the younger one. `doc/interface.rst` does not say
+  whether such a part has faulted.
 - Nine bins of the test plan's cover points were not hit in the CI run of
   commit 785b146: `r0=0 r1=1` and `r0=0 r1=2` of CoRR2 under RVWMO, four of
   the six CoRR2 outcomes under TSO, `r2=0 r0=0 r1=1` of SB+amo.aq.rl under
   TSO, `r2=0 r0=0 r1=0` of SB+amo under RVWMO and `r0=1 r1=1` of SB under
   RVWMO. They are reached only by random timing, and the shorter CI streams
   and the simulator split missed them. None has a test of its own yet.
-- Mutant 38 (the redispatch cause of a failed check in the LQ entry)
-  survives the LQ unit testbench in the four-state simulator now that the
-  testbench's probe rule agrees with the LQ, which had stopped the run
-  earlier. It is listed in `KNOWN_FAILURES` of `dv/mutants/test_mutants.py`
-  and has not been analysed.
 - The Spike programs with atomics hold every µop younger than an open SC
   and drop wrong-path blocks between an LR and its SC, because a fill into
   the reserved set may legally fail an SC and a Spike trace cannot follow
