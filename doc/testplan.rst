@@ -734,6 +734,14 @@ because both banks hold the same lines.
      - Thirty-two loads of eight cold lines of pair 0 are issued on port 0
        only. They miss and replay after the fills, and their later returns
        must come on both ports of pair 0 and on no port of pair 1
+   * - pair_store_tlb_miss
+     - Eight pair-issued stores, each to a page that the DTLB has not seen,
+       under Sv48 with a walker delay of 10 to 20 cycles. Each store must
+       walk and replay. Once it has completed, and while it is held from
+       commit, a load on each port of its pair reads its bytes from a line
+       that is not cached. Both loads must return the store's value in
+       cycle 4 without a redispatch, which only an STB1 entry in their own
+       bank allows, so the replay must have written both STB1s
 
 Directed tests
 --------------

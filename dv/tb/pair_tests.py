@@ -5,10 +5,12 @@ import random
 import cocotb
 
 from ..model.refmodel import LOAD, STORE, MemOp
+from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
 from . import streams
-from .core import CoreConfig
+from .core import COMPLETED, CoreConfig
 from .directed_tests import line_of, value_bytes
 from .top_tests import drain, finish, make, start, until, warm
+from .walker import WalkerConfig
 
 # Both banks of pair p sit on ports 2p and 2p + 1
 PAIR_SET_STRIDE = 0x2000
@@ -317,6 +319,96 @@ async def pair_replays(dut):
     finish(harness, "pair_replays")
 
 
+@cocotb.test()
+async def pair_store_tlb_miss(dut):
+    """A pair-issued store that misses the DTLB forwards from both STB1s of its pair after its replay."""
+    rng = random.Random(67)
+    rounds = 8
+    pages = [0x0006_0000 + 0x1000 * index for index in range(rounds)]
+    tables = PageTables()
+    for index, page in enumerate(pages):
+        tables.map(1, page, REGION + 0x5_0000 + 0x1000 * index, PAGE_4K, PTE_R | PTE_W | PTE_A | PTE_D)
+    harness = make(
+        dut,
+        67,
+        [],
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=tables,
+        walker=WalkerConfig(delay=(10, 20), request_ready=1.0),
+        core=CoreConfig(mispredict=0.0),
+    )
+    await start(dut, harness)
+
+    # Store to a page that the DTLB has never seen, then load its bytes on both ports of the pair
+    program = []
+    for index, page in enumerate(pages):
+        va = page + 128 * rng.randrange(32) + 64 * (index % 2) + 8 * rng.randrange(8)
+        program.append(MemOp(STORE, va, 8, rng.getrandbits(64)))
+        program.append(MemOp(LOAD, va, 8))
+        program.append(MemOp(LOAD, va, 8))
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, group_sizes=(3,), offset_mode="zero")
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+
+    def port_of(core, uop, port):
+        pair = (uop.op.va >> 6) & 1
+        return 2 * pair + (0 if uop.op.is_store else (uop.seq % 3) - 1)
+
+    # Issue the loads once their store has completed, which it does only after its replay, and each
+    # store once the loads before it have completed, so that no redispatch moves a store past its walk
+    def after_store(core, uop):
+        if uop.op.is_store:
+            earlier = [core._find_seq(seq) for seq in (uop.seq - 2, uop.seq - 1) if seq > 0]
+            return all(load.state == COMPLETED for load in earlier)
+        store = core._find_seq(uop.seq - uop.seq % 3)
+        return store.state == COMPLETED
+
+    # Keep each store out of the cache until both of its loads have completed. A load that was
+    # redispatched waits for the store to reach the cache, so it releases the store.
+    def hold_store(core, uop):
+        if not uop.op.is_store:
+            return True
+        loads = core.window[core.index_of(uop) + 1 : core.index_of(uop) + 3]
+        return all(load.state == COMPLETED or load.redispatches for load in loads)
+
+    core.port_filter = port_of
+    core.issue_filter = after_store
+    core.commit_filter = hold_store
+    await until(harness, core.done, 20000, "retirement of the stores and loads")
+
+    # Both loads of each store must take its bytes from the STB1 of their own bank in cycle 4
+    failed = []
+    served = {0: 0, 1: 0}
+    for seq in range(len(program)):
+        if seq % 3 == 0:
+            continue
+        load = core.retired_loads[seq]
+        port = load.issues[0][1]
+        if load.redispatches or load.cycle4 != "data":
+            failed.append(f"{load.describe()} on port {port}: cycle 4 {load.cycle4}, {load.redispatches} redispatches")
+        else:
+            served[port % 2] += 1
+    harness.log.info("pair store TLB miss: %d loads served from the lower STB1 and %d from the upper STB1 in cycle 4", served[0], served[1])
+    if failed:
+        raise AssertionError(f"{len(failed)} loads missed the replayed store in STB1: " + "; ".join(failed[:4]))
+
+    # Every store must have been pair-issued and have waited for a walk of its page
+    stores = [core.retired_stores[seq] for seq in range(0, len(program), 3)]
+    for store, page in zip(stores, pages):
+        walks = [walk[0] for walk in harness.walker.walks if walk[1] == page >> 12]
+        if not store.pair:
+            raise AssertionError(f"{store.describe()} was not pair-issued")
+        if not walks or not store.issue_cycle <= walks[0] < store.complete_cycle:
+            raise AssertionError(f"{store.describe()}: issued at {store.issue_cycle}, completed at {store.complete_cycle}, walks {walks}; expected a DTLB miss")
+    harness.log.info(
+        "pair store TLB miss: %d pair-issued stores walked and replayed, completing %d to %d cycles after issue",
+        len(stores),
+        min(store.complete_cycle - store.issue_cycle for store in stores),
+        max(store.complete_cycle - store.issue_cycle for store in stores),
+    )
+    await drain(harness)
+    finish(harness, "pair_store_tlb_miss")
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "pair_replacement",
@@ -325,9 +417,13 @@ TESTS = [
     "pair_store_alone",
     "pair_sustained_loads",
     "pair_replays",
+    "pair_store_tlb_miss",
 ]
 
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "pair_store_tlb_miss": "a pair-issued store that misses the DTLB replays through one bank of its pair and "
+    "is written into that bank's STB1 only",
+}
 
 # The pairs exist only in variant B
 VARIANTS = ("b",)

@@ -389,6 +389,8 @@ their test module, `formal/run_task.py` or the mutant table.
   bank of its pair, chosen by SQ index, and is written into that bank's STB1
   only, so loads of the other bank cannot forward from it, which costs time
   only. Writing both STB1s needs both banks to grant the replay in one slot.
+  `pair_tests.pair_store_tlb_miss` shows it and is listed in
+  `KNOWN_FAILURES`.
 - No unit testbench holds a pair of banks. `dv/unit/agu_b` pair-issues
   stores, and the bank pair rules are checked by the top-level pair tests
   and the pair assertions of `csl_lsu` only.
