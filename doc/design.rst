@@ -785,7 +785,9 @@ reroutes never count toward *n*. From E2 on it behaves as an issued load. Its
 data leaves two cycles later, and it completes four cycles after E2 when it
 passes. A split load's return slot follows the same bound from the cycle in
 which its last part passed. A store replay reaches E2 within the same bound
-from the cycle in which its walk ended. The cycles of a bank fence, from the
+from the cycle in which its walk ended. A store replay of a variant B pair
+reaches E2 of both banks by cycle *e* + 8 + *n*, where *n* counts the
+slots of either bank. The cycles of a bank fence, from the
 BANKS write to the end of the fence, are added to the bound, because
 replays are held for the whole fence.
 
@@ -794,7 +796,9 @@ most four slots of its bank to sources other than those counted in *n*: two
 before it ages, which also cover the slots promised to issued µops before
 the replay arrived, one to the aged replay of the other source and one to the
 write half of an idle write-buffer update. The bank arbiter asserts this
-limit. The rest is the pipeline from the event to the offer, which includes
+limit. A store replay of a pair can lose one slot more, because each bank
+can give one slot to its own aged LQ replay while the other bank waits, and
+``csl_lsu`` asserts that limit of five over both banks. The rest is the pipeline from the event to the offer, which includes
 the pick stage, and from the grant to E2.
 
 An older load on offer that halts before its grant (a fault, or a failed
@@ -1232,8 +1236,9 @@ the slice on a reroute. ``home_bank`` in ``csl_pkg`` names the lower bank of
 the pair, which takes the fills of the MSHRs and the probes of the L2 port.
 ``csl_lsu`` hands each fill and probe of a lower bank to its upper bank as
 well. LQ replays and split-load returns go to the lower bank for an even LQ
-entry and to the upper bank for an odd one, and STB2 store replays do the
-same by SQ index, so both banks of a pair share the replays.
+entry and to the upper bank for an odd one, and STB2 replays of stores with
+``nfs`` set do the same by SQ index, so both banks of a pair share the
+replays. A store without ``nfs`` replays through both banks at once.
 
 The two banks keep one replacement state by exchanging their events
 (``csl_pair_t``) every cycle:
@@ -1258,10 +1263,20 @@ The two banks keep one replacement state by exchanging their events
        first.
    * - Invalidation by a probe or a write-buffer alias lookup
      - Both banks clear the valid bit of the way in the same cycle.
+   * - Store replay without ``nfs``
+     - Granted in both banks in the same slot (``sq_ok``). STB2 offers the
+       store on the lower bank's port and a copy marked ``pair_copy`` on the
+       upper bank's port in the same cycle, and holds the upper port's own
+       replays back while a pair part waits for it. A bank offers the slot
+       only when no fill or probe of the pair is waiting, so ``sq_ok``
+       depends on no signal of the partner.
 
 While a fill or probe waits for the partner, the bank starts no two-slot
 write-buffer update, so that the two write halves cannot keep the banks out
-of step. Assertions in ``csl_lsu`` check that the two banks of a pair take
+of step. While a store replay of the pair is offered, the bank starts no
+idle two-slot update either. Otherwise each bank could take a read in the
+slot in which the other is free, and the two write halves could keep the
+replay out for good. Assertions in ``csl_lsu`` check that the two banks of a pair take
 each fill and probe in one slot, write the same tag into the same way, and
 always hold the same valid bits and pseudo-LRU state.
 
@@ -1274,9 +1289,9 @@ The upper half translates in its bank to write the PA of its STB1 entry,
 and ``csl_lsu`` hides it from STB2, the LQ, the predictors and the atomics
 unit, so the store executes once. Both STB1 entries are invalidated when the
 store enters the write buffers. A store that misses the DTLB loses both
-entries, because the STB1 drops an entry whose translation failed, and
-replays through one bank of the pair, so the other bank never forwards
-it. This costs forwarding only.
+entries, because the STB1 drops an entry whose translation failed. Its
+replay from STB2 takes one slot in both banks, with the upper half again
+marked ``pair_copy``, so it writes both STB1s as the issue did.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication
 (``pairs_replicated`` is false). A store can still be accepted there as a

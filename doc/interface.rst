@@ -594,10 +594,11 @@ pair, and each line is installed, evicted and invalidated in both banks in
 the same cycle. A probe takes one slot in both banks together and is
 acknowledged once. LQ replays and split-load returns use the lower bank of
 the pair (bank 0 or 2) for an even LQ index and the upper bank for an odd
-one, and STB2 store replays choose the bank by SQ index in the same way. A
-store replayed after a DTLB miss is therefore written into the STB1 of one
-bank only, so a load of the other bank cannot take its bytes from STB1,
-which costs time only.
+one. A store with ``nfs`` set that replays after a DTLB miss chooses its
+bank by SQ index in the same way. A store without ``nfs`` replays through
+both banks of its pair in one slot and is written into both STB1s, whether
+it was pair-issued or accepted alone, and it still writes STB2 and completes
+once.
 
 Load data
 ---------
@@ -653,7 +654,10 @@ when it is issued on the bank's port one cycle or more after the store
 (issue distance 1). A µop that was rerouted counts from the cycle in which
 it reached its bank, which is no earlier than it would have been without the
 reroute. In variant B a pair-issued store is a store of both banks of its
-pair, so a load sees it on either port of the pair.
+pair, so a load sees it on either port of the pair. A store without
+``nfs`` that replayed after a DTLB miss is a store of both banks as well,
+and a load issued on either port of the pair in or after the cycle in which
+the store completes sees it.
 
 A load whose bytes come partly from STB1 and whose line misses returns
 ``cancel`` = 1 in cycle 4 and takes its data after the fill, when the STB1
@@ -1793,8 +1797,8 @@ outcome may be observed, and a test must accept both.
    * - Pair-issued store offered while only one of its two ports is ready
      - The half accepted alone executes as an ordinary store of its port and
        is written into one STB1 (see Replicated pairs).
-   * - Fill or probe of a variant B pair while one of its banks has its slot
-       taken
+   * - Fill, probe or store replay of a variant B pair while one of its
+       banks has its slot taken
      - Both banks wait and take it together in a later slot. Issue readiness
        of both ports is withheld from the next cycle until they do.
    * - Two issued µops for one bank in one cycle

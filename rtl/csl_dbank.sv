@@ -193,6 +193,7 @@ module csl_dbank
   logic [GRANULE_BYTES-1:0][7:0] merged;
   logic fill_ok;
   logic probe_ok;
+  logic sq_ok;
   csl_pair_t replace;
 
   // STB1
@@ -253,9 +254,12 @@ module csl_dbank
       .grant_sq_o        (grant_sq),
       .partner_fill_ok_i (!pair_active_i || pair_i.fill_ok),
       .partner_probe_ok_i(!pair_active_i || pair_i.probe_ok),
+      .partner_sq_ok_i   (pair_i.sq_ok),
       .pair_hold_i       (pair_active_i && (fill_request || probe_request)),
+      .sq_pair_i         (pair_active_i && !sq_replay_uop_i.nfs),
       .fill_ok_o         (fill_ok),
-      .probe_ok_o        (probe_ok)
+      .probe_ok_o        (probe_ok),
+      .sq_ok_o           (sq_ok)
   );
 
   assign reroute_pop_o = grant_reroute;
@@ -413,6 +417,7 @@ module csl_dbank
     pair_o = replace;
     pair_o.fill_ok = fill_ok;
     pair_o.probe_ok = probe_ok;
+    pair_o.sq_ok = sq_ok;
   end
 
   assign e3_uop_valid = e3_op_q == OP_UOP;

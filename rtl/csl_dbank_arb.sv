@@ -32,12 +32,15 @@ module csl_dbank_arb #(
     input  logic wake_hidden_i,
     input  logic fence_clear_i,
 
-    // Partner bank of a replicated pair, which takes fills and probes in the same slot
+    // Partner bank of a replicated pair, which takes fills, probes and pair replays in the same slot
     input  logic partner_fill_ok_i,
     input  logic partner_probe_ok_i,
+    input  logic partner_sq_ok_i,
     input  logic pair_hold_i,
+    input  logic sq_pair_i,
     output logic fill_ok_o,
     output logic probe_ok_o,
+    output logic sq_ok_o,
 
     // Issue readiness and grants
     output logic running_o,
@@ -78,6 +81,10 @@ module csl_dbank_arb #(
   logic lq_idle;
   logic lq_aged;
   logic sq_aged;
+  logic sq_go;
+  logic sq_rank;
+  logic pair_wait;
+  logic wb_low;
   logic probe_go;
 
   // Issue readiness comes from registered state only
@@ -113,6 +120,18 @@ module csl_dbank_arb #(
   assign wb_high = wb_ok && wb_forced_i && !(yield_q && reroute_valid_i);
   assign wb_mid = wb_ok && wb_forced_i;
 
+  // Offer the slot to a pair replay, granted only when the partner offers it too. The offer
+  // leaves out fills and probes that wait for the partner, so it needs no partner input. While a
+  // pair replay waits, no idle two-slot update starts, or the write halves of the two banks could
+  // take turns at blocking it.
+  assign sq_rank = sq_aged ? !(lq_aged && !sq_turn_q) :
+      (sq_valid_i && !reroute_valid_i && !wb_mid && !lq_valid_i);
+  assign sq_ok_o = running_q && !write_slot_i && !promised && !pair_hold_i && !wake_valid_i &&
+      !wb_high && sq_rank;
+  assign sq_go = !sq_pair_i || (sq_ok_o && partner_sq_ok_i);
+  assign pair_wait = sq_valid_i && sq_pair_i;
+  assign wb_low = wb_ok && !(pair_wait && wb_two_slot_i);
+
   // Pick the winner, highest priority first
   always_comb begin
     grant_e1_o = 1'b0;
@@ -135,9 +154,9 @@ module csl_dbank_arb #(
       grant_probe_o = 1'b1;
     end else if (wb_high) begin
       grant_wb_o = 1'b1;
-    end else if (lq_aged && !(sq_aged && sq_turn_q)) begin
+    end else if (lq_aged && !(sq_aged && sq_go && sq_turn_q)) begin
       grant_lq_o = 1'b1;
-    end else if (sq_aged) begin
+    end else if (sq_aged && sq_go) begin
       grant_sq_o = 1'b1;
     end else if (reroute_valid_i) begin
       grant_reroute_o = 1'b1;
@@ -145,11 +164,11 @@ module csl_dbank_arb #(
       grant_wb_o = 1'b1;
     end else if (lq_valid_i) begin
       grant_lq_o = 1'b1;
-    end else if (sq_valid_i) begin
+    end else if (sq_valid_i && sq_go) begin
       grant_sq_o = 1'b1;
     end else if (e1_valid_i) begin
       grant_e1_o = 1'b1;
-    end else if (wb_ok) begin
+    end else if (wb_low) begin
       grant_wb_o = 1'b1;
     end
   end
@@ -271,7 +290,8 @@ module csl_dbank_arb #(
   // slots to sources other than fills, woken loads, probes and forced
   // updates: Patience before it ages, which also covers issues promised
   // before it arrived, one to the aged replay of the other source and one to
-  // the write half of an idle write-buffer update.
+  // the write half of an idle write-buffer update. A slot that a pair replay loses because the
+  // partner cannot take it is left to the pair check of the top level.
   localparam int unsigned ReplayLostMax = Patience + 2;
   logic replay_higher;
   logic [3:0] lq_lost_q;
@@ -290,7 +310,7 @@ module csl_dbank_arb #(
       end
       if (!sq_valid_i || grant_sq_o) begin
         sq_lost_q <= '0;
-      end else if (!replay_higher && (sq_lost_q != '1)) begin
+      end else if (!replay_higher && !(sq_pair_i && !partner_sq_ok_i) && (sq_lost_q != '1)) begin
         sq_lost_q <= sq_lost_q + 4'd1;
       end
     end

@@ -209,6 +209,7 @@ module csl_dbank_array
   // Share replacement events with the partner bank. The slot flags come from the arbiter.
   assign pair_o.fill_ok = 1'b0;
   assign pair_o.probe_ok = 1'b0;
+  assign pair_o.sq_ok = 1'b0;
   assign pair_o.victim = victim;
   assign pair_o.touch = touch_i && tag_hit_o;
   assign pair_o.touch_set = e3_set_i;
@@ -260,7 +261,7 @@ module csl_dbank_array
 
   // Slot flags of the partner belong to the arbiter
   logic unused_slot_flags;
-  assign unused_slot_flags = pair_i.fill_ok ^ pair_i.probe_ok;
+  assign unused_slot_flags = pair_i.fill_ok ^ pair_i.probe_ok ^ pair_i.sq_ok;
 
 `ifndef SYNTHESIS
   // Keep a copy of the tag rows for the alias checks of the bank

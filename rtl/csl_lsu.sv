@@ -498,7 +498,7 @@ module csl_lsu
     assign load_data_o[bank].data = e4[bank].data;
 
     assign ev_replay[bank] = (lq_replay_valid[bank] && lq_replay_ready[bank]) ||
-        (sq_replay_valid[bank] && sq_replay_ready[bank]);
+        (sq_replay_valid[bank] && sq_replay_ready[bank] && !sq_replay_uop[bank].pair_copy);
     assign ev_miss[bank] = miss_valid[bank];
     assign ev_load[bank] = e3[bank].valid && (e3[bank].uop.kind == UOP_LOAD);
     assign ev_store[bank] = e3_unit[bank].valid && (e3_unit[bank].uop.kind == UOP_STORE);
@@ -1109,6 +1109,28 @@ module csl_lsu
           (g_bank[Lower].u_dbank.e2_set_q == g_bank[Upper].u_dbank.e2_set_q) &&
           (g_bank[Lower].u_dbank.e2_tag_q == g_bank[Upper].u_dbank.e2_tag_q))
       else $error("pair %0d wrote a fill into different ways", pair);
+
+      // A store replay of the pair loses at most one slot more than a replay of one bank to
+      // sources outside the replay bound, because each bank can give one slot to its own aged
+      // LQ replay while the other waits
+      localparam int unsigned PairLostMax = 5;
+      logic pair_offer;
+      logic pair_higher;
+      logic [3:0] pair_lost_q;
+      assign pair_offer = pair_active && sq_replay_valid[Upper] && sq_replay_uop[Upper].pair_copy;
+      assign pair_higher = g_bank[Lower].u_dbank.u_arb.replay_higher ||
+          g_bank[Upper].u_dbank.u_arb.replay_higher;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pair_lost_q <= '0;
+        end else if (!pair_offer || sq_replay_ready[Upper]) begin
+          pair_lost_q <= '0;
+        end else if (!pair_higher && (pair_lost_q != '1)) begin
+          pair_lost_q <= pair_lost_q + 4'd1;
+        end
+      end
+      assert property (@(posedge clk_i) disable iff (!rst_ni) pair_lost_q <= 4'(PairLostMax))
+      else $error("pair %0d store replay waited past its bound", pair);
     end
   end
 `endif

@@ -665,6 +665,7 @@ package csl_pkg;
   typedef struct packed {
     logic             fill_ok;
     logic             probe_ok;
+    logic             sq_ok;
     logic [WAY_W-1:0] victim;
     logic             touch;
     logic [SET_W-1:0] touch_set;

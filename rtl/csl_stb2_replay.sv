@@ -41,26 +41,41 @@ module csl_stb2_replay
     input logic          hold_i
 );
 
-  // Bank that replays a store part
-  function automatic logic [SLICE_W-1:0] replay_bank(va_t va, logic odd);
-    return home_bank(Cfg, bank_map_i, va) | SLICE_W'(pairs_replicated(Cfg, bank_map_i) && odd);
+  // Bank that replays a store part. A replicated pair serves even SQ indices on its lower bank and
+  // odd ones on its upper bank, and a store that may forward on its lower bank with a copy beside it.
+  function automatic logic [SLICE_W-1:0] replay_bank(va_t va, logic odd, logic nfs);
+    return home_bank(Cfg, bank_map_i, va) |
+        SLICE_W'(pairs_replicated(Cfg, bank_map_i) && odd && nfs);
   endfunction
 
-  for (genvar bank = 0; bank < SLICES; bank++) begin : g_bank
+  // Store parts written into both STB1s of their pair
+  function automatic logic pair_part(logic nfs);
+    return pairs_replicated(Cfg, bank_map_i) && !nfs;
+  endfunction
+
+  logic [SLICES-1:0] found_any;
+  logic [SLICES-1:0][PickW-1:0] picked;
+  logic [SLICES-1:0][SQ_IDX_W-1:0] picked_entry;
+  logic [SLICES-1:0] picked_removed;
+  csl_uop_t [SLICES-1:0] offer;
+  logic [SLICES-1:0] pair_pick;
+  logic [SLICES-1:0] free;
+  logic [SLICES-1:0] copy;
+  logic [SLICES-1:0] load;
+
+  for (genvar bank = 0; bank < SLICES; bank++) begin : g_pick
     logic [Depth*Parts-1:0] ready;
     logic found;
     logic [PickW-1:0] pick;
     logic [SQ_IDX_W-1:0] entry;
     logic part;
-    logic [SQ_IDX_W-1:0] held_q;
 
-    // Select the parts that belong to this bank. A replicated pair serves even SQ indices on its
-    // lower bank and odd ones on its upper bank.
+    // Select the parts that belong to this bank
     always_comb begin
       for (int unsigned index = 0; index < Depth; index++) begin
         for (int unsigned piece = 0; piece < Parts; piece++) begin
           ready[index*Parts+piece] = due_i[index*Parts+piece] &&
-              (replay_bank(va_i[index][piece], index[0]) == SLICE_W'(bank));
+              (replay_bank(va_i[index][piece], index[0], nfs_i[index]) == SLICE_W'(bank));
         end
       end
     end
@@ -78,37 +93,85 @@ module csl_stb2_replay
 
     assign entry = SQ_IDX_W'(pick >> 1);
     assign part = pick[0];
-    assign sent_o[bank] = found && !hold_i && (!replay_valid_o[bank] || replay_ready_i[bank]);
-    assign sent_pick_o[bank] = pick;
+    assign found_any[bank] = found;
+    assign picked[bank] = pick;
+    assign picked_entry[bank] = entry;
+    assign picked_removed[bank] = removed_i[entry];
+    assign pair_pick[bank] = found && pair_part(nfs_i[entry]);
+    assign free[bank] = !replay_valid_o[bank] || replay_ready_i[bank];
+
+    // Read the picked part
+    always_comb begin
+      offer[bank] = '0;
+      offer[bank].kind = UOP_STORE;
+      offer[bank].size = size_i[entry];
+      offer[bank].lq_id = lq_id_i[entry];
+      offer[bank].sq_id = {wrap_i[entry], entry};
+      offer[bank].va = va_i[entry][part];
+      offer[bank].mask = mask_i[entry][part];
+      offer[bank].data = data_i[entry][part];
+      offer[bank].split = split_i[entry];
+      offer[bank].part = part;
+      offer[bank].skip_stb1 = skip_i[entry];
+      offer[bank].nfs = nfs_i[entry];
+    end
+  end
+
+  // Offer a pair part on both ports of the pair at once, and hold the upper port back from its
+  // own parts while one waits for it
+  for (genvar bank = 0; bank < SLICES; bank++) begin : g_offer
+    localparam int unsigned Lower = bank & ~1;
+    localparam int unsigned Upper = bank | 1;
+    localparam logic IsUpper = (bank % 2) == 1;
+
+    if (IsUpper) begin : g_upper
+      assign sent_o[bank] = found_any[bank] && !hold_i && free[bank] && !pair_pick[Lower];
+      assign copy[bank]   = sent_o[Lower] && pair_pick[Lower];
+    end else begin : g_lower
+      assign sent_o[bank] = found_any[bank] && !hold_i && free[bank] &&
+          (!pair_pick[bank] || free[Upper]);
+      assign copy[bank] = 1'b0;
+    end
+    assign sent_pick_o[bank] = picked[bank];
+    assign load[bank] = sent_o[bank] || copy[bank];
+  end
+
+  // Copy the lower bank's part to the upper bank after the reads, which keeps the copy select off
+  // the entry reads
+  for (genvar bank = 0; bank < SLICES; bank++) begin : g_bank
+    localparam int unsigned Source = bank ^ 1;
+    logic [SQ_IDX_W-1:0] held_q;
+    logic [SQ_IDX_W-1:0] taken;
+    logic taken_removed;
+    csl_uop_t taken_uop;
+
+    always_comb begin
+      taken = picked_entry[bank];
+      taken_removed = picked_removed[bank];
+      taken_uop = offer[bank];
+      if (copy[bank]) begin
+        taken = picked_entry[Source];
+        taken_removed = picked_removed[Source];
+        taken_uop = offer[Source];
+        taken_uop.pair_copy = 1'b1;
+      end
+    end
 
     // Hold the offered replay until the bank takes it or a flush removes it
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         replay_valid_o[bank] <= 1'b0;
-      end else if (sent_o[bank]) begin
-        replay_valid_o[bank] <= !removed_i[entry];
+      end else if (load[bank]) begin
+        replay_valid_o[bank] <= !taken_removed;
       end else if (replay_ready_i[bank] || removed_i[held_q]) begin
         replay_valid_o[bank] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (sent_o[bank]) begin
-        held_q <= entry;
-        replay_uop_o[bank].kind <= UOP_STORE;
-        replay_uop_o[bank].size <= size_i[entry];
-        replay_uop_o[bank].is_unsigned <= 1'b0;
-        replay_uop_o[bank].lq_id <= lq_id_i[entry];
-        replay_uop_o[bank].sq_id <= {wrap_i[entry], entry};
-        replay_uop_o[bank].va <= va_i[entry][part];
-        replay_uop_o[bank].mask <= mask_i[entry][part];
-        replay_uop_o[bank].data <= data_i[entry][part];
-        replay_uop_o[bank].split <= split_i[entry];
-        replay_uop_o[bank].part <= part;
-        replay_uop_o[bank].skip_stb1 <= skip_i[entry];
-        replay_uop_o[bank].nfs <= nfs_i[entry];
-        replay_uop_o[bank].agu_fault <= 1'b0;
-        replay_uop_o[bank].pair_copy <= 1'b0;
+      if (load[bank]) begin
+        held_q <= taken;
+        replay_uop_o[bank] <= taken_uop;
       end
     end
   end
@@ -124,14 +187,30 @@ module csl_stb2_replay
         replay_uop_o[bank]
     ));
 
-    // Offer each store to its own bank
+    // Offer each store to its own bank, and a pair copy to the upper bank of the pair
     assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> replay_bank(
-        replay_uop_o[bank].va, replay_uop_o[bank].sq_id[0]
-    ) == SLICE_W'(bank));
+        replay_uop_o[bank].va, replay_uop_o[bank].sq_id[0], replay_uop_o[bank].nfs
+    ) == (replay_uop_o[bank].pair_copy ? SLICE_W'(bank & ~1) : SLICE_W'(bank)));
 
     // Offer only parts that are due
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         sent_o[bank] |-> due_i[sent_pick_o[bank]]);
+  end
+
+  // Offer a pair copy beside its store until the pair takes both in one slot
+  for (genvar bank = 1; bank < SLICES; bank += 2) begin : g_pair_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        replay_valid_o[bank] && replay_uop_o[bank].pair_copy |->
+        replay_valid_o[bank-1] && pair_part(
+        replay_uop_o[bank-1].nfs
+    ) && (replay_uop_o[bank-1].sq_id == replay_uop_o[bank].sq_id) &&
+        (replay_uop_o[bank-1].part == replay_uop_o[bank].part) &&
+        (replay_ready_i[bank-1] == replay_ready_i[bank]))
+    else $error("pair copy offered without its store or taken in another slot");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank-1] && pair_part(
+        replay_uop_o[bank-1].nfs
+    ) |-> replay_valid_o[bank] && replay_uop_o[bank].pair_copy)
+    else $error("pair store offered without its copy");
   end
 `endif
 

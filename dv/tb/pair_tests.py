@@ -420,10 +420,7 @@ TESTS = [
     "pair_store_tlb_miss",
 ]
 
-KNOWN_FAILURES = {
-    "pair_store_tlb_miss": "a pair-issued store that misses the DTLB replays through one bank of its pair and "
-    "is written into that bank's STB1 only",
-}
+KNOWN_FAILURES = {}
 
 # The pairs exist only in variant B
 VARIANTS = ("b",)

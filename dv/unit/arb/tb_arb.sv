@@ -69,9 +69,12 @@ module tb_arb;
       .grant_sq_o        (grant_sq),
       .partner_fill_ok_i (1'b1),
       .partner_probe_ok_i(1'b1),
+      .partner_sq_ok_i   (1'b1),
       .pair_hold_i       (1'b0),
+      .sq_pair_i         (1'b0),
       .fill_ok_o         (),
-      .probe_ok_o        ()
+      .probe_ok_o        (),
+      .sq_ok_o           ()
   );
 
   initial clk = 1'b0;

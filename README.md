@@ -39,10 +39,12 @@ Viñals, Llabería), sections 2.3 and 5.
 - Variant B: two pairs of replicated banks, 32 KiB effective. Both banks of
   a pair take every fill and probe in the same slot, share one pseudo-LRU
   state and evict the same way, and a load can use either bank of its pair.
-  LQ replays, split-load returns and STB2 store replays are spread over both
-  banks of a pair.
+  LQ replays, split-load returns and STB2 replays of stores with `nfs` set
+  are spread over both banks of a pair.
   A store that may forward is issued on both ports of its pair and written
-  into both STB1s, and counts as one store everywhere else.
+  into both STB1s, and counts as one store everywhere else. After a DTLB
+  miss it replays through both banks in one slot and is written into both
+  STB1s again.
 - A 16-entry STB1 in every bank: allocation when a store executes, a free
   entry first and otherwise the least recently allocated one, search by
   virtual address with the newest covering entry supplying each byte, and
@@ -385,12 +387,6 @@ their test module, `formal/run_task.py` or the mutant table.
   head. The atomics unit model was updated by the unit's designer, so it is
   not independent, and the removal of a pending go by a flush has no
   directed test.
-- In variant B a pair-issued store that misses the DTLB replays through one
-  bank of its pair, chosen by SQ index, and is written into that bank's STB1
-  only, so loads of the other bank cannot forward from it, which costs time
-  only. Writing both STB1s needs both banks to grant the replay in one slot.
-  `pair_tests.pair_store_tlb_miss` shows it and is listed in
-  `KNOWN_FAILURES`.
 - No unit testbench holds a pair of banks. `dv/unit/agu_b` pair-issues
   stores, and the bank pair rules are checked by the top-level pair tests
   and the pair assertions of `csl_lsu` only.
