@@ -743,6 +743,17 @@ because both banks hold the same lines.
        cycle 4 without a redispatch, which only an STB1 entry in their own
        bank allows, so the replay must have written both STB1s
 
+The slot arbiters of a pair also have a testbench of their own in
+``dv/unit/arb_pair``. It connects two ``csl_dbank_arb`` instances as the
+banks of a pair connect them, offers fills and probes to both, and offers
+STB2 replays either as a pair on both ports or to one bank each, beside
+random issue, woken loads, write-buffer updates, reroutes and LQ replays of
+each bank. Every fill, probe and pair replay must be granted in both banks
+in the same slot, and a pair replay may lose at most five slots in which
+neither bank serves a fill, woken load, probe or forced write-buffer update.
+It runs four phases of 5,000 cycles: a reroute stream, idle write-buffer
+updates, a mix of every source, and write-buffer pressure.
+
 Directed tests
 --------------
 
