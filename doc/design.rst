@@ -223,6 +223,14 @@ promised to a µop it has accepted. It also withholds readiness while a load
 woken by a fill is offered, even when that load takes the slot, because the
 LQ replay port can hold another replay behind it.
 
+The queue count behind readiness leaves out the pops of the current cycle,
+because they come late from the bank arbiters, so freed room shows a cycle
+later. Each slice made ready sets aside one entry in every queue that its
+µops can be rerouted to, in rotating order. Under the four-bank map of
+variant A that is every other queue. In variant B a reroute keeps the low
+bit of its port, so a slice reaches only the bank of the other pair with
+that bit, and under a fenced map only the active banks other than its own.
+
 Reroute
 -------
 

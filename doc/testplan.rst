@@ -787,7 +787,8 @@ reference model applies the write at that point of the program.
      - Design-review case 9. 400 loads of warm lines, each issued on a wrong
        port, three quarters of them into bank 2. The first data must come
        no later than 8 cycles after issue (4 to E2, two reroutes ahead, 2 to
-       the port), and the reroute counter must count every load
+       the port), the reroute counter must count every load, and at least
+       one cycle must issue on three or more ports
      - Passes (5 to 7 cycles)
    * - sfence_stale_walk
      - Second-review case 5. The walker reads the old page table, an

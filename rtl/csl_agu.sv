@@ -61,6 +61,19 @@ module csl_agu
     return target;
   endfunction
 
+  // Whether a µop of a slice can be rerouted into the queue of a bank. In variant B a reroute keeps
+  // the low bit of its port, so each slice reaches one queue only.
+  function automatic logic reaches(slice_t slice, slice_t bank, logic narrow);
+    logic found;
+    found = 1'b0;
+    for (int bits = 0; bits < 4; bits++) begin
+      if (target_of(2'(bits), slice[0], narrow) == bank) begin
+        found = 1'b1;
+      end
+    end
+    return found && (bank != slice);
+  endfunction
+
   // Carry-free A+B=K check of the bank bits
   function automatic logic bank_matches(logic [LowW-1:0] a, logic [LowW-1:0] b, slice_t slice,
                                         logic narrow);
@@ -406,7 +419,7 @@ module csl_agu
     end
   end
 
-  // Set aside one entry in every other queue for each slice made ready, in rotating order
+  // Set aside one entry in every queue that a slice made ready can reroute to, in rotating order
   always_comb begin
     wide_count_t [SLICES-1:0] left;
     slice_t slice;
@@ -419,14 +432,14 @@ module csl_agu
       slice = rotate_q + slice_t'(k + 1);
       fits  = !busy_ahead[slice];
       for (int b = 0; b < SLICES; b++) begin
-        if (b != int'(slice) && left[b] == '0) begin
+        if (reaches(slice, slice_t'(b), narrow) && left[b] == '0) begin
           fits = 1'b0;
         end
       end
       ready_d[slice] = fits;
       if (fits) begin
         for (int b = 0; b < SLICES; b++) begin
-          if (b != int'(slice)) begin
+          if (reaches(slice, slice_t'(b), narrow)) begin
             left[b] = left[b] - 1'b1;
           end
         end

@@ -665,7 +665,4 @@ TESTS = [
 KNOWN_FAILURES = {}
 
 # Tests that fail on variant B only, each listed in the README's known issues
-KNOWN_FAILURES_B = {
-    "reroute_one_bank": "variant B issues on at most two ports a cycle in this all-reroute stream since the "
-    "timing changes (one cycle with three before), though the stream ends sooner; not analysed",
-}
+KNOWN_FAILURES_B = {}

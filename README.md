@@ -390,12 +390,6 @@ their test module, `formal/run_task.py` or the mutant table.
 - No unit testbench holds a pair of banks. `dv/unit/agu_b` pair-issues
   stores, and the bank pair rules are checked by the top-level pair tests
   and the pair assertions of `csl_lsu` only.
-- `directed_tests.reroute_one_bank` fails on variant B: in its stream of
-  400 loads, each issued on a port of the wrong pair, no cycle issues on
-  three or more ports, where the test asks for one. Before the timing
-  changes a single cycle did (seed 3), and the stream now retires 7 cycles
-  sooner, so issue bandwidth did not fall, but the cause of the narrower
-  issue has not been analysed. It is listed in `KNOWN_FAILURES_B`.
 - The write-buffer credit counts every store as a new entry, so a store to
   a line that a full write buffer already holds waits for an entry to free,
   and the stage moves the visible point, the replay of waiting loads and
