@@ -795,9 +795,9 @@ passes. A split load's return slot follows the same bound from the cycle in
 which its last part passed. A store replay reaches E2 within the same bound
 from the cycle in which its walk ended. A store replay of a variant B pair
 reaches E2 of both banks by cycle *e* + 8 + *n*, where *n* counts the
-slots of either bank. The cycles of a bank fence, from the
-BANKS write to the end of the fence, are added to the bound, because
-replays are held for the whole fence.
+slots of either bank. The cycles of a bank fence, from the BANKS write to
+the end of the fence, are added to the bound, because replays are held for
+the whole fence.
 
 The bound has two parts. At the LQ or STB2 port, an offered replay loses at
 most four slots of its bank to sources other than those counted in *n*: two
@@ -806,8 +806,9 @@ the replay arrived, one to the aged replay of the other source and one to the
 write half of an idle write-buffer update. The bank arbiter asserts this
 limit. A store replay of a pair can lose one slot more, because each bank
 can give one slot to its own aged LQ replay while the other bank waits, and
-``csl_lsu`` asserts that limit of five over both banks. The rest is the pipeline from the event to the offer, which includes
-the pick stage, and from the grant to E2.
+``csl_lsu`` asserts that limit of five over both banks. The rest is the
+pipeline from the event to the offer, which includes the pick stage, and
+from the grant to E2.
 
 An older load on offer that halts before its grant (a fault, or a failed
 check of its other part) is withdrawn. The port is then idle for a cycle and
@@ -1284,9 +1285,9 @@ write-buffer update, so that the two write halves cannot keep the banks out
 of step. While a store replay of the pair is offered, the bank starts no
 idle two-slot update either. Otherwise each bank could take a read in the
 slot in which the other is free, and the two write halves could keep the
-replay out for good. Assertions in ``csl_lsu`` check that the two banks of a pair take
-each fill and probe in one slot, write the same tag into the same way, and
-always hold the same valid bits and pseudo-LRU state.
+replay out for good. Assertions in ``csl_lsu`` check that the two banks of a
+pair take each fill and probe in one slot, write the same tag into the same
+way, and always hold the same valid bits and pseudo-LRU state.
 
 Committed stores leave STB2 only when both write buffers of the pair accept
 them, so each bank applies every store to its own array. A store that may
