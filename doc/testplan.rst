@@ -762,6 +762,25 @@ because both banks hold the same lines.
      - Thirty-two loads of eight cold lines of pair 0 are issued on port 0
        only. They miss and replay after the fills, and their later returns
        must come on both ports of pair 0 and on no port of pair 1
+   * - pair_store_tlb_miss
+     - Eight pair-issued stores, each to a page that the DTLB has not seen,
+       under Sv48 with a walker delay of 10 to 20 cycles. Each store must
+       walk and replay. Once it has completed, and while it is held from
+       commit, a load on each port of its pair reads its bytes from a line
+       that is not cached. Both loads must return the store's value in
+       cycle 4 without a redispatch, which only an STB1 entry in their own
+       bank allows, so the replay must have written both STB1s
+
+The slot arbiters of a pair also have a testbench of their own in
+``dv/unit/arb_pair``. It connects two ``csl_dbank_arb`` instances as the
+banks of a pair connect them, offers fills and probes to both, and offers
+STB2 replays either as a pair on both ports or to one bank each, beside
+random issue, woken loads, write-buffer updates, reroutes and LQ replays of
+each bank. Every fill, probe and pair replay must be granted in both banks
+in the same slot, and a pair replay may lose at most five slots in which
+neither bank serves a fill, woken load, probe or forced write-buffer update.
+It runs four phases of 5,000 cycles: a reroute stream, idle write-buffer
+updates, a mix of every source, and write-buffer pressure.
 
 Directed tests
 --------------
@@ -796,7 +815,8 @@ reference model applies the write at that point of the program.
      - Design-review case 9. 400 loads of warm lines, each issued on a wrong
        port, three quarters of them into bank 2. The first data must come
        no later than 8 cycles after issue (4 to E2, two reroutes ahead, 2 to
-       the port), and the reroute counter must count every load
+       the port), the reroute counter must count every load, and at least
+       one cycle must issue on three or more ports
      - Passes (5 to 7 cycles)
    * - sfence_stale_walk
      - Second-review case 5. The walker reads the old page table, an

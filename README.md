@@ -39,10 +39,12 @@ Viñals, Llabería), sections 2.3 and 5.
 - Variant B: two pairs of replicated banks, 32 KiB effective. Both banks of
   a pair take every fill and probe in the same slot, share one pseudo-LRU
   state and evict the same way, and a load can use either bank of its pair.
-  LQ replays, split-load returns and STB2 store replays are spread over both
-  banks of a pair.
+  LQ replays, split-load returns and STB2 replays of stores with `nfs` set
+  are spread over both banks of a pair.
   A store that may forward is issued on both ports of its pair and written
-  into both STB1s, and counts as one store everywhere else.
+  into both STB1s, and counts as one store everywhere else. After a DTLB
+  miss it replays through both banks in one slot and is written into both
+  STB1s again.
 - A 16-entry STB1 in every bank: allocation when a store executes, a free
   entry first and otherwise the least recently allocated one, search by
   virtual address with the newest covering entry supplying each byte, and
@@ -394,21 +396,11 @@ their test module, `formal/run_task.py` or the mutant table.
   head. The atomics unit model was updated by the unit's designer, so it is
   not independent, and the removal of a pending go by a flush has no
   directed test.
-- In variant B a pair-issued store that misses the DTLB replays through one
-  bank of its pair, chosen by SQ index, and is written into that bank's STB1
-  only, so loads of the other bank cannot forward from it, which costs time
-  only. Writing both STB1s needs both banks to grant the replay in one slot.
 - The bank pair unit testbench (`dv/unit/dbank_pair`) drives no STB1
   purge, bank fence, split load or store replay into STB1, so the pair
   rules in those cases are checked by the top-level pair tests and the pair
   assertions of `csl_lsu` only. It also cannot see the slots of write-buffer
   updates, and checks only the bytes that loads return after them.
-- `directed_tests.reroute_one_bank` fails on variant B: in its stream of
-  400 loads, each issued on a port of the wrong pair, no cycle issues on
-  three or more ports, where the test asks for one. Before the timing
-  changes a single cycle did (seed 3), and the stream now retires 7 cycles
-  sooner, so issue bandwidth did not fall, but the cause of the narrower
-  issue has not been analysed. It is listed in `KNOWN_FAILURES_B`.
 - The write-buffer credit counts every store as a new entry, so a store to
   a line that a full write buffer already holds waits for an entry to free,
   and the stage moves the visible point, the replay of waiting loads and
