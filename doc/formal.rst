@@ -55,10 +55,7 @@ runner can pack the proofs beside the simulations::
 Tasks that are known not to pass are listed in ``KNOWN_FAILURES`` in
 ``formal/run_task.py`` with their reason. ``make formal`` leaves them out,
 and their pytest cases are expected failures that turn into a failure when
-they start to pass. Tasks listed in ``SLOW_TASKS`` pass but cost too much
-for CI. ``make formal`` leaves them out too, their pytest cases are
-skipped with the reason given there, and you run them one at a time with
-``formal/run_task.py``.
+they start to pass.
 
 Each property is written twice in its harness. With ``FORMAL`` defined (the
 proofs) it is a clocked ``assert property`` of one expression, the form that
@@ -201,7 +198,7 @@ cover point within its depth.
    * - ``bank_load fresh``
      - ``p_bank_fresh``
      - BMC, 10 cycles, smtbmc yices
-     - pass (outside ``make formal``)
+     - pass
      - 271 s
    * - ``bank_load cover``
      - ``c_bank_fill_read``, ``c_bank_store_read``, ``c_bank_written_read``
@@ -222,10 +219,10 @@ chosen per task, the same set took about 1,970 CPU s, of which the single
 and ``lq flush`` and was stopped without a result after about two and five
 minutes, so both stay bounded.
 
-The bank tasks that ``make formal`` runs (``bank_slot bound``, ``bank_slot
-cover``, ``bank_load data`` and ``bank_load cover``) took 36 CPU s
-together, on cores 2 to 7 of a machine shared with other jobs, and are not
-in that sum.
+The bank tasks ``bank_slot bound``, ``bank_slot cover``, ``bank_load
+data`` and ``bank_load cover`` took 36 CPU s together and ``bank_load
+fresh`` 271 CPU s, on a machine shared with other jobs, and are not in that
+sum.
 
 The depth counts cycles from the reset cycle on, and Yosys reports a
 property one cycle after the cycle it samples. In the store path harness a
@@ -731,10 +728,7 @@ apart from the tag bit of the bytes that they give a load. Tasks
 ``fresh`` and ``cover`` keep the arrays, with a macro model of two words
 (``formal/fakeram7_64x256.sv``, the words of sets 0 and 32) that asserts
 that no other word is reached. Even so, the ``fresh`` task takes several
-CPU minutes, so ``make formal`` and the pytest set leave it out
-(``SLOW_TASKS`` in ``formal/run_task.py``), and you run it by itself::
-
-   python3 formal/run_task.py bank_load fresh
+CPU minutes, the longest of the formal set.
 
 .. list-table::
    :header-rows: 1

@@ -20,12 +20,6 @@ PREPARE_SECONDS = 300
 # case expects them to fail.
 KNOWN_FAILURES = {}
 
-# Tasks left out of make formal and of the pytest set for their cost, with the reason. Run them
-# one at a time with this script.
-SLOW_TASKS = {
-    "bank_load-fresh": "the bank with its arrays takes several CPU minutes to prepare and check",
-}
-
 
 def tasks(sby):
     """Return the task names listed in a .sby file."""
@@ -110,12 +104,12 @@ def main():
     parser.add_argument("task", nargs="?")
     parser.add_argument("--list", action="store_true", help="print every proof-task pair")
     parser.add_argument("--passing", action="store_true",
-                        help="with --list, leave out the known failures and the slow tasks")
+                        help="with --list, leave out the known failures")
     args = parser.parse_args()
     if args.list:
         for proof, task in all_tasks():
             name = f"{proof}-{task}"
-            if not (args.passing and (name in KNOWN_FAILURES or name in SLOW_TASKS)):
+            if not (args.passing and name in KNOWN_FAILURES):
                 print(name)
         return 0
     if not args.proof or not args.task:

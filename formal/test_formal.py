@@ -11,8 +11,6 @@ def cases():
         name = f"{proof}-{task}"
         reason = run_task.KNOWN_FAILURES.get(name)
         marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
-        if name in run_task.SLOW_TASKS:
-            marks.append(pytest.mark.skip(reason=run_task.SLOW_TASKS[name]))
         yield pytest.param(proof, task, id=name, marks=marks)
 
 

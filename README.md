@@ -141,8 +141,7 @@ runs `make -k ci` and ends with the count of passed and failed checks.
 tree and runs the unit testbench seed or the equivalence proof that the row
 names. `make formal` runs every SymbiYosys task under `formal/`, each as its
 own job, and fails on anything but a pass (see `doc/formal.rst`). It leaves
-out the tasks listed in `SLOW_TASKS` of `formal/run_task.py` for their cost,
-and those listed in `KNOWN_FAILURES`.
+out the tasks listed in `KNOWN_FAILURES` of `formal/run_task.py`.
 `make coverage` merges the points of the last test run: the unit testbench
 points in `build/coverage/dat`, the Verilator top-level points of both
 variants in `build/tb/coverage_dat`, and the cover points of every top-level
@@ -435,8 +434,7 @@ their test module, `formal/run_task.py` or the mutant table.
   of up to 254 cycles, where the harness counters stop. The bank's load
   data proof is bounded (11 cycles) with the arrays and the write buffer
   free. Its check of stale cache bytes with the arrays (`bank_load
-  fresh`) takes several CPU minutes, so `make formal` and CI leave it out
-  (`SLOW_TASKS` in `formal/run_task.py`). It reaches 10 cycles, short of a
+  fresh`) reaches 10 cycles, short of a
   load that reads the array after a write-buffer update, covers two sets
   of one bank, and leaves out stores that wait for the fill of their line
   and a second alias of the watched line. Fourteen formal properties have
