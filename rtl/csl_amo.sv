@@ -11,12 +11,12 @@ module csl_amo
     input logic clk_i,
     input logic rst_ni,
 
-    // Dispatch, and the group offered
-    input  logic                               dispatch_offer_i,
+    // Dispatch
     input  logic                               dispatch_valid_i,
     input  csl_dispatch_t                      dispatch_i,
     input  lq_id_t        [DISPATCH_WIDTH-1:0] dispatch_lq_id_i,
     input  sq_id_t        [DISPATCH_WIDTH-1:0] dispatch_sq_id_i,
+    output amo_id_t       [DISPATCH_WIDTH-1:0] dispatch_amo_id_o,
     output logic                               dispatch_ready_o,
 
     // Slice results and unit completions
@@ -132,6 +132,7 @@ module csl_amo
   logic head_valid;
   amo_record_t head;
   logic pop;
+  logic head_failed;
   logic exc_valid;
   csl_complete_slot_t exc_slot;
   amo_idx_t exc_index;
@@ -154,7 +155,6 @@ module csl_amo
   logic sc_ack_pending_q;
   logic start;
   logic head_removed;
-  logic go_removed;
   logic flush_owed_q;
 
   // Reservation
@@ -191,11 +191,11 @@ module csl_amo
   ) u_queue (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .dispatch_offer_i      (dispatch_offer_i),
       .dispatch_valid_i      (dispatch_valid_i),
       .dispatch_i            (dispatch_i),
       .dispatch_lq_id_i      (dispatch_lq_id_i),
       .dispatch_sq_id_i      (dispatch_sq_id_i),
+      .dispatch_amo_id_o     (dispatch_amo_id_o),
       .dispatch_ready_o      (dispatch_ready_o),
       .e3_i                  (e3_i),
       .e4_i                  (e4_i),
@@ -220,10 +220,7 @@ module csl_amo
       .head_o                (head),
       .head_removed_o        (head_removed),
       .pop_i                 (pop),
-      .go_pending_i          (go_pending_q),
-      .go_rob_id_i           (go_rob_q),
-      .drop_allowed_i        (state_q == EXEC_IDLE),
-      .go_removed_o          (go_removed),
+      .head_failed_i         (head_failed),
       .exc_valid_o           (exc_valid),
       .exc_o                 (exc_slot),
       .exc_index_o           (exc_index),
@@ -253,9 +250,9 @@ module csl_amo
   assign operand = XLEN'(head.data >> {head.pa[2:0], 3'b000});
   assign old_line = amo_rsp_i.data >> {head.pa[LINE_OFFSET_W-1:0], 3'b000};
 
-  // Start the head once go names it. The queue drops the kept fences that go passes over. A
-  // head that the core owes a flush to stays idle, even while the core holds its go.
-  assign start = (state_q == EXEC_IDLE) && go_pending_q && head_valid && head.live &&
+  // Start the head once go names it. A head that the core owes a flush to stays idle, even while
+  // the core holds its go.
+  assign start = (state_q == EXEC_IDLE) && go_pending_q && head_valid &&
       !head.exc_sent && !exception_known && (head.rob_id == go_rob_q) && !flush_valid_i &&
       !flush_owed_q;
 
@@ -379,7 +376,10 @@ module csl_amo
     end
   end
 
-  assign pop = (state_q == EXEC_DONE) && complete_ready_i;
+  // Keep the record of an AMO that completes with an error until the trap flushes it, so that
+  // every flush point lies between the oldest record and the tail
+  assign pop = (state_q == EXEC_DONE) && complete_ready_i && !error_q;
+  assign head_failed = (state_q == EXEC_DONE) && complete_ready_i && error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,7 +399,7 @@ module csl_amo
       if (go_i && (state_q == EXEC_IDLE) && !start && !head_removed) begin
         go_pending_q <= 1'b1;
         go_rob_q <= go_rob_id_i;
-      end else if (start || head_removed || go_removed) begin
+      end else if (start || head_removed) begin
         go_pending_q <= 1'b0;
       end
       if ((state_q == EXEC_WRITE) && l2_req_ready_i) begin
@@ -416,7 +416,7 @@ module csl_amo
       flush_owed_q <= 1'b0;
     end else if (flush_valid_i) begin
       flush_owed_q <= 1'b0;
-    end else if (redispatch_taken_i && head_valid && removed_by(
+    end else if (redispatch_taken_i && head_valid && redispatch_removes(
             head, port_redispatch_i.lq_id, port_redispatch_i.sq_id
         )) begin
       flush_owed_q <= 1'b1;
@@ -567,8 +567,7 @@ module csl_amo
 
   a_go_names_head :
   assert property (@(posedge clk_i) disable iff (reset_active)
-    (state_q == EXEC_IDLE) && go_pending_q && head_valid && head.live && !head.uncertain |->
-      head.rob_id == go_rob_q);
+    (state_q == EXEC_IDLE) && go_pending_q && head_valid |-> head.rob_id == go_rob_q);
 
   a_go_held_for_head :
   assert property (@(posedge clk_i) disable iff (reset_active)

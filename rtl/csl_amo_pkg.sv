@@ -3,18 +3,12 @@
 package csl_amo_pkg;
   import csl_pkg::*;
 
-  localparam int unsigned AMO_ENTRIES = 8;
-  localparam int unsigned AMO_IDX_W = 3;
-  localparam int unsigned AMO_PTR_W = AMO_IDX_W + 1;
+  localparam int unsigned AMO_ENTRIES = 1 << AMO_IDX_W;
 
   typedef logic [AMO_IDX_W-1:0] amo_idx_t;
-  typedef logic [AMO_PTR_W-1:0] amo_ptr_t;
 
   // One LR, SC, AMO or fence in flight
   typedef struct packed {
-    logic                          live;
-    logic                          uncertain;
-    logic                          kept_first;
     mem_op_e                       op;
     mem_size_e                     size;
     logic                          aq;
@@ -54,14 +48,14 @@ package csl_amo_pkg;
     return (op == MEM_FENCE) || (op == MEM_FENCE_TSO);
   endfunction
 
-  // Whether a flush or redispatch to these identifiers removes the record. A fence whose two
-  // boundaries equal them is kept, since it may be older than the first removed µop.
-  function automatic logic removed_by(amo_record_t rec, lq_id_t lq_id, sq_id_t sq_id);
+  // Whether the flush that answers a redispatch request to these identifiers removes the record.
+  // No fence is counted, because go never names a fence while an older load awaits its flush.
+  function automatic logic redispatch_removes(amo_record_t rec, lq_id_t lq_id, sq_id_t sq_id);
     logic removed;
     unique case (rec.op)
       MEM_LR, MEM_AMO: removed = !lq_entry_older(rec.lq_id, lq_id);
       MEM_SC: removed = !sq_entry_older(rec.sq_id, sq_id);
-      default: removed = lq_older(lq_id, rec.lq_id) || sq_older(sq_id, rec.sq_id);
+      default: removed = 1'b0;
     endcase
     return removed;
   endfunction

@@ -9,12 +9,12 @@ module csl_amo_queue
     input logic clk_i,
     input logic rst_ni,
 
-    // Dispatch, and the group offered
-    input  logic                               dispatch_offer_i,
+    // Dispatch
     input  logic                               dispatch_valid_i,
     input  csl_dispatch_t                      dispatch_i,
     input  lq_id_t        [DISPATCH_WIDTH-1:0] dispatch_lq_id_i,
     input  sq_id_t        [DISPATCH_WIDTH-1:0] dispatch_sq_id_i,
+    output amo_id_t       [DISPATCH_WIDTH-1:0] dispatch_amo_id_o,
     output logic                               dispatch_ready_o,
 
     // Slice results and unit completions
@@ -49,12 +49,7 @@ module csl_amo_queue
     output amo_record_t head_o,
     output logic        head_removed_o,
     input  logic        pop_i,
-
-    // Pending go, and an idle head that may be dropped
-    input  logic    go_pending_i,
-    input  rob_id_t go_rob_id_i,
-    input  logic    drop_allowed_i,
-    output logic    go_removed_o,
+    input  logic        head_failed_i,
 
     // Exception completions
     output logic               exc_valid_o,
@@ -72,15 +67,18 @@ module csl_amo_queue
 
   amo_record_t [Entries-1:0] record_q;
   amo_record_t [Entries-1:0] record_d;
-  amo_ptr_t head_q;
-  amo_ptr_t tail_q;
-  amo_ptr_t tail_d;
-  amo_ptr_t count;
+  amo_id_t head_q;
+  amo_id_t tail_q;
+  amo_id_t tail_d;
+  amo_id_t count;
 
   // Dispatch slots that take a record
   logic [DISPATCH_WIDTH-1:0] slot_takes;
-  amo_ptr_t [DISPATCH_WIDTH-1:0] slot_ptr;
-  amo_ptr_t needed;
+  amo_id_t [DISPATCH_WIDTH-1:0] slot_ptr;
+  amo_id_t needed;
+
+  // Records in front of the flush point
+  amo_id_t flush_ahead;
 
   // Per-entry views
   logic [Entries-1:0] in_queue;
@@ -91,13 +89,8 @@ module csl_amo_queue
   logic [Entries-1:0] address_seen;
   amo_idx_t exc_index;
   logic exc_found;
-  amo_ptr_t kept;
-  amo_ptr_t dropped;
-  logic [Entries-1:0] tied;
-  logic [Entries-1:0] first_tied;
-  logic [Entries-1:0] reused;
 
-  function automatic amo_idx_t idx(amo_ptr_t ptr);
+  function automatic amo_idx_t idx(amo_id_t ptr);
     return ptr[AMO_IDX_W-1:0];
   endfunction
 
@@ -109,11 +102,13 @@ module csl_amo_queue
     for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
       slot_takes[slot] = dispatch_i.slot[slot].valid && is_atomic_op(dispatch_i.slot[slot].op);
       slot_ptr[slot] = tail_q + needed;
-      needed = needed + amo_ptr_t'(slot_takes[slot]);
+      needed = needed + amo_id_t'(slot_takes[slot]);
     end
   end
 
-  assign dispatch_ready_o = (amo_ptr_t'(Entries) - count) >= needed;
+  // Give each slot its record id, or the id of the next record behind it
+  assign dispatch_amo_id_o = slot_ptr;
+  assign dispatch_ready_o  = (amo_id_t'(Entries) - count) >= needed;
 
   // Mark entries between head and tail
   always_comb begin
@@ -123,64 +118,13 @@ module csl_amo_queue
     end
   end
 
-  // Decide which entries a flush removes
+  // Remove every record from the flush point on
+  assign flush_ahead = flush_i.amo_id - head_q;
+
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      removed[e] = flush_valid_i && in_queue[e] &&
-          removed_by(record_q[e], flush_i.lq_id, flush_i.sq_id);
-    end
-  end
-
-  always_comb begin
-    kept = '0;
-    for (int e = 0; e < Entries; e++) begin
-      kept = kept + amo_ptr_t'(in_queue[e] && !removed[e]);
-    end
-  end
-
-  // Find the fences that a flush keeps in doubt, and the oldest one it newly marks, which starts
-  // the set kept by this flush
-  always_comb begin
-    automatic logic found = 1'b0;
-    tied = '0;
-    first_tied = '0;
-    for (int k = 0; k < Entries; k++) begin
-      automatic amo_idx_t e = idx(head_q) + amo_idx_t'(k);
-      tied[e] = flush_valid_i && in_queue[e] && !removed[e] && is_fence_op(record_q[e].op) &&
-          (record_q[e].lq_id == flush_i.lq_id) && (record_q[e].sq_id == flush_i.sq_id);
-      first_tied[e] = tied[e] && !record_q[e].uncertain && !found;
-      found = found || first_tied[e];
-    end
-  end
-
-  // Find the kept fences that an offered group shows to be removed. A fence whose ROB id is
-  // offered again was removed, and so was every younger fence kept by the same flush.
-  always_comb begin
-    automatic logic removed_before = 1'b0;
-    automatic logic match;
-    reused = '0;
-    for (int k = 0; k < Entries; k++) begin
-      automatic amo_idx_t e = idx(head_q) + amo_idx_t'(k);
-      match = 1'b0;
-      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-        if (dispatch_i.slot[slot].valid && (dispatch_i.slot[slot].rob_id == record_q[e].rob_id)) begin
-          match = 1'b1;
-        end
-      end
-      reused[e] = dispatch_offer_i && in_queue[e] && record_q[e].uncertain &&
-          (match || (removed_before && !record_q[e].kept_first));
-      removed_before = reused[e];
-    end
-  end
-
-  // Note a flush that removes the record of a pending go, which may sit behind kept fences, so
-  // that the go is not taken for a later µop with its ROB id
-  always_comb begin
-    go_removed_o = 1'b0;
-    for (int e = 0; e < Entries; e++) begin
-      if (removed[e] && record_q[e].live && (record_q[e].rob_id == go_rob_id_i)) begin
-        go_removed_o = 1'b1;
-      end
+      automatic amo_idx_t distance = amo_idx_t'(e) - idx(head_q);
+      removed[e] = flush_valid_i && in_queue[e] && ({1'b0, distance} >= flush_ahead);
     end
   end
 
@@ -189,7 +133,7 @@ module csl_amo_queue
     for (int e = 0; e < Entries; e++) begin
       issuing[e] = 1'b0;
       for (int k = 0; k < SLICES; k++) begin
-        if (in_queue[e] && record_q[e].live && (record_q[e].op == MEM_AMO) && issue_store_i[k] &&
+        if (in_queue[e] && (record_q[e].op == MEM_AMO) && issue_store_i[k] &&
             issue_ready_i[k] && (issue_lq_id_i[k] == record_q[e].lq_id) &&
             (issue_sq_id_i[k] == record_q[e].sq_id)) begin
           issuing[e] = 1'b1;
@@ -224,7 +168,7 @@ module csl_amo_queue
         automatic logic first_part = !e3.uop.split || !e3.uop.part;
 
         // Capture the address of a part
-        if (in_queue[e] && rec.live && (hit_lr || hit_store)) begin
+        if (in_queue[e] && (hit_lr || hit_store)) begin
           if (first_part) begin
             address_seen[e] = 1'b1;
             record_d[e].issued = 1'b0;
@@ -258,7 +202,7 @@ module csl_amo_queue
 
       // Take the LR value from a return that is not cancelled
       for (int b = 0; b < SLICES; b++) begin
-        if (in_queue[e] && rec.live && (rec.op == MEM_LR) && e4_i[b].valid && load_ok_i[b] &&
+        if (in_queue[e] && (rec.op == MEM_LR) && e4_i[b].valid && load_ok_i[b] &&
             (e4_i[b].uop.kind != UOP_STORE) && (e4_i[b].uop.lq_id == rec.lq_id)) begin
           record_d[e].lr_read   = 1'b1;
           record_d[e].lr_intact = 1'b1;
@@ -282,7 +226,7 @@ module csl_amo_queue
         automatic
         csl_complete_slot_t
         done = (rec.op == MEM_LR) ? load_complete_i[k] : store_complete_i[k];
-        if (in_queue[e] && rec.live && ((rec.op == MEM_LR) || (rec.op == MEM_SC)) &&
+        if (in_queue[e] && ((rec.op == MEM_LR) || (rec.op == MEM_SC)) &&
             done.valid && (done.rob_id == rec.rob_id)) begin
           record_d[e].unit_done = 1'b1;
           if (done.exception) begin
@@ -296,18 +240,8 @@ module csl_amo_queue
       if (exc_taken_i && (amo_idx_t'(e) == exc_taken_index_i)) begin
         record_d[e].exc_sent = 1'b1;
       end
-
-      // Drop the kept fences that an offered group shows to be removed, even while the group
-      // waits for records
-      if (reused[e]) begin
-        record_d[e].live = 1'b0;
-      end
-
-      if (tied[e]) begin
-        record_d[e].uncertain = 1'b1;
-      end
-      if (first_tied[e]) begin
-        record_d[e].kept_first = 1'b1;
+      if (head_failed_i && (amo_idx_t'(e) == idx(head_q))) begin
+        record_d[e].exc_sent = 1'b1;
       end
 
       // The slices discard an issued AMO on a flush whose store identifier equals its store
@@ -321,10 +255,6 @@ module csl_amo_queue
         record_d[e].issued  = 1'b0;
         record_d[e].reissue = 1'b1;
       end
-
-      if (removed[e]) begin
-        record_d[e].live = 1'b0;
-      end
     end
 
     // Write the new records
@@ -333,7 +263,6 @@ module csl_amo_queue
         if (slot_takes[slot]) begin
           automatic csl_dispatch_slot_t d = dispatch_i.slot[slot];
           automatic amo_record_t rec = '0;
-          rec.live = 1'b1;
           rec.op = d.op;
           rec.size = d.size;
           rec.aq = d.aq;
@@ -350,26 +279,11 @@ module csl_amo_queue
     end
   end
 
-  // Count the leading records to drop, which are removed ones and kept fences that a pending go
-  // passes over. All of them go in one cycle, so a fence behind them keeps its bound.
-  always_comb begin
-    automatic logic leading = drop_allowed_i && !flush_valid_i;
-    automatic logic stale;
-    dropped = '0;
-    for (int k = 0; k < Entries; k++) begin
-      automatic amo_idx_t e = idx(head_q) + amo_idx_t'(k);
-      stale = !record_q[e].live ||
-          (record_q[e].uncertain && go_pending_i && (record_q[e].rob_id != go_rob_id_i));
-      leading = leading && (amo_ptr_t'(k) < count) && stale;
-      dropped = dropped + amo_ptr_t'(leading);
-    end
-  end
-
   // Move the tail
   always_comb begin
     tail_d = tail_q;
     if (flush_valid_i) begin
-      tail_d = head_q + kept;
+      tail_d = flush_i.amo_id;
     end else if (dispatch_valid_i) begin
       tail_d = tail_q + needed;
     end
@@ -384,9 +298,7 @@ module csl_amo_queue
       record_q <= record_d;
       tail_q   <= tail_d;
       if (pop_i) begin
-        head_q <= head_q + amo_ptr_t'(1);
-      end else begin
-        head_q <= head_q + dropped;
+        head_q <= head_q + amo_id_t'(1);
       end
     end
   end
@@ -400,9 +312,9 @@ module csl_amo_queue
     for (int e = 0; e < Entries; e++) begin
       automatic amo_record_t rec = record_q[e];
       automatic logic known = (rec.op == MEM_AMO) ? rec.va_seen : rec.unit_done;
-      exc_ready[e] = in_queue[e] && rec.live && !rec.exc_sent && !is_fence_op(rec.op) && known &&
+      exc_ready[e] = in_queue[e] && !rec.exc_sent && !is_fence_op(rec.op) && known &&
           (rec.misaligned || rec.fault);
-      holds_order[e] = in_queue[e] && rec.live && !rec.exc_sent &&
+      holds_order[e] = in_queue[e] && !rec.exc_sent &&
           (is_fence_op(rec.op) || (rec.op == MEM_AMO) || rec.aq);
     end
   end
@@ -449,7 +361,7 @@ module csl_amo_queue
     issue_atomic_o = '0;
     for (int e = 0; e < Entries; e++) begin
       for (int k = 0; k < SLICES; k++) begin
-        if (in_queue[e] && record_q[e].live && (record_q[e].op inside {MEM_SC, MEM_AMO}) &&
+        if (in_queue[e] && (record_q[e].op inside {MEM_SC, MEM_AMO}) &&
             issue_store_i[k] && (issue_lq_id_i[k] == record_q[e].lq_id) &&
             (issue_sq_id_i[k] == record_q[e].sq_id)) begin
           issue_atomic_o[k] = 1'b1;
@@ -464,15 +376,15 @@ module csl_amo_queue
     e3_amo_o = '0;
     for (int e = 0; e < Entries; e++) begin
       for (int k = 0; k < SLICES; k++) begin
-        if (in_queue[e] && record_q[e].live && (record_q[e].op == MEM_LR) &&
+        if (in_queue[e] && (record_q[e].op == MEM_LR) &&
             load_complete_i[k].valid && (load_complete_i[k].rob_id == record_q[e].rob_id)) begin
           load_complete_taken_o[k] = 1'b1;
         end
-        if (in_queue[e] && record_q[e].live && (record_q[e].op == MEM_SC) &&
+        if (in_queue[e] && (record_q[e].op == MEM_SC) &&
             store_complete_i[k].valid && (store_complete_i[k].rob_id == record_q[e].rob_id)) begin
           store_complete_taken_o[k] = 1'b1;
         end
-        if (in_queue[e] && record_q[e].live && (record_q[e].op == MEM_AMO) && e3_i[k].valid &&
+        if (in_queue[e] && (record_q[e].op == MEM_AMO) && e3_i[k].valid &&
             (e3_i[k].uop.kind == UOP_STORE) && (e3_i[k].uop.lq_id == record_q[e].lq_id) &&
             (e3_i[k].uop.sq_id == record_q[e].sq_id)) begin
           e3_amo_o[k] = 1'b1;
@@ -492,7 +404,11 @@ module csl_amo_queue
     dispatch_valid_i |-> dispatch_ready_o);
 
   a_count_in_range :
-  assert property (@(posedge clk_i) disable iff (reset_active) count <= amo_ptr_t'(Entries));
+  assert property (@(posedge clk_i) disable iff (reset_active) count <= amo_id_t'(Entries));
+
+  a_flush_in_range :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    flush_valid_i |-> flush_ahead <= count);
 
   a_pop_nonempty :
   assert property (@(posedge clk_i) disable iff (reset_active) pop_i |-> head_valid_o);
@@ -500,9 +416,6 @@ module csl_amo_queue
   a_no_dispatch_in_flush :
   assert property (@(posedge clk_i) disable iff (reset_active)
     !(flush_valid_i && dispatch_valid_i));
-
-  a_no_drop_while_popping :
-  assert property (@(posedge clk_i) disable iff (reset_active) pop_i |-> dropped == '0);
 
   a_no_pop_in_flush :
   assert property (@(posedge clk_i) disable iff (reset_active)

@@ -90,6 +90,7 @@ module csl_lsu
   logic stb2_dispatch_ready;
   lq_id_t [DISPATCH_WIDTH-1:0] dispatch_lq_id;
   sq_id_t [DISPATCH_WIDTH-1:0] dispatch_sq_id;
+  amo_id_t [DISPATCH_WIDTH-1:0] dispatch_amo_id;
 
   // Address unit to banks
   logic [Banks-1:0] slot_allow;
@@ -302,8 +303,9 @@ module csl_lsu
   assign dispatch_fire = dispatch_valid_i & dispatch_ready_o;
 
   for (genvar slot = 0; slot < DISPATCH_WIDTH; slot++) begin : g_dispatch_rsp
-    assign dispatch_rsp_o.slot[slot].lq_id = dispatch_lq_id[slot];
-    assign dispatch_rsp_o.slot[slot].sq_id = dispatch_sq_id[slot];
+    assign dispatch_rsp_o.slot[slot].lq_id  = dispatch_lq_id[slot];
+    assign dispatch_rsp_o.slot[slot].sq_id  = dispatch_sq_id[slot];
+    assign dispatch_rsp_o.slot[slot].amo_id = dispatch_amo_id[slot];
   end
 
   // Predictors
@@ -779,11 +781,11 @@ module csl_lsu
   ) u_amo (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .dispatch_offer_i      (dispatch_valid_i),
       .dispatch_valid_i      (dispatch_fire),
       .dispatch_i            (dispatch_i),
       .dispatch_lq_id_i      (dispatch_lq_id),
       .dispatch_sq_id_i      (dispatch_sq_id),
+      .dispatch_amo_id_o     (dispatch_amo_id),
       .dispatch_ready_o      (amo_dispatch_ready),
       .e3_i                  (e3_pair),
       .e4_i                  (e4_unit),
@@ -984,23 +986,21 @@ module csl_lsu
   a_sc_snoop_once :
   assert property (@(posedge clk_i) disable iff (reset_active) sc_snoop_pending_q |-> !probe_snoop);
 
-  // Count each dispatched µop until it completes or a flush removes it. A fence whose two
-  // boundaries equal the flush identifiers may be dropped later, so its ROB id can return.
+  // Count each dispatched µop until it completes or a flush removes it
   localparam int unsigned RobIds = 1 << $bits(rob_id_t);
 
   logic [RobIds-1:0] rob_open;
-  logic [RobIds-1:0] rob_kept;
   mem_op_e rob_op[RobIds];
   lq_id_t rob_lq_id[RobIds];
   sq_id_t rob_sq_id[RobIds];
+  amo_id_t rob_amo_id[RobIds];
 
   function automatic logic flush_removes(rob_id_t rob, csl_flush_t flush);
     logic removes;
     unique case (rob_op[rob])
       MEM_LOAD, MEM_LR, MEM_AMO: removes = !lq_entry_older(rob_lq_id[rob], flush.lq_id);
       MEM_STORE, MEM_SC: removes = !sq_entry_older(rob_sq_id[rob], flush.sq_id);
-      default:
-      removes = lq_older(flush.lq_id, rob_lq_id[rob]) || sq_older(flush.sq_id, rob_sq_id[rob]);
+      default: removes = !amo_entry_older(rob_amo_id[rob], flush.amo_id);
     endcase
     return removes;
   endfunction
@@ -1008,10 +1008,8 @@ module csl_lsu
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rob_open <= '0;
-      rob_kept <= '0;
     end else begin
       automatic logic [RobIds-1:0] open_next = rob_open;
-      automatic logic [RobIds-1:0] kept_next = rob_kept;
 
       for (int k = 0; k < 2 * SLICES; k++) begin
         automatic
@@ -1034,10 +1032,6 @@ module csl_lsu
         for (int unsigned rob = 0; rob < RobIds; rob++) begin
           if (open_next[rob] && flush_removes(rob_id_t'(rob), flush_i)) begin
             open_next[rob] = 1'b0;
-          end else if (open_next[rob] && !(rob_op[rob] inside {MEM_LOAD, MEM_LR, MEM_AMO,
-                                                                  MEM_STORE, MEM_SC}) &&
-                       (rob_lq_id[rob] == flush_i.lq_id) && (rob_sq_id[rob] == flush_i.sq_id)) begin
-            kept_next[rob] = 1'b1;
           end
         end
       end
@@ -1047,19 +1041,18 @@ module csl_lsu
           if (dispatch_i.slot[k].valid) begin
             automatic rob_id_t rob = dispatch_i.slot[k].rob_id;
             a_dispatch_once :
-            assert (!open_next[rob] || kept_next[rob])
+            assert (!open_next[rob])
             else $error("ROB id %0d dispatched again before it completed", rob);
             open_next[rob] = 1'b1;
-            kept_next[rob] = 1'b0;
             rob_op[rob] <= dispatch_i.slot[k].op;
             rob_lq_id[rob] <= dispatch_rsp_o.slot[k].lq_id;
             rob_sq_id[rob] <= dispatch_rsp_o.slot[k].sq_id;
+            rob_amo_id[rob] <= dispatch_rsp_o.slot[k].amo_id;
           end
         end
       end
 
       rob_open <= open_next;
-      rob_kept <= kept_next;
     end
   end
 

@@ -24,6 +24,8 @@ package csl_pkg;
   localparam int unsigned LQ_ID_W = LQ_IDX_W + 1;
   localparam int unsigned SQ_IDX_W = 7;
   localparam int unsigned SQ_ID_W = SQ_IDX_W + 1;
+  localparam int unsigned AMO_IDX_W = 3;
+  localparam int unsigned AMO_ID_W = AMO_IDX_W + 1;
   localparam int unsigned ROB_ID_W = 9;
   localparam int unsigned MSHR_ID_W = 4;
   localparam int unsigned WALK_ID_W = 2;
@@ -38,6 +40,7 @@ package csl_pkg;
 
   typedef logic [LQ_ID_W-1:0] lq_id_t;
   typedef logic [SQ_ID_W-1:0] sq_id_t;
+  typedef logic [AMO_ID_W-1:0] amo_id_t;
   typedef logic [ROB_ID_W-1:0] rob_id_t;
   typedef logic [MSHR_ID_W-1:0] mshr_id_t;
   typedef logic [WALK_ID_W-1:0] walk_id_t;
@@ -254,8 +257,9 @@ package csl_pkg;
   typedef struct packed {csl_dispatch_slot_t [DISPATCH_WIDTH-1:0] slot;} csl_dispatch_t;
 
   typedef struct packed {
-    lq_id_t lq_id;
-    sq_id_t sq_id;
+    lq_id_t  lq_id;
+    sq_id_t  sq_id;
+    amo_id_t amo_id;
   } csl_dispatch_ids_t;
 
   typedef struct packed {csl_dispatch_ids_t [DISPATCH_WIDTH-1:0] slot;} csl_dispatch_rsp_t;
@@ -326,8 +330,9 @@ package csl_pkg;
   } csl_redispatch_t;
 
   typedef struct packed {
-    lq_id_t lq_id;
-    sq_id_t sq_id;
+    lq_id_t  lq_id;
+    sq_id_t  sq_id;
+    amo_id_t amo_id;
   } csl_flush_t;
 
   // Translation control
@@ -590,6 +595,13 @@ package csl_pkg;
       return entry[SQ_IDX_W-1:0] < point[SQ_IDX_W-1:0];
     end
     return entry[SQ_IDX_W-1:0] >= point[SQ_IDX_W-1:0];
+  endfunction
+
+  function automatic logic amo_entry_older(amo_id_t entry, amo_id_t point);
+    if (entry[AMO_ID_W-1] == point[AMO_ID_W-1]) begin
+      return entry[AMO_IDX_W-1:0] < point[AMO_IDX_W-1:0];
+    end
+    return entry[AMO_IDX_W-1:0] >= point[AMO_IDX_W-1:0];
   endfunction
 
   function automatic lq_id_t lq_inc(lq_id_t id, int unsigned depth);

@@ -139,6 +139,7 @@ class Uop:
     rob_id: int = 0
     lq_id: int = 0
     sq_id: int = 0
+    amo_id: int = 0
     port: int = 0
     dispatch_cycle: int = 0
     data: int | None = None
@@ -211,7 +212,8 @@ class AtomicCore(Component):
             self.flush_now = self.flush_at[0]
             self.flush_at = None
             bus.set("flush_valid_i", 1)
-            bus.set("flush_i", FLUSH.pack(lq_id=self.flush_now.lq_id, sq_id=self.flush_now.sq_id))
+            target = self.flush_now
+            bus.set("flush_i", FLUSH.pack(lq_id=target.lq_id, sq_id=target.sq_id, amo_id=target.amo_id))
         else:
             bus.set("flush_valid_i", 0)
             bus.set("flush_i", 0)
@@ -332,7 +334,7 @@ class AtomicCore(Component):
         if self.offer is not None and bus.get("dispatch_ready_o"):
             uop = self.offer
             ids = DISPATCH_IDS.unpack(unpack_array(bus.get("dispatch_rsp_o"), DISPATCH_IDS.width, DISPATCH_WIDTH)[0])
-            uop.lq_id, uop.sq_id = ids.lq_id, ids.sq_id
+            uop.lq_id, uop.sq_id, uop.amo_id = ids.lq_id, ids.sq_id, ids.amo_id
             uop.state = "dispatched"
             uop.dispatch_cycle = cycle
             uop.data = None

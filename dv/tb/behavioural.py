@@ -14,12 +14,15 @@ from .structs import (
     L2_WRITE,
     LINE_BYTES,
     LOAD_DATA,
+    MEM_AMO,
     MEM_FENCE,
     MEM_FENCE_TSO,
+    MEM_LR,
     MEM_SC,
     MEM_STORE,
     REDISPATCH,
     SLICES,
+    amo_inc,
     bytes_to_int,
     lq_inc,
     pack_array,
@@ -64,6 +67,7 @@ class BehaviouralLsu:
         self.lq_tail = 0
         self.sq_head = 0
         self.sq_tail = 0
+        self.amo_tail = 0
         self.loads = {}
         self.stores = {}
         self.pipe = []
@@ -86,6 +90,10 @@ class BehaviouralLsu:
         if op in (MEM_FENCE, MEM_FENCE_TSO):
             return None
         return "lq"
+
+    def takes_record(self, op):
+        """Whether a dispatched op takes an atomics record id."""
+        return op in (MEM_LR, MEM_SC, MEM_AMO, MEM_FENCE, MEM_FENCE_TSO)
 
     def dispatched(self, slot, identifiers, entry):
         pass
@@ -137,12 +145,14 @@ class BehaviouralLsu:
         lq_used = age(self.lq_tail, 9, self.lq_head)
         sq_used = age(self.sq_tail, 8, self.sq_head)
         bus.set("dispatch_ready_o", int(lq_used <= LQ_DEPTH - 4 and sq_used <= SQ_DEPTH - 4))
-        tail_lq, tail_sq = self.lq_tail, self.sq_tail
+        tail_lq, tail_sq, tail_amo = self.lq_tail, self.sq_tail, self.amo_tail
         words = []
         slots = unpack_array(bus.get("dispatch_i"), DISPATCH_SLOT.width, DISPATCH_WIDTH)
         for word in slots:
             slot = DISPATCH_SLOT.unpack(word)
-            words.append(DISPATCH_IDS.pack(lq_id=tail_lq, sq_id=tail_sq))
+            words.append(DISPATCH_IDS.pack(lq_id=tail_lq, sq_id=tail_sq, amo_id=tail_amo))
+            if slot.valid and self.takes_record(slot.op):
+                tail_amo = amo_inc(tail_amo)
             if slot.valid:
                 if self.queue_of(slot.op) == "sq":
                     tail_sq = sq_inc(tail_sq, SQ_DEPTH)
@@ -237,6 +247,8 @@ class BehaviouralLsu:
                 elif self.queue_of(slot.op) == "lq":
                     self.loads[identifiers.lq_id] = entry
                     self.lq_tail = lq_inc(self.lq_tail, LQ_DEPTH)
+                if self.takes_record(slot.op):
+                    self.amo_tail = amo_inc(self.amo_tail)
                 self.dispatched(slot, identifiers, entry)
 
         # issue into a four-cycle pipeline
@@ -327,6 +339,7 @@ class BehaviouralLsu:
             ]
             self.lq_tail = flush.lq_id
             self.sq_tail = flush.sq_id
+            self.amo_tail = flush.amo_id
             if self.redispatch is not None and self.redispatch["lq_id"] not in self.loads:
                 self.redispatch = None
             live_robs = {entry["rob"] for entry in list(self.loads.values()) + list(self.stores.values())}

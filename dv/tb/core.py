@@ -23,6 +23,7 @@ from .structs import (
     REDISPATCH,
     SIZE_CODE,
     SLICES,
+    amo_inc,
     lq_inc,
     pack_array,
     sq_inc,
@@ -103,6 +104,7 @@ class CoreUop:
     rob_id: int = 0
     lq_id: int = 0
     sq_id: int = 0
+    amo_id: int = 0
     skip_stb1: bool = False
     port: int = 0
     pred_bank: int = 0
@@ -216,6 +218,7 @@ class CoreModel(Component):
         self.next_rob = 0
         self.next_lq = 0
         self.next_sq = 0
+        self.next_amo = 0
         self.ids_known = True
         self.pending_flushes = []
         self.flush_now = None
@@ -351,6 +354,7 @@ class CoreModel(Component):
         self.commit_now = ([], [])
         self.next_lq = 0
         self.next_sq = 0
+        self.next_amo = 0
 
     def _clear(self, uop):
         uop.state = PENDING
@@ -383,7 +387,7 @@ class CoreModel(Component):
             self.flush_index = self.index_of(self.flush_now[0])
             target, _, _ = self.flush_now
             bus.set("flush_valid_i", 1)
-            bus.set("flush_i", FLUSH.pack(lq_id=target.lq_id, sq_id=target.sq_id))
+            bus.set("flush_i", FLUSH.pack(lq_id=target.lq_id, sq_id=target.sq_id, amo_id=target.amo_id))
         else:
             bus.set("flush_valid_i", 0)
 
@@ -760,6 +764,7 @@ class CoreModel(Component):
             ids = DISPATCH_IDS.unpack(words[slot])
             uop.lq_id = ids.lq_id
             uop.sq_id = ids.sq_id
+            uop.amo_id = ids.amo_id
             if self.config.check_ids:
                 self._check_ids(uop)
             uop.state = DISPATCHED
@@ -821,6 +826,13 @@ class CoreModel(Component):
         return uop.port == port and (not uop.pair or pair_free)
 
     def _check_ids(self, uop):
+        # Every LR, SC, AMO and fence takes the next atomics record id, and others carry it
+        self.env.check(
+            uop.amo_id == self.next_amo,
+            f"{uop.describe()}: dispatch atomics id {uop.amo_id:#x}, expected {self.next_amo:#x}",
+        )
+        if uop.needs_go:
+            self.next_amo = amo_inc(self.next_amo)
         if uop.is_fence:
             self.env.check(
                 uop.sq_id == self.next_sq and uop.lq_id == self.next_lq,
@@ -1094,6 +1106,7 @@ class CoreModel(Component):
         self.group = None
         self.next_lq = target.lq_id
         self.next_sq = target.sq_id
+        self.next_amo = target.amo_id
         target.history.append(("flush", self.env.cycle, kind))
         self.env.progress()
         self._schedule_wrong_path()

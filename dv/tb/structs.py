@@ -9,6 +9,7 @@ LINE_W = 50
 LINE_BYTES = 64
 LQ_ID_W = 9
 SQ_ID_W = 8
+AMO_ID_W = 4
 ROB_ID_W = 9
 MSHR_ID_W = 4
 WALK_ID_W = 2
@@ -93,7 +94,7 @@ DISPATCH_SLOT = Struct(
         ("pc", XLEN),
     ],
 )
-DISPATCH_IDS = Struct("csl_dispatch_ids_t", [("lq_id", LQ_ID_W), ("sq_id", SQ_ID_W)])
+DISPATCH_IDS = Struct("csl_dispatch_ids_t", [("lq_id", LQ_ID_W), ("sq_id", SQ_ID_W), ("amo_id", AMO_ID_W)])
 PREDICT_SLOT = Struct(
     "csl_predict_slot_t",
     [("valid", 1), ("bank", 2), ("nfs", 1), ("wait_valid", 1), ("wait_sq_id", SQ_ID_W)],
@@ -132,7 +133,7 @@ REDISPATCH = Struct(
     "csl_redispatch_t",
     [("rob_id", ROB_ID_W), ("lq_id", LQ_ID_W), ("sq_id", SQ_ID_W), ("skip_stb1", 1)],
 )
-FLUSH = Struct("csl_flush_t", [("lq_id", LQ_ID_W), ("sq_id", SQ_ID_W)])
+FLUSH = Struct("csl_flush_t", [("lq_id", LQ_ID_W), ("sq_id", SQ_ID_W), ("amo_id", AMO_ID_W)])
 SFENCE = Struct("csl_sfence_t", [("by_va", 1), ("by_asid", 1), ("va", XLEN), ("asid", ASID_W)])
 XLATE = Struct("csl_xlate_t", [("sv48", 1), ("asid", ASID_W), ("priv", 2), ("sum", 1), ("mxr", 1)])
 PTW_REQ = Struct("csl_ptw_req_t", [("id", WALK_ID_W), ("vpn", VPN_W), ("asid", ASID_W)])
@@ -258,3 +259,8 @@ def sq_inc(sq_id, depth):
     if index == depth - 1:
         return (wrap ^ 1) << (SQ_ID_W - 1)
     return sq_id + 1
+
+
+def amo_inc(amo_id):
+    """The next atomics record id; the eight records fill the index, so the wrap bit is its carry."""
+    return (amo_id + 1) % (1 << AMO_ID_W)

@@ -8,3 +8,5 @@ lint_off -rule UNUSEDPARAM -file "*csl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*csl_pkg.sv"
 // The atomics unit reads only some fields of its records and of the slice and L2 structs
 lint_off -rule UNUSEDSIGNAL -file "*csl_amo*.sv" -match "Bits of *"
+// Only the atomics unit reads the record id of a flush, the low bits of csl_flush_t
+lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of * are not used: 'flush*'[3:0]"

@@ -10,6 +10,7 @@ package tb_amo_model_pkg;
     csl_dispatch_t dispatch;
     lq_id_t [DISPATCH_WIDTH-1:0] dispatch_lq_id;
     sq_id_t [DISPATCH_WIDTH-1:0] dispatch_sq_id;
+    amo_id_t [DISPATCH_WIDTH-1:0] dispatch_amo_id;
     logic dispatch_ready;
     csl_e3_t [SLICES-1:0] e3;
     csl_e4_t [SLICES-1:0] e4;
@@ -82,9 +83,9 @@ package tb_amo_model_pkg;
     rob_id_t rob;
     lq_id_t lq;
     sq_id_t sq;
+    amo_id_t id;
     int dispatch_cycle;
-    bit uncertain;
-    int kept_set;
+    bit after_fence_flush;
 
     // Address and data from E3
     bit has_address;
@@ -130,7 +131,7 @@ package tb_amo_model_pkg;
     bit completed;
 
     function new();
-      uncertain = 1'b0;
+      after_fence_flush = 1'b0;
       has_address = 1'b0;
       misaligned = 1'b0;
       tlb_fault = 1'b0;
@@ -201,6 +202,12 @@ package tb_amo_model_pkg;
     amo_record records[$];
     int flushes;
 
+    // Record ids from the stated numbering, held from dispatch until a completion after go or a
+    // flush, and the id of the next record
+    amo_id_t held[$];
+    amo_id_t next_id;
+    bit fences_flushed;
+
     // Reservation of one line
     bit reservation;
     line_t reservation_line;
@@ -242,11 +249,12 @@ package tb_amo_model_pkg;
     int n_misaligned;
     int n_redispatch;
     int n_amo_mshr_waits;
-    int n_kept_fences;
+    int n_tied_fences;
+    int n_full_tail[2];
     int n_fence_bounds;
     int n_hold_checks;
     int n_claims;
-    int n_behind_kept;
+    int n_after_fence_flush;
     int n_fenced_amo;
     int n_full_stb2[8];
 
@@ -267,12 +275,14 @@ package tb_amo_model_pkg;
       n_misaligned = 0;
       n_redispatch = 0;
       n_amo_mshr_waits = 0;
-      n_kept_fences = 0;
+      n_tied_fences = 0;
+      n_full_tail[0] = 0;
+      n_full_tail[1] = 0;
       n_fence_bounds = 0;
       n_hold_checks = 0;
       n_claims = 0;
       n_issue_matches = 0;
-      n_behind_kept = 0;
+      n_after_fence_flush = 0;
       n_fenced_amo = 0;
       for (int index = 0; index < 8; index++) n_full_stb2[index] = 0;
       reset();
@@ -280,6 +290,9 @@ package tb_amo_model_pkg;
 
     function void reset();
       records.delete();
+      held.delete();
+      next_id = '0;
+      fences_flushed = 1'b0;
       flushes = 0;
       probe_cycles.delete();
       probe_lines.delete();
@@ -346,8 +359,7 @@ package tb_amo_model_pkg;
     endfunction
 
     function int head();
-      foreach (records[index])
-      if (!records[index].completed && !records[index].uncertain) return index;
+      foreach (records[index]) if (!records[index].completed) return index;
       return -1;
     endfunction
 
@@ -355,15 +367,21 @@ package tb_amo_model_pkg;
       return op inside {MEM_LR, MEM_SC, MEM_AMO, MEM_FENCE, MEM_FENCE_TSO};
     endfunction
 
-    // A record is removed by the flush of this cycle
-    function bit removed_by(amo_record record, csl_flush_t flush);
-      if (record.op == MEM_LR || record.op == MEM_AMO) return !lq_before(record.lq, flush.lq_id);
-      if (record.op == MEM_SC) return !sq_before(record.sq, flush.sq_id);
-      return lq_before(flush.lq_id, record.lq) || sq_before(flush.sq_id, record.sq);
+    // Position of the flush point among the held records, which are in program order. A point
+    // that names no held record must be the next id, and removes none.
+    function int flush_position(csl_flush_t flush);
+      foreach (held[index]) if (held[index] == flush.amo_id) return index;
+      return held.size();
     endfunction
 
-    function bit kept_by(amo_record record, csl_flush_t flush);
-      return record.is_fence() && record.lq == flush.lq_id && record.sq == flush.sq_id;
+    // A record is removed by the flush of this cycle
+    function bit removed_by(amo_record record, csl_flush_t flush);
+      int position;
+      position = flush_position(flush);
+      for (int index = position; index < held.size(); index++) begin
+        if (held[index] == record.id) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function bit gone_now(amo_ports_t p, amo_record record);
@@ -417,6 +435,7 @@ package tb_amo_model_pkg;
       end
       fenced = p.bank_map == MAP_FENCED;
       alias_count = (four_banks && !fenced) ? 4 : 2;
+      check_dispatch_ready(p);
       note_inputs(p);
       check_claims(p);
       check_issue(p);
@@ -432,6 +451,23 @@ package tb_amo_model_pkg;
       if (probe_cycles.size() > 256) begin
         void'(probe_cycles.pop_front());
         void'(probe_lines.pop_front());
+      end
+    endfunction
+
+    // A group is refused only for want of records, and taken whenever four are free. Records
+    // are counted as held at the start of the cycle.
+    function void check_dispatch_ready(amo_ports_t p);
+      int needed;
+      needed = 0;
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        if (p.dispatch.slot[slot].valid && is_atomic(p.dispatch.slot[slot].op)) needed++;
+      end
+      if (p.dispatch_valid && p.dispatch_ready && held.size() + needed > 8) begin
+        mismatch("dispatch", $sformatf(
+                 "group of %0d atomics accepted with %0d records held", needed, held.size()));
+      end
+      if (p.dispatch_valid && !p.dispatch_ready && held.size() <= 4) begin
+        mismatch("dispatch", $sformatf("group refused with %0d records held", held.size()));
       end
     endfunction
 
@@ -499,24 +535,12 @@ package tb_amo_model_pkg;
           end
         end
 
-        // Go names the oldest record. Count fences that have two or more kept records in front
-        // and µops that have a full STB2 in front.
-        if (p.go && p.go_rob_id == record.rob && record.go_cycle < 0 && !record.uncertain) begin
-          int kept_ahead;
+        // Go names the oldest record. Count fences dispatched after a flush that removed two or
+        // more fences, and µops that have a full STB2 in front.
+        if (p.go && p.go_rob_id == record.rob && record.go_cycle < 0) begin
           record.go_cycle = now;
-          kept_ahead = 0;
-          for (int older = 0; older < index; older++) kept_ahead += int'(records[older].uncertain);
-          if (record.is_fence() && kept_ahead >= 2) n_behind_kept++;
+          if (record.after_fence_flush) n_after_fence_flush++;
           if (stores_ahead(p.visible_sq_id, record.sq) == stb2_entries) n_full_stb2[record.op]++;
-        end
-      end
-
-      // Go for another µop ends the records that a flush left in doubt
-      if (p.go) begin
-        foreach (records[index]) begin
-          if (records[index].uncertain && records[index].rob != p.go_rob_id) begin
-            records[index].completed = 1'b1;
-          end
         end
       end
     endfunction
@@ -921,6 +945,17 @@ package tb_amo_model_pkg;
         if (record.misaligned) n_misaligned++;
         return;
       end
+      if (held.size() == 0 || held[0] != record.id) begin
+        mismatch("completion", $sformatf(
+                 "%s rob %0h with record id %0h completed, the oldest record is %0h",
+                 record.op.name(),
+                 record.rob,
+                 record.id,
+                 (held.size() != 0) ? held[0] : next_id
+                 ));
+      end else begin
+        void'(held.pop_front());
+      end
       if (record.go_cycle < 0 || record.go_cycle >= now) begin
         mismatch("completion", $sformatf("%s completed before go", record.op.name()));
       end
@@ -998,7 +1033,7 @@ package tb_amo_model_pkg;
         amo_record record;
         lq_id_t bound;
         record = records[index];
-        if (record.completed || record.uncertain || !record.holds_order()) continue;
+        if (record.completed || !record.holds_order()) continue;
         if (record.dispatch_cycle >= now) continue;
         bound = (record.op == MEM_LR || record.op == MEM_AMO) ? lq_next(record.lq) : record.lq;
         n_hold_checks++;
@@ -1059,47 +1094,61 @@ package tb_amo_model_pkg;
       end
     endfunction
 
-    // Remove what a flush removes, then record the group taken
+    // Remove what a flush removes, then record the group taken with the ids of the stated
+    // numbering
     function void apply_flush_and_dispatch(amo_ports_t p);
       amo_record kept[$];
+      amo_id_t expected;
       if (p.flush_valid) begin
+        int position;
+        int fences;
         flushes++;
-        foreach (records[index]) begin
-          if (records[index].completed) continue;
-          if (kept_by(records[index], p.flush)) begin
-            if (!records[index].uncertain) records[index].kept_set = flushes;
-            records[index].uncertain = 1'b1;
-            n_kept_fences++;
-          end else if (removed_by(records[index], p.flush)) begin
-            records[index].completed = 1'b1;
-          end
+        position = flush_position(p.flush);
+        if (position == held.size() && p.flush.amo_id != next_id) begin
+          mismatch("flush_range", $sformatf(
+                   "flush to record id %0h, which is neither held nor the next id %0h",
+                   p.flush.amo_id,
+                   next_id
+                   ));
         end
+        fences = 0;
+        foreach (records[index]) begin
+          amo_record record;
+          record = records[index];
+          if (record.completed || !removed_by(record, p.flush)) continue;
+          record.completed = 1'b1;
+          if (!record.is_fence()) continue;
+          fences++;
+          if (record.lq == p.flush.lq_id && record.sq == p.flush.sq_id) n_tied_fences++;
+          if (record.lq == {~p.flush.lq_id[LQ_ID_W-1], p.flush.lq_id[LQ_IDX_W-1:0]})
+            n_full_tail[0]++;
+          if (record.sq == {~p.flush.sq_id[SQ_ID_W-1], p.flush.sq_id[SQ_IDX_W-1:0]})
+            n_full_tail[1]++;
+        end
+        while (held.size() > position) void'(held.pop_back());
+        next_id = p.flush.amo_id;
+        if (fences >= 2) fences_flushed = 1'b1;
       end
       foreach (records[index]) if (!records[index].completed) kept.push_back(records[index]);
       records = kept;
 
-      // A kept fence whose ROB id is offered again was removed, and so was every younger fence
-      // that the same flush kept
-      if (p.dispatch_valid) begin
-        foreach (records[index]) begin
-          if (!records[index].uncertain) continue;
-          for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-            if (p.dispatch.slot[slot].valid && records[index].rob == p.dispatch.slot[slot].rob_id) begin
-              for (int younger = index; younger < records.size(); younger++) begin
-                if (records[younger].uncertain && records[younger].kept_set == records[index].kept_set)
-                  records[younger].completed = 1'b1;
-              end
-            end
-          end
-        end
-      end
 
       if (!(p.dispatch_valid && p.dispatch_ready)) return;
+      expected = next_id;
       for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
         csl_dispatch_slot_t uop;
         amo_record record;
         uop = p.dispatch.slot[slot];
         if (!uop.valid) continue;
+        if (p.dispatch_amo_id[slot] != expected) begin
+          mismatch("dispatch_id", $sformatf(
+                   "slot %0d %s: record id %0h, expected %0h",
+                   slot,
+                   uop.op.name(),
+                   p.dispatch_amo_id[slot],
+                   expected
+                   ));
+        end
         if (!is_atomic(uop.op)) continue;
         record = new();
         record.op = uop.op;
@@ -1112,14 +1161,17 @@ package tb_amo_model_pkg;
         record.rob = uop.rob_id;
         record.lq = p.dispatch_lq_id[slot];
         record.sq = p.dispatch_sq_id[slot];
+        record.id = expected;
         record.dispatch_cycle = now;
+        if (record.is_fence() && fences_flushed) begin
+          record.after_fence_flush = 1'b1;
+          fences_flushed = 1'b0;
+        end
         records.push_back(record);
+        held.push_back(expected);
+        expected = expected + amo_id_t'(1);
       end
-      kept.delete();
-      foreach (records[index]) if (!records[index].completed) kept.push_back(records[index]);
-      records = kept;
-      if (records.size() > 8)
-        mismatch("dispatch", $sformatf("%0d records in flight", records.size()));
+      next_id = expected;
     endfunction
 
     function void report();
@@ -1128,13 +1180,16 @@ package tb_amo_model_pkg;
           name, n_complete[MEM_FENCE], n_complete[MEM_FENCE_TSO], n_complete[MEM_LR],
           n_complete[MEM_SC], n_complete[MEM_AMO], n_exceptions);
       $display(
-          "%s: model: SC success %0d fail %0d (%0d after a probe), misaligned %0d, redispatches %0d, kept fences %0d",
-          name, n_sc_success, n_sc_fail, n_sc_probed, n_misaligned, n_redispatch, n_kept_fences);
+          "%s: model: SC success %0d fail %0d (%0d after a probe), misaligned %0d, redispatches %0d",
+          name, n_sc_success, n_sc_fail, n_sc_probed, n_misaligned, n_redispatch);
+      $display(
+          "%s: model: fences flushed with boundaries equal to the flush %0d, at the tail of a full LQ %0d and STB2 %0d",
+          name, n_tied_fences, n_full_tail[0], n_full_tail[1]);
       $display(
           "%s: model: AMOs held by an open MSHR %0d, fence bounds %0d, squash bound checks %0d, claims %0d",
           name, n_amo_mshr_waits, n_fence_bounds, n_hold_checks, n_claims);
-      $display("%s: model: issue matches %0d, fences behind two or more kept records %0d", name,
-               n_issue_matches, n_behind_kept);
+      $display("%s: model: issue matches %0d, fences after a flush of two or more fences %0d",
+               name, n_issue_matches, n_after_fence_flush);
       $display(
           "%s: model: go with a full STB2 in front: fence %0d, AMO %0d, AMOs under the fenced map %0d",
           name, n_full_stb2[MEM_FENCE], n_full_stb2[MEM_AMO], n_fenced_amo);

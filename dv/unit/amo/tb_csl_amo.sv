@@ -32,6 +32,7 @@ module tb_csl_amo;
     bit        skip_robs;
     bit        hold_stb2;
     bit        release_stb2;
+    int        hold_queue;
   } prog_t;
 
   // µop in flight, in program order
@@ -42,6 +43,7 @@ module tb_csl_amo;
     rob_id_t rob;
     lq_id_t  lq;
     sq_id_t  sq;
+    amo_id_t amo;
     longint  issue_at;
     bit      issued;
     bit      e4_due;
@@ -75,6 +77,7 @@ module tb_csl_amo;
   csl_dispatch_t dispatch;
   lq_id_t [DISPATCH_WIDTH-1:0] dispatch_lq_id;
   sq_id_t [DISPATCH_WIDTH-1:0] dispatch_sq_id;
+  amo_id_t [DISPATCH_WIDTH-1:0] dispatch_amo_id;
   logic dispatch_ready;
   csl_e3_t [Slices-1:0] e3;
   csl_e4_t [Slices-1:0] e4;
@@ -143,11 +146,11 @@ module tb_csl_amo;
   ) dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
-      .dispatch_offer_i      (dispatch_valid),
       .dispatch_valid_i      (dispatch_valid && dispatch_ready),
       .dispatch_i            (dispatch),
       .dispatch_lq_id_i      (dispatch_lq_id),
       .dispatch_sq_id_i      (dispatch_sq_id),
+      .dispatch_amo_id_o     (dispatch_amo_id),
       .dispatch_ready_o      (dispatch_ready),
       .e3_i                  (e3),
       .e4_i                  (e4),
@@ -255,30 +258,36 @@ module tb_csl_amo;
   int flush_restart;
   sq_id_t stb2_tail;
 
-  // Kept fence records after a flush
-  rob_id_t stale_rob[$];
-
   // Directed wrong-path fences, STB2 held full, and bank map switches
   int wrong_fences_left;
   bit skip_robs;
-  bit kept_behind;
+  bit robs_skipped;
   bit stb2_held;
   int stb2_last_prog;
   longint stb2_release_at;
   longint map_switch_at;
   int n_map_switches;
 
+  // Directed fence at the tail of a full LQ (1) or STB2 (2), flushed from the queue's head
+  int queue_held;
+  int queue_last_prog;
+  longint queue_flush_at;
+  int n_tail_flushes[3];
+
   // Reference model
   amo_model model;
 
   // Counters
   int n_flushes;
-  int n_ties;
   int n_amo;
 
   // Inconsistent testbench state
   function automatic void fail(string what);
     $fatal(1, "amo: cycle %0d: testbench error: %s", cycle, what);
+  endfunction
+
+  function automatic string queue_name(int queue);
+    return (queue == 1) ? "LQ" : "STB2";
   endfunction
 
   function automatic prog_t blank_prog();
@@ -301,6 +310,7 @@ module tb_csl_amo;
     p.skip_robs = 1'b0;
     p.hold_stb2 = 1'b0;
     p.release_stb2 = 1'b0;
+    p.hold_queue = 0;
     return p;
   endfunction
 
@@ -312,6 +322,7 @@ module tb_csl_amo;
     f.rob = '0;
     f.lq = '0;
     f.sq = '0;
+    f.amo = '0;
     f.issue_at = 0;
     f.issued = 1'b0;
     f.e4_due = 1'b0;
@@ -466,7 +477,8 @@ module tb_csl_amo;
   // Build the next dispatch group, wrong-path blocks included
   function automatic void build_group();
     int want = $urandom_range(1, DISPATCH_WIDTH);
-    bit wrong = ($urandom_range(11) == 0) && (phase == 0) && !stb2_held && !kept_behind;
+    bit directed = stb2_held || robs_skipped || (queue_held != 0);
+    bit wrong = ($urandom_range(11) == 0) && (phase == 0) && !directed;
     group_count = 0;
 
     // Start the directed wrong-path fences once nothing else is in flight
@@ -495,12 +507,27 @@ module tb_csl_amo;
                program_q[stb2_last_prog].op.name());
     end
 
+    // Fill the LQ or STB2 from empty and hold every entry until the fence behind them is in
+    if (next_prog < program_q.size() && program_q[next_prog].hold_queue != 0) begin
+      if (fl.size() != 0 || stores.size() != 0) return;
+      queue_held = program_q[next_prog].hold_queue;
+      program_q[next_prog].hold_queue = 0;
+      queue_last_prog = next_prog +
+          ((queue_held == 1) ? int'(Cfg.lq_entries) : int'(Cfg.stb2_entries));
+      queue_flush_at = -1;
+      wrong = 1'b0;
+      $display("amo: cycle %0d: %s held full ahead of %s", cycle, queue_name(queue_held),
+               program_q[queue_last_prog].op.name());
+    end
+
     for (int k = 0; k < want; k++) begin
       flight_t f;
       if (!wrong && next_prog >= program_q.size()) break;
       if (!wrong && stb2_held && next_prog > stb2_last_prog) break;
+      if (!wrong && (queue_held != 0) && next_prog > queue_last_prog) break;
       if (!wrong && k > 0 && (program_q[next_prog].wrong_fences > 0 ||
-                              program_q[next_prog].hold_stb2)) begin
+                              program_q[next_prog].hold_stb2 ||
+                              (program_q[next_prog].hold_queue != 0))) begin
         break;
       end
       f = blank_flight();
@@ -550,13 +577,6 @@ module tb_csl_amo;
     end
     lq = fl[keep].lq;
     sq = fl[keep].sq;
-    // A removed fence with the flush identifiers stays as a kept record
-    for (int i = keep; i < fl.size(); i++) begin
-      if ((fl[i].p.op inside {MEM_FENCE, MEM_FENCE_TSO}) && fl[i].lq == lq && fl[i].sq == sq) begin
-        stale_rob.push_back(fl[i].rob);
-        n_ties++;
-      end
-    end
     while (fl.size() > keep) void'(fl.pop_back());
     while (stores.size() > 0 && !stores[$].committed && !sq_older(
         stores[$].sq, sq
@@ -567,12 +587,12 @@ module tb_csl_amo;
     next_sq   = sq;
     stb2_tail = sq;
     next_rob  = rob;
-    // Leave the ROB ids of a directed block to µops outside the LSU, so that its kept fences
-    // stay until a go
+    // Leave the ROB ids of a directed block to µops outside the LSU, so that no µop dispatched
+    // after the flush reuses them
     if (skip_robs) begin
       next_rob = rob_id_t'(rob + 8);
       skip_robs = 1'b0;
-      kept_behind = 1'b1;
+      robs_skipped = 1'b1;
     end
     next_prog   = restart;
     group_count = 0;
@@ -584,6 +604,7 @@ module tb_csl_amo;
     next_flush = 1'b1;
     next_flush_ids.lq_id = fl[i].lq;
     next_flush_ids.sq_id = fl[i].sq;
+    next_flush_ids.amo_id = fl[i].amo;
     flush_rob = fl[i].rob;
     flush_restart = restart;
   endfunction
@@ -595,6 +616,7 @@ module tb_csl_amo;
     p.dispatch = dispatch;
     p.dispatch_lq_id = dispatch_lq_id;
     p.dispatch_sq_id = dispatch_sq_id;
+    p.dispatch_amo_id = dispatch_amo_id;
     p.dispatch_ready = dispatch_ready;
     p.e3 = e3;
     p.e4 = e4;
@@ -670,6 +692,7 @@ module tb_csl_amo;
     forced_probe = 1'b0;
     bank_map = MAP_FULL;
     map_switch_at = $urandom_range(100, 400);
+    queue_held = 0;
     next_lq = '0;
     next_sq = '0;
     next_rob = '0;
@@ -769,9 +792,9 @@ module tb_csl_amo;
       p.pa   = {lines[2], 6'h0a};
       p.va   = {8'h00, p.pa};
       program_q.push_back(p);
-      // A FENCE w,w behind five kept fences of a flushed wrong path, whose ROB ids the core
-      // gives to other µops first, and a FENCE.TSO that reuses the ROB id of the first of eight
-      // kept fences, which fill the records
+      // A FENCE w,w behind five flushed wrong-path fences, whose ROB ids the core gives to
+      // other µops first, and a FENCE.TSO that reuses the ROB id of the first of eight flushed
+      // fences, which filled the records
       p = blank_prog();
       p.op = MEM_FENCE;
       p.pred = 4'b0001;
@@ -783,18 +806,15 @@ module tb_csl_amo;
       p.op = MEM_FENCE_TSO;
       p.wrong_fences = 8;
       program_q.push_back(p);
-      // Eight kept fences whose ROB ids the core gives to other µops, ahead of a FENCE that then
-      // finds no record. This hangs the unit, which is a known fault, so only +kept_rob_gap
-      // places it.
-      if ($test$plusargs("kept_rob_gap")) begin
-        p = blank_prog();
-        p.op = MEM_FENCE;
-        p.pred = 4'b0011;
-        p.succ = 4'b0011;
-        p.wrong_fences = 8;
-        p.skip_robs = 1'b1;
-        program_q.push_back(p);
-      end
+      // Eight flushed fences that filled the records and whose ROB ids the core gives to other
+      // µops, ahead of a FENCE that needs a record
+      p = blank_prog();
+      p.op = MEM_FENCE;
+      p.pred = 4'b0011;
+      p.succ = 4'b0011;
+      p.wrong_fences = 8;
+      p.skip_robs = 1'b1;
+      program_q.push_back(p);
       // An AMO and a FENCE rw,rw, each dispatched into a full STB2 of stores that have not left
       for (int fill = 0; fill < 2; fill++) begin
         for (int store = 0; store < Cfg.stb2_entries; store++) begin
@@ -819,6 +839,23 @@ module tb_csl_amo;
         p.release_stb2 = 1'b1;
         program_q.push_back(p);
       end
+      // A FENCE rw,rw at the tail of a full LQ and then of a full STB2, which a flush from the
+      // queue's head removes with the queue, after which the program goes on from the head
+      for (int queue = 1; queue <= 2; queue++) begin
+        int entries;
+        entries = (queue == 1) ? int'(Cfg.lq_entries) : int'(Cfg.stb2_entries);
+        for (int entry = 0; entry < entries; entry++) begin
+          p = blank_prog();
+          p.op = (queue == 1) ? MEM_LOAD : MEM_STORE;
+          p.hold_queue = (entry == 0) ? queue : 0;
+          program_q.push_back(p);
+        end
+        p = blank_prog();
+        p.op = MEM_FENCE;
+        p.pred = 4'b0011;
+        p.succ = 4'b0011;
+        program_q.push_back(p);
+      end
     end
     // Random µops, with LR and SC pairs on one address as in a retry loop
     for (int i = 0; i < 600; i++) begin
@@ -840,6 +877,7 @@ module tb_csl_amo;
     dispatch = '0;
     dispatch_lq_id = '0;
     dispatch_sq_id = '0;
+    robs_skipped = 1'b0;
     e3 = '0;
     e4 = '0;
     load_ok = '0;
@@ -899,11 +937,13 @@ module tb_csl_amo;
     if (model.n_sc_success == 0 || model.n_sc_fail == 0 || model.n_sc_probed == 0 ||
         model.n_complete[MEM_AMO] == 0 || model.n_complete[MEM_FENCE] == 0 ||
         model.n_complete[MEM_FENCE_TSO] == 0 || model.n_complete[MEM_LR] == 0 ||
-        model.n_kept_fences == 0 || model.n_redispatch == 0 || model.n_misaligned == 0 ||
+        model.n_tied_fences == 0 || model.n_redispatch == 0 || model.n_misaligned == 0 ||
         model.n_exceptions == 0 || model.n_fence_bounds == 0 || model.n_amo_mshr_waits == 0 ||
-        model.n_issue_matches == 0 || model.n_behind_kept == 0 ||
+        model.n_issue_matches == 0 || model.n_after_fence_flush == 0 ||
+        model.n_full_tail[0] == 0 || model.n_full_tail[1] == 0 ||
         model.n_full_stb2[MEM_AMO] == 0 || model.n_full_stb2[MEM_FENCE] == 0 ||
-        model.n_fenced_amo == 0 || n_map_switches < 2) begin
+        model.n_fenced_amo == 0 || n_map_switches < 2 || n_tail_flushes[1] == 0 ||
+        n_tail_flushes[2] == 0) begin
       $fatal(1, "atomics testbench missed a case it must reach");
     end
     $display("TEST PASSED");
@@ -922,12 +962,7 @@ module tb_csl_amo;
     // Dispatch
     if (dispatch_valid && dispatch_ready) begin
       for (int k = 0; k < group_count; k++) begin
-        foreach (stale_rob[i]) begin
-          if (stale_rob[i] == group[k].rob) begin
-            stale_rob.delete(i);
-            break;
-          end
-        end
+        group[k].amo = dispatch_amo_id[k];
         fl.push_back(group[k]);
         if (sq_op(group[k].p.op)) begin
           store_t st = '{default: '0};
@@ -1012,6 +1047,26 @@ module tb_csl_amo;
   task automatic retire_and_go();
     next_go = 1'b0;
     if (next_flush) return;
+
+    // Flush from the head of the held queue a few cycles after the fence at its tail is in
+    if (queue_held != 0) begin
+      if (fl.size() == 0 || fl[$].prog != queue_last_prog) return;
+      if (queue_flush_at < 0) begin
+        flight_t tail = fl[$];
+        if (queue_held == 1 ? (tail.lq != {~fl[0].lq[LQ_ID_W-1], fl[0].lq[LQ_IDX_W-1:0]}) :
+                              (tail.sq != {~fl[0].sq[SQ_ID_W-1], fl[0].sq[SQ_IDX_W-1:0]})) begin
+          fail("the fence is not at the tail of a full queue");
+        end
+        queue_flush_at = cycle + $urandom_range(1, 6);
+      end else if (cycle >= queue_flush_at) begin
+        $display("amo: cycle %0d: flush from the %s head", cycle, queue_name(queue_held));
+        n_tail_flushes[queue_held]++;
+        plan_flush(0, fl[0].prog);
+        skip_robs  = 1'b1;
+        queue_held = 0;
+      end
+      return;
+    end
     for (int n = 0; n < 3 && fl.size() > 0; n++) begin
       flight_t f = fl[0];
       // The core meets its own wrong path and flushes it, once all of a directed block is in
@@ -1061,9 +1116,7 @@ module tb_csl_amo;
           fl[0].go_sent = 1'b1;
           fl[0].go_cycle = cycle + 1;
           if (f.p.release_stb2 && stb2_held && stb2_release_at < 0) stb2_release_at = cycle + 40;
-          kept_behind = 1'b0;
-          // go passes over kept fences, which leave the queue one a cycle
-          stale_rob.delete();
+          robs_skipped = 1'b0;
         end
       end
       return;
@@ -1073,6 +1126,7 @@ module tb_csl_amo;
   // Drive the inputs of the next cycle
   task automatic drive_inputs();
     int slice;
+    bit room;
 
     go = next_go;
     go_rob_id = next_go_rob;
@@ -1084,7 +1138,8 @@ module tb_csl_amo;
       group_count = 0;
       next_prog   = flush_restart;
     end
-    if (group_count == 0 && !next_flush && ($urandom_range(2) != 0) && fl.size() < 24) begin
+    room = (fl.size() < 24) || (queue_held != 0);
+    if (group_count == 0 && !next_flush && ($urandom_range(2) != 0) && room) begin
       build_group();
     end
     dispatch_valid = (group_count > 0) && !next_flush;
