@@ -1072,6 +1072,9 @@ Atomics and fences
 The atomics unit (``csl_amo``) keeps a record of every LR, SC, AMO, FENCE and
 FENCE.TSO in flight, eight at most, in program order. A record is written at
 dispatch with the µop's ROB id, identifiers, ordering bits and fence sets.
+The records form a ring with a head and a tail pointer of four bits, whose
+value is the record id, so the id of each slot of a dispatch group is the
+tail plus the atomics ahead of it in the group.
 While the µop travels through a slice, the unit takes its address, data and
 faults from E3, and the value of an LR from the first return that is not
 cancelled. The completions that the LQ and STB2 make for an LR or an SC are
@@ -1129,20 +1132,14 @@ The unit watches every redispatch request that the core takes. When one
 removes the head, the head does not start again, although the core may hold
 its ``go``, and the flush that follows may remove it at any step.
 
-A flush cannot tell a fence from the µop that follows it when no LQ or STB2
-operation lies between them, because both carry the same identifiers. Such a
-fence is kept and marked, and the oldest fence that a flush newly marks
-starts the set kept by that flush. When the core offers a µop with the ROB
-id of a marked fence, accepted or not, the fence and every younger fence of
-its set are dropped, because a flush removes a suffix. Marked fences at the
-head are also dropped when ``go`` names a later µop. The unit removes every
-leading dropped record in one cycle, so a fence behind them starts in the
-cycle after its ``go`` is taken, one cycle later than without them. A marked
-record that really was removed causes extra squashes, and it holds a record
-until it is dropped. Eight marked records whose ROB ids the core gives only
-to µops outside the LSU therefore stop dispatch of atomics until a ``go``,
-which does not come when the ROB holds no other atomic µop. This is a known
-fault.
+A flush sets the tail to ``flush_i.amo_id``, which removes every record from
+that id on. The LQ and STB2 identifiers cannot place a fence, because a fence
+carries the same boundaries as the µop that follows it, and a fence at the
+tail of a full LQ or STB2 carries the head's index with the other wrap bit.
+The record id is exact in both cases. A record leaves the ring when its µop
+completes after ``go``. An AMO whose AMO_RESP carries an error is marked as
+sent instead and waits for the flush of its trap, so every flush point lies
+between the head and the tail.
 
 A µop dispatched into a full STB2 has a store boundary with the head's index
 and the other wrap bit. The unit therefore compares ``visible_sq_id`` with the

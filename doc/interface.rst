@@ -65,6 +65,14 @@ A store is older than a load when ``sq_older(store.sq_id, load.sq_id)``
 holds. Equivalently, the store's ``lq_id`` is the load's ``lq_id`` or an
 older one.
 
+The atomics unit numbers its records in the same way, with 4-bit
+``amo_id_t`` values (``{wrap, index}``, index 0 to 7). Every LR, SC, AMO,
+FENCE and FENCE.TSO receives its own record id, and every other µop carries
+the atomics boundary, the id that the next of them dispatched after it
+receives. Because the eight records fill the index, the wrap bit is its
+carry, and ``amo_entry_older`` in ``csl_pkg`` compares a record with a
+flush point.
+
 Parameters
 ----------
 
@@ -385,7 +393,10 @@ the whole group or none of it. The core must not assert
 ``dispatch_ready_o`` is never asserted when the LQ or STB2 lacks an entry
 for an operation of the group, or when the atomics unit lacks a record for
 an LR, SC, AMO, FENCE or FENCE.TSO of the group. The atomics unit holds eight
-records. ``dispatch_ready_o`` is asserted in every cycle outside reset in
+records. A record is held from dispatch until its µop completes after
+``go`` without an exception, or until a flush removes it, so a µop that
+completes with an exception keeps its record until the flush of its trap.
+``dispatch_ready_o`` is asserted in every cycle outside reset in
 which the LQ, STB2 and the atomics unit each have four or more free entries.
 STB2 entries whose stores left for the write buffers in the previous cycle
 count as free only from the next cycle on, and an LQ entry that
@@ -393,11 +404,29 @@ count as free only from the next cycle on, and an LQ entry that
 In between, it may depend on the group offered in the same cycle. The core must not make
 ``dispatch_valid_i`` depend on ``dispatch_ready_o``.
 
-``dispatch_rsp_o.slot[k]`` gives the ``lq_id`` and ``sq_id`` of slot *k* in
-the cycle of the transfer (see Identifiers). The first LQ operation
-dispatched after reset receives LQ id 0, and the first STB2 operation SQ id
-0. After a flush, the next LQ operation receives ``flush_i.lq_id`` and the
-next STB2 operation ``flush_i.sq_id``.
+``dispatch_rsp_o.slot[k]`` gives the ``lq_id``, ``sq_id`` and ``amo_id`` of
+slot *k* in the cycle of the transfer (see Identifiers). The first LQ
+operation dispatched after reset receives LQ id 0, the first STB2 operation
+SQ id 0 and the first LR, SC, AMO, FENCE or FENCE.TSO record id 0. After a
+flush, the next LQ operation receives ``flush_i.lq_id``, the next STB2
+operation ``flush_i.sq_id`` and the next atomic µop ``flush_i.amo_id``.
+
+.. list-table:: ``csl_dispatch_ids_t`` (``dispatch_rsp_o.slot[k]``)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``lq_id``
+     - 9
+     - LQ entry, or load boundary
+   * - ``sq_id``
+     - 8
+     - STB2 entry, or store boundary
+   * - ``amo_id``
+     - 4
+     - Atomics record, or atomics boundary
 
 The response is combinational from ``dispatch_i`` in the cycle of the
 transfer. The core must therefore drive ``dispatch_i`` within the first
@@ -837,20 +866,44 @@ load. The core must not commit any load in a cycle in which
 have a cause that is not yet presented. When a flush removes the named load, ``redispatch_valid_o`` falls in the
 next cycle. A request accepted in the cycle of a flush that removes its load
 is void. After accepting a request, the core must flush to its ``lq_id`` and
-``sq_id`` and dispatch again from the load.
+``sq_id``, with the ``amo_id`` that the named µop received at dispatch, and
+dispatch again from the load.
 
-The core flushes with ``flush_valid_i`` and ``flush_i`` (``lq_id`` and
-``sq_id``), for a redispatch or for its own reasons. A flush in cycle *t*
-removes, at the end of cycle *t*, every LQ entry not older than
-``flush_i.lq_id`` and every uncommitted STB2 entry not older than
-``flush_i.sq_id``, and kills their µops in every stage and queue. From cycle
+The core flushes with ``flush_valid_i`` and ``flush_i``, for a redispatch or
+for its own reasons. To flush from a µop, the core gives the three
+identifiers that the µop received at dispatch.
+
+.. list-table:: ``csl_flush_t``
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``lq_id``
+     - 9
+     - First LQ id removed
+   * - ``sq_id``
+     - 8
+     - First SQ id removed
+   * - ``amo_id``
+     - 4
+     - First atomics record id removed
+
+A flush in cycle *t* removes, at the end of cycle *t*, every LQ entry not
+older than ``flush_i.lq_id``, every uncommitted STB2 entry not older than
+``flush_i.sq_id`` and every atomics record not older than
+``flush_i.amo_id``, and kills their µops in every stage and queue. From cycle
 *t* + 1 no load data, completion or redispatch request names a removed µop.
 In cycle *t* itself you must ignore outputs that name them.
 
 ``flush_i.lq_id`` must lie between the oldest LQ entry and the next LQ id to
 be allocated, both included. ``flush_i.sq_id`` must lie between the oldest
 STB2 entry that is still uncommitted after the commits of cycle *t* and the
-next SQ id to be allocated, both included.
+next SQ id to be allocated, both included. ``flush_i.amo_id`` must lie
+between the oldest held atomics record and the next record id to be
+allocated, both included. The core therefore never flushes an LR, SC, AMO
+or fence that has completed without an exception.
 
 Translation
 -----------
@@ -1662,17 +1715,10 @@ Acquire
    fence, counts likewise.
 
 Flush
-   An LR or AMO is removed by a flush like an LQ operation, and an SC like a
-   store. A fence is removed when its load boundary is younger than
-   ``flush_i.lq_id`` or its store boundary is younger than
-   ``flush_i.sq_id``. A fence whose two boundaries equal the flush
-   identifiers is kept, because the LSU cannot tell whether it lies in front
-   of the first removed µop. If the core did remove it, the LSU drops the
-   record when ``go`` names a later µop, or when the core offers a µop with
-   the same ROB id for dispatch, accepted or not. In that case it also
-   drops every younger fence that the same flush kept. Until then the
-   record counts as an incomplete fence, which can cause extra squashes
-   and nothing else.
+   A flush removes every LR, SC, AMO, FENCE and FENCE.TSO whose record id
+   is not older than ``flush_i.amo_id``, and no other. An LR or AMO also
+   leaves the LQ and an SC STB2 by the rules of those queues, which remove
+   the same µops.
 
 Where requests meet
 -------------------
@@ -1888,8 +1934,8 @@ values, ERROR to 0 and every counter to 0. Array contents are not reset.
 ``dispatch_ready_o``, every ``issue_ready_o``, ``sfence_ready_o`` and
 ``reg_req_ready_o`` are asserted no later than the fourth cycle after
 ``rst_ni`` rises, so a transfer offered in the first cycle after reset is
-held until then and accepted. The first LQ and SQ ids after reset
-are 0. The L2 link comes up by the steps under Link, and misses and stores
+held until then and accepted. The first LQ, SQ and atomics record ids
+after reset are 0. The L2 link comes up by the steps under Link, and misses and stores
 wait for it.
 
 The core and the walker must be reset with the LSU. The L2 need not be, and

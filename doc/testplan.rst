@@ -1312,24 +1312,40 @@ SC of one word, a FENCE rw,rw, an AMO whose line has an MSHR open, an SC
 without a reservation, an AMO with ``aq`` and ``rl`` behind a store, LR.aq
 and SC.rl of one doubleword, FENCE.TSO, FENCE w,w, an LR and SC with a probe
 of their line acknowledged in between, and a misaligned AMO and LR. Then
-come the directed cases for kept fences and a full STB2:
+come the directed cases for flushed fences and full queues:
 
-* five wrong-path fences that the core flushes, so that all five are kept,
-  with their ROB ids given to µops outside the LSU, ahead of a FENCE w,w
-  that must meet its bound after its ``go``;
-* eight kept fences that fill the records, ahead of a FENCE.TSO that
+* five wrong-path fences that the core flushes, with their ROB ids given to
+  µops outside the LSU, ahead of a FENCE w,w that must meet its bound after
+  its ``go``;
+* eight wrong-path fences that fill the records, ahead of a FENCE.TSO that
   reuses the ROB id of the first of them and must be accepted;
+* eight wrong-path fences that fill the records and whose ROB ids the core
+  gives to µops outside the LSU, ahead of a FENCE rw,rw that needs a record;
 * an AMO and a FENCE rw,rw, each dispatched behind 112 stores that fill
   STB2 and stay there until 40 cycles after the ``go``, so the boundary has
-  the index of the oldest store and the other wrap bit.
+  the index of the oldest store and the other wrap bit;
+* a FENCE rw,rw at the tail of 160 loads that fill the LQ, and then one at
+  the tail of 112 uncommitted stores that fill STB2, each removed with the
+  whole queue by a flush from the queue's head, after which the program is
+  dispatched again from the head with new ROB ids.
+
+The core model takes every record id from the dispatch response and
+flushes with the identifiers of the first removed µop. The reference model
+numbers the records by the rule of the Interface page, holds each from
+dispatch until a completion after ``go`` or a flush, checks every record id
+of the response, and requires a group to be refused only when it lacks
+records and to be taken whenever four are free.
 
 Half of the fills land in a set that holds one of the program's lines. The
 bank map switches between the full and the fenced map every 150 to 600
 cycles, never while an AMO invalidates its line, and fills then reach only
 the banks of the map in force. The model takes the bank, set and alias
-count of the map in force. The run fails if the model saw no fence behind
-two kept records, no AMO or FENCE with a full STB2 in front at its ``go``,
-no AMO completing under the fenced map, or fewer than two map switches.
+count of the map in force. The run fails if the model saw no fence
+dispatched after a flush of two or more fences reach its ``go``, no fence
+flushed with boundaries equal to the flush identifiers, no fence flushed at
+the tail of a full LQ and of a full STB2, no AMO or FENCE with a full STB2
+in front at its ``go``, no AMO completing under the fenced map, or fewer
+than two map switches.
 
 The same testbench runs on variant B as ``dv/unit/amo_b``. There the model
 clears the reservation on a fill into its set in either bank of its pair,
@@ -1387,22 +1403,19 @@ invalidated for an AMO.
        refused.
    * - ``order_hold``, ``write_ack``
      - Loads younger than the oldest incomplete fence, AMO or acquire are
-       marked (a kept fence may mark more), and only the WRITE_ACK of an SC
-       WRITE is claimed.
+       marked, and only the WRITE_ACK of an SC WRITE is claimed.
+   * - ``dispatch``, ``dispatch_id``, ``flush_range``, ``completion``
+     - Every slot of an accepted group has the record id of the numbering
+       rule, no group is taken without a record for each atomic µop, a group
+       is taken whenever four records are free, every flush point is a held
+       record or the next id, and the µop that completes after ``go`` holds
+       the oldest record.
 
 Known failures
 ~~~~~~~~~~~~~~
 
 No check of the atomics testbench is listed as a known failure, and a
-mismatch of any check fails the run. Seeds 1 to 400 of ``amo`` and
-``amo_b`` pass. One fault is known and is left out of the default program.
-With ``+kept_rob_gap`` the program adds eight kept fences whose ROB ids the
-core gives to µops outside the LSU, ahead of a FENCE. The watchdog then
-fires, because the kept records fill the queue, no µop reuses their ROB ids
-and no ``go`` can come. You run it with::
-
-   VERILATOR_JOBS=2 dv/unit/run_unit.sh amo 1
-   build/unit/amo/obj/Vtb_csl_amo +seed=1 +kept_rob_gap
+mismatch of any check fails the run.
 
 Unit testbench of the LQ
 ------------------------

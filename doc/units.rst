@@ -242,8 +242,10 @@ overlaps it asks for a redispatch from the oldest such load. The core
 answers every redispatch with a flush to the load's identifiers.
 
 A flush in cycle t removes, at the end of cycle t, every LQ entry not older
-than ``flush_i.lq_id`` and every uncommitted STB2 entry not older than
-``flush_i.sq_id``, and kills µops of those entries in every stage and queue.
+than ``flush_i.lq_id``, every uncommitted STB2 entry not older than
+``flush_i.sq_id`` and every atomics record not older than ``flush_i.amo_id``,
+and kills µops of those entries in every stage and queue. Only ``csl_amo``
+reads ``flush_i.amo_id``.
 The core does not dispatch in a flush cycle.
 
 Bank map and fences
@@ -307,6 +309,8 @@ Atomics
 
 ``csl_amo`` records the LR, SC, AMO and fence µops of each dispatch group
 and raises ``dispatch_ready_o`` only when it has a record for each of them.
+It gives the record id of every slot on ``dispatch_amo_id_o``, which the top
+level places in ``dispatch_rsp_o``.
 It reads ``e3_o`` of every slice and matches an LR by its LQ id and a
 ``UOP_LOAD`` kind, and an SC or AMO by both identifiers and a ``UOP_STORE``
 kind. The same match on the issue ports (``issue_atomic_o``) sets ``nfs`` on

@@ -374,17 +374,9 @@ their test module, `formal/run_task.py` or the mutant table.
   into `complete_o` (-300 and -293 ps), the replay offer (-239 ps) and a
   bank map copy into a replay offer (-232 ps). The paths of the exchange
   between the banks of a pair are not among the worst.
-- Atomics: eight kept fences whose ROB ids the core gives only to µops
-  outside the LSU fill the atomics unit's records, and dispatch then stops
-  for good when the ROB holds no other atomic (the atomics testbench with
-  `+kept_rob_gap` shows it). Closing it needs the ROB id of the first
-  removed µop in `flush_i`, an interface change. This is a hang.
-- Atomics, found by reading and not run: a fence at the tail of a full LQ or
-  STB2 that a flush from the head entry removes compares as older through
-  `lq_older` or `sq_older` and stays as a live record, which would block the
-  head. The atomics unit model was updated by the unit's designer, so it is
-  not independent, and the removal of a pending go by a flush has no
-  directed test.
+- Atomics: no directed test has a flush remove the head record while its
+  `go` is pending and not yet started, which the unit handles by dropping
+  the pending `go` with the record.
 - In variant B a pair-issued store that misses the DTLB replays through one
   bank of its pair, chosen by SQ index, and is written into that bank's STB1
   only, so loads of the other bank cannot forward from it, which costs time
