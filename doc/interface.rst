@@ -395,7 +395,8 @@ for an operation of the group, or when the atomics unit lacks a record for
 an LR, SC, AMO, FENCE or FENCE.TSO of the group. The atomics unit holds eight
 records. A record is held from dispatch until its µop completes after
 ``go`` without an exception, or until a flush removes it, so a µop that
-completes with an exception keeps its record until the flush of its trap.
+completes with an exception keeps its record until the flush of its trap. A
+record whose µop completes in cycle *t* counts as free from cycle *t* + 1.
 ``dispatch_ready_o`` is asserted in every cycle outside reset in
 which the LQ, STB2 and the atomics unit each have four or more free entries.
 STB2 entries whose stores left for the write buffers in the previous cycle
@@ -409,7 +410,8 @@ slot *k* in the cycle of the transfer (see Identifiers). The first LQ
 operation dispatched after reset receives LQ id 0, the first STB2 operation
 SQ id 0 and the first LR, SC, AMO, FENCE or FENCE.TSO record id 0. After a
 flush, the next LQ operation receives ``flush_i.lq_id``, the next STB2
-operation ``flush_i.sq_id`` and the next atomic µop ``flush_i.amo_id``.
+operation ``flush_i.sq_id`` and the next LR, SC, AMO, FENCE or FENCE.TSO
+``flush_i.amo_id``.
 
 .. list-table:: ``csl_dispatch_ids_t`` (``dispatch_rsp_o.slot[k]``)
    :header-rows: 1
