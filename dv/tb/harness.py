@@ -104,6 +104,7 @@ class Harness:
         if not after_reset:
             new.next_lq = old.next_lq
             new.next_sq = old.next_sq
+            new.next_amo = old.next_amo
         new.next_rob = old.next_rob
         new.listeners = old.listeners
         self.env.components[self.env.components.index(old)] = new
