@@ -410,6 +410,11 @@ the dispatch port. The path history is not a table and is still shifted at
 dispatch. A µop that retires in the cycle after its dispatch, which the core
 never does, takes its votes straight from the lookup.
 
+The ordering reports are registered before they mark the store records, so
+that the LQ search does not run into the record write. A store that commits
+in the cycle after its report takes the report from that register, so a
+report counts for a commit in any later cycle.
+
 A flush needs no rollback in the records, because every record is written
 again when its id is dispatched, and retire never reaches a removed id
 before then. The histories hold retired µops only, so they need no repair

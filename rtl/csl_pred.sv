@@ -118,6 +118,9 @@ module csl_pred
   logic [FwdSources-1:0] fwd_valid;
   sq_id_t [FwdSources-1:0] fwd_sq_id;
   logic [FwdSources-1:0] fwd_owned;
+  logic [SLICES-1:0] order_valid_q;
+  lq_id_t [SLICES-1:0] order_lq_id_q;
+  sq_id_t [SLICES-1:0] order_sq_id_q;
   key_t [SLICES-1:0] order_load_key;
   logic [SLICES-1:0] order_owned;
   logic [SLICES-1:0] resolve_load;
@@ -378,9 +381,27 @@ module csl_pred
     assign resolve_load[b] = e3_i[b].valid && (e3_i[b].uop.kind == UOP_LOAD) && !e3_i[b].uop.part;
     assign resolve_store[b] = e3_i[b].valid && (e3_i[b].uop.kind == UOP_STORE) && !e3_i[b].uop.part;
 
-    assign order_owned[b] = order_valid_i[b] &&
-        (sq_wrap[order_sq_id_i[b][SQ_IDX_W-1:0]] == order_sq_id_i[b][SQ_ID_W-1]);
-    assign order_load_key[b] = lq_trace[order_lq_id_i[b][LQ_IDX_W-1:0]].key;
+    assign order_owned[b] = order_valid_q[b] &&
+        (sq_wrap[order_sq_id_q[b][SQ_IDX_W-1:0]] == order_sq_id_q[b][SQ_ID_W-1]);
+    assign order_load_key[b] = lq_trace[order_lq_id_q[b][LQ_IDX_W-1:0]].key;
+  end
+
+  // Register the ordering reports before they mark a store. The LQ search
+  // and its flush mask take most of the cycle, so the load record is read and
+  // the store marked in the next one. A store that retires while its report
+  // is still registered takes the report from there, so training sees every
+  // report from the cycle before the commit, as without the register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_valid_q <= '0;
+    end else begin
+      order_valid_q <= order_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    order_lq_id_q <= order_lq_id_i;
+    order_sq_id_q <= order_sq_id_i;
   end
 
   // Count evidence only for the store that holds the id now
@@ -441,7 +462,7 @@ module csl_pred
           sq_resolved[e3_i[b].uop.sq_id[SQ_IDX_W-1:0]] <= 1'b1;
         end
         if (order_owned[b]) begin
-          sq_violated[order_sq_id_i[b][SQ_IDX_W-1:0]] <= 1'b1;
+          sq_violated[order_sq_id_q[b][SQ_IDX_W-1:0]] <= 1'b1;
         end
       end
       for (int x = 0; x < FwdSources; x++) begin
@@ -470,7 +491,7 @@ module csl_pred
         sq_bank[e3_i[b].uop.sq_id[SQ_IDX_W-1:0]] <= bank_bits_of(e3_i[b].uop.va);
       end
       if (order_owned[b]) begin
-        sq_load_key[order_sq_id_i[b][SQ_IDX_W-1:0]] <= order_load_key[b];
+        sq_load_key[order_sq_id_q[b][SQ_IDX_W-1:0]] <= order_load_key[b];
       end
     end
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
@@ -521,6 +542,24 @@ module csl_pred
     end
   end
 
+  // Take the registered reports of the retiring stores
+  logic [COMMIT_STORES-1:0] violated_now;
+  key_t [COMMIT_STORES-1:0] load_key_now;
+
+  always_comb begin
+    for (int c = 0; c < COMMIT_STORES; c++) begin
+      violated_now[c] = sq_violated[retire_sq_id[c][SQ_IDX_W-1:0]];
+      load_key_now[c] = sq_load_key[retire_sq_id[c][SQ_IDX_W-1:0]];
+      for (int b = 0; b < SLICES; b++) begin
+        if (order_owned[b] &&
+            (order_sq_id_q[b][SQ_IDX_W-1:0] == retire_sq_id[c][SQ_IDX_W-1:0])) begin
+          violated_now[c] = 1'b1;
+          load_key_now[c] = order_load_key[b];
+        end
+      end
+    end
+  end
+
   // Read their records, loads first, then stores
   for (genvar j = 0; j < COMMIT_LOADS; j++) begin : g_retire_load
     logic [LQ_IDX_W-1:0] index;
@@ -546,8 +585,8 @@ module csl_pred
     assign retire_d[COMMIT_LOADS+c].bank = sq_bank[index];
     assign nfs_train_d[c] = retire_store[c] && sq_train[index];
     assign needed_d[c] = sq_needed[index];
-    assign set_train_d[c] = retire_store[c] && sq_train[index] && sq_violated[index];
-    assign load_key_d[c] = sq_load_key[index];
+    assign set_train_d[c] = retire_store[c] && sq_train[index] && violated_now[c];
+    assign load_key_d[c] = load_key_now[c];
   end
 
   // Advance past retired µops and train one cycle later
