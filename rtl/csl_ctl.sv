@@ -362,6 +362,7 @@ module csl_ctl
   logic [Counters-1:0][IncrementW-1:0] increment;
   logic [Counters-1:0][IncrementW-1:0] increment_q;
   logic [Counters-1:0][  CounterW-1:0] counter_q;
+  logic [Counters-1:0][  CounterW-1:0] counter_next;
   logic [Counters-1:0][REG_DATA_W-1:0] captured_q;
 
   always_comb begin
@@ -375,23 +376,43 @@ module csl_ctl
     increment[CounterMiss] = IncrementW'($countones(ev_miss_i));
   end
 
+  // Keep the carry out of the low half in a register and add it to the high
+  // half in the next cycle. A 64-bit carry chain does not fit the cycle at the
+  // slow corner. The high half of a count is its stored high half plus the
+  // held carry, and that sum is what a read captures.
+  localparam int unsigned HalfW = CounterW / 2;
+
+  logic [Counters-1:0] carry_q;
+  logic [Counters-1:0] carry_next;
+  logic [Counters-1:0][HalfW-1:0] high_now;
+
+  for (genvar index = 0; index < Counters; index++) begin : g_counter
+    logic [HalfW:0] low_sum;
+
+    assign low_sum = {1'b0, counter_q[index][HalfW-1:0]} + (HalfW + 1)'(increment_q[index]);
+    assign high_now[index] = counter_q[index][CounterW-1:HalfW] + HalfW'(carry_q[index]);
+    assign counter_next[index] = {high_now[index], low_sum[HalfW-1:0]};
+    assign carry_next[index] = low_sum[HalfW];
+  end
+
   // Clearing also drops the events of the clearing cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       increment_q <= '0;
       counter_q   <= '0;
+      carry_q     <= '0;
       captured_q  <= '0;
     end else if (clear_counters) begin
       increment_q <= '0;
       counter_q   <= '0;
+      carry_q     <= '0;
       captured_q  <= '0;
     end else begin
       increment_q <= increment;
-      for (int unsigned index = 0; index < Counters; index++) begin
-        counter_q[index] <= counter_q[index] + CounterW'(increment_q[index]);
-      end
+      counter_q   <= counter_next;
+      carry_q     <= carry_next;
       if (accept && !reg_req_i.write && counter_hit && !counter_high) begin
-        captured_q[counter_sel] <= counter_q[counter_sel][CounterW-1:REG_DATA_W];
+        captured_q[counter_sel] <= high_now[counter_sel];
       end
     end
   end
