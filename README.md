@@ -371,7 +371,18 @@ their test module, `formal/run_task.py` or the mutant table.
   Unit runs (`make synth SYNTH_TOP=...`, variant A, where the unit's ports
   carry 30% budgets) also miss: csl_lq by 1,408 ps at the worst endpoint
   (the store-execute ordering search, `e3_q` to `order_lq_id_o`), csl_stb2
-  by 312, csl_agu by 161 and csl_ctl by 66. Variant B, synthesized whole
+  by 312 and csl_agu by 161. Since these runs, csl_pred registers the
+  ordering reports of the LQ before they mark the store records, so the
+  path of the worst endpoints, from `flush_i` through the LQ ordering search
+  into `sq_load_key`, now ends at the predictor's input registers and keeps
+  only its LQ part, and csl_ctl keeps the carry out of the low half of each
+  event counter in a register. The unit run of csl_pred
+  (`make synth SYNTH_TOP=csl_pred`) meets the clock with 81 ps at the worst
+  endpoint (26 ps before), and `sq_load_key` is no longer among its 20 worst
+  endpoints. The unit run of csl_ctl (`make synth SYNTH_TOP=csl_ctl`) meets
+  it with 639 ps (-66 ps before). The whole block has not been synthesized
+  again since these two changes, so the figures of the whole-block runs
+  above predate them. Variant B, synthesized whole
   for the first time (`make synth SYNTH_VARIANT=b`, commit 785b146), gives
   1,699,329 cells with 202,421 registers and an area of 284,635 µm², a miss
   of 300 ps by the layout estimate, -670 ps at the worst endpoint (STB2
