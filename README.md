@@ -97,8 +97,8 @@ Viñals, Llabería), sections 2.3 and 5.
   eight 64-bit event counters (`include/csl_regs.h`).
 
 Layout runs unit by unit (`make pnr`, see Layout below). This release is not
-release 1.0: 400 MHz is not shown for the whole block, and the known issues
-below include a hang.
+release 1.0: 400 MHz is not shown for the whole block, and the layouts of
+csl_dbank miss setup at the slow corner (see Known issues).
 
 ## Building and testing
 
@@ -395,6 +395,11 @@ their test module, `formal/run_task.py` or the mutant table.
   into `complete_o` (-300 and -293 ps), the replay offer (-239 ps) and a
   bank map copy into a replay offer (-232 ps). The paths of the exchange
   between the banks of a pair are not among the worst.
+- The variant B store replay of a pair, which offers a store on both banks
+  of the pair and grants it in one slot, has not been synthesized. It adds a
+  copy select and a 2:1 payload multiplexer to the upper replay port and
+  one exchange of a ready bit between the arbiters of a pair, the same depth
+  as the exchange of fills and probes. `make elab` reads it.
 - Atomics: no directed test has a flush remove the head record while its
   `go` is pending and not yet started, which the unit handles by dropping
   the pending `go` with the record.
