@@ -24,7 +24,9 @@ module csl_bank_slot_formal #(
     // Partner bank of a pair
     input logic pair_active_i,
     input logic partner_fill_ok_i,
-    input logic partner_probe_ok_i
+    input logic partner_probe_ok_i,
+    input logic sq_pair_i,
+    input logic partner_sq_ok_i
 );
 
   logic write_slot;
@@ -45,6 +47,8 @@ module csl_bank_slot_formal #(
   logic grant_sq;
   logic fill_ok;
   logic probe_ok;
+  logic sq_ok;
+  logic sq_pair;
   logic running;
 
   logic fill_read_q;
@@ -60,6 +64,7 @@ module csl_bank_slot_formal #(
   assign fill_write = fill_write_q;
   assign fill_request = fill_valid_i && !fill_read_q && !fill_write_q;
   assign probe_request = probe_valid_i && !probe_held;
+  assign sq_pair = pair_active_i && sq_pair_i;
 
   csl_dbank_arb u_arb (
       .clk_i             (clk_i),
@@ -93,8 +98,11 @@ module csl_bank_slot_formal #(
       .partner_fill_ok_i (!pair_active_i || partner_fill_ok_i),
       .partner_probe_ok_i(!pair_active_i || partner_probe_ok_i),
       .pair_hold_i       (pair_active_i && (fill_request || probe_request)),
+      .partner_sq_ok_i   (partner_sq_ok_i),
+      .sq_pair_i         (sq_pair),
       .fill_ok_o         (fill_ok),
-      .probe_ok_o        (probe_ok)
+      .probe_ok_o        (probe_ok),
+      .sq_ok_o           (sq_ok)
   );
 
   // Follow the reserved pairs and the issue promise
@@ -127,7 +135,7 @@ module csl_bank_slot_formal #(
       (write_slot && higher_write_q);
   assign port_granted = grant_lq || grant_wake;
   assign port_wait = lq_offer_i && !port_granted && !higher;
-  assign sq_wait = sq_valid_i && !grant_sq && !higher;
+  assign sq_wait = sq_valid_i && !grant_sq && !higher && !(sq_pair && !(sq_ok && partner_sq_ok_i));
 
   // Count the slots each port loses, from the first offer to the grant of a replay. A woken load
   // that stands in for the offer keeps the count going, so the slots it loses count too.
@@ -155,16 +163,53 @@ module csl_bank_slot_formal #(
     end
   end
 
-  // Mark an offer that follows the grant of the one before without an idle cycle
-  logic back_q;
+  // Count the slots the LQ port loses from the first offer of a run of offers to the first cycle
+  // without one. An older replay granted in the run can hand one slot to the aged STB2 replay in
+  // turn, so that slot is counted apart.
+  logic turn_q;
+  logic turn_taken;
+  logic [CountW-1:0] run_lost_q;
+
+  assign turn_taken = grant_sq && turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      back_q <= 1'b0;
-    end else if (grant_lq) begin
-      back_q <= 1'b1;
+      turn_q <= 1'b0;
+      run_lost_q <= '0;
     end else if (!lq_offer_i) begin
-      back_q <= 1'b0;
+      turn_q <= 1'b0;
+      run_lost_q <= '0;
+    end else begin
+      if (grant_lq) begin
+        turn_q <= 1'b1;
+      end else if (grant_sq) begin
+        turn_q <= 1'b0;
+      end
+      if (port_wait && !turn_taken && (run_lost_q != '1)) begin
+        run_lost_q <= run_lost_q + CountW'(1);
+      end
+    end
+  end
+
+  // Follow the grants of LQ replays that were not yet aged
+  logic [1:0] plain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plain_q <= '0;
+    end else begin
+      plain_q <= {plain_q[0], grant_lq && !u_arb.lq_aged};
+    end
+  end
+
+  // Mark an LQ grant in the cycle before
+  logic last_grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_grant_q <= 1'b0;
+    end else begin
+      last_grant_q <= grant_lq;
     end
   end
 
@@ -191,6 +236,10 @@ module csl_bank_slot_formal #(
   p_wake_lost :
   assert property (@(posedge clk_i) !rst_ni || (wake_lost_q <= CountW'(LostMax)));
 
+  // Lose at most four slots in a run of LQ offers, however many replays it grants
+  p_lq_run_lost :
+  assert property (@(posedge clk_i) !rst_ni || (run_lost_q <= CountW'(LostMax)));
+
 `ifndef SKIP_HELPERS
   // Helpers for the induction: the counts against the aging and the issue promise
   h_start :
@@ -203,9 +252,16 @@ module csl_bank_slot_formal #(
   assert property (@(posedge clk_i) !rst_ni || (!(fill_read_q && wb_read_q) &&
       !(fill_read_q && fill_write_q) && (!higher_write_q || write_slot) && (!write_slot || !allow_q)));
   h_lq_age :
-  assert property (@(posedge clk_i) !rst_ni || ((u_arb.lq_age_q == '0) || u_arb.withhold_q) &&
-      ((u_arb.lq_age_q < 2'd2) || !allow_q) &&
+  assert property (@(posedge clk_i) !rst_ni || ((u_arb.lq_age_q == '0) || u_arb.withhold_q ||
+      plain_q[0]) && ((u_arb.lq_age_q < 2'd2) || !allow_q || plain_q[1]) &&
       (32'(u_arb.lq_age_q) >= ((port_lost_q > CountW'(3)) ? 32'd3 : 32'(port_lost_q))));
+  h_run :
+  assert property (@(posedge clk_i) !rst_ni || ((u_arb.lq_age_q != '0) || ((run_lost_q == '0) &&
+      !turn_q && !plain_q[0])) && ((u_arb.lq_age_q == 2'd3) ||
+      (32'(run_lost_q) <= 32'(u_arb.lq_age_q))));
+  h_run_budget :
+  assert property (@(posedge clk_i) !rst_ni || (u_arb.lq_age_q == '0) || ((32'(run_lost_q) +
+      32'(u_arb.sq_turn_q && !turn_q) + 32'(!u_arb.withhold_q) + 32'(allow_q)) <= 32'd3));
   h_sq_age :
   assert property (@(posedge clk_i) !rst_ni || ((u_arb.sq_age_q == '0) || u_arb.withhold_q) &&
       ((u_arb.sq_age_q < 2'd2) || !allow_q) &&
@@ -224,15 +280,23 @@ module csl_bank_slot_formal #(
 `endif
 
 `ifdef CHECK_COVER
-  // Reach the largest losses, and a full loss on an offer right behind a grant
+  // Reach the largest losses
   c_lq_lost :
   cover property (@(posedge clk_i) rst_ni && (port_lost_q == CountW'(3)));
   c_sq_lost :
   cover property (@(posedge clk_i) rst_ni && (sq_lost_q == CountW'(3)));
   c_wake_lost :
   cover property (@(posedge clk_i) rst_ni && (wake_lost_q == CountW'(2)));
-  c_back_lost :
-  cover property (@(posedge clk_i) rst_ni && back_q && lq_offer_i && (port_lost_q == CountW'(3)));
+  c_run_lost :
+  cover property (@(posedge clk_i) rst_ni && turn_q && (run_lost_q == CountW'(3)));
+
+  // Grant aged replays of one run back to back past a waiting reroute, and hand the aged STB2
+  // replay its turn in a run
+  c_back_aged :
+  cover property (@(posedge clk_i) rst_ni && last_grant_q && grant_lq && u_arb.lq_aged &&
+      reroute_valid_i);
+  c_run_turn :
+  cover property (@(posedge clk_i) rst_ni && turn_taken && last_grant_q);
 `endif
 `else
   p_lq_replay_lost :
@@ -241,6 +305,8 @@ module csl_bank_slot_formal #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_lost_q <= CountW'(LostMax));
   p_wake_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wake_lost_q <= CountW'(LostMax));
+  p_lq_run_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_lost_q <= CountW'(LostMax));
 `endif
 
 endmodule

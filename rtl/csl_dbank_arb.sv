@@ -111,7 +111,9 @@ module csl_dbank_arb #(
 
   // Replays that waited long enough go ahead of reroutes. Aged LQ and STB2
   // replays take turns, so that neither can keep the other waiting.
-  // A load woken by a fill stands in for the LQ offer, which waits behind it
+  // A load woken by a fill stands in for the LQ offer, which waits behind it.
+  // The LQ port stays aged through its grants while it keeps offering, so the
+  // replays queued behind an aged one go out one a slot.
   assign lq_idle = !lq_valid_i && !wake_valid_i;
   assign lq_aged = lq_valid_i && (32'(lq_age_q) >= Patience);
   assign sq_aged = sq_valid_i && (32'(sq_age_q) >= Patience);
@@ -180,10 +182,10 @@ module csl_dbank_arb #(
 
   // A woken load hides any replay queued behind it on the LQ port, so issue is withheld while one
   // is offered, granted or not. Otherwise slots promised during a wake burst would push that
-  // replay past its bound.
+  // replay past its bound. The grant of an aged LQ replay withholds issue for the same reason.
   assign waiting = (fill_valid_i && !grant_fill_o) || wake_valid_i ||
       (probe_go && !grant_probe_o) || (reroute_valid_i && !grant_reroute_o) ||
-      (lq_valid_i && !grant_lq_o) || (sq_valid_i && !grant_sq_o) ||
+      (lq_valid_i && (!grant_lq_o || lq_aged)) || (sq_valid_i && !grant_sq_o) ||
       (wb_valid_i && !grant_wb_o && wb_forced_i) || wb_want_d;
   assign withhold_d = !running_q || waiting;
 
@@ -214,7 +216,7 @@ module csl_dbank_arb #(
       allow_q <= slot_allow_o;
       wb_want_q <= wb_want_d;
       yield_q <= yield_d;
-      lq_age_q <= (lq_idle || grant_lq_o) ? '0 : (lq_age_q == '1) ? lq_age_q : lq_age_q + 2'd1;
+      lq_age_q <= lq_idle ? '0 : (lq_age_q == '1) ? lq_age_q : lq_age_q + 2'd1;
       sq_age_q <= (!sq_valid_i || grant_sq_o) ? '0 : (sq_age_q == '1) ? sq_age_q : sq_age_q + 2'd1;
       if (fill_write_i) begin
         hold_q <= HoldW'(WakeDelay);

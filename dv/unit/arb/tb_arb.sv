@@ -111,6 +111,9 @@ module tb_arb;
   int lq_lost;
   int sq_lost;
   int lq_worst;
+  int run_lost;
+  bit run_turn;
+  int run_worst;
   int sq_worst;
   int lq_grants;
   int sq_grants;
@@ -137,8 +140,8 @@ module tb_arb;
 
     // Offer the woken loads of a fill back to back from WakeDelay cycles after its write
     if (fill_write) begin
-      wake_left  = chance(p_wake) ? $urandom_range(3, 1) : 0;
-      wake_start = cycle_count + WakeDelay;
+      wake_left   = chance(p_wake) ? $urandom_range(3, 1) : 0;
+      wake_start  = cycle_count + WakeDelay;
       burst_waits = wake_left != 0;
     end
     wake_valid = (wake_left != 0) && (cycle_count >= wake_start);
@@ -223,6 +226,12 @@ module tb_arb;
     if (lq_lost > lq_worst) lq_worst = lq_lost;
     if (sq_lost > sq_worst) sq_worst = sq_lost;
     if (lq_lost > ReplayLostMax) fail($sformatf("LQ replay lost %0d slots", lq_lost));
+
+    // Count a run of LQ offers as one wait, less the STB2 turn after each LQ grant
+    if ((lq_valid || wake_valid) && !grant_lq && !higher && !(grant_sq && run_turn)) run_lost++;
+    if (run_lost > run_worst) run_worst = run_lost;
+    if (run_lost > ReplayLostMax)
+      fail($sformatf("LQ replay port lost %0d slots in a run of offers", run_lost));
     if (sq_lost > ReplayLostMax) fail($sformatf("STB2 replay lost %0d slots", sq_lost));
   endtask
 
@@ -243,6 +252,17 @@ module tb_arb;
       sq_lost = 0;
     end
     if (took_reroute) reroute_grants++;
+
+    // End a run of LQ offers at the first cycle without one
+    if (!(lq_valid || wake_valid)) begin
+      run_lost = 0;
+      run_turn = 1'b0;
+    end else if (took_lq) begin
+      run_turn = 1'b1;
+    end else if (took_sq) begin
+      run_turn = 1'b0;
+    end
+
     if (took_fill) fill_valid = 1'b0;
     if (probe_taken) probe_valid = 1'b0;
     if (took_wb) wb_valid = 1'b0;
@@ -269,8 +289,8 @@ module tb_arb;
       retire();
     end
     $display(
-        "arb: %s: LQ grants %0d (worst %0d lost), STB2 grants %0d (worst %0d lost), reroutes %0d",
-        name, lq_grants, lq_worst, sq_grants, sq_worst, reroute_grants);
+        "arb: %s: LQ grants %0d (worst %0d lost, %0d in a run), STB2 grants %0d (worst %0d lost), reroutes %0d",
+        name, lq_grants, lq_worst, run_worst, sq_grants, sq_worst, reroute_grants);
   endtask
 
   initial begin
@@ -285,6 +305,7 @@ module tb_arb;
     {fill_write, probe_fill_line} = '0;
     {hold_left, wake_start, wake_left, cycle_count, held_probes, wake_first_probe} = '0;
     {lq_lost, sq_lost, lq_worst, sq_worst, lq_grants, sq_grants, reroute_grants} = '0;
+    {run_lost, run_turn, run_worst} = '0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -307,8 +328,9 @@ module tb_arb;
       32'd60, 32'd10, 32'd70, 32'd30, 32'd20, 32'd20, 32'd20, 32'd30, 32'd20
     };
     run_phase("fills and probes", Cycles / 4);
-    $display("arb: %0d cycles with a held probe, %0d woken loads ahead of a waiting probe of their line",
-             held_probes, wake_first_probe);
+    $display(
+        "arb: %0d cycles with a held probe, %0d woken loads ahead of a waiting probe of their line",
+        held_probes, wake_first_probe);
     if (held_probes == 0 || wake_first_probe == 0) fail("no probe met the hold of a fill");
 
     // Write-buffer pressure with reroutes and replays
