@@ -204,10 +204,15 @@ sources, highest first:
      - Two back-to-back, reserved a cycle ahead
 
 A replay is aged once its source (the LQ or STB2 replay port of the bank) has
-been offering for two cycles in a row without a grant. Aging keeps a steady
-stream of reroutes from holding a replay back without bound. A granted replay
-starts its count again. When both sources are aged, the one that did not take
-the last aged grant goes first.
+been offering for two cycles in a row. Aging keeps a steady stream of
+reroutes from holding a replay back without bound. The LQ port stays aged
+through its grants for as long as it keeps offering, so the replays queued
+behind an aged one go out one a slot, and it starts its count again after a
+cycle without an offer. A granted STB2 replay starts its count again at
+once, and the STB2 port must offer two cycles without a grant to age. When
+both sources are aged, the one that did not take the last aged grant goes
+first. A run of aged LQ replays holds reroutes back, and the reroute bound
+counts those slots in *h*.
 
 A fill reads the tag row in its first slot and writes the tag row and the
 whole victim line in its second. A write-buffer update reads in its first
@@ -220,8 +225,9 @@ A slice computes its issue readiness one cycle ahead from registered state.
 It withholds readiness when another source will take the next slot, or when
 a reroute queue could overflow, and it never takes back a slot it has
 promised to a µop it has accepted. It also withholds readiness while a load
-woken by a fill is offered, even when that load takes the slot, because the
-LQ replay port can hold another replay behind it.
+woken by a fill is offered, even when that load takes the slot, and in the
+cycle in which an aged LQ replay is granted, because the LQ replay port can
+hold another replay behind either.
 
 The queue count behind readiness leaves out the pops of the current cycle,
 because they come late from the bank arbiters, so freed room shows a cycle
@@ -804,16 +810,23 @@ slots of either bank. The cycles of a bank fence, from the BANKS write to
 the end of the fence, are added to the bound, because replays are held for
 the whole fence.
 
-The bound has two parts. At the LQ or STB2 port, an offered replay loses at
-most four slots of its bank to sources other than those counted in *n*: two
-before it ages, which also cover the slots promised to issued µops before
-the replay arrived, one to the aged replay of the other source and one to the
-write half of an idle write-buffer update. The bank arbiter asserts this
-limit. A store replay of a pair can lose one slot more, because each bank
-can give one slot to its own aged LQ replay while the other bank waits, and
-``csl_lsu`` asserts that limit of five over both banks. The rest is the
-pipeline from the event to the offer, which includes the pick stage, and
-from the grant to E2.
+The bound has two parts. At the LQ port, a run of offers (the cycles from
+the first offer to the first cycle without one) loses at most four slots of
+its bank to sources other than those counted in *n*, however many replays
+the run grants. The slots lost before the port ages, which include the
+write half of an idle write-buffer update, the slots promised to issued
+µops before its first aged grant and one slot to an aged STB2 replay whose
+turn was left from an earlier run come to at most three. After each LQ
+grant of the run, the aged STB2 replay can take its turn, and that slot is
+not counted in *n* (see the README's known issues). At the STB2 port, an
+offered replay loses at most four slots: two before it ages, which also
+cover the slots promised to issued µops before the replay arrived, one to
+the aged LQ replay and one to the write half of an idle write-buffer
+update. The bank arbiter asserts the limit of each offer. A store replay of
+a pair can lose one slot more, because each bank can give one slot to its
+own aged LQ replay while the other bank waits, and ``csl_lsu`` asserts that
+limit of five over both banks. The rest is the pipeline from the event to
+the offer, which includes the pick stage, and from the grant to E2.
 
 An older load on offer that halts before its grant (a fault, or a failed
 check of its other part) is withdrawn. The port is then idle for a cycle and

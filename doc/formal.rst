@@ -180,16 +180,17 @@ cover point within its depth.
      - proved
      - 67 s
    * - ``bank_slot bound``
-     - ``p_lq_replay_lost``, ``p_sq_replay_lost``, ``p_wake_lost`` and the
-       ``h_`` helpers
+     - ``p_lq_replay_lost``, ``p_lq_run_lost``, ``p_sq_replay_lost``,
+       ``p_wake_lost`` and the ``h_`` helpers
      - k-induction, k = 8, smtbmc yices
      - proved
      - 2 s
    * - ``bank_slot cover``
-     - ``c_lq_lost``, ``c_sq_lost``, ``c_wake_lost``, ``c_back_lost``
+     - ``c_lq_lost``, ``c_sq_lost``, ``c_wake_lost``, ``c_run_lost``,
+       ``c_back_aged``, ``c_run_turn``
      - cover, 12 cycles, smtbmc yices
-     - all reached (steps 5 to 8)
-     - 2 s
+     - all reached (steps 4 to 10)
+     - 3 s
    * - ``bank_load data``
      - ``p_bank_stb1_byte``, ``p_bank_cache_byte``
      - BMC, 11 cycles, smtbmc yices
@@ -650,7 +651,8 @@ woken and plain LQ offers from one LQ offer with its wake flag, and it masks
 a fill request during the fill's own two slots. Every other request is free
 in every cycle: issued µops, fills, probes and the probe hold of a filled
 line, write-buffer updates with any two-slot and forced flags, reroutes,
-STB2 replays and the partner flags of a variant B pair. The only rule of the
+STB2 replays with any pair flag, and the partner flags of a variant B
+pair. The only rule of the
 environment is that an issued µop arrives only in a slot promised by
 ``slot_allow_o`` the cycle before, which is the slice's contract. Fills and
 probes are therefore not rate-limited, which admits every rate that the L2
@@ -660,7 +662,11 @@ The bound of the Design page counts in *n* the slots given to fills, woken
 loads, probes and forced write-buffer updates, and the write halves of the
 fills and forced updates. The harness counts, for each replay port, the
 slots that the port loses to anything else, from the cycle its offer starts
-to the grant of a replay.
+to the grant of a replay. For the LQ port it also counts the losses of a
+whole run of offers, from the first offer to the first cycle without one,
+because a load that waits behind older replays of its bank sees the whole
+run. A slot that a pair replay loses because either bank of the pair
+refuses it is left to the pair check of ``csl_lsu``.
 
 .. list-table::
    :header-rows: 1
@@ -673,6 +679,11 @@ to the grant of a replay.
        and the grant of a plain replay. The count runs on while a woken
        load stands in for the offer, and it counts the slots that the woken
        load loses too.
+   * - ``p_lq_run_lost``
+     - The LQ port loses at most four slots in a run of offers, however
+       many replays the run grants. After each LQ grant of the run, one
+       slot given to the aged STB2 replay is counted apart, as that
+       replay's turn.
    * - ``p_sq_replay_lost``
      - The STB2 replay port loses at most four slots between the start of an
        offer and its grant.
@@ -681,25 +692,26 @@ to the grant of a replay.
        their write halves.
 
 This is the limit of four that the LQ proof leaves to the bank: the LQ's
-``p_replay_bound`` counts every cycle in which ``replay_ready_i`` is low as
-excused, and the four lost slots, the pick stage and the slot from grant
-to E2 make up the 7 of the bound *e* + 7 + *n*. The ``h_`` helper
-invariants relate the counts to the arbiter's aging counters, its issue
-promise and its turn flag, and they show more than the properties: an LQ
-or STB2 offer loses at most three slots and a woken load at most two.
+``p_replay_bound`` counts every cycle in which ``replay_ready_i`` is low or
+an older part is offered as excused, and ``p_lq_run_lost`` bounds the
+excused cycles that are not in *n* over the whole wait, less the STB2 turns.
+The four lost slots, the pick stage and the slot from grant to E2 make up
+the 7 of the bound *e* + 7 + *n*. The ``h_`` helper invariants relate the
+counts to the arbiter's aging counters, its issue promise and its turn
+flag, and they show more than the properties: an LQ or STB2 offer and a run
+of LQ offers lose at most three slots and a woken load at most two.
+``h_run_budget`` is the one that bounds a run: the slots lost so far, the
+slots promised or about to be promised to issued µops, and an STB2 turn
+left from an earlier run add up to at most three.
 
-The ``cover`` task reaches three lost slots on the LQ and STB2 ports and
-two for a woken load. Its fourth cover point, ``c_back_lost``, reaches
-three lost slots on an LQ offer that follows the grant of the offer before
-without an idle cycle. The arbiter starts the aging of every offer again
-after a grant, so each older replay granted through the bank ahead of a
-load can cost it up to four cycles (its slot and three slots lost to issue,
-reroutes or the aged STB2 replay), where the bound of the Design page counts
-one slot in *n*. The LQ proof allows for this, because it excuses every
-cycle in which an older part is offered, but the stated bound does not
-follow from the two proofs when several older replays of one bank are
-granted back to back under a steady stream of reroutes. No top-level run
-was made to show such a case (see Not proven).
+The ``cover`` task reaches three lost slots on the LQ and STB2 ports, in a
+run of LQ offers after a grant (``c_run_lost``) and two for a woken load.
+``c_back_aged`` grants two aged LQ replays back to back while a reroute
+waits, and ``c_run_turn`` gives the aged STB2 replay its turn right after
+an LQ grant in a run. That turn is not counted in *n*, so a load behind *k*
+older replays of its bank can reach E2 up to *k* cycles after the bound of
+the Design page when an aged STB2 replay takes the slot after each of them
+(see Not proven).
 
 Bank load data
 --------------
@@ -795,7 +807,8 @@ queue from dispatch, commit and flush, as the LQ harness does, and checks
 each completion, allocation and flush against it.
 
 ``formal/csl_bank_slot_watch.sv`` is bound into every ``csl_dbank_arb`` and
-counts the slots each replay port loses, as the bank slot harness does.
+counts the slots each replay port and each run of LQ offers loses, as the
+bank slot harness does.
 
 ``formal/csl_bank_load_watch.sv`` is bound into every ``csl_dbank``. It
 keeps the VA granule and data of every store part that STB1 takes, by SQ id
@@ -857,9 +870,10 @@ The table gives every formal property and its twin in simulation.
      - none of the same form. ``csl_lq`` asserts its own looser bound on the
        busy cycles of every entry (``a_replay_bound``).
    * - ``bank_slot``
-     - ``p_lq_replay_lost``, ``p_sq_replay_lost``, ``p_wake_lost``
-     - ``csl_bank_slot_watch``, ``a_slot_lq_lost``, ``a_slot_sq_lost`` and
-       ``a_slot_wake_lost``
+     - ``p_lq_replay_lost``, ``p_lq_run_lost``, ``p_sq_replay_lost``,
+       ``p_wake_lost``
+     - ``csl_bank_slot_watch``, ``a_slot_lq_lost``, ``a_slot_lq_run_lost``,
+       ``a_slot_sq_lost`` and ``a_slot_wake_lost``
    * - ``bank_load``
      - ``p_bank_stb1_byte``
      - ``csl_bank_load_watch``, ``a_bank_stb1_byte``
@@ -1002,16 +1016,22 @@ show that the check in question can fail.
      - not caught by the twin, because no load completed a second time. The LQ's own ``a_retire_completed`` fails at 557 ns, when the core retires a load that the LQ does not count as completed.
    * - An aged LQ replay gives way to a reroute (``&& !reroute_valid_i`` added to the aged LQ arm, ``csl_dbank_arb.sv``)
      - ``bank_slot bound``, and a BMC of 14 cycles with the ``h_`` assertions left out
-     - ``h_lq_turn`` fails in the base case at step 6, and without the helpers ``p_lq_replay_lost`` fails at step 7
+     - ``h_lq_turn`` and ``h_run_budget`` fail in the base case at step 6, and without the helpers ``p_lq_replay_lost`` and ``p_lq_run_lost`` fail at step 7
    * - The same
      - ``a_slot_lq_lost`` and the arbiter's own bound in ``directed_tests.reroute_one_bank``, variant A
      - not caught: the run passes, because no aged LQ replay meets a reroute in that test
    * - A woken load no longer withholds issue (``wake_valid_i ||`` removed from ``waiting``, ``csl_dbank_arb.sv``)
      - ``bank_slot bound``, and the same BMC
-     - ``h_lq_age`` fails at step 4, and without the helpers ``p_lq_replay_lost`` fails at step 9
+     - ``h_lq_age`` fails at step 4, and without the helpers ``p_lq_replay_lost`` and ``p_lq_run_lost`` fail at step 9
    * - The aged STB2 replay never gets its turn (``sq_turn_q`` never set, ``csl_dbank_arb.sv``)
      - ``bank_slot bound``, and the same BMC
-     - ``h_sq_turn`` fails at step 5, and without the helpers ``p_sq_replay_lost`` fails at step 11
+     - ``h_sq_turn`` fails at step 5, and without the helpers ``p_sq_replay_lost`` fails at step 7
+   * - The LQ port starts its aging again at each grant (``|| grant_lq_o`` added to the reset of ``lq_age_q``, ``csl_dbank_arb.sv``)
+     - ``bank_slot bound``, and the same BMC
+     - ``h_run`` fails at step 4, and without the helpers ``p_lq_run_lost`` fails at step 9
+   * - The grant of an aged LQ replay no longer withholds issue (``|| lq_aged`` removed from ``waiting``, ``csl_dbank_arb.sv``)
+     - ``bank_slot bound``, and the same BMC
+     - ``h_lq_age`` fails at step 5, and without the helpers ``p_lq_run_lost`` fails at step 11
 
 Not proven
 ----------
@@ -1051,12 +1071,13 @@ Not proven
   is admitted through free partner flags, not proven for two arbiters
   together.
 * The bound of the Design page counts one slot in *n* for each older replay
-  granted through the bank, but ``c_back_lost`` shows an offer that follows
-  a grant losing three slots to issue, reroutes or the aged STB2 replay, so
-  each older replay granted back to back can cost a waiting load four
-  cycles. The LQ and bank properties hold, and the stated bound does not
-  follow from them for a load behind several older replays of one bank.
-  The bound or the arbiter's aging must change.
+  granted through the bank. ``p_lq_run_lost`` leaves out the slot that the
+  aged STB2 replay takes in its turn after each LQ grant, and
+  ``c_run_turn`` shows such a slot, so the stated bound follows from the
+  LQ and bank proofs only while no aged STB2 replay waits between older
+  replays of the load's bank. Each such turn can add one cycle. The store
+  bound was not checked against back-to-back STB2 replays, whose port
+  still starts its aging again after each grant.
 * The completion within five cycles of E2 is not proven.
 * ``csl_lq_snoop`` and ``csl_lq_redispatch`` are not part of any proof. The
   LQ unit testbench checks the probe search against its reference model.

@@ -413,13 +413,24 @@ their test module, `formal/run_task.py` or the mutant table.
   probe hold assumes that a woken load reaches the arbiter four cycles after
   the fill's write, which an assertion checks.
 - The replay bound of the Design page counts one slot for each older
-  replay granted through the bank, but the slot arbiter starts the aging
-  of every LQ offer again after a grant, so under a steady stream of
-  reroutes or issues each older replay granted back to back can cost a
-  waiting load up to four cycles (`bank_slot cover`, `c_back_lost`). The
-  LQ and bank proofs hold as stated, and the stated bound does not
-  follow from them when several older replays of one bank are granted in
-  a row. Either the bound or the aging must change.
+  replay granted through the bank, and the slot arbiter keeps the LQ port
+  aged through back-to-back grants, so reroutes and issued µops no longer
+  add to it (`bank_slot bound`, `p_lq_run_lost`). An aged STB2 replay,
+  however, takes its turn after each aged LQ grant, and the bound does not
+  count that slot. A load behind *k* older replays of its bank can
+  therefore reach E2 up to *s* cycles after *e* + 7 + *n*, where *s* ≤ *k*
+  is the number of such STB2 turns (`bank_slot cover`, `c_run_turn`).
+  Either the bound must count the replays of the other port, or the
+  arbiter must change. The STB2 port still starts its aging again after
+  each grant, and the store bound was not checked against back-to-back
+  STB2 replays.
+- The bank unit testbench fails seed 1 in the four-state simulator: a load
+  in E3 takes STB1 bytes (at cycle 49,874) that the testbench's STB1 model
+  does not hold. Seed 4 fails in the same way, and seed 6 failed in the
+  same way before the slot arbiter kept the LQ port aged, so the fault lies
+  in the STB1 path or its model and is only reached by other stimulus. It
+  was not found. The Verilator runs of seeds 1 and 2 pass, and the bank
+  rows of the mutant table run on seed 2 until it is fixed.
 - `release_tests.alias_progress` checks each completion against a bound
   taken from the latest event the load could have waited for, which is
   weaker than the design's bound. If the core never issues an older load of
