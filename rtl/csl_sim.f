@@ -4,3 +4,4 @@ formal/csl_load_watch.sv
 formal/csl_lq_watch.sv
 formal/csl_bank_slot_watch.sv
 formal/csl_bank_load_watch.sv
+formal/csl_order_watch.sv
