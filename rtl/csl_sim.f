@@ -5,3 +5,4 @@ formal/csl_lq_watch.sv
 formal/csl_bank_slot_watch.sv
 formal/csl_bank_load_watch.sv
 formal/csl_order_watch.sv
+formal/csl_check_watch.sv
