@@ -802,6 +802,35 @@ keeps the VA granule and data of every store part that STB1 takes, by SQ id
 and part, and checks every byte of a load's E4 data that the E3 record names
 as an STB1 byte against the store part it names.
 
+``formal/csl_order_watch.sv`` is bound into ``csl_lsu`` twice, once on the
+drain's WRITE port and once on the L2 request port. A store that enters an
+empty drain in slot 0 opens a watch of its lowest byte (the first byte).
+The instance on the L2 port also waits until the port holds no request and
+no AMO request is pending. The first later part of another store that misses
+the first byte names the second byte, so there is one pair per watch, and the pair is ordered when both
+bytes are in one line or the second store entered the drain under TSO. Every
+store that can write either byte entered the drain after the watch opened,
+so the checker needs no data tags. It records the values of the stores to
+the first byte in drain order, up to eight not yet written, and checks that
+each WRITE of the byte carries one of them, never one older than the last
+value written. A ninth unwritten store ends the byte check for the rest of
+the watch. A WRITE of the second byte of an ordered pair must come with
+or after a WRITE of the first byte. The watch closes when the drain (and, on
+the L2 port, the port) is empty again and no store enters. It also checks
+that every store part leaving STB2 is committed. Note that a value shared by
+two stores of the byte is matched to the older one, so a reorder between
+them is missed, and that the instance on the L2 port stops checking for the
+rest of a watch once an AMO request is pending, because the AMO unit's WRITE
+does not pass the drain. Fence ordering of a pair of different lines under
+RVWMO is not checked.
+
+``formal/csl_check_watch.sv`` is bound into ``csl_stb2_check``. For the load
+in E3 of each slice it finds, from the unit's inputs, the youngest older
+store of each byte in STB2 and then in the window, as the check harness
+does, and carries the result to the answer three cycles later. It checks
+the pass, fail and wait rules of every answer, and that a passed answer
+names the load that entered three cycles before.
+
 The table gives every formal property and its twin in simulation.
 
 .. list-table::
@@ -818,8 +847,16 @@ The table gives every formal property and its twin in simulation.
      - ``p_path_landed``
      - ``csl_store_watch``, ``a_watch_landed``
    * - ``store_path``
-     - ``p_path_byte_order``, ``p_path_committed``, ``p_path_pair_order``
-     - none
+     - ``p_path_byte_order``
+     - ``csl_order_watch`` on the L2 port, ``a_order_byte``
+   * - ``store_path``
+     - ``p_path_committed``
+     - ``csl_order_watch``, ``a_order_committed`` at the drain's input, and
+       ``a_order_byte``, which fails for a value that no drained store holds
+   * - ``store_path``
+     - ``p_path_pair_order``
+     - ``csl_order_watch`` on the L2 port, ``a_order_pair``, for ordered
+       pairs by line or TSO only
    * - ``drain``
      - ``p_once``
      - ``csl_store_watch``, ``a_watch_no_duplicate``
@@ -827,11 +864,16 @@ The table gives every formal property and its twin in simulation.
      - ``p_landed``
      - ``csl_store_watch``, ``a_watch_landed``
    * - ``drain``
-     - ``p_byte_order``, ``p_pair_order``
-     - none
+     - ``p_byte_order``
+     - ``csl_order_watch`` on the drain's WRITE port, ``a_order_byte``
+   * - ``drain``
+     - ``p_pair_order``
+     - ``csl_order_watch`` on the drain's WRITE port, ``a_order_pair``, for
+       ordered pairs by line or TSO only
    * - ``check``
      - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
-     - none
+     - ``csl_check_watch``, ``a_check_pass``, ``a_check_fail`` and
+       ``a_check_wait``
    * - ``stb1``
      - ``p_stb1_pairs``
      - ``csl_bank_load_watch``, ``a_bank_stb1_byte``, which checks the
@@ -867,11 +909,11 @@ The table gives every formal property and its twin in simulation.
      - ``p_bank_cache_byte``, ``p_bank_fresh``
      - none
 
-The properties without a twin need the harness's tagged data or a reference
-model of their unit (the STB2 check, the L2 byte order), which a bound
-checker cannot hold cheaply. The top-level testbench compares every load
-value and the final memory with the reference model, which covers their
-outcome but not the rule itself.
+The properties still without a twin (``p_stb1_covers``, the LQ readiness
+and replay bound, and the bank's cache and fresh bytes) need the harness's
+tagged data or a model of the whole unit. The top-level testbench compares
+every load value and the final memory with the reference model, which
+covers their outcome but not the rule itself.
 
 You run a top-level test in the four-state simulator with every checker
 bound through the script that its pytest case calls, for example::
@@ -903,9 +945,31 @@ LQ, bank slot and bank load checkers existed.
    * - ``top_tests.load_from_two_stores_and_cache``, variant A, every checker
      - pass, 62 s of simulation against 68 s without the three new checkers
        on the same loaded machine, so their cost is within the noise
+   * - ``top_tests.single_loads_and_stores``, ``top_tests.drain_under_backpressure``
+       and ``litmus_tests.two_plus_two_w_tso``, variants A and B, with
+       ``csl_order_watch``
+     - pass
+   * - ``top_tests.single_loads_and_stores``,
+       ``top_tests.load_from_two_stores_and_cache`` and
+       ``forward_tests.older_store_after_forwarded_load``, variants A and
+       B, with ``csl_check_watch`` (on variant A, two of them with the
+       count display described below)
+     - pass
+   * - ``top_tests.single_loads_and_stores``, variant A, Verilator build,
+       with ``csl_order_watch``
+     - pass, 1249 CPU s with the build
+   * - The same with ``csl_order_watch`` and ``csl_check_watch``
+     - pass, 1337 CPU s with the build
 
-The Verilator build of the top level compiles the same checkers, but no
-top-level test was run on it with the three new ones.
+The order watch opens rarely in a stream, because the drain seldom empties
+while stores arrive. A count of its events, taken with a temporary display
+that is not part of the checker, gave one watch in
+``single_loads_and_stores``, two in ``drain_under_backpressure`` and in
+``random_stream_seed1``, and eleven (nine of them ordered pairs of
+different lines) on the L2 port in ``two_plus_two_w_tso``. The check watch
+saw between 150 and 190 answers per slice in
+``load_from_two_stores_and_cache``, about a third of them with an older
+store covering the load.
 
 Deliberate test bugs
 --------------------
@@ -962,6 +1026,41 @@ show that the check in question can fail.
      - ``store_path stream``
      - ``p_path_pair_order`` fails at step 13, for a pair that left STB2
        together just after a switch to TSO
+   * - The same
+     - ``a_order_pair`` in ``litmus_tests.two_plus_two_w_tso``, variant A
+     - fails at 907 ns on the drain's WRITE port, in the same cycle as the
+       drain's own ``a_in_order_send``, and at 927 ns on the L2 port, twice
+       on each port in all. The testbench passes the test.
+   * - An STB2 entry may leave before its commit (``&& committed_i[entry]``
+       removed from ``out_ready``, ``csl_stb2_out.sv``)
+     - ``a_order_committed`` in ``top_tests.single_loads_and_stores``,
+       variant A
+     - fails at 127 ns in both instances, in the same cycle as an assertion
+       of ``csl_stb2``. The testbench stops at cycle 15 on an unknown
+       ``dispatch_ready_o``.
+   * - The byte-pass rule of C4 ignores the SQ id of an STB1 byte
+       (``csl_stb2_check.sv``)
+     - ``a_check_pass`` in ``forward_tests.older_store_after_forwarded_load``,
+       variant A
+     - fails at 3,757 ns and for five loads in all, while the testbench
+       passes the test
+   * - Every load of eight bytes fails its check (``&& (c4_load_q.mask !=
+       '1)`` added to ``pass_bytes``, ``csl_stb2_check.sv``)
+     - ``a_check_fail`` in ``top_tests.load_from_two_stores_and_cache``,
+       variant A
+     - fails at 207 ns and on 658 answers in all, while the testbench passes
+       the test, since a failed check only adds a redispatch
+   * - A waiting load names the store of byte 0 (``c4_store_q[0]`` for
+       ``wait_sq_id``, ``csl_stb2_check.sv``)
+     - ``a_check_wait`` in ``forward_tests.older_store_after_forwarded_load``
+       and ``forward_tests.stb1_overwritten_store``, variant A
+     - not caught, both runs pass. Whether any wait in these tests has a
+       different store on byte 0 was not analysed.
+   * - A waiting load names the entry after its covering store
+       (``sq_inc`` on ``wait_sq_id``, ``csl_stb2_check.sv``)
+     - ``a_check_wait`` in ``forward_tests.older_store_after_forwarded_load``,
+       variant A
+     - fails at 11,527 ns, on the one wait of slice 1 in that run
    * - The entry data is written for slot 1 before slot 0, so the older
        store's bytes win where both stores of one line write (the slot loop
        of the data write reversed, ``csl_drain.sv``)

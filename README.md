@@ -440,9 +440,12 @@ their test module, `formal/run_task.py` or the mutant table.
   fresh`) reaches 10 cycles, short of a
   load that reads the array after a write-buffer update, covers two sets
   of one bank, and leaves out stores that wait for the fill of their line
-  and a second alias of the watched line. Fourteen formal properties have
-  no simulation twin (listed in `doc/formal.rst`), and the bank slot and
-  LQ twins were not shown to catch a planted fault in a top-level run.
+  and a second alias of the watched line. Six formal properties have no
+  simulation twin (listed in `doc/formal.rst`). The store order twin opens
+  a watch only when the drain is empty, which is rare in a stream, checks
+  the order of a pair only in one line or under TSO, and was not shown to
+  catch a fault of byte order. The bank slot and LQ twins were not shown
+  to catch a planted fault in a top-level run.
 - Mutants 40 and 55 are waived as equivalent by argument, the two that the
   rules allow. eqy proved every partition of mutant 40 except
   `switch_acked_o`, which it left undecided, and mutant 55 needs a proof
