@@ -1038,6 +1038,11 @@ show that the check in question can fail.
      - fails at 127 ns in both instances, in the same cycle as an assertion
        of ``csl_stb2``. The testbench stops at cycle 15 on an unknown
        ``dispatch_ready_o``.
+   * - Every byte of the entry data is taken from the store in slot 0
+       (``store_i[0].data[b]`` in the data write, ``csl_drain.sv``)
+     - ``a_order_byte`` in ``top_tests.single_loads_and_stores``, variant A
+     - not shown: the testbench's own check of each L2 WRITE ends the run at
+       788 ns, in the cycle of the WRITE, before the assertion samples
    * - The byte-pass rule of C4 ignores the SQ id of an STB1 byte
        (``csl_stb2_check.sv``)
      - ``a_check_pass`` in ``forward_tests.older_store_after_forwarded_load``,
