@@ -582,7 +582,8 @@ Invalidation
        with its own part (see below)
    * - A flush
      - Every entry whose SQ id is not older than ``flush_i.sq_id``
-       (``sq_older``, wrap bit included)
+       (``sq_entry_older``). An entry with the point's index and the other
+       wrap bit is the head of a full STB2 and stays
    * - Purge of the whole STB1 (clear cycle of a bank fence)
      - Every entry, including one allocated in the same cycle
    * - The allocating part fails to translate in E3

@@ -63,8 +63,10 @@ package csl_stb1_ref_pkg;
       last_valid  = 1'b0;
     endfunction
 
-    // Program order of SQ ids: a is older than b when b lies less than one
-    // queue depth ahead of a on the doubled ring
+    // Program order of a live entry a against a flush point b: a is older when
+    // b lies at most one queue depth ahead of a on the doubled ring. A point
+    // exactly one depth ahead is the tail of a full STB2 whose head is a, and
+    // that head stays.
     function bit older(int unsigned a, int unsigned b);
       int unsigned ring;
       int unsigned pos_a;
@@ -74,7 +76,7 @@ package csl_stb1_ref_pkg;
       pos_a = (a >> SQ_IDX_W) * sq_depth + (a & ((1 << SQ_IDX_W) - 1));
       pos_b = (b >> SQ_IDX_W) * sq_depth + (b & ((1 << SQ_IDX_W) - 1));
       ahead = (pos_b + ring - pos_a) % ring;
-      return ahead > 0 && ahead < sq_depth;
+      return ahead > 0 && ahead <= sq_depth;
     endfunction
 
     function bit killed(int unsigned sq, inputs_t in);

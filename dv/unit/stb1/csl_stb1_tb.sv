@@ -348,7 +348,7 @@ module csl_stb1_tb;
   task automatic test_flush_wrap();
     int unsigned ids[4];
     inputs_t in;
-    $display("test flush wrap: purge younger entries with ids around the wrap point");
+    $display("test flush wrap: purge younger entries around the wrap point and in a full STB2");
     do_reset();
     ids = '{SqDepth - 2, SqDepth - 1, 1 << SQ_IDX_W, (1 << SQ_IDX_W) | 1};
     foreach (ids[i]) put(64'h400 + i, 8'hFF, ids[i], 8'(i));
@@ -367,6 +367,11 @@ module csl_stb1_tb;
 
     // A flush to the id after the newest store removes nothing
     in.flush_sq = sq_next(ids[2]);
+    run_cycle(in);
+    for (int i = 0; i < 3; i++) expect_entry("test flush wrap", 64'h400 + i, 1'b1, ids[i]);
+
+    // Flush to the tail of a full STB2, which has the head's index and the other wrap bit
+    in.flush_sq = ids[0] ^ (1 << SQ_IDX_W);
     run_cycle(in);
     for (int i = 0; i < 3; i++) expect_entry("test flush wrap", 64'h400 + i, 1'b1, ids[i]);
   endtask

@@ -429,13 +429,11 @@ their test module, `formal/run_task.py` or the mutant table.
   arbiter must change. The STB2 port still starts its aging again after
   each grant, and the store bound was not checked against back-to-back
   STB2 replays.
-- The bank unit testbench fails seed 1 in the four-state simulator: a load
-  in E3 takes STB1 bytes (at cycle 49,874) that the testbench's STB1 model
-  does not hold. Seed 4 fails in the same way, and seed 6 failed in the
-  same way before the slot arbiter kept the LQ port aged, so the fault lies
-  in the STB1 path or its model and is only reached by other stimulus. It
-  was not found. The Verilator runs of seeds 1 and 2 pass, and the bank
-  rows of the mutant table run on seed 2 until it is fixed.
+- The bank unit testbench writes a store out only when a random commit
+  happens to name its SQ id, so an STB1 entry can outlive the reuse of its
+  SQ id, which a real STB2 never allows. The flush of a full STB2, which
+  keeps the entry of its head, is reached there only by chance (seeds 1
+  and 4). The STB1 unit testbench tests it directly.
 - `release_tests.alias_progress` checks each completion against a bound
   taken from the latest event the load could have waited for, which is
   weaker than the design's bound. If the core never issues an older load of
