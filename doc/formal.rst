@@ -223,7 +223,12 @@ minutes, so both stay bounded.
 The bank tasks ``bank_slot bound``, ``bank_slot cover``, ``bank_load
 data`` and ``bank_load cover`` took 36 CPU s together and ``bank_load
 fresh`` 271 CPU s, on a machine shared with other jobs, and are not in that
-sum.
+sum. In the clean CI run of commit c1b270d, where the formal tasks started
+first on a machine loaded by other jobs, the 21 tasks took 1,749 CPU s
+together, over the budget. The drain tasks, which did not change, took 105
+to 111 CPU s each there against 56 to 66 s in the quiet run of commit
+785b146, so the load inflated that sum, but a quiet run of the whole set
+has not been made.
 
 The depth counts cycles from the reset cycle on, and Yosys reports a
 property one cycle after the cycle it samples. In the store path harness a

@@ -185,37 +185,36 @@ minutes on eight.
 
 A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
 environment into which the script installed the PyPI packages) of commit
-785b146 on six cores of the eight-core machine, while a synthesis run took
-the spare cycles at low priority, took 36 minutes: `make ci` 2,170 s,
-ending `548 passed, 6 failed`. The six failures are fixed or listed as
-known failures in the commits after it: the LQ testbench's requirement for
-the settled probe rule (both seeds, which also left the LQ testbench's
-coverage points out), mutant 38, `reroute_one_bank` on variant B, a check
-of the testbench's own checks that the shortened random stream no longer
-triggered (`test_selfcheck`, now at full length), and the cover-point check
-of unhit bins. No clean run of the final commit was made. The pytest session summed 10,318 CPU
-seconds:
+c1b270d on six cores of the eight-core machine took 45 minutes (`make ci`
+2,689 s) and ended `571 passed, 1 failed`. The failure, seed 2 of the bank
+unit testbench on Verilator, was the testbench's STB1 model removing the
+head of a full STB2 at a flush to its tail, which the next commit mends
+(seeds 1 and 2 then pass on their own). Every bin of the 54 cover points
+was hit. For its first 15 minutes the run shared the machine with other
+jobs on the two other cores, which inflates the CPU seconds: the drain
+proofs took 105 to 111 CPU s each against 56 to 66 s in the quiet run of
+commit 785b146. The pytest session summed 15,133 CPU seconds:
 
 | Part | CPU seconds |
 |---|---|
-| Variant A top-level tests, Verilator (118 tests with the build) / four-state (15) | 1,775 / 567 |
-| Variant B top-level tests, Verilator (125 tests with the build) / four-state (14) | 1,883 / 440 |
-| Unit testbenches (17 units, 2 seeds each, with their builds) | 2,591 |
-| Mutants (64 rows and 2 table checks) | 1,079 |
-| Proofs (14 tasks) | 1,974 |
-| Model and program-flow checks | 9 |
+| Variant A top-level tests (135, with the Verilator build and the four-state set) | 3,997 |
+| Variant B top-level tests (142, the same) | 3,878 |
+| Unit testbenches (19 units, 2 seeds each, with their builds) | 4,083 |
+| Mutants (64 rows and 2 table checks) | 1,408 |
+| Proofs (21 tasks) | 1,749 |
+| Model and program-flow checks | 18 |
 
-Lint and elaboration run beside the session and took about 400 CPU seconds
-more. The two-core estimate, the CPU seconds over two plus the installation,
-is about 90 minutes. A clean run of commit f6e4f4d on two cores (cores 0
-and 1 by `taskset`, so `nproc` gives 2), started beside the six-core run,
-took 86 minutes (5,162 s, `make ci` 5,143 s, 9,853 CPU seconds in the pytest
-session) and ended `544 passed, 10 failed`, with the failures above and
-two that the next commits also mend (`wb_fill_same_set` on both variants,
-which needs its full stream, and the STB1 proof's harness). The proofs then took about 1,970 CPU seconds
-against a budget of about 1,500 (`lq cover` alone about 850). With an
-engine chosen per task and the LQ cover split in two, they take about
-1,300, measured task by task (`doc/formal.rst`).
+The two-core estimate from these CPU seconds (the sum over two plus the
+longest test) is 8,854 s, about 148 minutes, over the target, and no clean
+two-core run of this commit was made: two were started and stopped because
+other work loaded the machine. The last clean two-core run, of commit
+f6e4f4d (cores 0 and 1 by `taskset`, so `nproc` gives 2, beside a six-core
+run), took 86 minutes (5,162 s, 9,853 CPU seconds in the pytest session).
+Since then the test set gained two unit testbenches (`dbank_pair`,
+`arb_pair`), seven proof tasks and two top-level tests (three on variant
+B), so whether the
+final commit meets 100 minutes on two cores is not shown (see Known
+issues).
 
 
 ## Documents
@@ -229,8 +228,8 @@ the tests and cover points.
 ## Measured results
 
 Every figure below names the make target that measured it. Targets are the
-requirements' figures. The test figures come from the CI runs of commits
-f6e4f4d and 785b146, which hold the same design for these tests.
+requirements' figures. The test figures come from the clean CI run of commit
+c1b270d.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -240,20 +239,20 @@ f6e4f4d and 785b146, which hold the same design for these tests.
 | Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`pair_sustained_loads`) |
 | Sustained loads on a conflict-free stream, variant B, bank of the pair chosen at issue | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
-| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,304 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
-| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.6% of 1,217 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
-| Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 3 over 12 (`switch_time`, both variants); at most 5 cycles over 80 switches in the ctl unit test (seed 1); at most 4 cycles over the 8 switches of `spike_misaligned_fencing` with seed 16, where a redispatch flush 30 cycles after a write moved its point back | `make test` |
-| Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 76 cycles (variant A) and 86 (variant B) over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
+| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,326 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.8% of 1,245 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
+| Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 3 over 12 (`switch_time`, both variants, where redispatch flushes moved the point back); the ctl unit test and `spike_misaligned_fencing` figures (at most 5 over 80 switches, at most 4 over 8) come from the run of commit f6e4f4d | `make test` |
+| Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 82 cycles (variant A) and 88 (variant B) over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
 | Load-to-use latency with SSBD on, isolated hits | 4 cycles | 4 cycles (48 of 48 loads), and 4 with SSBD off | `make test` (`ssbd_latency`) |
 | Load-to-use latency with SSBD on, behind a store with no address | none | 25 to 26 cycles (48 of 48 loads, mean 25.2), 4 with SSBD off | `make test` (`ssbd_latency`) |
 | Bank prediction accuracy, one load PC with a fixed bank | none | 91.0% (182 of 200) | `make test` (`predicted_fixed_bank`) |
-| Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 18.9% (938 of 4,976), 0.823 loads a cycle | `make test` (`predicted_loop`) |
-| Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.7% (3,246 of 13,695), 0.575 loads a cycle; 49.3% and 0.705 on variant B | `make test` (`predicted_stream`) |
-| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,309 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
-| Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 144 cycles (variant A) and 77 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
-| Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 965 (A) and 1,095 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
-| Line coverage of the RTL, unit and top-level tests of both variants, commit 785b146 | 90% | 99.5% (3,567 of 3,585 lines), without the LQ unit testbench's points | `make coverage` |
-| Branch coverage of the RTL, unit and top-level tests of both variants, commit 785b146 | 90% | 98.5% (1,411 of 1,432 arms), without the LQ unit testbench's points | `make coverage` |
+| Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 16.9% (837 of 4,948), 0.810 loads a cycle | `make test` (`predicted_loop`) |
+| Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.5% (3,048 of 12,989), 0.552 loads a cycle; 49.5% (4,421 of 8,936) and 0.908 on variant B | `make test` (`predicted_stream`) |
+| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,306 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
+| Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 132 cycles (variant A) and 111 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
+| Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
+| Line coverage of the RTL, unit and top-level tests of both variants, commit c1b270d | 90% | 99.5% (3,563 of 3,581 lines), without seed 2 of the bank unit testbench | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests of both variants, commit c1b270d | 90% | 98.5% (1,416 of 1,437 arms), without seed 2 of the bank unit testbench | `make coverage` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,699,329 cells (202,421 registers), area 284,635 µm², clock missed by 300 ps by the layout estimate and by 670 ps at the worst endpoint (commit 785b146) | `make synth SYNTH_VARIANT=b` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 1,897,978 cells (211,161 registers), area 307,101 µm², clock missed by 460 ps by the layout estimate and by 605 ps at the worst endpoint (commit 785b146); the second run, on commit 81bfee6, missed by 457 ps and 903 ps | `make synth` |
 
@@ -268,9 +267,10 @@ youngest-older-store rule per byte by k-induction (k = 6), STB1 forwarding
 (7 cycles), the bank's load data path (11 cycles) and LQ completion (9
 cycles). Invariant 4, the replay bound, is proved by k-induction on the LQ
 side (k = 6) and on the bank slot arbiter (k = 8), beside a bounded check
-of 11 cycles. Every cover point of the proofs is reached. The 16 tasks
-before the bank tasks take about 1,300 CPU seconds, measured task by task,
-and the four bank tasks that CI runs about 36 more. `doc/formal.rst` gives
+of 11 cycles. Every cover point of the proofs is reached. The 21 tasks
+took 1,749 CPU seconds in the clean CI run of commit c1b270d, against a
+budget of about 1,500, on a machine loaded by other jobs for part of the
+run (see Run time and Known issues). `doc/formal.rst` gives
 every task, its depth and its CPU time, and every property's twin among
 the concurrent assertions bound into every top-level simulation
 (`formal/csl_*_watch.sv`, listed in `rtl/csl_sim.f`).
@@ -281,33 +281,31 @@ store pipeline with 208,562 states and, with two lines, a remote write and a
 mode switch, 2,423,472 states. Each configuration ran in under three minutes
 on a loaded machine.
 
-The coverage figures come from the CI run of commit 785b146 above: seeds 1
-and 2 of every unit testbench but the LQ's, whose runs stopped on a
-requirement of the testbench that the next commit mends, and every
-top-level test that ran on Verilator (118 of variant A and 125 of variant
-B). They were merged by `dv/coverage/report.py` with the check of the LQ
-testbench's points set aside. The exclusions are the three packages, in
-which Verilator places no points, and the RAM wrapper, whose macro branch
-holds no statements. By unit they are:
+The coverage figures come from the CI run of commit c1b270d above: seeds 1
+and 2 of every unit testbench (seed 2 of the bank testbench stopped on its
+model fault and left no points), and every top-level test that ran on
+Verilator (120 of variant A and 128 of variant B). They were merged by
+`dv/coverage/report.py`. The exclusions are the three packages, in which
+Verilator places no points, and the RAM wrapper, whose macro branch holds
+no statements. By unit they are:
 
 | Unit | Lines | Branches |
 |---|---|---|
-| csl_agu | 98.5% (203 of 206) | 97.8% (91 of 93) |
-| csl_amo, with its queue | 99.5% (391 of 393) | 98.9% (183 of 185) |
-| csl_ctl | 100.0% (170 of 170) | 98.6% (73 of 74) |
-| csl_dbank, with its arbiter, array and write buffer | 99.3% (531 of 535) | 98.7% (221 of 224) |
+| csl_agu | 98.6% (210 of 213) | 97.9% (93 of 95) |
+| csl_amo, with its queue | 99.4% (343 of 345) | 98.9% (173 of 175) |
+| csl_ctl | 100.0% (172 of 172) | 98.6% (73 of 74) |
+| csl_dbank, with its arbiter, array and write buffer | 99.3% (534 of 538) | 98.7% (223 of 226) |
 | csl_drain | 100.0% (197 of 197) | 100.0% (108 of 108) |
 | csl_dtlb | 100.0% (210 of 210) | 100.0% (70 of 70) |
 | csl_l2_port | 100.0% (67 of 67) | 100.0% (43 of 43) |
-| csl_lq, with its parts | 99.6% (541 of 543) | 99.1% (213 of 215) |
-| csl_lsu | 100.0% (98 of 98) | 100.0% (57 of 57) |
+| csl_lq, with its parts | 99.6% (544 of 546) | 99.1% (215 of 217) |
+| csl_lsu | 100.0% (98 of 98) | 100.0% (60 of 60) |
 | csl_mshr | 100.0% (170 of 170) | 100.0% (61 of 61) |
-| csl_pred, with its tables | 98.0% (245 of 250) | 95.9% (93 of 97) |
+| csl_pred, with its tables | 98.1% (262 of 267) | 96.0% (97 of 101) |
 | csl_stb1 | 100.0% (116 of 116) | 89.5% (34 of 38) |
-| csl_stb2, with its parts | 99.7% (628 of 630) | 98.2% (164 of 167) |
+| csl_stb2, with its parts | 99.7% (640 of 642) | 98.2% (166 of 169) |
 
-Of the test plan's 54 cover points, nine bins were not hit in the same run.
-Eight now have directed tests and one was taken out (see Known issues).
+Every bin of the test plan's 54 cover points was hit in the same run.
 
 ### Layout
 
@@ -417,6 +415,13 @@ their test module, `formal/run_task.py` or the mutant table.
   so they miss again, which costs time only. The one-cycle margin of the
   probe hold assumes that a woken load reaches the arbiter four cycles after
   the fill's write, which an assertion checks.
+- The CI time on two cores is not shown for the final commit. The clean
+  six-core run of commit c1b270d summed 15,133 CPU seconds (proofs 1,749
+  of them, against their budget of about 1,500), which gives a two-core
+  estimate of about 148 minutes, over the 100-minute target, but the
+  machine was loaded by other jobs for part of that run, and two two-core
+  runs started in the same period were stopped. The last clean two-core
+  run, of commit f6e4f4d, took 86 minutes.
 - The replay bound of the Design page counts one slot for each older
   replay granted through the bank, and the slot arbiter keeps the LQ port
   aged through back-to-back grants, so reroutes and issued µops no longer
@@ -476,16 +481,9 @@ their test module, `formal/run_task.py` or the mutant table.
   load, which no port shows, because the older load is requested first
   and its flush removes the younger one. `doc/interface.rst` does not say
   whether such a part has faulted.
-- Nine bins of the test plan's cover points were not hit in the CI run of
-  commit 785b146. Eight of them (`r0=0 r1=1` and `r0=0 r1=2` of CoRR2 under
-  RVWMO, four CoRR2 outcomes under TSO, `r2=0 r0=0 r1=1` of SB+amo.aq.rl
-  under TSO and `r0=1 r1=1` of SB under RVWMO) are now reached on purpose by
-  `cover_tests.sequential_orders_rvwmo` and `sequential_orders_tso`, which
-  were run alone on both variants in both simulators. `r2=0 r0=0 r1=0` of
-  SB+amo under RVWMO was taken out of the cover points, because the probe
-  squash rule prevents it (see the test plan). No whole `make ci` run has
-  been made since, so `make coverage` of such a run has not yet shown every
-  bin hit.
+- `r2=0 r0=0 r1=0` of SB+amo under RVWMO is taken out of the cover points,
+  because the probe squash rule prevents it (see the test plan). A litmus
+  test fails if it appears.
 - The Spike programs with atomics hold every µop younger than an open SC
   and drop wrong-path blocks between an LR and its SC, because a fill into
   the reserved set may legally fail an SC and a Spike trace cannot follow
