@@ -637,9 +637,7 @@ module csl_lq_formal
 
   for (genvar j = 1; j < DISPATCH_WIDTH; j++) begin : g_window
     h_window :
-    assert property (@(posedge clk_i) !rst_ni || (u_lq.u_alloc.tail_q[j] == id_add(
-        tail_q, 3'(j)
-    )));
+    assert property (@(posedge clk_i) !rst_ni || (u_lq.u_alloc.tail_q[j] == id_add(tail_q, 3'(j))));
   end
 
   // Dispatch ready only with room for a full dispatch group

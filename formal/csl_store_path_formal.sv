@@ -34,12 +34,12 @@ module csl_store_path_formal
 
     // Write buffers, fences, mode writes and the miss path
     input logic [SLICES-1:0][WbCreditW-1:0] wb_credit_i,
-    input logic              barrier_i,
-    input logic              mode_write_i,
-    input logic              mode_tso_i,
-    input logic              query_valid_i,
-    input logic              query_line_i,
-    input logic              read_valid_i,
+    input logic                             barrier_i,
+    input logic                             mode_write_i,
+    input logic                             mode_tso_i,
+    input logic                             query_valid_i,
+    input logic                             query_line_i,
+    input logic                             read_valid_i,
 
     // L2
     input logic link_ready_i,
