@@ -204,8 +204,14 @@ commit 785b146. The pytest session summed 15,133 CPU seconds:
 | Proofs (21 tasks) | 1,749 |
 | Model and program-flow checks | 18 |
 
-The two-core estimate from these CPU seconds (the sum over two plus the
-longest test) is 8,854 s, about 148 minutes, over the target, and no clean
+A second clean run, of commit e86c94c, on all eight cores of the
+otherwise idle machine took 33 minutes (`make ci` 1,948 s) and ended
+`572 passed, 0 failed`, with 14,599 CPU seconds in the pytest session (top
+level 3,868 on variant A and 3,696 on variant B, units 3,903, mutants
+1,350, proofs 1,767, model and program checks 16). The two-core estimate
+from the first run's CPU seconds (the sum over two plus the longest test)
+is 8,854 s and from the second 8,849 s, about 148 minutes, over the target,
+and no clean
 two-core run of this commit was made: two were started and stopped because
 other work loaded the machine. The last clean two-core run, of commit
 f6e4f4d (cores 0 and 1 by `taskset`, so `nproc` gives 2, beside a six-core
@@ -415,13 +421,13 @@ their test module, `formal/run_task.py` or the mutant table.
   so they miss again, which costs time only. The one-cycle margin of the
   probe hold assumes that a woken load reaches the arbiter four cycles after
   the fill's write, which an assertion checks.
-- The CI time on two cores is not shown for the final commit. The clean
-  six-core run of commit c1b270d summed 15,133 CPU seconds (proofs 1,749
-  of them, against their budget of about 1,500), which gives a two-core
-  estimate of about 148 minutes, over the 100-minute target, but the
-  machine was loaded by other jobs for part of that run, and two two-core
-  runs started in the same period were stopped. The last clean two-core
-  run, of commit f6e4f4d, took 86 minutes.
+- The CI time on two cores is not shown for the final commit, and the
+  estimate misses the target. The clean eight-core run of commit e86c94c
+  summed 14,599 CPU seconds (proofs 1,767 of them, against their budget of
+  about 1,500), which gives a two-core estimate of about 148 minutes, over
+  the 100-minute target. Two two-core runs started while other jobs loaded
+  the machine were stopped. The last clean two-core run, of commit
+  f6e4f4d, took 86 minutes.
 - The replay bound of the Design page counts one slot for each older
   replay granted through the bank, and the slot arbiter keeps the LQ port
   aged through back-to-back grants, so reroutes and issued µops no longer
