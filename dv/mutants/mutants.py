@@ -792,10 +792,8 @@ def main(argv=None):
                 merged[identifier] = (old["outcome"], float(old["seconds"]), float(old.get("cpu") or 0), old["note"])
         merged.update(results)
         write_results(rows, merged, args.results)
-        counts = {}
-        for outcome, _, _, _ in results.values():
-            counts[outcome] = counts.get(outcome, 0) + 1
-        print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+        by_id = rows_by_id(rows)
+        print(tally([verdict(by_id[i], r[0]) for i, r in results.items()], len(rows)))
         print(f"mutants: results in {args.results}")
         return 0 if all(accepted(rows_by_id(rows)[i], r[0]) for i, r in results.items()) else 1
     return 0
@@ -806,6 +804,26 @@ def accepted(row, outcome):
     if is_proof(row["test"]):
         return outcome == PROVED
     return outcome == KILLED or (outcome == SURVIVED and is_waived(row))
+
+
+def verdict(row, outcome):
+    """The count a row's outcome goes to: killed, proved, waived, survived, or the outcome itself."""
+    if outcome == KILLED:
+        return "killed"
+    if outcome == PROVED:
+        return "proved"
+    if outcome == SURVIVED:
+        return "waived" if is_waived(row) else "survived"
+    return outcome
+
+
+def tally(verdicts, table_rows):
+    """One line with the count of each verdict, the four of the table's rule always named."""
+    counts = {name: 0 for name in ("killed", "proved", "waived", "survived")}
+    for name in verdicts:
+        counts[name] = counts.get(name, 0) + 1
+    listed = ", ".join(f"{count} {name}" for name, count in counts.items())
+    return f"mutants: {len(verdicts)} of {table_rows} rows run: {listed}"
 
 
 def rows_by_id(rows):

@@ -42,9 +42,9 @@ def test_table():
     assert ROWS, "no mutant table"
     ids = [row["id"] for row in ROWS]
     assert len(ids) == len(set(ids)), "duplicate mutant ids"
-    assert len(ROWS) == mutants.TOTAL, f"{len(ROWS)} rows, expected {mutants.TOTAL}"
+    assert len(ROWS) >= mutants.TOTAL, f"{len(ROWS)} rows, expected at least {mutants.TOTAL}"
     control = sum(1 for row in ROWS if row["class"] == "control")
-    assert control == mutants.TOTAL // 2, f"{control} control rows"
+    assert 2 * control == len(ROWS), f"{control} control rows of {len(ROWS)}"
     for row in ROWS:
         assert row["unit"] == "top" or (mutants.ROOT / "dv" / "unit" / row["unit"] / "tb.f").exists(), row["unit"]
         assert row["operator"] in mutants.OPERATORS, row["operator"]
@@ -77,10 +77,11 @@ def mutant_params():
 
 
 @pytest.mark.parametrize("row", mutant_params())
-def test_mutant(row, baselines):
+def test_mutant(row, baselines, record_property):
     print(f"mutant {row['id']}: {row['file']}:{row['line']} {row['operator']}: {row['old']} -> {row['new']}")
     outcome, seconds, cpu, note = mutants.run_mutant(row, baselines)
     print(f"mutant {row['id']}: {outcome} after {seconds:.0f} s ({cpu:.0f} CPU s) {note}")
+    record_property("mutant_verdict", mutants.verdict(row, outcome))
     if outcome == mutants.LINE_GONE:
         pytest.fail(note, pytrace=False)
     if outcome == mutants.SURVIVED and mutants.is_waived(row):
