@@ -1646,3 +1646,83 @@ on the Interface and Design pages.
      - The smoke tests and ``amo_younger_load_first`` pass, with the
        younger loads squashed by the AMO's invalidation
 
+Mutant table
+------------
+
+``dv/mutants/table.csv`` holds one-line faults of the unit RTL. Each row
+gives the old and new text of one line, the unit, the operator, whether the
+line is control logic, and the test that must catch the fault.
+``dv/mutants/mutants.py`` drew the first rows with ``shuf`` from a fixed
+random source, half of them in control logic, and later draws only add
+rows. A row is placed by its old text, nearest its recorded line and
+otherwise once in the other files of its unit, so a row follows its line
+when an edit moves it.
+
+``make mutants`` applies every row to a copy of the tree and runs the test
+that the row names, which is seed 1 of the unit testbench in the four-state
+simulator or an equivalence proof. A row counts as killed when its test
+fails after the simulation has started, as on a model mismatch, a failed
+assertion or the testbench's cycle watchdog. A row that does not build or
+that runs into the time limit is not killed. The run ends with the
+number of rows that were killed, proved equivalent, waived and left
+surviving. You can run a few rows outside pytest with::
+
+   python3 dv/mutants/mutants.py run 79 80 --jobs 2
+
+Rows 79 to 84 carry the faults of rows 24, 25, 27, 33, 54 and 73 again,
+whose lines were rewritten by later design changes. Each fault sits on the
+line that does the job of its first line today, with the same operator on
+the same logic. The rows were committed before they were run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 44 20 20
+
+   * - Row
+     - First drawn as
+     - Line today
+     - Fault
+     - Caught on seed 1 by
+   * - 79
+     - 24
+     - ``fast_valid_o`` of ``csl_lq_check``, the completion of a part whose
+       check response is valid and passes
+     - ``&&`` to ``||``
+     - LQ model (a completion matches no entry)
+   * - 80
+     - 25
+     - ``all_stb1`` of ``csl_dbank``, which lets a load hit without its line
+       when buffered bytes cover its mask
+     - ``== '0`` to ``== '1``
+     - Bank model (load data)
+   * - 81
+     - 27
+     - ``older`` of ``csl_stb2_check`` for entries one wrap behind the
+       load's boundary
+     - Boundary index ``[SQ_IDX_W-1:0]`` to ``[SQ_IDX_W-1:1]``
+     - STB2 model (release)
+   * - 82
+     - 33
+     - ``window_granule_q`` of ``csl_stb2_out``, the granule of a written
+       store in the check window
+     - ``PA_W-1`` to ``PA_W-2``
+     - STB2 model (check result)
+   * - 83
+     - 54
+     - ``flushed_o`` of ``csl_lq_alloc``, the flush removal of an entry
+     - ``&&`` to ``||``
+     - Assertion ``a_flushed_matches`` of ``csl_lq``
+   * - 84
+     - 73
+     - ``group_flushed`` of ``csl_lq_complete``, the flush removal of a
+       placed completion
+     - ``&&`` to ``||``
+     - LQ model (the replay bound)
+
+Two of these lines moved with their job. The write-out stage took the check
+window from ``csl_stb2`` into ``csl_stb2_out``, and the probe search now
+takes the flush removal of each entry from ``csl_lq_alloc`` instead of
+comparing entry ids itself. Row 25 first tested whether the write buffer
+covered a load. That rule was removed, because a remote write may
+invalidate the line after the buffered store, and the same test now asks
+whether STB1 covers the load, so row 80 is placed there.

@@ -139,7 +139,10 @@ runs `make -k ci` and ends with the count of passed and failed checks.
 
 `make mutants` applies each row of `dv/mutants/table.csv` to a copy of the
 tree and runs the unit testbench seed or the equivalence proof that the row
-names. `make formal` runs every SymbiYosys task under `formal/`, each as its
+names, and ends with the number of rows killed, proved, waived and
+surviving. The Mutant table section of the test plan gives the table's
+rules and the six rows that carry the faults of rewritten lines again.
+`make formal` runs every SymbiYosys task under `formal/`, each as its
 own job, and fails on anything but a pass (see `doc/formal.rst`). It leaves
 out the tasks listed in `KNOWN_FAILURES` of `formal/run_task.py`.
 `make coverage` merges the points of the last test run: the unit testbench
