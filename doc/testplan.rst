@@ -1213,8 +1213,13 @@ Run the top-level tests under Verilator with::
 
    python3 -m pytest dv/tb -q
 
-The Verilator model is built once, in ``build/tb/verilator_a``, and each test
-runs in its own simulation. Set ``CSL_VARIANT=b`` to build and test variant B.
+The Verilator model of each variant is built once, in
+``build/tb/verilator_cov_a`` and ``build/tb/verilator_cov_b``, and each test
+runs in its own simulation. A test that applies to both variants runs on the
+one that ``dv/tb/suites.py`` picks for it, unless it measures a figure of
+each variant, samples cover points or builds the case of a mended fault. Set
+``CSL_ALL_VARIANTS=1`` to run every test on both variants, as ``make
+regress`` does, and ``CSL_VARIANTS=b`` to run variant B alone.
 In variant B the core model issues a load on either port of its pair and
 pair-issues every store that is not predicted not to forward.
 Each test's log is in ``build/tb/run``. Two environment variables help you

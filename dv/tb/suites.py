@@ -4,6 +4,7 @@ import functools
 import importlib
 import os
 import pathlib
+import zlib
 
 HERE = pathlib.Path(__file__).resolve().parent
 
@@ -57,18 +58,73 @@ def seed_of(module, test):
     return 1 + names.index(test)
 
 
+# Tests that CI runs on both variants besides those above: each measures a
+# figure of each variant, or samples cover points of both, or builds the case
+# of a mended fault
+BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
+    "top_tests.load_to_use_latency",
+    "top_tests.sustained_loads",
+    "top_tests.check_latency",
+    "forward_tests.forward_latency",
+    "forward_tests.stb1_coverage",
+    "forward_tests.stb1_coverage_nfs",
+    "forward_tests.predicted_stream",
+    "litmus_tests.switch_time",
+    "litmus_tests.tso_switch_invalidation",
+    "reconf_tests.fence_time",
+    "atomic_tests.ssbd_latency",
+    "timing_tests.wb_credit_near_full",
+    "timing_tests.dispatch_near_full",
+    "directed_tests.reroute_one_bank",
+}
+BOTH_MODULES = {"cover_tests", "release_tests"}
+
+# make regress, or CSL_ALL_VARIANTS=1, runs every test on every variant it applies to
+ALL_VARIANTS = os.environ.get("CSL_LENGTH", "ci") == "regress" or os.environ.get("CSL_ALL_VARIANTS") == "1"
+
+
+def ci_variant(module, test):
+    """The one variant on which CI runs a test that applies to both.
+
+    The choice hashes the name, so that adding a test moves no other.
+    """
+    return "ab"[zlib.crc32(f"{module}.{test}".encode()) % 2]
+
+
+def runs(variant):
+    """(module, test, known-failure reason or None) for every top-level run of a variant.
+
+    A test of a module that applies to both variants runs on both in make
+    regress, and in CI only on the variant that ci_variant picks, unless it is
+    named in BOTH_VARIANTS or its module in BOTH_MODULES. A test of a module
+    of one variant always runs there.
+    """
+    chosen = []
+    for module, test, reason in cases(variant):
+        shared = len(variants_of(module)) > 1
+        if (
+            ALL_VARIANTS
+            or not shared
+            or module in BOTH_MODULES
+            or f"{module}.{test}" in BOTH_VARIANTS
+            or ci_variant(module, test) == variant
+        ):
+            chosen.append((module, test, reason))
+    return chosen
+
+
 @functools.lru_cache(maxsize=None)
 def four_state_set(variant):
     """The tests of a variant that CI runs in the four-state simulator.
 
-    Besides the named set, each variant takes one test in twelve of the suite in
-    its own order, variant A from the first and variant B from the second, so
+    Besides the named set, each variant takes one run in twelve of its runs in
+    CI, variant A from the first and variant B from the second, so
     that the four-state simulator sees a part of each variant and Verilator,
     which counts line and branch coverage, runs the rest.
     """
     chosen = set(FOUR_STATE_ALWAYS)
     offset = {"a": 0, "b": 1}.get(variant, 0)
-    names = sorted(f"{module}.{test}" for module, test, _ in cases(variant))
+    names = sorted(f"{module}.{test}" for module, test, _ in runs(variant))
     chosen.update(name for index, name in enumerate(names) if index % FOUR_STATE_STRIDE == offset)
     return chosen
 

@@ -10,7 +10,7 @@ import xml.etree.ElementTree as ElementTree
 
 import pytest
 
-from .suites import cases, seed_of, simulator_of
+from .suites import runs, seed_of, simulator_of
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
@@ -218,7 +218,7 @@ ROUNDS = 3 if os.environ.get("CSL_LENGTH", "ci") == "regress" else 1
 def params():
     found = []
     for variant in VARIANTS:
-        for module, name, reason in cases(variant):
+        for module, name, reason in runs(variant):
             if simulator_of(variant, module, name) == "verilator":
                 reason = reason or VERILATOR_KNOWN_FAILURES.get(variant, {}).get(f"{module}.{name}")
             marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
