@@ -15,10 +15,17 @@ mkdir -p "$build" "$points"
 top=$(cat "$dir/top")
 cd "$root"
 
+# Compile the evaluation code without optimization, because most testbenches
+# run for seconds while an optimized build takes minutes. The units listed
+# here run long enough that optimizing pays.
+OPTIMIZED_UNITS=" lq "
+fast=-O0
+case "$OPTIMIZED_UNITS" in *" $unit "*) fast=-O1 ;; esac
+
 build_command=(verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique
   -j "${VERILATOR_JOBS:-$(nproc)}" --Mdir "$build/obj" --top-module "$top"
-  -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+  -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=$fast OPT_GLOBAL=-O1"
   -Irtl -f "dv/unit/$unit/tb.f")
 
 # Fingerprint the sources by content, so that a changed file always rebuilds
