@@ -62,66 +62,77 @@ module csl_check_watch
 
     // Find the youngest older store of each byte, in STB2 first and then in the window
     always_comb begin
+      logic [WindowSlots-1:0] slot_hit;
+      logic [Depth-1:0][Parts-1:0] entry_hit;
+      distance_t [Depth-1:0] entry_distance;
       distance_t any_best;
+      byte_ok = '1;
       any_found = 1'b0;
       any_youngest = '0;
       any_best = '0;
-      for (int b = 0; b < GRANULE_BYTES; b++) begin
-        logic found;
-        sq_id_t youngest;
-        distance_t best;
-        found = 1'b0;
-        youngest = '0;
-        best = '0;
+      slot_hit = '0;
+      entry_hit = '0;
+      entry_distance = '0;
+
+      // Search only while E3 holds an access, because the search is long
+      if (e3_i[port].valid) begin
         for (int slot = 0; slot < WindowSlots; slot++) begin
-          if (window_valid_i[slot] && (window_granule_i[slot] == granule) &&
-              window_mask_i[slot][b] && load_mask[b]) begin
-            found = 1'b1;
-            youngest = window_sq_id_i[slot];
-          end
+          slot_hit[slot] = window_valid_i[slot] && (window_granule_i[slot] == granule) &&
+              ((window_mask_i[slot] & load_mask) != '0);
         end
         for (int entry = 0; entry < Depth; entry++) begin
           sq_id_t id;
           id = {entry_wrap_i[entry], SQ_IDX_W'(entry)};
+          entry_distance[entry] = distance(id, boundary);
           for (int part = 0; part < Parts; part++) begin
-            if (entry_valid_i[entry] && sq_entry_older(
-                    id, boundary
-                ) && known_i[entry][part] && (granule_i[entry][part] == granule) &&
-                    mask_i[entry][part][b] && load_mask[b] && (!found || (best == '0) || (distance(
-                    id, boundary
-                ) < best))) begin
-              found = 1'b1;
-              youngest = id;
-              best = distance(id, boundary);
-            end
+            entry_hit[entry][part] = entry_valid_i[entry] && sq_entry_older(id, boundary) &&
+                known_i[entry][part] && (granule_i[entry][part] == granule) &&
+                ((mask_i[entry][part] & load_mask) != '0);
           end
         end
-        byte_ok[b] = !load_mask[b] || (e3_i[port].fwd.stb1[b] ?
-            (found && (youngest == e3_i[port].fwd.sq_id[b])) : !found);
-      end
 
-      // Name the youngest older store over every byte, the one a waiting load names
-      for (int slot = 0; slot < WindowSlots; slot++) begin
-        if (window_valid_i[slot] && (window_granule_i[slot] == granule) &&
-            ((window_mask_i[slot] & load_mask) != '0)) begin
-          any_found = 1'b1;
-          any_youngest = window_sq_id_i[slot];
+        for (int b = 0; b < GRANULE_BYTES; b++) begin
+          logic found;
+          sq_id_t youngest;
+          distance_t best;
+          found = 1'b0;
+          youngest = '0;
+          best = '0;
+          for (int slot = 0; slot < WindowSlots; slot++) begin
+            if (slot_hit[slot] && window_mask_i[slot][b]) begin
+              found = 1'b1;
+              youngest = window_sq_id_i[slot];
+            end
+          end
+          for (int entry = 0; entry < Depth; entry++) begin
+            for (int part = 0; part < Parts; part++) begin
+              if (entry_hit[entry][part] && mask_i[entry][part][b] &&
+                  (!found || (best == '0) || (entry_distance[entry] < best))) begin
+                found = 1'b1;
+                youngest = {entry_wrap_i[entry], SQ_IDX_W'(entry)};
+                best = entry_distance[entry];
+              end
+            end
+          end
+          byte_ok[b] = !load_mask[b] || (e3_i[port].fwd.stb1[b] ?
+              (found && (youngest == e3_i[port].fwd.sq_id[b])) : !found);
         end
-      end
-      for (int entry = 0; entry < Depth; entry++) begin
-        sq_id_t id;
-        id = {entry_wrap_i[entry], SQ_IDX_W'(entry)};
-        for (int part = 0; part < Parts; part++) begin
-          if (entry_valid_i[entry] && sq_entry_older(
-                  id, boundary
-              ) && known_i[entry][part] && (granule_i[entry][part] == granule) &&
-                  ((mask_i[entry][part] & load_mask) != '0) &&
-                  (!any_found || (any_best == '0) || (distance(
-                  id, boundary
-              ) < any_best))) begin
+
+        // Name the youngest older store over every byte, the one a waiting load names
+        for (int slot = 0; slot < WindowSlots; slot++) begin
+          if (slot_hit[slot]) begin
             any_found = 1'b1;
-            any_youngest = id;
-            any_best = distance(id, boundary);
+            any_youngest = window_sq_id_i[slot];
+          end
+        end
+        for (int entry = 0; entry < Depth; entry++) begin
+          for (int part = 0; part < Parts; part++) begin
+            if (entry_hit[entry][part] &&
+                (!any_found || (any_best == '0) || (entry_distance[entry] < any_best))) begin
+              any_found = 1'b1;
+              any_youngest = {entry_wrap_i[entry], SQ_IDX_W'(entry)};
+              any_best = entry_distance[entry];
+            end
           end
         end
       end
