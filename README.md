@@ -396,9 +396,17 @@ their test module, `formal/run_task.py` or the mutant table.
   (`make synth SYNTH_TOP=csl_pred`) meets the clock with 81 ps at the worst
   endpoint (26 ps before), and `sq_load_key` is no longer among its 20 worst
   endpoints. The unit run of csl_ctl (`make synth SYNTH_TOP=csl_ctl`) meets
-  it with 639 ps (-66 ps before). The whole block has not been synthesized
-  again since these two changes, so the figures of the whole-block runs
-  above predate them. Variant B, synthesized whole
+  it with 639 ps (-66 ps before). The fourth whole-block run of variant A
+  (`make synth`, commit 42d78d1), after these two changes, gives 1,879,083
+  cells with 211,212 registers and an area of 305,602 µm², a miss of
+  122 ps by the layout estimate, -518 ps at the worst endpoint and a total
+  negative slack of -1,106 ns. The worst endpoints are now the predictor's
+  input registers of the ordering reports (`order_lq_id_q`), reached from
+  `flush_i` and from the MSHR's `miss_rsp_q` and the LQ's `e3_q` through
+  the LQ ordering search (-90 and -49 ps by the estimate), and the many LQ
+  entry registers behind `flush_i`. The latest paths by the estimate run
+  from the LQ check follower (`follow_id_q`, -122 ps) and the entry wrap
+  bits (-118 ps) into `complete_o`. Variant B, synthesized whole
   for the first time (`make synth SYNTH_VARIANT=b`, commit 785b146), gives
   1,699,329 cells with 202,421 registers and an area of 284,635 µm², a miss
   of 300 ps by the layout estimate, -670 ps at the worst endpoint (STB2
