@@ -164,8 +164,7 @@ module csl_bank_slot_formal #(
   end
 
   // Count the slots the LQ port loses from the first offer of a run of offers to the first cycle
-  // without one. An older replay granted in the run can hand one slot to the aged STB2 replay in
-  // turn, so that slot is counted apart.
+  // without one. STB2 replays granted in the run are counted in the bound, so they are left out.
   logic turn_q;
   logic turn_taken;
   logic [CountW-1:0] run_lost_q;
@@ -185,9 +184,30 @@ module csl_bank_slot_formal #(
       end else if (grant_sq) begin
         turn_q <= 1'b0;
       end
-      if (port_wait && !turn_taken && (run_lost_q != '1)) begin
+      if (port_wait && !grant_sq && (run_lost_q != '1)) begin
         run_lost_q <= run_lost_q + CountW'(1);
       end
+    end
+  end
+
+  // Count the slots a run of STB2 offers may still lose: four for the offer that waits and four
+  // more for each replay the run has granted. The spare saturates, which only tightens the check.
+  localparam logic [CountW-1:0] SpareTop = CountW'((1 << CountW) - 1 - LostMax);
+  logic [CountW-1:0] sq_spare_q;
+  logic sq_granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_spare_q   <= CountW'(LostMax);
+      sq_granted_q <= 1'b0;
+    end else if (!sq_valid_i) begin
+      sq_spare_q   <= CountW'(LostMax);
+      sq_granted_q <= 1'b0;
+    end else if (grant_sq) begin
+      sq_spare_q   <= (sq_spare_q > SpareTop) ? '1 : sq_spare_q + CountW'(LostMax);
+      sq_granted_q <= 1'b1;
+    end else if (sq_wait && (sq_spare_q != '0)) begin
+      sq_spare_q <= sq_spare_q - CountW'(1);
     end
   end
 
@@ -240,6 +260,10 @@ module csl_bank_slot_formal #(
   p_lq_run_lost :
   assert property (@(posedge clk_i) !rst_ni || (run_lost_q <= CountW'(LostMax)));
 
+  // Lose at most four slots for each offer in a run of STB2 offers
+  p_sq_run_lost :
+  assert property (@(posedge clk_i) !rst_ni || !(sq_wait && (sq_spare_q == '0)));
+
 `ifndef SKIP_HELPERS
   // Helpers for the induction: the counts against the aging and the issue promise
   h_start :
@@ -277,6 +301,11 @@ module csl_bank_slot_formal #(
   h_wake :
   assert property (@(posedge clk_i) !rst_ni || ((wake_lost_q <= CountW'(2)) &&
       (32'(u_arb.lq_age_q) >= 32'(wake_lost_q))));
+  h_run_lost :
+  assert property (@(posedge clk_i) !rst_ni || (run_lost_q <= CountW'(2)));
+  h_sq_spare :
+  assert property (@(posedge clk_i) !rst_ni || ((32'(sq_spare_q) + 32'(sq_lost_q)) >=
+      32'(LostMax)));
 `endif
 
 `ifdef CHECK_COVER
@@ -288,7 +317,7 @@ module csl_bank_slot_formal #(
   c_wake_lost :
   cover property (@(posedge clk_i) rst_ni && (wake_lost_q == CountW'(2)));
   c_run_lost :
-  cover property (@(posedge clk_i) rst_ni && turn_q && (run_lost_q == CountW'(3)));
+  cover property (@(posedge clk_i) rst_ni && turn_q && (run_lost_q == CountW'(2)));
 
   // Grant aged replays of one run back to back past a waiting reroute, and hand the aged STB2
   // replay its turn in a run
@@ -297,6 +326,10 @@ module csl_bank_slot_formal #(
       reroute_valid_i);
   c_run_turn :
   cover property (@(posedge clk_i) rst_ni && turn_taken && last_grant_q);
+
+  // Lose three slots on an STB2 offer that follows a grant in the same run
+  c_sq_run_lost :
+  cover property (@(posedge clk_i) rst_ni && sq_granted_q && (sq_lost_q == CountW'(3)));
 `endif
 `else
   p_lq_replay_lost :
@@ -307,6 +340,8 @@ module csl_bank_slot_formal #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) wake_lost_q <= CountW'(LostMax));
   p_lq_run_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_lost_q <= CountW'(LostMax));
+  p_sq_run_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sq_wait && (sq_spare_q == '0)));
 `endif
 
 endmodule

@@ -25,20 +25,26 @@ module csl_bank_slot_watch #(
     input logic grant_sq_i
 );
 
+  localparam logic [CountW-1:0] SpareTop = CountW'((1 << CountW) - 1 - LostMax);
+
   logic lq_offer;
   logic higher;
   logic higher_write_q;
   logic [CountW-1:0] port_lost_q;
   logic [CountW-1:0] sq_lost_q;
   logic [CountW-1:0] wake_lost_q;
-  logic turn_q;
   logic [CountW-1:0] run_lost_q;
+  logic sq_wait;
+  logic [CountW-1:0] sq_spare_q;
 
   assign lq_offer = lq_valid_i || wake_valid_i;
 
   // Slots of the sources counted in the replay bound
   assign higher = grant_fill_i || grant_wake_i || grant_probe_i || (grant_wb_i && wb_forced_i) ||
       (write_slot_i && higher_write_q);
+
+  assign sq_wait = sq_valid_i && !grant_sq_i && !higher &&
+      !(sq_pair_i && !(sq_ok_i && partner_sq_ok_i));
 
   // Count the slots each replay port loses, as the bank slot proof does
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -56,8 +62,7 @@ module csl_bank_slot_watch #(
       end
       if (!sq_valid_i || grant_sq_i) begin
         sq_lost_q <= '0;
-      end else if (!higher && !(sq_pair_i && !(sq_ok_i && partner_sq_ok_i)) &&
-          (sq_lost_q != '1)) begin
+      end else if (sq_wait && (sq_lost_q != '1)) begin
         sq_lost_q <= sq_lost_q + CountW'(1);
       end
       if (!wake_valid_i || grant_wake_i) begin
@@ -68,25 +73,27 @@ module csl_bank_slot_watch #(
     end
   end
 
-  // Count the slots lost in a run of LQ offers, less the turn of the aged STB2 replay after each
-  // LQ grant, as the bank slot proof does
+  // Count the slots lost in a run of LQ offers, leaving out STB2 replays as the bound does
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q <= 1'b0;
       run_lost_q <= '0;
     end else if (!lq_offer) begin
-      turn_q <= 1'b0;
       run_lost_q <= '0;
-    end else begin
-      if (grant_lq_i) begin
-        turn_q <= 1'b1;
-      end else if (grant_sq_i) begin
-        turn_q <= 1'b0;
-      end
-      if (!grant_lq_i && !grant_wake_i && !higher && !(grant_sq_i && turn_q) &&
-          (run_lost_q != '1)) begin
-        run_lost_q <= run_lost_q + CountW'(1);
-      end
+    end else if (!grant_lq_i && !grant_wake_i && !higher && !grant_sq_i && (run_lost_q != '1)) begin
+      run_lost_q <= run_lost_q + CountW'(1);
+    end
+  end
+
+  // Allow a run of STB2 offers four lost slots for each offer in it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_spare_q <= CountW'(LostMax);
+    end else if (!sq_valid_i) begin
+      sq_spare_q <= CountW'(LostMax);
+    end else if (grant_sq_i) begin
+      sq_spare_q <= (sq_spare_q > SpareTop) ? '1 : sq_spare_q + CountW'(LostMax);
+    end else if (sq_wait && (sq_spare_q != '0)) begin
+      sq_spare_q <= sq_spare_q - CountW'(1);
     end
   end
 
@@ -100,6 +107,9 @@ module csl_bank_slot_watch #(
   a_slot_lq_run_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_lost_q <= CountW'(LostMax))
   else $error("LQ replay port lost more than %0d slots in a run of offers", LostMax);
+  a_slot_sq_run_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sq_wait && (sq_spare_q == '0)))
+  else $error("STB2 replay port lost more than %0d slots for an offer in a run", LostMax);
   a_slot_wake_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wake_lost_q <= CountW'(LostMax))
   else $error("woken load lost more than %0d slots", LostMax);
