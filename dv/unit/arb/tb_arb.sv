@@ -114,6 +114,10 @@ module tb_arb;
   int run_lost;
   bit run_turn;
   int run_worst;
+  int run_turns;
+  int sq_run_lost;
+  int sq_run_grants;
+  int sq_run_worst;
   int sq_worst;
   int lq_grants;
   int sq_grants;
@@ -227,12 +231,23 @@ module tb_arb;
     if (sq_lost > sq_worst) sq_worst = sq_lost;
     if (lq_lost > ReplayLostMax) fail($sformatf("LQ replay lost %0d slots", lq_lost));
 
-    // Count a run of LQ offers as one wait, less the STB2 turn after each LQ grant
-    if ((lq_valid || wake_valid) && !grant_lq && !higher && !(grant_sq && run_turn)) run_lost++;
+    // Count a run of LQ offers as one wait, with STB2 replays in n
+    if ((lq_valid || wake_valid) && !grant_lq && !higher && !grant_sq) run_lost++;
+    if ((lq_valid || wake_valid) && grant_sq && run_turn) run_turns++;
     if (run_lost > run_worst) run_worst = run_lost;
     if (run_lost > ReplayLostMax)
       fail($sformatf("LQ replay port lost %0d slots in a run of offers", run_lost));
     if (sq_lost > ReplayLostMax) fail($sformatf("STB2 replay lost %0d slots", sq_lost));
+
+    // Allow a run of STB2 offers four lost slots for each offer in it
+    if (sq_valid && !grant_sq && !higher) sq_run_lost++;
+    if (sq_run_grants > 0 && sq_lost > sq_run_worst) sq_run_worst = sq_lost;
+    if (sq_run_lost > ReplayLostMax * (sq_run_grants + 1))
+      fail($sformatf(
+           "STB2 replay port lost %0d slots in a run of offers with %0d grants",
+           sq_run_lost,
+           sq_run_grants
+           ));
   endtask
 
   // Update the held sources with the grants taken at the edge
@@ -263,6 +278,14 @@ module tb_arb;
       run_turn = 1'b0;
     end
 
+    // End a run of STB2 offers at the first cycle without one
+    if (!sq_valid) begin
+      sq_run_lost   = 0;
+      sq_run_grants = 0;
+    end else if (took_sq) begin
+      sq_run_grants++;
+    end
+
     if (took_fill) fill_valid = 1'b0;
     if (probe_taken) probe_valid = 1'b0;
     if (took_wb) wb_valid = 1'b0;
@@ -289,8 +312,9 @@ module tb_arb;
       retire();
     end
     $display(
-        "arb: %s: LQ grants %0d (worst %0d lost, %0d in a run), STB2 grants %0d (worst %0d lost), reroutes %0d",
-        name, lq_grants, lq_worst, run_worst, sq_grants, sq_worst, reroute_grants);
+        "arb: %s: LQ grants %0d (worst %0d lost, %0d in a run, %0d STB2 turns in runs), STB2 grants %0d (worst %0d lost, %0d after a grant in its run), reroutes %0d",
+        name, lq_grants, lq_worst, run_worst, run_turns, sq_grants, sq_worst, sq_run_worst,
+        reroute_grants);
   endtask
 
   initial begin
@@ -305,7 +329,8 @@ module tb_arb;
     {fill_write, probe_fill_line} = '0;
     {hold_left, wake_start, wake_left, cycle_count, held_probes, wake_first_probe} = '0;
     {lq_lost, sq_lost, lq_worst, sq_worst, lq_grants, sq_grants, reroute_grants} = '0;
-    {run_lost, run_turn, run_worst} = '0;
+    {run_lost, run_turn, run_worst, run_turns} = '0;
+    {sq_run_lost, sq_run_grants, sq_run_worst} = '0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -340,6 +365,8 @@ module tb_arb;
     run_phase("write-buffer pressure", Cycles / 4);
 
     if (lq_worst < 2 || sq_worst < 2) fail("the stimulus never held a replay back");
+    if (run_turns == 0) fail("no aged STB2 replay took its turn inside a run of LQ offers");
+    if (sq_run_worst < 2) fail("no STB2 offer behind a grant of its run was held back");
     $display("TEST PASSED");
     $finish;
   end
