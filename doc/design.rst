@@ -214,6 +214,12 @@ both sources are aged, the one that did not take the last aged grant goes
 first. A run of aged LQ replays holds reroutes back, and the reroute bound
 counts those slots in *h*.
 
+An aged STB2 replay also takes its turn inside a run of LQ replays. The
+bank cannot see how long a run will last, so a store replay held until the
+run ended would have no bound of its own. The replay bound counts the slots
+of store replays instead, which costs a load one slot for each store replay
+that takes its turn and leaves throughput and the issue latency unchanged.
+
 A fill reads the tag row in its first slot and writes the tag row and the
 whole victim line in its second. A write-buffer update reads in its first
 slot and writes the merged data in its second, because the macros have no
@@ -800,30 +806,37 @@ The replay bound is stated from the event that the load waits for. A load
 whose event occurs in cycle *e* reaches E2 of its bank no later than cycle
 *e* + 7 + *n*, where *n* is the number of slots of that bank in cycles
 *e* + 1 onward given to fills, woken loads, probes and forced write-buffer
-updates, or to older loads replaying through the same bank. Issued µops and
-reroutes never count toward *n*. From E2 on it behaves as an issued load. Its
+updates, to older loads replaying through the same bank, or to store
+replays from STB2 through that bank. Issued µops and reroutes never count
+toward *n*. From E2 on it behaves as an issued load. Its
 data leaves two cycles later, and it completes four cycles after E2 when it
 passes. A split load's return slot follows the same bound from the cycle in
-which its last part passed. A store replay reaches E2 within the same bound
-from the cycle in which its walk ended. A store replay of a variant B pair
-reaches E2 of both banks by cycle *e* + 8 + *n*, where *n* counts the
-slots of either bank. The cycles of a bank fence, from the BANKS write to
-the end of the fence, are added to the bound, because replays are held for
+which its last part passed.
+
+A store replay whose walk ended in cycle *e* reaches E2 of its bank no
+later than cycle *e* + 7 + *n* + 4\ *j*, where *j* is the number of other
+store replays granted through that bank from cycle *e* + 1 until its own
+grant. They are counted in *n* as well, and each adds up to four cycles
+more because the STB2 port starts its aging again after every grant. A
+store replay of a variant B pair reaches E2 of both banks by cycle
+*e* + 8 + *n* + 5\ *j*, where *n* and *j* count the slots and store replays
+of either bank. A store replay on offer that a flush removes adds up to
+five cycles (six for a pair), which are the slots it lost and one cycle in
+which the port is idle before the next offer. The cycles of a bank fence, from the BANKS write to
+the end of the fence, are added to every bound, because replays are held for
 the whole fence.
 
 The bound has two parts. At the LQ port, a run of offers (the cycles from
 the first offer to the first cycle without one) loses at most four slots of
 its bank to sources other than those counted in *n*, however many replays
 the run grants. The slots lost before the port ages, which include the
-write half of an idle write-buffer update, the slots promised to issued
-µops before its first aged grant and one slot to an aged STB2 replay whose
-turn was left from an earlier run come to at most three. After each LQ
-grant of the run, the aged STB2 replay can take its turn, and that slot is
-not counted in *n* (see the README's known issues). At the STB2 port, an
+write half of an idle write-buffer update and the slots promised to issued
+µops before its first aged grant, come to at most two. At the STB2 port, an
 offered replay loses at most four slots: two before it ages, which also
 cover the slots promised to issued µops before the replay arrived, one to
 the aged LQ replay and one to the write half of an idle write-buffer
-update. The bank arbiter asserts the limit of each offer. A store replay of
+update. A run of STB2 offers therefore loses at most four slots for each
+offer in it. The bank arbiter asserts the limit of each offer. A store replay of
 a pair can lose one slot more, because each bank can give one slot to its
 own aged LQ replay while the other bank waits, and ``csl_lsu`` asserts that
 limit of five over both banks. The rest is the pipeline from the event to

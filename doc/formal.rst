@@ -181,15 +181,15 @@ cover point within its depth.
      - 67 s
    * - ``bank_slot bound``
      - ``p_lq_replay_lost``, ``p_lq_run_lost``, ``p_sq_replay_lost``,
-       ``p_wake_lost`` and the ``h_`` helpers
+       ``p_sq_run_lost``, ``p_wake_lost`` and the ``h_`` helpers
      - k-induction, k = 8, smtbmc yices
      - proved
      - 2 s
    * - ``bank_slot cover``
      - ``c_lq_lost``, ``c_sq_lost``, ``c_wake_lost``, ``c_run_lost``,
-       ``c_back_aged``, ``c_run_turn``
+       ``c_back_aged``, ``c_run_turn``, ``c_sq_run_lost``
      - cover, 12 cycles, smtbmc yices
-     - all reached (steps 4 to 10)
+     - all reached (steps 4 to 9)
      - 3 s
    * - ``bank_load data``
      - ``p_bank_stb1_byte``, ``p_bank_cache_byte``
@@ -667,11 +667,13 @@ The bound of the Design page counts in *n* the slots given to fills, woken
 loads, probes and forced write-buffer updates, and the write halves of the
 fills and forced updates. The harness counts, for each replay port, the
 slots that the port loses to anything else, from the cycle its offer starts
-to the grant of a replay. For the LQ port it also counts the losses of a
-whole run of offers, from the first offer to the first cycle without one,
-because a load that waits behind older replays of its bank sees the whole
-run. A slot that a pair replay loses because either bank of the pair
-refuses it is left to the pair check of ``csl_lsu``.
+to the grant of a replay. It also counts the losses of a whole run of
+offers on each port, from the first offer to the first cycle without one,
+because a replay that waits behind older replays of its bank sees the whole
+run. For a load, *n* also counts the older LQ replays and every STB2 replay,
+so a run of LQ offers does not count the slots that STB2 replays take. A
+slot that a pair replay loses because either bank of the pair refuses it is
+left to the pair check of ``csl_lsu``.
 
 .. list-table::
    :header-rows: 1
@@ -686,12 +688,16 @@ refuses it is left to the pair check of ``csl_lsu``.
        load loses too.
    * - ``p_lq_run_lost``
      - The LQ port loses at most four slots in a run of offers, however
-       many replays the run grants. After each LQ grant of the run, one
-       slot given to the aged STB2 replay is counted apart, as that
-       replay's turn.
+       many replays the run grants. Slots given to STB2 replays are not
+       counted.
    * - ``p_sq_replay_lost``
      - The STB2 replay port loses at most four slots between the start of an
        offer and its grant.
+   * - ``p_sq_run_lost``
+     - The STB2 replay port loses at most four slots for each offer in a run
+       of offers, that is four for each replay the run has granted and four
+       for the offer that waits. The property fails in the cycle of the
+       slot lost beyond that allowance.
    * - ``p_wake_lost``
      - A woken load loses at most four slots to anything but fills and
        their write halves.
@@ -699,24 +705,27 @@ refuses it is left to the pair check of ``csl_lsu``.
 This is the limit of four that the LQ proof leaves to the bank: the LQ's
 ``p_replay_bound`` counts every cycle in which ``replay_ready_i`` is low or
 an older part is offered as excused, and ``p_lq_run_lost`` bounds the
-excused cycles that are not in *n* over the whole wait, less the STB2 turns.
+excused cycles that are not in *n* over the whole wait.
 The four lost slots, the pick stage and the slot from grant to E2 make up
-the 7 of the bound *e* + 7 + *n*. The ``h_`` helper invariants relate the
+the 7 of the bound *e* + 7 + *n*. ``p_sq_run_lost`` gives the four cycles
+that each other store replay adds to the store bound *e* + 7 + *n* + 4\ *j*.
+The ``h_`` helper invariants relate the
 counts to the arbiter's aging counters, its issue promise and its turn
-flag, and they show more than the properties: an LQ or STB2 offer and a run
-of LQ offers lose at most three slots and a woken load at most two.
+flag, and they show more than the properties: an LQ or STB2 offer loses at
+most three slots, and a run of LQ offers and a woken load at most two
+(``h_run_lost``). ``h_sq_spare`` ties the allowance of a run of STB2 offers
+to the count of the offer that waits.
 ``h_run_budget`` is the one that bounds a run: the slots lost so far, the
 slots promised or about to be promised to issued µops, and an STB2 turn
 left from an earlier run add up to at most three.
 
-The ``cover`` task reaches three lost slots on the LQ and STB2 ports, in a
-run of LQ offers after a grant (``c_run_lost``) and two for a woken load.
-``c_back_aged`` grants two aged LQ replays back to back while a reroute
-waits, and ``c_run_turn`` gives the aged STB2 replay its turn right after
-an LQ grant in a run. That turn is not counted in *n*, so a load behind *k*
-older replays of its bank can reach E2 up to *k* cycles after the bound of
-the Design page when an aged STB2 replay takes the slot after each of them
-(see Not proven).
+The ``cover`` task reaches three lost slots on the LQ and STB2 ports, two
+in a run of LQ offers after a grant (``c_run_lost``) and two for a woken
+load. ``c_back_aged`` grants two aged LQ replays back to back while a
+reroute waits, and ``c_run_turn`` gives the aged STB2 replay its turn right
+after an LQ grant in a run, which is the slot that *n* counts for a load
+behind older replays. ``c_sq_run_lost`` loses three slots on an STB2 offer
+that follows a grant in the same run of offers.
 
 Bank load data
 --------------
@@ -812,8 +821,8 @@ queue from dispatch, commit and flush, as the LQ harness does, and checks
 each completion, allocation and flush against it.
 
 ``formal/csl_bank_slot_watch.sv`` is bound into every ``csl_dbank_arb`` and
-counts the slots each replay port and each run of LQ offers loses, as the
-bank slot harness does.
+counts the slots each replay port and each run of LQ or STB2 offers loses,
+as the bank slot harness does.
 
 ``formal/csl_bank_load_watch.sv`` is bound into every ``csl_dbank``. It
 keeps the VA granule and data of every store part that STB1 takes, by SQ id
@@ -918,9 +927,9 @@ The table gives every formal property and its twin in simulation.
        busy cycles of every entry (``a_replay_bound``).
    * - ``bank_slot``
      - ``p_lq_replay_lost``, ``p_lq_run_lost``, ``p_sq_replay_lost``,
-       ``p_wake_lost``
+       ``p_sq_run_lost``, ``p_wake_lost``
      - ``csl_bank_slot_watch``, ``a_slot_lq_lost``, ``a_slot_lq_run_lost``,
-       ``a_slot_sq_lost`` and ``a_slot_wake_lost``
+       ``a_slot_sq_lost``, ``a_slot_sq_run_lost`` and ``a_slot_wake_lost``
    * - ``bank_load``
      - ``p_bank_stb1_byte``
      - ``csl_bank_load_watch``, ``a_bank_stb1_byte``
@@ -1125,7 +1134,7 @@ show that the check in question can fail.
      - not caught by the twin, because no load completed a second time. The LQ's own ``a_retire_completed`` fails at 557 ns, when the core retires a load that the LQ does not count as completed.
    * - An aged LQ replay gives way to a reroute (``&& !reroute_valid_i`` added to the aged LQ arm, ``csl_dbank_arb.sv``)
      - ``bank_slot bound``, and a BMC of 14 cycles with the ``h_`` assertions left out
-     - ``h_lq_turn`` and ``h_run_budget`` fail in the base case at step 6, and without the helpers ``p_lq_replay_lost`` and ``p_lq_run_lost`` fail at step 7
+     - ``h_run_lost`` fails in the base case at step 5, and without the helpers ``p_lq_replay_lost`` fails at step 7
    * - The same
      - ``a_slot_lq_lost`` and the arbiter's own bound in ``directed_tests.reroute_one_bank``, variant A
      - not caught: the run passes, because no aged LQ replay meets a reroute in that test
@@ -1134,7 +1143,10 @@ show that the check in question can fail.
      - ``h_lq_age`` fails at step 4, and without the helpers ``p_lq_replay_lost`` and ``p_lq_run_lost`` fail at step 9
    * - The aged STB2 replay never gets its turn (``sq_turn_q`` never set, ``csl_dbank_arb.sv``)
      - ``bank_slot bound``, and the same BMC
-     - ``h_sq_turn`` fails at step 5, and without the helpers ``p_sq_replay_lost`` fails at step 7
+     - ``h_sq_turn`` fails at step 5, and without the helpers ``p_sq_run_lost`` fails at step 6, in the cycle of the fifth lost slot
+   * - The same
+     - ``a_slot_sq_run_lost``, bound into the slot arbiter unit testbench (seed 1), with the testbench's own stop turned into a count in the copy
+     - fails at 75 ns, at the clock edge after the testbench's own checks of the offer and of the run failed on the fifth lost slot
    * - The LQ port starts its aging again at each grant (``|| grant_lq_o`` added to the reset of ``lq_age_q``, ``csl_dbank_arb.sv``)
      - ``bank_slot bound``, and the same BMC
      - ``h_run`` fails at step 4, and without the helpers ``p_lq_run_lost`` fails at step 9
@@ -1179,14 +1191,10 @@ Not proven
   rule of variant B (both banks of a pair take a fill or probe in one slot)
   is admitted through free partner flags, not proven for two arbiters
   together.
-* The bound of the Design page counts one slot in *n* for each older replay
-  granted through the bank. ``p_lq_run_lost`` leaves out the slot that the
-  aged STB2 replay takes in its turn after each LQ grant, and
-  ``c_run_turn`` shows such a slot, so the stated bound follows from the
-  LQ and bank proofs only while no aged STB2 replay waits between older
-  replays of the load's bank. Each such turn can add one cycle. The store
-  bound was not checked against back-to-back STB2 replays, whose port
-  still starts its aging again after each grant.
+* The store replay bound is proved on the bank side only. That STB2
+  offers a part within two cycles of the end of its walk, and the next
+  part right after a grant or a flush of the part on offer, is checked by
+  the STB2 unit testbench, not proven.
 * The completion within five cycles of E2 is not proven.
 * ``csl_lq_snoop`` and ``csl_lq_redispatch`` are not part of any proof. The
   LQ unit testbench checks the probe search against its reference model.

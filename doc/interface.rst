@@ -1858,6 +1858,13 @@ outcome may be observed, and a test must accept both.
    * - Replay and a steady stream of reroutes or issues to one bank
      - The replay takes a slot after at most four slots lost to them, as the
        replay bound on the Design page states.
+   * - Aged LQ replays queued for one bank and an aged STB2 replay
+     - The two ports take turns, so the store replay can take the slot after
+       each aged LQ grant. The replay bound on the Design page counts that
+       slot for the loads that wait behind it.
+   * - Store replays queued for one bank
+     - They are granted one at a time, and each can lose up to four slots
+       before its grant, which the store bound on the Design page adds.
    * - Load issued with ``skip_stb1`` and an older store to the same byte
        that is not yet visible
      - The load never fails its check. It waits until the store is visible,

@@ -771,6 +771,17 @@ because both banks hold the same lines.
        cycle 4 without a redispatch, which only an STB1 entry in their own
        bank allows, so the replay must have written both STB1s
 
+The slot arbiter of one bank has a testbench of its own in
+``dv/unit/arb``. It drives every source of ``csl_dbank_arb`` at random,
+holds each request until it is granted, and checks the slot rules and the
+replay bound of the Design page. An LQ or STB2 offer may lose at most four
+slots to sources outside *n*, a run of LQ offers at most four with the STB2
+replays counted in *n*, and a run of STB2 offers at most four for each
+offer in it. The testbench fails when no aged STB2 replay takes its turn
+inside a run of LQ offers. It runs four phases of 5,000 cycles: a reroute
+stream, a mix of every source, fills followed by probes of their lines, and
+write-buffer pressure.
+
 The slot arbiters of a pair also have a testbench of their own in
 ``dv/unit/arb_pair``. It connects two ``csl_dbank_arb`` instances as the
 banks of a pair connect them, offers fills and probes to both, and offers

@@ -80,8 +80,9 @@ accepted on port b for another bank leaves the slot free for other sources.
 
 The arbitration order, highest first, is fill, loads woken by a fill
 (``lq_replay_wake_i``), probe, write-buffer update when ``wb_force_level`` or
-more entries wait, rerouted µop, LQ replay, STB2 replay, issued µop. The
-write buffer takes any slot left idle. A fill and a write-buffer update each
+more entries wait, rerouted µop, LQ replay, STB2 replay, issued µop. An
+aged LQ or STB2 replay goes ahead of the rerouted µop (see Bank slots on the
+Design page). The write buffer takes any slot left idle. A fill and a write-buffer update each
 hold two back-to-back slots, reserved one cycle ahead.
 
 The LQ offers each bank at most one replay a cycle from a register, picked

@@ -428,18 +428,16 @@ their test module, `formal/run_task.py` or the mutant table.
   the 100-minute target. Two two-core runs started while other jobs loaded
   the machine were stopped. The last clean two-core run, of commit
   f6e4f4d, took 86 minutes.
-- The replay bound of the Design page counts one slot for each older
-  replay granted through the bank, and the slot arbiter keeps the LQ port
-  aged through back-to-back grants, so reroutes and issued µops no longer
-  add to it (`bank_slot bound`, `p_lq_run_lost`). An aged STB2 replay,
-  however, takes its turn after each aged LQ grant, and the bound does not
-  count that slot. A load behind *k* older replays of its bank can
-  therefore reach E2 up to *s* cycles after *e* + 7 + *n*, where *s* ≤ *k*
-  is the number of such STB2 turns (`bank_slot cover`, `c_run_turn`).
-  Either the bound must count the replays of the other port, or the
-  arbiter must change. The STB2 port still starts its aging again after
-  each grant, and the store bound was not checked against back-to-back
-  STB2 replays.
+- The replay bound of the Design page counts the slots of store replays in
+  *n*, because an aged STB2 replay takes its turn after each aged LQ grant
+  (`c_run_turn`), so each such turn adds one cycle to the wait of a load
+  behind older replays. A store replay adds up to four cycles for each
+  other store replay granted through its bank ahead of it, because the
+  STB2 port starts its aging again after each grant. Both are proved for
+  the bank slot arbiter (`bank_slot bound`, `p_lq_run_lost` and
+  `p_sq_run_lost`). The STB2 side of the store bound, from the end of a
+  walk to the offer, is checked by the STB2 unit testbench and not proven,
+  and `release_tests.alias_progress` does not count store replays in *n*.
 - The bank unit testbench writes a store out only when a random commit
   happens to name its SQ id, so an STB1 entry can outlive the reuse of its
   SQ id, which a real STB2 never allows. The flush of a full STB2, which
