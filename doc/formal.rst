@@ -988,6 +988,16 @@ LQ, bank slot and bank load checkers existed.
      - pass, 1249 CPU s with the build
    * - The same with ``csl_order_watch`` and ``csl_check_watch``
      - pass, 1337 CPU s with the build
+   * - ``release_tests.alias_progress``, ``top_tests.tlb_misses_page_sizes``
+       and ``top_tests.random_stream_seed1``, variants A and B, and
+       ``pair_tests.pair_replays`` and ``pair_tests.pair_store_tlb_miss``,
+       variant B, Verilator build, every checker, with the bank slot watch
+       that counts store replays in *n* and checks runs of STB2 offers
+     - pass
+   * - ``top_tests.tlb_misses_page_sizes``, variants A and B, and
+       ``pair_tests.pair_replays`` and ``pair_tests.pair_store_tlb_miss``,
+       variant B, the same checkers
+     - pass
 
 The order watch opens rarely in a stream, because the drain seldom empties
 while stores arrive. A count of its events, taken with a temporary display
