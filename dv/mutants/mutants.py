@@ -314,9 +314,33 @@ def is_top(test):
     return test.startswith(TOP_COMMAND)
 
 
+PROVERS = ("eqy ", "sby ", "yosys ")
+
+
 def is_proof(test):
-    """An equivalence proof: the original tree as gold, the mutated copy under gate/ as gate."""
-    return test.startswith("eqy ")
+    """An equivalence proof: the original tree as gold, the mutated copy under gate/ as gate.
+
+    eqy runs a partitioned proof, sby a miter of the two copies, and yosys a
+    cut-point proof with equiv_make and equiv_simple.
+    """
+    return test.startswith(PROVERS)
+
+
+def proof_passed(test, returncode, text):
+    """Whether a proof log ends in a full pass of its own kind."""
+    if returncode != 0:
+        return False
+    if test.startswith("eqy "):
+        return bool(re.search(r"\] Successfully proved designs equivalent$", text, re.MULTILINE)
+                    and re.search(r"\] DONE \(PASS, rc=0\)$", text, re.MULTILINE))
+    if test.startswith("sby "):
+        outcomes = re.findall(r"\] DONE \((\w+), rc=\d+\)$", text, re.MULTILINE)
+        proved = re.search(r"\] summary: (successful proof by k-induction\.|engine_\d+ \(abc pdr\) returned PASS)$",
+                           text, re.MULTILINE)
+        return outcomes == ["PASS"] and bool(proved)
+    proven = re.findall(r"^\s*Of those cells (\d+) are proven and (\d+) are unproven\.$", text, re.MULTILINE)
+    return (len(proven) == 1 and int(proven[0][0]) > 0 and proven[0][1] == "0"
+            and "Equivalence successfully proven!" in text)
 
 
 def is_waived(row):
@@ -570,9 +594,7 @@ def run_test(test, copy_root, log_path, timeout):
     returncode = os.waitstatus_to_exitcode(status)
     text = log_path.read_text(errors="replace")
     if is_proof(test):
-        proved = (returncode == 0 and re.search(r"\] Successfully proved designs equivalent$", text, re.MULTILINE)
-                  and re.search(r"\] DONE \(PASS, rc=0\)$", text, re.MULTILINE))
-        return (PROVED if proved else NOT_PROVED), seconds, cpu
+        return (PROVED if proof_passed(test, returncode, text) else NOT_PROVED), seconds, cpu
     if re.search(r"^unit \w+: build failed|model build failed|left no executable", text, re.MULTILINE):
         return BUILD_ERROR, seconds, cpu
     if returncode == 0:
@@ -635,11 +657,13 @@ def run_proof(row):
     except LineNotFound as gone:
         shutil.rmtree(copy_root, ignore_errors=True)
         return LINE_GONE, 0.0, 0.0, str(gone)
-    outcome, seconds, cpu = run_test(row["test"] + " -d work", copy_root, log_path, PROOF_TIMEOUT)
+    command = row["test"] if row["test"].startswith("yosys ") else row["test"] + " -d work"
+    outcome, seconds, cpu = run_test(command, copy_root, log_path, PROOF_TIMEOUT)
     shutil.rmtree(copy_root, ignore_errors=True)
     note = f"at {place}"
     if outcome != PROVED:
-        lines = [line for line in log_path.read_text(errors="replace").splitlines() if "Could not prove" in line]
+        lines = [line for line in log_path.read_text(errors="replace").splitlines()
+                 if re.search(r"Could not prove|DONE \(|ERROR|unproven \$equiv", line)]
         note += ": " + (lines[0].strip()[:200] if lines else "no proof")
     return outcome, seconds, cpu, note
 
