@@ -1,27 +1,0 @@
-# Mutant 65 against STB1
-
-[gold]
-read_slang -DSYNTHESIS --top csl_stb1 rtl/csl_pkg.sv rtl/csl_stb1.sv
-prep -top csl_stb1
-memory_map
-opt_clean
-
-[gate]
-read_slang -DSYNTHESIS --top csl_stb1 gate/rtl/csl_pkg.sv gate/rtl/csl_stb1.sv
-prep -top csl_stb1
-memory_map
-opt_clean
-
-# The free entry and its flag are formed together, so neither is a cut point
-[match *]
-gold-nomatch free_idx
-gold-nomatch any_free
-
-[strategy sat]
-use sat
-depth 1
-timeout 30
-
-[strategy abc]
-use sby
-engine abc pdr

@@ -1,0 +1,27 @@
+# Mutant 65 against STB1 at its shipped size: every matched register, output
+# and named net is a cut point, and each is proved equal from its own cone
+
+# Read the original and the mutant
+read_slang -DSYNTHESIS --top csl_stb1 rtl/csl_pkg.sv rtl/csl_stb1.sv
+prep -top csl_stb1
+memory_map
+opt_clean
+rename csl_stb1 gold
+design -stash gold
+read_slang -DSYNTHESIS --top csl_stb1 gate/rtl/csl_pkg.sv gate/rtl/csl_stb1.sv
+prep -top csl_stb1
+memory_map
+opt_clean
+rename csl_stb1 gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+
+# Match every name but the free entry and its flag, which are formed together
+async2sync
+equiv_make -blacklist dv/mutants/eqy/m65.blacklist gold gate equiv
+hierarchy -top equiv
+
+# Prove each matched pair and fail on any left unproven
+equiv_simple
+equiv_status -assert
