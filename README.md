@@ -139,9 +139,12 @@ runs `make -k ci` and ends with the count of passed and failed checks.
 
 `make mutants` applies each row of `dv/mutants/table.csv` to a copy of the
 tree and runs the unit testbench seed or the equivalence proof that the row
-names. `make formal` runs every SymbiYosys task under `formal/`, each as its
-own job, and fails on anything but a pass (see `doc/formal.rst`). It leaves
-out the tasks listed in `KNOWN_FAILURES` of `formal/run_task.py`.
+names. A proof row names eqy, a SymbiYosys miter of the original and the
+mutated unit (`dv/mutants/miter/`), or a Yosys cut-point script, and it
+counts only when its log ends in a full pass. `make formal` runs every
+SymbiYosys task under `formal/`, each as its own job, and fails on anything
+but a pass (see `doc/formal.rst`). It leaves out the tasks listed in
+`KNOWN_FAILURES` of `formal/run_task.py`.
 `make coverage` merges the points of the last test run: the unit testbench
 points in `build/coverage/dat`, the Verilator top-level points of both
 variants in `build/tb/coverage_dat`, and the cover points of every top-level
@@ -471,10 +474,11 @@ their test module, `formal/run_task.py` or the mutant table.
   the order of a pair only in one line or under TSO, and was not shown to
   catch a fault of byte order. The bank slot and LQ twins were not shown
   to catch a planted fault in a top-level run.
-- Mutants 40 and 55 are waived as equivalent by argument, the two that the
-  rules allow. eqy proved every partition of mutant 40 except
-  `switch_acked_o`, which it left undecided, and mutant 55 needs a proof
-  over the whole LQ, which was not run. Rows 1 to 41 were first run before
+- No mutant is waived. The miters of mutants 40 and 55 prove equivalence
+  at the proof configuration only (two drain entries and eight LQ
+  entries), and the LQ around the probe search of mutant 55 runs with its
+  redispatch unit cut out, whose outputs are left free. Mutant 40's proof
+  is the costliest row of the table. Rows 1 to 41 were first run before
   they were committed. A seed of a unit testbench in the four-state
   simulator gives other stimulus than the same seed on Verilator.
 - The LQ unit testbench's replay-offer rule and redispatch pick are still
