@@ -1,5 +1,4 @@
-# Mutant 65 against STB1 at its shipped size: every matched register, output
-# and named net is a cut point, and each is proved equal from its own cone
+# Mutant 65 against STB1
 
 # Read the original and the mutant
 read_slang -DSYNTHESIS --top csl_stb1 rtl/csl_pkg.sv rtl/csl_stb1.sv
@@ -22,6 +21,7 @@ async2sync
 equiv_make -blacklist dv/mutants/eqy/m65.blacklist gold gate equiv
 hierarchy -top equiv
 
-# Prove each matched pair and fail on any left unproven
+# Prove each matched pair from its own cone, with the other pairs as cut
+# points, and fail on any left unproven
 equiv_simple
 equiv_status -assert

@@ -1,4 +1,4 @@
-# Mutant 40 against the drain at the proof configuration, by PDR
+# Mutant 40 against the drain
 
 [options]
 mode prove

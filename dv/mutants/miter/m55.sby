@@ -1,4 +1,4 @@
-# Mutant 55 against the LQ probe search inside the LQ at the proof configuration, by k-induction
+# Mutant 55 against the LQ probe search
 
 [options]
 mode prove
