@@ -97,7 +97,7 @@ module csl_drain_miter
   // Prove the outputs equal with the invariants that make the proof inductive:
   // every register but the held bits equal, the held bits equal on valid
   // entries, and the valid entries a ring from the head, so the head is valid
-  // at every write. They form one property, so that PDR proves them together.
+  // at every write.
   assign outputs_equal = gold_out == gate_out;
   assign state_equal = (gold_state == gate_state) && ((held_differs & gold_state.valid) == '0);
   assign ring_kept = (gold_state.count <= CountW'(Entries)) &&

@@ -2,10 +2,11 @@
 
 [options]
 mode prove
+depth 1
 timeout 1200
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS --top csl_drain_probe gold/csl_pkg.sv gold/csl_drain.sv csl_drain_miter_pkg.sv csl_drain_probe.sv
