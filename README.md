@@ -477,10 +477,10 @@ their test module, `formal/run_task.py` or the mutant table.
 - No mutant is waived. The miters of mutants 40 and 55 prove equivalence
   at the proof configuration only (two drain entries and eight LQ
   entries), and the LQ around the probe search of mutant 55 runs with its
-  redispatch unit cut out, whose outputs are left free. Mutant 40's proof
-  is the costliest row of the table. Rows 1 to 41 were first run before
-  they were committed. A seed of a unit testbench in the four-state
-  simulator gives other stimulus than the same seed on Verilator.
+  redispatch unit cut out, whose outputs are left free. Rows 1 to 41 were
+  first run before they were committed. A seed of a unit testbench in the
+  four-state simulator gives other stimulus than the same seed on
+  Verilator.
 - The LQ unit testbench's replay-offer rule and redispatch pick are still
   the LQ designer's, so they are not independent, and the squash-hold check
   is skipped in flush cycles.
