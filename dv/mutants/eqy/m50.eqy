@@ -15,9 +15,11 @@ nodefault
 gold-match *_i
 gold-match *_o
 
-[strategy abc]
+# The unit has no state, so one induction step is a full proof
+[strategy bitwuzla]
 use sby
-engine abc pdr
+engine smtbmc bitwuzla
+depth 1
 
 # One partition, so that the solver merges the unchanged logic at once
 [partition *]
