@@ -17,11 +17,12 @@ opt_clean
 gold-nomatch free_idx
 gold-nomatch any_free
 
-[strategy sat]
-use sat
-depth 1
-timeout 30
-
-[strategy abc]
+# Matched registers are cut points, so one induction step is a full proof
+[strategy bitwuzla]
 use sby
-engine abc pdr
+engine smtbmc bitwuzla
+depth 1
+
+# One partition, so that the solver merges the unchanged logic at once
+[partition *]
+merge *

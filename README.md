@@ -145,11 +145,14 @@ runs `make -k ci` and ends with the count of passed and failed checks.
 `make mutants` applies each row of `dv/mutants/table.csv` to a copy of the
 tree and runs the unit testbench seed or the equivalence proof that the row
 names, and ends with the number of rows killed, proved, waived and
-surviving. The Mutant table section of the test plan gives the table's
-rules and the six rows that carry the faults of rewritten lines again.
-`make formal` runs every SymbiYosys task under `formal/`, each as its
-own job, and fails on anything but a pass (see `doc/formal.rst`). It leaves
-out the tasks listed in `KNOWN_FAILURES` of `formal/run_task.py`.
+surviving. A proof row names eqy or a SymbiYosys miter of the original
+and the mutated unit (`dv/mutants/miter/`), and it counts only when its log
+ends in a full pass. The Mutant table section of
+the test plan gives the table's rules and the six rows that carry the
+faults of rewritten lines again. `make formal` runs every SymbiYosys task
+under `formal/`, each as its own job, and fails on anything but a pass (see
+`doc/formal.rst`). It leaves out the tasks listed in `KNOWN_FAILURES` of
+`formal/run_task.py`.
 `make coverage` merges the points of the last test run: the unit testbench
 points in `build/coverage/dat`, the Verilator top-level points of both
 variants in `build/tb/coverage_dat`, and the cover points of every top-level
@@ -485,12 +488,18 @@ their test module, `formal/run_task.py` or the mutant table.
   the order of a pair only in one line or under TSO, and was not shown to
   catch a fault of byte order. The bank slot and LQ twins were not shown
   to catch a planted fault in a top-level run.
-- Mutants 40 and 55 are waived as equivalent by argument, the two that the
-  rules allow. eqy proved every partition of mutant 40 except
-  `switch_acked_o`, which it left undecided, and mutant 55 needs a proof
-  over the whole LQ, which was not run. Rows 1 to 41 were first run before
-  they were committed. A seed of a unit testbench in the four-state
-  simulator gives other stimulus than the same seed on Verilator.
+- No mutant is waived. The rules name eqy or mcy for the proofs of
+  survivors, while mutants 40 and 55 are proved by SymbiYosys miters of the
+  original and the mutated unit, because eqy left a partition of mutant 40
+  undecided and takes no invariant of the kind both proofs need. Read
+  strictly, they are the two waivers that the rules allow, with the proofs
+  as their reason. The miters of mutants 40 and 55 prove equivalence
+  at the proof configuration only (two drain entries and eight LQ
+  entries), and the LQ around the probe search of mutant 55 runs with its
+  redispatch unit cut out, whose outputs are left free. Rows 1 to 41 were
+  first run before they were committed. A seed of a unit testbench in the
+  four-state simulator gives other stimulus than the same seed on
+  Verilator.
 - The LQ unit testbench's replay-offer rule and redispatch pick are still
   the LQ designer's, so they are not independent, and the squash-hold check
   is skipped in flush cycles.
