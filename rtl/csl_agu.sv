@@ -401,51 +401,61 @@ module csl_agu
   end
 
   // Count next cycle's queue entries, pushes and second-part grants at most. Pops and flushes
-  // of this cycle are left out, because they come late from the bank arbiters.
+  // of this cycle are left out, because they come late from the bank arbiters. The late terms of
+  // this cycle's issue are counted apart and added last.
   always_comb begin
+    logic [  SLICES-1:0] second_in;
+    logic [2*SLICES-1:0] issue_in;
     for (int b = 0; b < SLICES; b++) begin
-      load_ahead[b] = wide_count_t'(count_q[b]) + push_count[b];
-    end
-    for (int s = 0; s < SLICES; s++) begin
-      if (stay[s] && !second_direct[s]) begin
-        load_ahead[second_target[s]] = load_ahead[second_target[s]] + 1'b1;
+      for (int s = 0; s < SLICES; s++) begin
+        second_in[s] = stay[s] && !second_direct[s] && (second_target[s] == slice_t'(b));
+        issue_in[2*s] = issued[s] && !issue_direct[s] && (issue_target[s] == slice_t'(b));
+        issue_in[2*s+1] = issued[s] && issue_split[s] && (issue_next_target[s] != slice_t'(s)) &&
+            (issue_next_target[s] == slice_t'(b));
       end
-      if (issued[s] && !issue_direct[s]) begin
-        load_ahead[issue_target[s]] = load_ahead[issue_target[s]] + 1'b1;
-      end
-      if (issued[s] && issue_split[s] && (issue_next_target[s] != slice_t'(s))) begin
-        load_ahead[issue_next_target[s]] = load_ahead[issue_next_target[s]] + 1'b1;
-      end
+      load_ahead[b] = wide_count_t'(count_q[b]) + push_count[b] +
+          wide_count_t'($countones(second_in)) + wide_count_t'($countones(issue_in));
     end
   end
 
-  // Set aside one entry in every queue that a slice made ready can reroute to, in rotating order
+  // Set aside one entry in every queue that a slice made ready can reroute to, in rotating order.
+  // The order is worked out for every rotation and the registered one is taken last, which keeps
+  // the rotation select out of the chain.
+  logic [SLICES-1:0][SLICES-1:0] ready_rotation;
+
   always_comb begin
+    wide_count_t [SLICES-1:0] room_left;
     wide_count_t [SLICES-1:0] left;
     slice_t slice;
     logic fits;
     for (int b = 0; b < SLICES; b++) begin
-      left[b] = (load_ahead[b] >= wide_count_t'(Depth)) ? '0 : wide_count_t'(Depth) - load_ahead[b];
+      room_left[b] = (load_ahead[b] >= wide_count_t'(Depth)) ? '0 :
+          wide_count_t'(Depth) - load_ahead[b];
     end
-    ready_d = '0;
-    for (int k = 0; k < SLICES; k++) begin
-      slice = rotate_q + slice_t'(k + 1);
-      fits  = !busy_ahead[slice];
-      for (int b = 0; b < SLICES; b++) begin
-        if (reaches(slice, slice_t'(b), narrow) && left[b] == '0) begin
-          fits = 1'b0;
-        end
-      end
-      ready_d[slice] = fits;
-      if (fits) begin
+    for (int rotation = 0; rotation < SLICES; rotation++) begin
+      left = room_left;
+      ready_rotation[rotation] = '0;
+      for (int k = 0; k < SLICES; k++) begin
+        slice = slice_t'(rotation) + slice_t'(k + 1);
+        fits  = !busy_ahead[slice];
         for (int b = 0; b < SLICES; b++) begin
-          if (reaches(slice, slice_t'(b), narrow)) begin
-            left[b] = left[b] - 1'b1;
+          if (reaches(slice, slice_t'(b), narrow) && left[b] == '0) begin
+            fits = 1'b0;
+          end
+        end
+        ready_rotation[rotation][slice] = fits;
+        if (fits) begin
+          for (int b = 0; b < SLICES; b++) begin
+            if (reaches(slice, slice_t'(b), narrow)) begin
+              left[b] = left[b] - 1'b1;
+            end
           end
         end
       end
     end
   end
+
+  assign ready_d = ready_rotation[rotate_q];
 
   // Readiness is registered, so it depends on no input of this cycle
   assign issue_ready_o = ready_q & slot_allow_i & {SLICES{!issue_hold_i}};
