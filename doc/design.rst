@@ -249,6 +249,12 @@ register in the next cycle, to its bank or its reroute queue, as before.
 The core is not involved. A store with ``nfs`` set stays on the slice where
 it was issued, because it needs only the DTLB in E2.
 
+A flush marks the queue entries that it removes, and they leave their queue
+at the end of the next cycle. The flush compare then sets only the mark and
+stays off the compaction of the queue. A marked entry at the head is not
+shown to its bank, and a marked entry still takes room in the queue count
+behind readiness for that cycle.
+
 The reroute bound is stated from issue. A µop rerouted after issue in cycle
 0 reaches E2 of its bank no later than cycle 4 + *q* + *h*, where *q* is the
 number of reroutes ahead of it in the queue and *h* the number of slots of

@@ -160,6 +160,7 @@ module csl_agu
   logic [SLICES-1:0] direct;
   logic [SLICES-1:0] part_done;
   logic [SLICES-1:0] present;
+  logic [SLICES-1:0] append;
   logic [SLICES-1:0] push;
   logic [SLICES-1:0] kill;
   logic [SLICES-1:0] busy_next;
@@ -270,7 +271,8 @@ module csl_agu
         e1_issue_q[s].is_store, e1_issue_q[s].lq_id, e1_issue_q[s].sq_id, flush_valid_i, flush_i
     );
     assign present[s] = e1_valid_q[s] && direct[s] && part_done[s] && !kill[s];
-    assign push[s] = e1_valid_q[s] && !direct[s] && part_done[s] && !kill[s];
+    assign append[s] = e1_valid_q[s] && !direct[s] && part_done[s];
+    assign push[s] = append[s] && !kill[s];
 
     assign e1_valid_o[s] = present[s];
     assign e1_uop_o[s] = part_uop[s];
@@ -484,35 +486,43 @@ module csl_agu
   for (genvar b = 0; b < SLICES; b++) begin : g_queue
     csl_uop_t [Depth-1:0] entry_q;
     csl_uop_t [Depth-1:0] entry_d;
+    logic [Depth-1:0] dead_q;
+    logic [Depth-1:0] dead_d;
     logic [Depth-1:0] keep;
+    logic [Depth-1:0] killed;
     count_t count_d;
     wide_count_t total;
 
+    // Mark the entries that a flush removes and take them out in the next
+    // cycle. The flush compare then feeds only the mark, not the compaction.
     for (genvar i = 0; i < Depth; i++) begin : g_keep
-      assign keep[i] = (count_q[b] > count_t'(i)) && !flushed(
+      assign killed[i] = flushed(
           entry_q[i].kind == UOP_STORE, entry_q[i].lq_id, entry_q[i].sq_id, flush_valid_i, flush_i
-      ) && !(i == 0 && reroute_pop_i[b]);
+      );
+      assign keep[i] = (count_q[b] > count_t'(i)) && !dead_q[i] && !(i == 0 && reroute_pop_i[b]);
     end
 
-    assign reroute_valid_o[b] = (count_q[b] != '0) && !flushed(
-        entry_q[0].kind == UOP_STORE, entry_q[0].lq_id, entry_q[0].sq_id, flush_valid_i, flush_i
-    );
-    assign reroute_uop_o[b] = entry_q[0];
+    assign reroute_valid_o[b] = (count_q[b] != '0) && !dead_q[0] && !killed[0];
+    assign reroute_uop_o[b]   = entry_q[0];
 
-    // Compact the survivors, then append pushes in slice order
+    // Compact the survivors, then append parts in slice order. A part that
+    // the flush of this cycle kills is appended already marked.
     always_comb begin
       entry_d = entry_q;
+      dead_d  = dead_q;
       total   = '0;
       for (int i = 0; i < Depth; i++) begin
         if (keep[i]) begin
           entry_d[total[CountW-1:0]] = entry_q[i];
+          dead_d[total[CountW-1:0]] = killed[i];
           total = total + 1'b1;
         end
       end
       for (int s = 0; s < SLICES; s++) begin
-        if (push[s] && part_target[s] == slice_t'(b)) begin
+        if (append[s] && part_target[s] == slice_t'(b)) begin
           if (total < wide_count_t'(Depth)) begin
             entry_d[total[CountW-1:0]] = part_uop[s];
+            dead_d[total[CountW-1:0]]  = kill[s];
           end
           total = total + 1'b1;
         end
@@ -523,8 +533,10 @@ module csl_agu
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[b] <= '0;
+        dead_q <= '0;
       end else begin
         count_q[b] <= count_d;
+        dead_q <= dead_d;
       end
     end
 
