@@ -243,6 +243,9 @@ Reroute
 The bank check compares the predicted bank with the bank of the address. On
 a mismatch the µop part is written into the 3-deep reroute queue of the
 right bank at the end of E1, and that bank takes it at its next free slot.
+The check and the split decode are made from the low address bits in the
+issue cycle, where readiness needs them anyway, and registered with the µop,
+so E1 takes its queue choice from registers.
 The second part of a split access is formed in the first part's E1 cycle,
 from a second add of the offset plus 8, and registered. It leaves from that
 register in the next cycle, to its bank or its reroute queue, as before.

@@ -146,6 +146,13 @@ module csl_agu
   // Second part, formed beside the first
   csl_uop_t [SLICES-1:0] second_uop_q;
   logic [SLICES-1:0] second_match_q;
+
+  // Bank decode of the µop in E1, made at issue
+  logic [SLICES-1:0] e1_match_q;
+  logic [SLICES-1:0] e1_split_q;
+  logic [SLICES-1:0] e1_next_match_q;
+  slice_t [SLICES-1:0] e1_target_q;
+  slice_t [SLICES-1:0] e1_next_target_q;
   slice_t [SLICES-1:0] second_target_q;
 
   // Slice decode
@@ -195,9 +202,7 @@ module csl_agu
     logic [LaneW-1:0] lane_mask;
     logic [LaneW-1:0][7:0] lane_data;
     logic [GranuleOffsetW-1:0] granule_offset;
-    logic [GranuleOffsetW:0] end_offset;
     logic [XLEN-1:0] next_va;
-    logic [1:0] next_bank_bits;
     logic [LowW-1:0] issue_low;
     logic [GranuleOffsetW:0] issue_end;
     logic [1:0] issue_next_bits;
@@ -212,21 +217,16 @@ module csl_agu
     assign next_sum[s] = e1_issue_q[s].base +
         {{(XLEN - NextOffsetW) {next_offset_q[s][NextOffsetW-1]}}, next_offset_q[s]};
     assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + e1_issue_q[s].offset[LowW-1:0];
-    assign abk_match[s] = second_q[s] ? second_match_q[s] : bank_matches(
-        e1_issue_q[s].base[LowW-1:0], e1_issue_q[s].offset[LowW-1:0], Slice, narrow
-    );
+    assign abk_match[s] = second_q[s] ? second_match_q[s] : e1_match_q[s];
 
-    // Decode the split from the low byte only
+    // Take the split and the banks from the decode made at issue. The map
+    // cannot change between issue and E1, because a fence waits for idle
+    // slices before it changes the map.
     assign granule_offset = low_sum[s][GranuleOffsetW-1:0];
-    assign end_offset = {1'b0, granule_offset} + ((GranuleOffsetW + 1)'(1) << e1_issue_q[s].size);
-    assign needs_split[s] = !second_q[s] && (end_offset > (GranuleOffsetW + 1)'(GRANULE_BYTES));
+    assign needs_split[s] = !second_q[s] && e1_split_q[s];
     assign nfs_store[s] = e1_issue_q[s].is_store && e1_issue_q[s].nfs;
-    assign next_bank_bits = low_sum[s][BankLsb+1:BankLsb] +
-        2'(low_sum[s][BankLsb-1:GranuleOffsetW] == '1);
-    assign part_target[s] = nfs_store[s] ? Slice : second_q[s] ? second_target_q[s] : target_of(
-        low_sum[s][BankLsb+1:BankLsb], Slice[0], narrow
-    );
-    assign next_target[s] = nfs_store[s] ? Slice : target_of(next_bank_bits, Slice[0], narrow);
+    assign part_target[s] = second_q[s] ? second_target_q[s] : e1_target_q[s];
+    assign next_target[s] = e1_next_target_q[s];
     assign direct[s] = nfs_store[s] || abk_match[s];
 
     // Form the part in granule lanes
@@ -344,7 +344,7 @@ module csl_agu
     always_ff @(posedge clk_i) begin
       if (!second_q[s]) begin
         second_uop_q[s] <= next_uop[s];
-        second_match_q[s] <= target_of(next_bank_bits, Slice[0], narrow) == Slice;
+        second_match_q[s] <= e1_next_match_q[s];
         second_target_q[s] <= next_target[s];
       end
     end
@@ -356,6 +356,13 @@ module csl_agu
         copy_q[s] <= issue_copy[s];
         next_offset_q[s] <= {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
             NextOffsetW'(GRANULE_BYTES);
+        e1_match_q[s] <= bank_matches(
+            issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, narrow
+        );
+        e1_split_q[s] <= issue_split[s];
+        e1_next_match_q[s] <= target_of(issue_next_bits, Slice[0], narrow) == Slice;
+        e1_target_q[s] <= issue_target[s];
+        e1_next_target_q[s] <= issue_next_target[s];
       end
     end
   end
