@@ -145,6 +145,7 @@ module csl_agu
 
   // Second part, formed beside the first
   csl_uop_t [SLICES-1:0] second_uop_q;
+  csl_uop_t [SLICES-1:0] second_uop;
   logic [SLICES-1:0] second_match_q;
 
   // Bank decode of the µop in E1, made at issue
@@ -258,11 +259,17 @@ module csl_agu
       next_uop[s].data = lane_data[LaneW-1:GRANULE_BYTES];
       next_uop[s].split = 1'b1;
       next_uop[s].part = 1'b1;
-      next_uop[s].agu_fault = !((&next_va[XLEN-1:CanonicalLsb]) ||
-                                !(|next_va[XLEN-1:CanonicalLsb]));
     end
 
-    assign part_uop[s] = second_q[s] ? second_uop_q[s] : first_uop[s];
+    // Check the second part's address as it leaves its register, which keeps
+    // the check off the second add
+    always_comb begin
+      second_uop[s] = second_uop_q[s];
+      second_uop[s].agu_fault = !((&second_uop_q[s].va[XLEN-1:CanonicalLsb]) ||
+                                  !(|second_uop_q[s].va[XLEN-1:CanonicalLsb]));
+    end
+
+    assign part_uop[s] = second_q[s] ? second_uop[s] : first_uop[s];
 
     // Send the part on: the first part of an accepted µop always has its slot
     // or its queue room, and a second part waits for a promised slot or a grant.
