@@ -805,6 +805,10 @@ one more replay slot (``UOP_RETURN``), on the port of the bank that gives the
 slot. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
 once aged.
 
+The STB2 replay picker of a bank finds the oldest waiting part under each of
+the two bank maps, and the map in force chooses one of the two picks, so the
+map does not lie on the search of 224 parts.
+
 The replay bound is stated from the event that the load waits for. A load
 whose event occurs in cycle *e* reaches E2 of its bank no later than cycle
 *e* + 7 + *n*, where *n* is the number of slots of that bank in cycles

@@ -6,7 +6,8 @@ module csl_stb2_replay
     parameter csl_cfg_t Cfg = CslCfgDefault,
     parameter int unsigned Parts = 2,
     localparam int unsigned Depth = Cfg.stb2_entries,
-    localparam int unsigned PickW = $clog2(Depth * Parts)
+    localparam int unsigned PickW = $clog2(Depth * Parts),
+    localparam int unsigned Maps = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,9 +44,9 @@ module csl_stb2_replay
 
   // Bank that replays a store part. A replicated pair serves even SQ indices on its lower bank and
   // odd ones on its upper bank, and a store that may forward on its lower bank with a copy beside it.
-  function automatic logic [SLICE_W-1:0] replay_bank(va_t va, logic odd, logic nfs);
-    return home_bank(Cfg, bank_map_i, va) |
-        SLICE_W'(pairs_replicated(Cfg, bank_map_i) && odd && nfs);
+  function automatic logic [SLICE_W-1:0] replay_bank(csl_bank_map_e map, va_t va, logic odd,
+                                                     logic nfs);
+    return home_bank(Cfg, map, va) | SLICE_W'(pairs_replicated(Cfg, map) && odd && nfs);
   endfunction
 
   // Store parts written into both STB1s of their pair
@@ -64,32 +65,43 @@ module csl_stb2_replay
   logic [SLICES-1:0] load;
 
   for (genvar bank = 0; bank < SLICES; bank++) begin : g_pick
-    logic [Depth*Parts-1:0] ready;
+    logic [Maps-1:0][Depth*Parts-1:0] ready;
+    logic [Maps-1:0] map_found;
+    logic [Maps-1:0][PickW-1:0] map_pick;
     logic found;
     logic [PickW-1:0] pick;
     logic [SQ_IDX_W-1:0] entry;
     logic part;
 
-    // Select the parts that belong to this bank
+    // Select the parts that belong to this bank under each map
     always_comb begin
-      for (int unsigned index = 0; index < Depth; index++) begin
-        for (int unsigned piece = 0; piece < Parts; piece++) begin
-          ready[index*Parts+piece] = due_i[index*Parts+piece] &&
-              (replay_bank(va_i[index][piece], index[0], nfs_i[index]) == SLICE_W'(bank));
+      for (int unsigned map = 0; map < Maps; map++) begin
+        for (int unsigned index = 0; index < Depth; index++) begin
+          for (int unsigned piece = 0; piece < Parts; piece++) begin
+            ready[map][index*Parts+piece] = due_i[index*Parts+piece] &&
+                (replay_bank(csl_bank_map_e'(map), va_i[index][piece], index[0], nfs_i[index]) ==
+                 SLICE_W'(bank));
+          end
         end
       end
     end
 
-    // Take the oldest part
-    csl_stb2_find #(
-        .Width   (Depth * Parts),
-        .Backward(1'b0)
-    ) u_find (
-        .req_i  (ready),
-        .start_i(PickW'({head_index_i, 1'b0})),
-        .found_o(found),
-        .index_o(pick)
-    );
+    // Take the oldest part under each map, then keep the pick of the map in
+    // force. Picking under both maps keeps bank_map_i off the wide find.
+    for (genvar map = 0; map < Maps; map++) begin : g_map
+      csl_stb2_find #(
+          .Width   (Depth * Parts),
+          .Backward(1'b0)
+      ) u_find (
+          .req_i  (ready[map]),
+          .start_i(PickW'({head_index_i, 1'b0})),
+          .found_o(map_found[map]),
+          .index_o(map_pick[map])
+      );
+    end
+
+    assign found = map_found[bank_map_i];
+    assign pick = map_pick[bank_map_i];
 
     assign entry = SQ_IDX_W'(pick >> 1);
     assign part = pick[0];
@@ -189,7 +201,7 @@ module csl_stb2_replay
 
     // Offer each store to its own bank, and a pair copy to the upper bank of the pair
     assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_o[bank] |-> replay_bank(
-        replay_uop_o[bank].va, replay_uop_o[bank].sq_id[0], replay_uop_o[bank].nfs
+        bank_map_i, replay_uop_o[bank].va, replay_uop_o[bank].sq_id[0], replay_uop_o[bank].nfs
     ) == (replay_uop_o[bank].pair_copy ? SLICE_W'(bank & ~1) : SLICE_W'(bank)));
 
     // Offer only parts that are due
