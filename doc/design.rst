@@ -807,7 +807,10 @@ once aged.
 
 The STB2 replay picker of a bank finds the oldest waiting part under each of
 the two bank maps, and the map in force chooses one of the two picks, so the
-map does not lie on the search of 224 parts.
+map does not lie on the search of 224 parts. The offer register of a bank
+holds the pick, and the part is read from its entry while it is offered. The
+entry cannot change while its part waits for the bank, and the read then
+follows a register instead of the search.
 
 The replay bound is stated from the event that the load waits for. A load
 whose event occurs in cycle *e* reaches E2 of its bank no later than cycle

@@ -57,8 +57,8 @@ module csl_stb2_replay
   logic [SLICES-1:0] found_any;
   logic [SLICES-1:0][PickW-1:0] picked;
   logic [SLICES-1:0][SQ_IDX_W-1:0] picked_entry;
+  logic [SLICES-1:0] picked_part;
   logic [SLICES-1:0] picked_removed;
-  csl_uop_t [SLICES-1:0] offer;
   logic [SLICES-1:0] pair_pick;
   logic [SLICES-1:0] free;
   logic [SLICES-1:0] copy;
@@ -108,25 +108,10 @@ module csl_stb2_replay
     assign found_any[bank] = found;
     assign picked[bank] = pick;
     assign picked_entry[bank] = entry;
+    assign picked_part[bank] = part;
     assign picked_removed[bank] = removed_i[entry];
     assign pair_pick[bank] = found && pair_part(nfs_i[entry]);
     assign free[bank] = !replay_valid_o[bank] || replay_ready_i[bank];
-
-    // Read the picked part
-    always_comb begin
-      offer[bank] = '0;
-      offer[bank].kind = UOP_STORE;
-      offer[bank].size = size_i[entry];
-      offer[bank].lq_id = lq_id_i[entry];
-      offer[bank].sq_id = {wrap_i[entry], entry};
-      offer[bank].va = va_i[entry][part];
-      offer[bank].mask = mask_i[entry][part];
-      offer[bank].data = data_i[entry][part];
-      offer[bank].split = split_i[entry];
-      offer[bank].part = part;
-      offer[bank].skip_stb1 = skip_i[entry];
-      offer[bank].nfs = nfs_i[entry];
-    end
   end
 
   // Offer a pair part on both ports of the pair at once, and hold the upper port back from its
@@ -148,24 +133,27 @@ module csl_stb2_replay
     assign load[bank] = sent_o[bank] || copy[bank];
   end
 
-  // Copy the lower bank's part to the upper bank after the reads, which keeps the copy select off
-  // the entry reads
+  // Hold the pick of each offer and read the part from its entry while it is
+  // offered. The entry does not change while its part waits for the bank, and
+  // the read then lies after the pick register, not behind the wide find.
   for (genvar bank = 0; bank < SLICES; bank++) begin : g_bank
     localparam int unsigned Source = bank ^ 1;
     logic [SQ_IDX_W-1:0] held_q;
+    logic held_part_q;
+    logic held_copy_q;
     logic [SQ_IDX_W-1:0] taken;
+    logic taken_part;
     logic taken_removed;
-    csl_uop_t taken_uop;
 
+    // Take the lower bank's pick for a pair copy
     always_comb begin
       taken = picked_entry[bank];
+      taken_part = picked_part[bank];
       taken_removed = picked_removed[bank];
-      taken_uop = offer[bank];
       if (copy[bank]) begin
         taken = picked_entry[Source];
+        taken_part = picked_part[Source];
         taken_removed = picked_removed[Source];
-        taken_uop = offer[Source];
-        taken_uop.pair_copy = 1'b1;
       end
     end
 
@@ -183,8 +171,26 @@ module csl_stb2_replay
     always_ff @(posedge clk_i) begin
       if (load[bank]) begin
         held_q <= taken;
-        replay_uop_o[bank] <= taken_uop;
+        held_part_q <= taken_part;
+        held_copy_q <= copy[bank];
       end
+    end
+
+    // Read the held part
+    always_comb begin
+      replay_uop_o[bank] = '0;
+      replay_uop_o[bank].kind = UOP_STORE;
+      replay_uop_o[bank].size = size_i[held_q];
+      replay_uop_o[bank].lq_id = lq_id_i[held_q];
+      replay_uop_o[bank].sq_id = {wrap_i[held_q], held_q};
+      replay_uop_o[bank].va = va_i[held_q][held_part_q];
+      replay_uop_o[bank].mask = mask_i[held_q][held_part_q];
+      replay_uop_o[bank].data = data_i[held_q][held_part_q];
+      replay_uop_o[bank].split = split_i[held_q];
+      replay_uop_o[bank].part = held_part_q;
+      replay_uop_o[bank].skip_stb1 = skip_i[held_q];
+      replay_uop_o[bank].nfs = nfs_i[held_q];
+      replay_uop_o[bank].pair_copy = held_copy_q;
     end
   end
 
