@@ -461,6 +461,14 @@ stage of two registers, and the write buffer of their bank takes them from
 the stage in the next cycle. The stage keeps the entry read and the merge in
 the write buffer in separate cycles.
 
+STB2 reads the four parts from its head on in the cycle before they can be
+offered, and the two that follow the parts leaving in that cycle are
+registered as the offer. The drain and the stage are then fed from
+registers, and the entry read lies in the cycle before. A part in the offer
+is ready when its store had committed by the end of the cycle in which it
+was read. The payload of a committed store no longer changes, and a store
+can leave in the cycle after its commit.
+
 A store leaves only when the drain can take it and every bank it targets
 has write-buffer credit. The credit is a free-entry count that the write
 buffer registers each cycle, and a bank has room when the count is larger

@@ -392,6 +392,7 @@ module csl_stb2
       .rst_ni          (rst_ni),
       .head_i          (head_q),
       .head_part_i     (head_part_q),
+      .commit_next_i   (commit_d),
       .valid_i         (valid_q),
       .committed_i     (committed_q),
       .wrap_i          (wrap_q),

@@ -9,7 +9,11 @@ module csl_stb2_out
     localparam int unsigned Banks = SLICES,
     localparam int unsigned GranuleLsb = $clog2(GRANULE_BYTES),
     localparam int unsigned CreditW = $clog2(Cfg.wb_entries + 1),
-    localparam int unsigned WindowSlots = 2 * COMMIT_STORES
+    localparam int unsigned WindowSlots = 2 * COMMIT_STORES,
+    localparam int unsigned CountW = SQ_ID_W + 1,
+    localparam int unsigned Reach = 2 * COMMIT_STORES,
+    localparam int unsigned MapLsb = LINE_OFFSET_W,
+    localparam int unsigned MapMsb = 13
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,16 +21,17 @@ module csl_stb2_out
     // Head of STB2 and the entries it reads
     input sq_id_t                                 head_i,
     input logic                                   head_part_i,
+    input sq_id_t                                 commit_next_i,
     input logic          [        Depth-1:0]      valid_i,
     input logic          [        Depth-1:0]      committed_i,
     input logic          [        Depth-1:0]      wrap_i,
     input logic          [        Depth-1:0]      split_i,
     input logic          [        Depth-1:0]      sc_i,
     input logic          [        Depth-1:0]      sc_success_i,
-    input pa_t                                    pa_i        [Depth][Parts],
-    input va_t                                    va_i        [Depth][Parts],
-    input logic          [GRANULE_BYTES-1:0]      mask_i      [Depth][Parts],
-    input logic          [GRANULE_BYTES-1:0][7:0] data_i      [Depth][Parts],
+    input pa_t                                    pa_i         [Depth][Parts],
+    input va_t                                    va_i         [Depth][Parts],
+    input logic          [GRANULE_BYTES-1:0]      mask_i       [Depth][Parts],
+    input logic          [GRANULE_BYTES-1:0][7:0] data_i       [Depth][Parts],
     input csl_bank_map_e                          bank_map_i,
 
     // Parts leaving STB2 in this cycle
@@ -66,9 +71,49 @@ module csl_stb2_out
     return targets;
   endfunction
 
+  function automatic logic [CountW-1:0] sq_distance(sq_id_t from, sq_id_t to);
+    logic [CountW-1:0] span;
+    span = CountW'(to[SQ_IDX_W-1:0]) - CountW'(from[SQ_IDX_W-1:0]);
+    if (from[SQ_ID_W-1] != to[SQ_ID_W-1]) span = span + CountW'(Depth);
+    return span;
+  endfunction
+
+  // Address bits that choose the target banks and the alias
+  function automatic va_t map_va(logic [MapMsb:MapLsb] bits);
+    va_t va;
+    va = '0;
+    va[MapMsb:MapLsb] = bits;
+    return va;
+  endfunction
+
   int unsigned map_count;
 
   assign map_count = map_banks(Cfg, bank_map_i);
+
+  typedef struct packed {
+    pa_t                           pa;
+    logic [MapMsb:MapLsb]          va_bits;
+    logic [GRANULE_BYTES-1:0]      mask;
+    logic [GRANULE_BYTES-1:0][7:0] data;
+  } part_t;
+
+  // A part offered for write-out. It is ready when its store had committed by
+  // the cycle in which it was read, and its payload and split bit are final
+  // from then on.
+  typedef struct packed {
+    sq_id_t sq_id;
+    logic   part;
+    logic   last;
+  } offer_t;
+
+  function automatic part_t read_part(logic [SQ_IDX_W-1:0] entry, logic part);
+    part_t record;
+    record.pa      = pa_i[entry][part];
+    record.va_bits = va_i[entry][part][MapMsb:MapLsb];
+    record.mask    = mask_i[entry][part];
+    record.data    = data_i[entry][part];
+    return record;
+  endfunction
 
   logic [COMMIT_STORES-1:0] out_ready;
   logic [COMMIT_STORES-1:0][Banks-1:0] out_targets;
@@ -77,65 +122,93 @@ module csl_stb2_out
   logic [COMMIT_STORES-1:0] out_offer;
   logic out_drain_ready;
   csl_store_commit_t [COMMIT_STORES-1:0] out_record;
+  logic [COMMIT_STORES-1:0] offer_ready_q;
+  offer_t [COMMIT_STORES-1:0] offer_q;
+  part_t [COMMIT_STORES-1:0] payload_q;
+  logic [Reach-1:0] upcoming_ready;
+  offer_t [Reach-1:0] upcoming;
+  part_t [Reach-1:0] upcoming_payload;
 
-  typedef struct packed {
-    pa_t                           pa;
-    va_t                           va;
-    logic [GRANULE_BYTES-1:0]      mask;
-    logic [GRANULE_BYTES-1:0][7:0] data;
-  } part_t;
-
-  function automatic part_t read_part(logic [SQ_IDX_W-1:0] entry, logic part);
-    part_t record;
-    record.pa   = pa_i[entry][part];
-    record.va   = va_i[entry][part];
-    record.mask = mask_i[entry][part];
-    record.data = data_i[entry][part];
-    return record;
-  endfunction
-
-  // Offer the head part and the part after it. Both parts of the head entry
-  // and the first part of the next one are read by entry alone, which is
-  // cheaper than two reads by entry and part.
+  // Read the four parts from the head on, one cycle before they can be
+  // offered. The offer then leaves from registers, which keeps the entry read
+  // off the drain and the write-out stage.
   always_comb begin
-    logic [SQ_IDX_W-1:0] head;
-    logic [SQ_IDX_W-1:0] next;
-    part_t head_first;
-    part_t head_second;
-    part_t next_first;
-    part_t [COMMIT_STORES-1:0] offered;
-    head = head_i[SQ_IDX_W-1:0];
-    next = sq_inc(head_i, Depth) [SQ_IDX_W-1:0];
-    index_o[0] = head;
-    part_o[0] = head_part_i;
-    last_o[0] = head_part_i || !split_i[head];
-    if (last_o[0]) begin
-      index_o[1] = next;
-      part_o[1]  = 1'b0;
-      last_o[1]  = !split_i[next];
-    end else begin
-      index_o[1] = head;
-      part_o[1]  = 1'b1;
-      last_o[1]  = 1'b1;
+    sq_id_t [Reach-1:0] id;
+    logic [Reach-1:0] split;
+    logic [CountW-1:0] committed_ahead;
+    int unsigned count;
+    sq_id_t next;
+    next = head_i;
+    for (int unsigned step = 0; step < Reach; step++) begin
+      id[step] = next;
+      next = sq_inc(next, Depth);
     end
-    head_first  = read_part(head, 1'b0);
-    head_second = read_part(head, 1'b1);
-    next_first  = read_part(next, 1'b0);
-    offered[0]  = head_part_i ? head_second : head_first;
-    offered[1]  = last_o[0] ? next_first : head_second;
+    committed_ahead = sq_distance(head_i, commit_next_i);
+    upcoming_ready = '0;
+    upcoming = '0;
+    upcoming_payload = '0;
+    count = 0;
+    for (int unsigned step = 0; step < Reach; step++) begin
+      split[step] = split_i[id[step][SQ_IDX_W-1:0]];
+      for (int unsigned part = 0; part < Parts; part++) begin
+        logic present;
+        present = (part == 0) ? !((step == 0) && head_part_i) : split[step];
+        if (present && (count < Reach) && !((step == Reach - 1) && (part != 0))) begin
+          upcoming_ready[count] = CountW'(step) < committed_ahead;
+          upcoming[count].sq_id = id[step];
+          upcoming[count].part = 1'(part);
+          upcoming[count].last = (part != 0) || !split[step];
+          upcoming_payload[count] = read_part(id[step][SQ_IDX_W-1:0], 1'(part));
+        end
+        if (present) count++;
+      end
+    end
+  end
+
+  // Offer the head part and the part after it
+  always_comb begin
     for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
       logic [SQ_IDX_W-1:0] entry;
-      entry = index_o[slot];
-      out_ready[slot] = valid_i[entry] && committed_i[entry];
+      va_t va;
+      entry = offer_q[slot].sq_id[SQ_IDX_W-1:0];
+      va = map_va(payload_q[slot].va_bits);
+      index_o[slot] = entry;
+      part_o[slot] = offer_q[slot].part;
+      last_o[slot] = offer_q[slot].last;
+      out_ready[slot] = offer_ready_q[slot];
       out_sc[slot] = sc_i[entry];
-      out_targets[slot] = (sc_i[entry] && !sc_success_i[entry]) ? '0 :
-          target_banks(offered[slot].va, bank_map_i);
-      out_record[slot].sq_id = {wrap_i[entry], entry};
-      out_record[slot].pa = offered[slot].pa;
-      out_record[slot].alias_bits = alias_of(offered[slot].va, map_count);
-      out_record[slot].mask = offered[slot].mask;
-      out_record[slot].data = offered[slot].data;
+      out_targets[slot] = (sc_i[entry] && !sc_success_i[entry]) ? '0 : target_banks(va, bank_map_i);
+      out_record[slot].sq_id = offer_q[slot].sq_id;
+      out_record[slot].pa = payload_q[slot].pa;
+      out_record[slot].alias_bits = alias_of(va, map_count);
+      out_record[slot].mask = payload_q[slot].mask;
+      out_record[slot].data = payload_q[slot].data;
       out_record[slot].barrier = 1'b0;
+    end
+  end
+
+  // Move the offer on by the parts that leave in this cycle
+  logic [1:0] parts_out;
+
+  assign parts_out = 2'(go_o[0]) + 2'(go_o[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_ready_q <= '0;
+      for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
+        offer_q[slot] <= '{sq_id: sq_id_t'(slot), part: 1'b0, last: 1'b1};
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
+        offer_ready_q[slot] <= upcoming_ready[32'(parts_out)+slot];
+        offer_q[slot] <= upcoming[32'(parts_out)+slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < COMMIT_STORES; slot++) begin
+      payload_q[slot] <= upcoming_payload[32'(parts_out)+slot];
     end
   end
 
@@ -249,6 +322,30 @@ module csl_stb2_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (stage_targets_q[0] & stage_targets_q[1]) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_o[1] |-> go_o[0]);
+
+  // The offer starts at the head, and a ready part is a committed one whose
+  // payload equals the entry in this cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (offer_q[0].sq_id == head_i) && (offer_q[0].part == head_part_i));
+  for (genvar slot = 0; slot < COMMIT_STORES; slot++) begin : g_offer_assert
+    logic [SQ_IDX_W-1:0] entry;
+    logic part;
+    assign entry = offer_q[slot].sq_id[SQ_IDX_W-1:0];
+    assign part  = offer_q[slot].part;
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        offer_ready_q[slot] == (valid_i[entry] && committed_i[entry] &&
+                                (wrap_i[entry] == offer_q[slot].sq_id[SQ_ID_W-1])));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        offer_ready_q[slot] |-> (offer_q[slot].last == (part || !split_i[entry])) &&
+        (payload_q[slot] == read_part(
+        entry, part
+    )) && (out_targets[slot] == ((sc_i[entry] && !sc_success_i[entry]) ? '0 : target_banks(
+        va_i[entry][part], bank_map_i
+    ))) && (out_record[slot].alias_bits == alias_of(
+        va_i[entry][part], map_count
+    )));
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_ready_q[1] |-> offer_ready_q[0]);
 
   // Parts leave in program order
   assert property (@(posedge clk_i) disable iff (!rst_ni)
