@@ -513,36 +513,50 @@ module csl_agu
       assign killed[i] = flushed(
           entry_q[i].kind == UOP_STORE, entry_q[i].lq_id, entry_q[i].sq_id, flush_valid_i, flush_i
       );
-      assign keep[i] = (count_q[b] > count_t'(i)) && !dead_q[i] && !(i == 0 && reroute_pop_i[b]);
+      assign keep[i] = (count_q[b] > count_t'(i)) && !dead_q[i];
     end
 
     assign reroute_valid_o[b] = (count_q[b] != '0) && !dead_q[0] && !killed[0];
     assign reroute_uop_o[b]   = entry_q[0];
 
     // Compact the survivors, then append parts in slice order. A part that
-    // the flush of this cycle kills is appended already marked.
+    // the flush of this cycle kills is appended already marked. The queue is
+    // formed with and without a pop of its head, and the pop, which comes
+    // late from the bank arbiter, chooses one.
+    csl_uop_t [1:0][Depth-1:0] entry_next;
+    logic [1:0][Depth-1:0] dead_next;
+    wide_count_t [1:0] total_next;
+
     always_comb begin
-      entry_d = entry_q;
-      dead_d  = dead_q;
-      total   = '0;
-      for (int i = 0; i < Depth; i++) begin
-        if (keep[i]) begin
-          entry_d[total[CountW-1:0]] = entry_q[i];
-          dead_d[total[CountW-1:0]] = killed[i];
-          total = total + 1'b1;
-        end
-      end
-      for (int s = 0; s < SLICES; s++) begin
-        if (append[s] && part_target[s] == slice_t'(b)) begin
-          if (total < wide_count_t'(Depth)) begin
-            entry_d[total[CountW-1:0]] = part_uop[s];
-            dead_d[total[CountW-1:0]]  = kill[s];
+      for (int pop = 0; pop < 2; pop++) begin
+        wide_count_t count;
+        entry_next[pop] = entry_q;
+        dead_next[pop] = dead_q;
+        count = '0;
+        for (int i = 0; i < Depth; i++) begin
+          if (keep[i] && !((i == 0) && (pop == 1))) begin
+            entry_next[pop][count[CountW-1:0]] = entry_q[i];
+            dead_next[pop][count[CountW-1:0]] = killed[i];
+            count = count + 1'b1;
           end
-          total = total + 1'b1;
         end
+        for (int s = 0; s < SLICES; s++) begin
+          if (append[s] && part_target[s] == slice_t'(b)) begin
+            if (count < wide_count_t'(Depth)) begin
+              entry_next[pop][count[CountW-1:0]] = part_uop[s];
+              dead_next[pop][count[CountW-1:0]]  = kill[s];
+            end
+            count = count + 1'b1;
+          end
+        end
+        total_next[pop] = count;
       end
-      count_d = (total > wide_count_t'(Depth)) ? count_t'(Depth) : count_t'(total);
     end
+
+    assign entry_d = entry_next[reroute_pop_i[b]];
+    assign dead_d  = dead_next[reroute_pop_i[b]];
+    assign total   = total_next[reroute_pop_i[b]];
+    assign count_d = (total > wide_count_t'(Depth)) ? count_t'(Depth) : count_t'(total);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
