@@ -356,9 +356,11 @@ module csl_agu
       end
     end
 
-    // Capture the issued µop
+    // Capture the port whenever the slice is ready, because its µop in E1
+    // then leaves in this cycle. The enable of these registers then comes
+    // from a register, not from the late handshake.
     always_ff @(posedge clk_i) begin
-      if (issue_valid_i[s] && issue_ready_o[s]) begin
+      if (ready_q[s]) begin
         e1_issue_q[s] <= issue_i[s];
         copy_q[s] <= issue_copy[s];
         next_offset_q[s] <= {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
@@ -628,8 +630,9 @@ module csl_agu
     ))
     else $error("slice %0d issue changed before acceptance", s);
 
-    // Readiness set a cycle ahead never meets a slice still holding a part
-    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready_o[s] |-> !busy_next[s])
+    // Readiness set a cycle ahead never meets a slice still holding a part, so
+    // the E1 registers are free whenever the slice is ready
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q[s] |-> !busy_next[s])
     else $error("slice %0d ready while busy", s);
 
     // Accept only into a promised slot
