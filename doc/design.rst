@@ -818,7 +818,10 @@ the two bank maps, and the map in force chooses one of the two picks, so the
 map does not lie on the search of 224 parts. The offer register of a bank
 holds the pick, and the part is read from its entry while it is offered. The
 entry cannot change while its part waits for the bank, and the read then
-follows a register instead of the search.
+follows a register instead of the search. STB2 keeps the entries at and
+above its head index as a registered mask, which the oldest-first searches
+of the replay and completion pickers take in place of a compare with the
+head.
 
 The replay bound is stated from the event that the load waits for. A load
 whose event occurs in cycle *e* reaches E2 of its bank no later than cycle

@@ -116,6 +116,8 @@ module csl_stb2
   sq_id_t head_d;
   sq_id_t commit_d;
   logic head_part_d;
+  logic [Depth-1:0] head_above_q;
+  logic [Depth-1:0] head_above_d;
 
   // Entry control
   logic [Depth-1:0] valid_q;
@@ -289,6 +291,7 @@ module csl_stb2
       .pending_i       (pending_q),
       .resolved_i      (resolved_q),
       .head_index_i    (head_q[SQ_IDX_W-1:0]),
+      .head_above_i    (head_above_q),
       .rob_i           (rob_q),
       .exc_i           (exc_q),
       .exc_part_i      (exc_part_q),
@@ -330,6 +333,7 @@ module csl_stb2
       .rst_ni        (rst_ni),
       .due_i         (replay_due),
       .head_index_i  (head_q[SQ_IDX_W-1:0]),
+      .head_above_i  (head_above_q),
       .removed_i     (removed),
       .wrap_i        (wrap_q),
       .split_i       (split_q),
@@ -443,15 +447,39 @@ module csl_stb2
     commit_d = sq_add(commit_q, 3'(commit_stores_i));
   end
 
+  // Keep the entries at and above the head index as a mask, so that the
+  // oldest-first finds need no compare with the head. The mask for each
+  // number of entries leaving is formed from the registered head, and that
+  // number only chooses one.
+  always_comb begin
+    logic [Depth-1:0] after_one;
+    logic [Depth-1:0] after_two;
+    logic [SQ_IDX_W-1:0] head;
+    head = head_q[SQ_IDX_W-1:0];
+    after_one = head_above_q;
+    after_one[head] = 1'b0;
+    if (head == SQ_IDX_W'(Depth - 1)) after_one = '1;
+    after_two = after_one;
+    after_two[sq_add(head_q, 3'd1) [SQ_IDX_W-1:0]] = 1'b0;
+    if (head == SQ_IDX_W'(Depth - 2)) after_two = '1;
+    unique case (entries_out)
+      2'd1: head_above_d = after_one;
+      2'd2: head_above_d = after_two;
+      default: head_above_d = head_above_q;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
       head_part_q <= 1'b0;
       commit_q <= '0;
+      head_above_q <= '1;
     end else begin
       head_q <= head_d;
       head_part_q <= head_part_d;
       commit_q <= commit_d;
+      head_above_q <= head_above_d;
     end
   end
 
@@ -723,6 +751,12 @@ module csl_stb2
 
   assign occupancy = sq_distance(head_q, tail_q);
   assign committed_count = sq_distance(head_q, commit_q);
+
+  // The head mask marks the entries at and above the head index
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_above_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        head_above_q[entry] == (SQ_IDX_W'(entry) >= head_q[SQ_IDX_W-1:0]));
+  end
 
   // Occupancy and pointer order
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= CountW'(Depth));

@@ -25,6 +25,7 @@ module csl_stb2_complete
     input logic    [   Depth-1:0] pending_i,
     input logic    [   Parts-1:0] resolved_i  [Depth],
     input logic    [SQ_IDX_W-1:0] head_index_i,
+    input logic    [   Depth-1:0] head_above_i,
     input rob_id_t                rob_i       [Depth],
     input logic    [   Depth-1:0] exc_i,
     input logic    [   Depth-1:0] exc_part_i,
@@ -79,10 +80,12 @@ module csl_stb2_complete
 
   csl_stb2_find #(
       .Width   (Depth),
-      .Backward(1'b0)
+      .Backward(1'b0),
+      .Above   (1'b1)
   ) u_pending_find (
       .req_i  (pending_i),
       .start_i(FindW'(head_index_i)),
+      .above_i(head_above_i),
       .found_o(pending_found),
       .index_o(pending_pick_o)
   );

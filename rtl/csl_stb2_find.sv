@@ -3,10 +3,12 @@
 module csl_stb2_find #(
     parameter int unsigned Width = 8,
     parameter bit Backward = 1'b0,
+    parameter bit Above = 1'b0,
     localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1
 ) (
     input  logic [ Width-1:0] req_i,
     input  logic [IndexW-1:0] start_i,
+    input  logic [ Width-1:0] above_i,
     output logic              found_o,
     output logic [IndexW-1:0] index_o
 );
@@ -55,10 +57,11 @@ module csl_stb2_find #(
       pick = (|part) ? highest(part) : highest(req_i);
     end
   end else begin : g_forward
-    // Take the first request at or above start_i, else the first overall
+    // Take the first request at or above start_i, else the first overall.
+    // With Above set, above_i gives the requests at or above the start.
     always_comb begin
       for (int unsigned i = 0; i < Width; i++) begin
-        part[i] = req_i[i] && (IndexW'(i) >= start_i);
+        part[i] = req_i[i] && (Above ? above_i[i] : (IndexW'(i) >= start_i));
       end
       pick = (|part) ? lowest(part) : lowest(req_i);
     end

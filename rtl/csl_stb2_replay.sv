@@ -15,6 +15,7 @@ module csl_stb2_replay
     // Parts whose walk has ended without a fault
     input logic [Depth*Parts-1:0] due_i,
     input logic [   SQ_IDX_W-1:0] head_index_i,
+    input logic [      Depth-1:0] head_above_i,
     input logic [      Depth-1:0] removed_i,
 
     // Payload of the entries
@@ -64,6 +65,17 @@ module csl_stb2_replay
   logic [SLICES-1:0] copy;
   logic [SLICES-1:0] load;
 
+  // Parts at and above the head, both parts of an entry alike
+  logic [Depth*Parts-1:0] part_above;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Depth; index++) begin
+      for (int unsigned piece = 0; piece < Parts; piece++) begin
+        part_above[index*Parts+piece] = head_above_i[index];
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < SLICES; bank++) begin : g_pick
     logic [Maps-1:0][Depth*Parts-1:0] ready;
     logic [Maps-1:0] map_found;
@@ -91,10 +103,12 @@ module csl_stb2_replay
     for (genvar map = 0; map < Maps; map++) begin : g_map
       csl_stb2_find #(
           .Width   (Depth * Parts),
-          .Backward(1'b0)
+          .Backward(1'b0),
+          .Above   (1'b1)
       ) u_find (
           .req_i  (ready[map]),
           .start_i(PickW'({head_index_i, 1'b0})),
+          .above_i(part_above),
           .found_o(map_found[map]),
           .index_o(map_pick[map])
       );

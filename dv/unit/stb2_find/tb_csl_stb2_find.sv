@@ -15,7 +15,14 @@ module tb_csl_stb2_find;
   logic [Cases-1:0] found_backward;
   logic [Cases-1:0][7:0] index_forward;
   logic [Cases-1:0][7:0] index_backward;
+  logic [Cases-1:0] found_above;
+  logic [Cases-1:0][7:0] index_above;
+  logic [MaxWidth-1:0] above;
   int unsigned checks;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MaxWidth; i++) above[i] = i >= 32'(start);
+  end
   int unsigned wrapped;
 
   for (genvar c = 0; c < Cases; c++) begin : g_case
@@ -30,6 +37,7 @@ module tb_csl_stb2_find;
     ) u_forward (
         .req_i  (req[Width-1:0]),
         .start_i(start[IndexW-1:0]),
+        .above_i('0),
         .found_o(found_forward[c]),
         .index_o(forward_index)
     );
@@ -40,11 +48,28 @@ module tb_csl_stb2_find;
     ) u_backward (
         .req_i  (req[Width-1:0]),
         .start_i(start[IndexW-1:0]),
+        .above_i('0),
         .found_o(found_backward[c]),
         .index_o(backward_index)
     );
 
-    assign index_forward[c]  = 8'(forward_index);
+    // Forward find with the start given as a mask
+    logic [IndexW-1:0] above_index;
+
+    csl_stb2_find #(
+        .Width   (Width),
+        .Backward(1'b0),
+        .Above   (1'b1)
+    ) u_above (
+        .req_i  (req[Width-1:0]),
+        .start_i('0),
+        .above_i(above[Width-1:0]),
+        .found_o(found_above[c]),
+        .index_o(above_index)
+    );
+
+    assign index_above[c] = 8'(above_index);
+    assign index_forward[c] = 8'(forward_index);
     assign index_backward[c] = 8'(backward_index);
   end
 
@@ -99,6 +124,17 @@ module tb_csl_stb2_find;
           start,
           index_backward[c],
           backward
+      );
+    if (found_above[c] != (forward >= 0) || (forward >= 0 && index_above[c] != 8'(forward)))
+      $fatal(
+          1,
+          "width %0d with a start mask: req %h start %0d: found %b index %0d, expected %0d",
+          width,
+          req & ((MaxWidth'(1) << width) - 1),
+          start,
+          found_above[c],
+          index_above[c],
+          forward
       );
     if (forward >= 0 && forward < start) wrapped++;
     checks++;
