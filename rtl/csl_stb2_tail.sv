@@ -88,27 +88,46 @@ module csl_stb2_tail
     end
   end
 
-  // Move the tail for the accepted group or back to the flush point
-  logic   flush_before_commit;
-  logic   flush_after_tail;
-  sq_id_t tail_flush;
+  // Move the tail for the accepted group or back to the flush point. The
+  // flush point is clamped between the commit point and the tail. The ids
+  // and the room are formed for each of the three points, and the clamp only
+  // chooses, because the commit point comes late from the commit port.
+  localparam int unsigned Points = 3;
+  localparam int unsigned AtFlush = 0;
+  localparam int unsigned AtCommit = 1;
+  localparam int unsigned AtTail = 2;
+
+  logic flush_before_commit;
+  logic flush_after_tail;
+  sq_id_t [Points-1:0] point;
+  sq_id_t [Points-1:0][DISPATCH_WIDTH-1:0] point_ahead;
+  logic [Points-1:0] point_room;
+  logic [1:0] point_pick;
 
   always_comb begin
+    point[AtFlush]  = flush_sq_id_i;
+    point[AtCommit] = commit_next_i;
+    point[AtTail]   = tail_o;
+    for (int unsigned choice = 0; choice < Points; choice++) begin
+      for (int unsigned step = 0; step < DISPATCH_WIDTH; step++) begin
+        point_ahead[choice][step] = sq_add(point[choice], 3'(step));
+      end
+      point_room[choice] = sq_distance(head_i, point[choice]) <= CountW'(Depth - DISPATCH_WIDTH);
+    end
+
     flush_before_commit = sq_older(flush_sq_id_i, commit_next_i);
     flush_after_tail = sq_older(tail_o, flush_sq_id_i);
     if (flush_before_commit) begin
-      tail_flush = commit_next_i;
+      point_pick = 2'(AtCommit);
     end else if (flush_after_tail) begin
-      tail_flush = tail_o;
+      point_pick = 2'(AtTail);
     end else begin
-      tail_flush = flush_sq_id_i;
+      point_pick = 2'(AtFlush);
     end
 
     if (flush_valid_i) begin
-      for (int unsigned step = 0; step < DISPATCH_WIDTH; step++) begin
-        tail_ahead_d[step] = sq_add(tail_flush, 3'(step));
-      end
-      dispatch_ready_d = sq_distance(head_i, tail_flush) <= CountW'(Depth - DISPATCH_WIDTH);
+      tail_ahead_d = point_ahead[point_pick];
+      dispatch_ready_d = point_room[point_pick];
     end else if (dispatch_valid_i) begin
       for (int unsigned step = 0; step < DISPATCH_WIDTH; step++) begin
         tail_ahead_d[step] = tail_step[32'(alloc_count)+step];
