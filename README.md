@@ -388,10 +388,38 @@ their test module, `formal/run_task.py` or the mutant table.
   (`make synth SYNTH_TOP=csl_pred`) meets the clock with 81 ps at the worst
   endpoint (26 ps before), and `sq_load_key` is no longer among its 20 worst
   endpoints. The unit run of csl_ctl (`make synth SYNTH_TOP=csl_ctl`) meets
-  it with 639 ps (-66 ps before). The whole block has not been synthesized
-  again since these two changes, so the figures of the whole-block runs
-  above predate them. Variant B, synthesized whole
-  for the first time (`make synth SYNTH_VARIANT=b`, commit 785b146), gives
+  it with 639 ps (-66 ps before). STB2 and the address slices were then
+  changed for timing. STB2 picks each replay under both bank maps, keeps the
+  pick in the offer register and reads the offered part behind it, starts
+  its oldest-first finds from a registered mask of the head, forms the
+  flush tail for each clamp point, and reads the write-out parts a cycle
+  ahead into offer registers, so the drain and the write-out stage take
+  them from registers. The address slices decode the bank of an issued µop
+  at issue, count the issue of the cycle in a population count of its own,
+  mark the reroute-queue entries that a flush removes and take them out a
+  cycle later, form each queue with and without a pop, load their E1
+  registers whenever they are ready and check the second part's address
+  after its register. The unit runs (`make synth SYNTH_TOP=csl_stb2`, with
+  `SYNTH_VARIANT=b` for variant B, and `make synth SYNTH_TOP=csl_agu`) give:
+
+  | Unit | Worst endpoint before (ps) | Worst endpoint after (ps) | Total negative slack before / after (ns) | Cells before / after | Worst path after |
+  |---|---|---|---|---|---|
+  | csl_stb2, A | -316 (`bank_map_i` into the replay offer) | -30 | -123.0 / -0.04 | 501,886 / 607,765 | the replay pick, from `valid_q` through the 224-part find into the part states |
+  | csl_stb2, B | not run | -248 | not run / -14.3 | not run / 599,569 | the same replay pick |
+  | csl_agu, A | -178 (`issue_hold_i` into `ready_q`) | -155 | -0.73 / -0.54 | 19,879 / 19,009 | the issue port's address bits through the bank decode, the queue count and the set-aside chain into `ready_q` |
+
+  The variant B run of csl_stb2 was made before the change of the flush
+  tail, which touches only the tail. The same paths move by up to 150 ps
+  from one run to the next, as synthesis trades spare time for area. The
+  replay pick of STB2, which searches 224 parts and marks the picked part in
+  one cycle, and the readiness of the address slices, which follows the
+  address bits of the issue port, remain the limits of these units. STB2
+  grew by about a fifth in cells, with the seven entry reads of the
+  write-out offer and a second replay search in each bank. The whole block
+  has not been synthesized again since these changes, so the figures of the
+  whole-block runs above predate them, and whether the variant B path from
+  STB2 `head_q` into the drain's `data_q` is gone has not been measured.
+  Variant B, synthesized whole for the first time (`make synth SYNTH_VARIANT=b`, commit 785b146), gives
   1,699,329 cells with 202,421 registers and an area of 284,635 µm², a miss
   of 300 ps by the layout estimate, -670 ps at the worst endpoint (STB2
   `head_q` into the drain's `data_q`) and a total negative slack of
