@@ -249,11 +249,20 @@ Reroute
 The bank check compares the predicted bank with the bank of the address. On
 a mismatch the µop part is written into the 3-deep reroute queue of the
 right bank at the end of E1, and that bank takes it at its next free slot.
+The check and the split decode are made from the low address bits in the
+issue cycle, where readiness needs them anyway, and registered with the µop,
+so E1 takes its queue choice from registers.
 The second part of a split access is formed in the first part's E1 cycle,
 from a second add of the offset plus 8, and registered. It leaves from that
 register in the next cycle, to its bank or its reroute queue, as before.
 The core is not involved. A store with ``nfs`` set stays on the slice where
 it was issued, because it needs only the DTLB in E2.
+
+A flush marks the queue entries that it removes, and they leave their queue
+at the end of the next cycle. The flush compare then sets only the mark and
+stays off the compaction of the queue. A marked entry at the head is not
+shown to its bank, and a marked entry still takes room in the queue count
+behind readiness for that cycle.
 
 The reroute bound is stated from issue. A µop rerouted after issue in cycle
 0 reaches E2 of its bank no later than cycle 4 + *q* + *h*, where *q* is the
@@ -457,6 +466,14 @@ program order, at most two a cycle, into the drain and into a write-out
 stage of two registers, and the write buffer of their bank takes them from
 the stage in the next cycle. The stage keeps the entry read and the merge in
 the write buffer in separate cycles.
+
+STB2 reads the four parts from its head on in the cycle before they can be
+offered, and the two that follow the parts leaving in that cycle are
+registered as the offer. The drain and the stage are then fed from
+registers, and the entry read lies in the cycle before. A part in the offer
+is ready when its store had committed by the end of the cycle in which it
+was read. The payload of a committed store no longer changes, and a store
+can leave in the cycle after its commit.
 
 A store leaves only when the drain can take it and every bank it targets
 has write-buffer credit. The credit is a free-entry count that the write
@@ -801,6 +818,16 @@ grant, so a withdrawn part is simply picked again later. A split load returns it
 one more replay slot (``UOP_RETURN``), on the port of the bank that gives the
 slot. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
 once aged.
+
+The STB2 replay picker of a bank finds the oldest waiting part under each of
+the two bank maps, and the map in force chooses one of the two picks, so the
+map does not lie on the search of 224 parts. The offer register of a bank
+holds the pick, and the part is read from its entry while it is offered. The
+entry cannot change while its part waits for the bank, and the read then
+follows a register instead of the search. STB2 keeps the entries at and
+above its head index as a registered mask, which the oldest-first searches
+of the replay and completion pickers take in place of a compare with the
+head.
 
 The replay bound is stated from the event that the load waits for. A load
 whose event occurs in cycle *e* reaches E2 of its bank no later than cycle

@@ -145,7 +145,15 @@ module csl_agu
 
   // Second part, formed beside the first
   csl_uop_t [SLICES-1:0] second_uop_q;
+  csl_uop_t [SLICES-1:0] second_uop;
   logic [SLICES-1:0] second_match_q;
+
+  // Bank decode of the µop in E1, made at issue
+  logic [SLICES-1:0] e1_match_q;
+  logic [SLICES-1:0] e1_split_q;
+  logic [SLICES-1:0] e1_next_match_q;
+  slice_t [SLICES-1:0] e1_target_q;
+  slice_t [SLICES-1:0] e1_next_target_q;
   slice_t [SLICES-1:0] second_target_q;
 
   // Slice decode
@@ -160,6 +168,7 @@ module csl_agu
   logic [SLICES-1:0] direct;
   logic [SLICES-1:0] part_done;
   logic [SLICES-1:0] present;
+  logic [SLICES-1:0] append;
   logic [SLICES-1:0] push;
   logic [SLICES-1:0] kill;
   logic [SLICES-1:0] busy_next;
@@ -194,9 +203,7 @@ module csl_agu
     logic [LaneW-1:0] lane_mask;
     logic [LaneW-1:0][7:0] lane_data;
     logic [GranuleOffsetW-1:0] granule_offset;
-    logic [GranuleOffsetW:0] end_offset;
     logic [XLEN-1:0] next_va;
-    logic [1:0] next_bank_bits;
     logic [LowW-1:0] issue_low;
     logic [GranuleOffsetW:0] issue_end;
     logic [1:0] issue_next_bits;
@@ -211,21 +218,16 @@ module csl_agu
     assign next_sum[s] = e1_issue_q[s].base +
         {{(XLEN - NextOffsetW) {next_offset_q[s][NextOffsetW-1]}}, next_offset_q[s]};
     assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + e1_issue_q[s].offset[LowW-1:0];
-    assign abk_match[s] = second_q[s] ? second_match_q[s] : bank_matches(
-        e1_issue_q[s].base[LowW-1:0], e1_issue_q[s].offset[LowW-1:0], Slice, narrow
-    );
+    assign abk_match[s] = second_q[s] ? second_match_q[s] : e1_match_q[s];
 
-    // Decode the split from the low byte only
+    // Take the split and the banks from the decode made at issue. The map
+    // cannot change between issue and E1, because a fence waits for idle
+    // slices before it changes the map.
     assign granule_offset = low_sum[s][GranuleOffsetW-1:0];
-    assign end_offset = {1'b0, granule_offset} + ((GranuleOffsetW + 1)'(1) << e1_issue_q[s].size);
-    assign needs_split[s] = !second_q[s] && (end_offset > (GranuleOffsetW + 1)'(GRANULE_BYTES));
+    assign needs_split[s] = !second_q[s] && e1_split_q[s];
     assign nfs_store[s] = e1_issue_q[s].is_store && e1_issue_q[s].nfs;
-    assign next_bank_bits = low_sum[s][BankLsb+1:BankLsb] +
-        2'(low_sum[s][BankLsb-1:GranuleOffsetW] == '1);
-    assign part_target[s] = nfs_store[s] ? Slice : second_q[s] ? second_target_q[s] : target_of(
-        low_sum[s][BankLsb+1:BankLsb], Slice[0], narrow
-    );
-    assign next_target[s] = nfs_store[s] ? Slice : target_of(next_bank_bits, Slice[0], narrow);
+    assign part_target[s] = second_q[s] ? second_target_q[s] : e1_target_q[s];
+    assign next_target[s] = e1_next_target_q[s];
     assign direct[s] = nfs_store[s] || abk_match[s];
 
     // Form the part in granule lanes
@@ -257,11 +259,17 @@ module csl_agu
       next_uop[s].data = lane_data[LaneW-1:GRANULE_BYTES];
       next_uop[s].split = 1'b1;
       next_uop[s].part = 1'b1;
-      next_uop[s].agu_fault = !((&next_va[XLEN-1:CanonicalLsb]) ||
-                                !(|next_va[XLEN-1:CanonicalLsb]));
     end
 
-    assign part_uop[s] = second_q[s] ? second_uop_q[s] : first_uop[s];
+    // Check the second part's address as it leaves its register, which keeps
+    // the check off the second add
+    always_comb begin
+      second_uop[s] = second_uop_q[s];
+      second_uop[s].agu_fault = !((&second_uop_q[s].va[XLEN-1:CanonicalLsb]) ||
+                                  !(|second_uop_q[s].va[XLEN-1:CanonicalLsb]));
+    end
+
+    assign part_uop[s] = second_q[s] ? second_uop[s] : first_uop[s];
 
     // Send the part on: the first part of an accepted µop always has its slot
     // or its queue room, and a second part waits for a promised slot or a grant.
@@ -270,7 +278,8 @@ module csl_agu
         e1_issue_q[s].is_store, e1_issue_q[s].lq_id, e1_issue_q[s].sq_id, flush_valid_i, flush_i
     );
     assign present[s] = e1_valid_q[s] && direct[s] && part_done[s] && !kill[s];
-    assign push[s] = e1_valid_q[s] && !direct[s] && part_done[s] && !kill[s];
+    assign append[s] = e1_valid_q[s] && !direct[s] && part_done[s];
+    assign push[s] = append[s] && !kill[s];
 
     assign e1_valid_o[s] = present[s];
     assign e1_uop_o[s] = part_uop[s];
@@ -342,18 +351,27 @@ module csl_agu
     always_ff @(posedge clk_i) begin
       if (!second_q[s]) begin
         second_uop_q[s] <= next_uop[s];
-        second_match_q[s] <= target_of(next_bank_bits, Slice[0], narrow) == Slice;
+        second_match_q[s] <= e1_next_match_q[s];
         second_target_q[s] <= next_target[s];
       end
     end
 
-    // Capture the issued µop
+    // Capture the port whenever the slice is ready, because its µop in E1
+    // then leaves in this cycle. The enable of these registers then comes
+    // from a register, not from the late handshake.
     always_ff @(posedge clk_i) begin
-      if (issue_valid_i[s] && issue_ready_o[s]) begin
+      if (ready_q[s]) begin
         e1_issue_q[s] <= issue_i[s];
         copy_q[s] <= issue_copy[s];
         next_offset_q[s] <= {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
             NextOffsetW'(GRANULE_BYTES);
+        e1_match_q[s] <= bank_matches(
+            issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, narrow
+        );
+        e1_split_q[s] <= issue_split[s];
+        e1_next_match_q[s] <= target_of(issue_next_bits, Slice[0], narrow) == Slice;
+        e1_target_q[s] <= issue_target[s];
+        e1_next_target_q[s] <= issue_next_target[s];
       end
     end
   end
@@ -401,51 +419,61 @@ module csl_agu
   end
 
   // Count next cycle's queue entries, pushes and second-part grants at most. Pops and flushes
-  // of this cycle are left out, because they come late from the bank arbiters.
+  // of this cycle are left out, because they come late from the bank arbiters. The late terms of
+  // this cycle's issue are counted apart and added last.
   always_comb begin
+    logic [  SLICES-1:0] second_in;
+    logic [2*SLICES-1:0] issue_in;
     for (int b = 0; b < SLICES; b++) begin
-      load_ahead[b] = wide_count_t'(count_q[b]) + push_count[b];
-    end
-    for (int s = 0; s < SLICES; s++) begin
-      if (stay[s] && !second_direct[s]) begin
-        load_ahead[second_target[s]] = load_ahead[second_target[s]] + 1'b1;
+      for (int s = 0; s < SLICES; s++) begin
+        second_in[s] = stay[s] && !second_direct[s] && (second_target[s] == slice_t'(b));
+        issue_in[2*s] = issued[s] && !issue_direct[s] && (issue_target[s] == slice_t'(b));
+        issue_in[2*s+1] = issued[s] && issue_split[s] && (issue_next_target[s] != slice_t'(s)) &&
+            (issue_next_target[s] == slice_t'(b));
       end
-      if (issued[s] && !issue_direct[s]) begin
-        load_ahead[issue_target[s]] = load_ahead[issue_target[s]] + 1'b1;
-      end
-      if (issued[s] && issue_split[s] && (issue_next_target[s] != slice_t'(s))) begin
-        load_ahead[issue_next_target[s]] = load_ahead[issue_next_target[s]] + 1'b1;
-      end
+      load_ahead[b] = wide_count_t'(count_q[b]) + push_count[b] +
+          wide_count_t'($countones(second_in)) + wide_count_t'($countones(issue_in));
     end
   end
 
-  // Set aside one entry in every queue that a slice made ready can reroute to, in rotating order
+  // Set aside one entry in every queue that a slice made ready can reroute to, in rotating order.
+  // The order is worked out for every rotation and the registered one is taken last, which keeps
+  // the rotation select out of the chain.
+  logic [SLICES-1:0][SLICES-1:0] ready_rotation;
+
   always_comb begin
+    wide_count_t [SLICES-1:0] room_left;
     wide_count_t [SLICES-1:0] left;
     slice_t slice;
     logic fits;
     for (int b = 0; b < SLICES; b++) begin
-      left[b] = (load_ahead[b] >= wide_count_t'(Depth)) ? '0 : wide_count_t'(Depth) - load_ahead[b];
+      room_left[b] = (load_ahead[b] >= wide_count_t'(Depth)) ? '0 :
+          wide_count_t'(Depth) - load_ahead[b];
     end
-    ready_d = '0;
-    for (int k = 0; k < SLICES; k++) begin
-      slice = rotate_q + slice_t'(k + 1);
-      fits  = !busy_ahead[slice];
-      for (int b = 0; b < SLICES; b++) begin
-        if (reaches(slice, slice_t'(b), narrow) && left[b] == '0) begin
-          fits = 1'b0;
-        end
-      end
-      ready_d[slice] = fits;
-      if (fits) begin
+    for (int rotation = 0; rotation < SLICES; rotation++) begin
+      left = room_left;
+      ready_rotation[rotation] = '0;
+      for (int k = 0; k < SLICES; k++) begin
+        slice = slice_t'(rotation) + slice_t'(k + 1);
+        fits  = !busy_ahead[slice];
         for (int b = 0; b < SLICES; b++) begin
-          if (reaches(slice, slice_t'(b), narrow)) begin
-            left[b] = left[b] - 1'b1;
+          if (reaches(slice, slice_t'(b), narrow) && left[b] == '0) begin
+            fits = 1'b0;
+          end
+        end
+        ready_rotation[rotation][slice] = fits;
+        if (fits) begin
+          for (int b = 0; b < SLICES; b++) begin
+            if (reaches(slice, slice_t'(b), narrow)) begin
+              left[b] = left[b] - 1'b1;
+            end
           end
         end
       end
     end
   end
+
+  assign ready_d = ready_rotation[rotate_q];
 
   // Readiness is registered, so it depends on no input of this cycle
   assign issue_ready_o = ready_q & slot_allow_i & {SLICES{!issue_hold_i}};
@@ -474,47 +502,71 @@ module csl_agu
   for (genvar b = 0; b < SLICES; b++) begin : g_queue
     csl_uop_t [Depth-1:0] entry_q;
     csl_uop_t [Depth-1:0] entry_d;
+    logic [Depth-1:0] dead_q;
+    logic [Depth-1:0] dead_d;
     logic [Depth-1:0] keep;
+    logic [Depth-1:0] killed;
     count_t count_d;
     wide_count_t total;
 
+    // Mark the entries that a flush removes and take them out in the next
+    // cycle. The flush compare then feeds only the mark, not the compaction.
     for (genvar i = 0; i < Depth; i++) begin : g_keep
-      assign keep[i] = (count_q[b] > count_t'(i)) && !flushed(
+      assign killed[i] = flushed(
           entry_q[i].kind == UOP_STORE, entry_q[i].lq_id, entry_q[i].sq_id, flush_valid_i, flush_i
-      ) && !(i == 0 && reroute_pop_i[b]);
+      );
+      assign keep[i] = (count_q[b] > count_t'(i)) && !dead_q[i];
     end
 
-    assign reroute_valid_o[b] = (count_q[b] != '0) && !flushed(
-        entry_q[0].kind == UOP_STORE, entry_q[0].lq_id, entry_q[0].sq_id, flush_valid_i, flush_i
-    );
-    assign reroute_uop_o[b] = entry_q[0];
+    assign reroute_valid_o[b] = (count_q[b] != '0) && !dead_q[0] && !killed[0];
+    assign reroute_uop_o[b]   = entry_q[0];
 
-    // Compact the survivors, then append pushes in slice order
+    // Compact the survivors, then append parts in slice order. A part that
+    // the flush of this cycle kills is appended already marked. The queue is
+    // formed with and without a pop of its head, and the pop, which comes
+    // late from the bank arbiter, chooses one.
+    csl_uop_t [1:0][Depth-1:0] entry_next;
+    logic [1:0][Depth-1:0] dead_next;
+    wide_count_t [1:0] total_next;
+
     always_comb begin
-      entry_d = entry_q;
-      total   = '0;
-      for (int i = 0; i < Depth; i++) begin
-        if (keep[i]) begin
-          entry_d[total[CountW-1:0]] = entry_q[i];
-          total = total + 1'b1;
-        end
-      end
-      for (int s = 0; s < SLICES; s++) begin
-        if (push[s] && part_target[s] == slice_t'(b)) begin
-          if (total < wide_count_t'(Depth)) begin
-            entry_d[total[CountW-1:0]] = part_uop[s];
+      for (int pop = 0; pop < 2; pop++) begin
+        wide_count_t count;
+        entry_next[pop] = entry_q;
+        dead_next[pop] = dead_q;
+        count = '0;
+        for (int i = 0; i < Depth; i++) begin
+          if (keep[i] && !((i == 0) && (pop == 1))) begin
+            entry_next[pop][count[CountW-1:0]] = entry_q[i];
+            dead_next[pop][count[CountW-1:0]] = killed[i];
+            count = count + 1'b1;
           end
-          total = total + 1'b1;
         end
+        for (int s = 0; s < SLICES; s++) begin
+          if (append[s] && part_target[s] == slice_t'(b)) begin
+            if (count < wide_count_t'(Depth)) begin
+              entry_next[pop][count[CountW-1:0]] = part_uop[s];
+              dead_next[pop][count[CountW-1:0]]  = kill[s];
+            end
+            count = count + 1'b1;
+          end
+        end
+        total_next[pop] = count;
       end
-      count_d = (total > wide_count_t'(Depth)) ? count_t'(Depth) : count_t'(total);
     end
+
+    assign entry_d = entry_next[reroute_pop_i[b]];
+    assign dead_d  = dead_next[reroute_pop_i[b]];
+    assign total   = total_next[reroute_pop_i[b]];
+    assign count_d = (total > wide_count_t'(Depth)) ? count_t'(Depth) : count_t'(total);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[b] <= '0;
+        dead_q <= '0;
       end else begin
         count_q[b] <= count_d;
+        dead_q <= dead_d;
       end
     end
 
@@ -578,8 +630,9 @@ module csl_agu
     ))
     else $error("slice %0d issue changed before acceptance", s);
 
-    // Readiness set a cycle ahead never meets a slice still holding a part
-    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready_o[s] |-> !busy_next[s])
+    // Readiness set a cycle ahead never meets a slice still holding a part, so
+    // the E1 registers are free whenever the slice is ready
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q[s] |-> !busy_next[s])
     else $error("slice %0d ready while busy", s);
 
     // Accept only into a promised slot
