@@ -151,7 +151,6 @@ module csl_dbank_tb;
   // Identifiers in program order
   lq_id_t next_lq;
   sq_id_t next_sq;
-  sq_id_t recent_sq[$];
 
   function automatic csl_uop_t make_load(longint unsigned va, mem_size_e size, logic is_unsigned,
                                          logic skip_stb1 = 1'b0);
@@ -197,10 +196,7 @@ module csl_dbank_tb;
     uop.nfs = nfs;
     uop.data = {$urandom(), $urandom()};
     uop.lq_id = next_lq;
-    uop.sq_id = next_sq;
-    recent_sq.push_back(next_sq);
-    if (recent_sq.size() > 8) void'(recent_sq.pop_front());
-    next_sq = sq_inc(next_sq, Cfg.stb2_entries);
+    uop.sq_id = stb2_alloc(store_at(va, mask, uop.data, 1'b0), 1'b0);
     return uop;
   endfunction
 
@@ -333,6 +329,83 @@ module csl_dbank_tb;
   longint wb_offered;
   int wb_stall_max;
 
+  // STB2 side. A store holds its SQ id from dispatch until it leaves for the write buffer or a
+  // flush removes it, and stores leave in program order, so no STB1 entry outlives its SQ id.
+  typedef struct {
+    sq_id_t            sq_id;
+    bit                executed;
+    longint            ready_cycle;
+    bit                committed;
+    csl_store_commit_t out;
+  } stb2_entry_t;
+  stb2_entry_t stb2_q[$];
+  int unsigned stb2_peak;
+  int unsigned cover_stb2_full;
+
+  function automatic int stb2_index(sq_id_t sq_id);
+    foreach (stb2_q[i]) if (stb2_q[i].sq_id == sq_id) return i;
+    return -1;
+  endfunction
+
+  function automatic bit stb2_full();
+    return stb2_q.size() >= Cfg.stb2_entries;
+  endfunction
+
+  // Allocate the next SQ id to a store, in program order
+  function automatic sq_id_t stb2_alloc(csl_store_commit_t out, bit executed);
+    stb2_entry_t entry;
+    if (stb2_full()) $fatal(1, "cycle %0d: store dispatched into a full STB2", cycle);
+    entry.sq_id = next_sq;
+    entry.executed = executed;
+    entry.ready_cycle = cycle;
+    entry.committed = 1'b0;
+    entry.out = out;
+    entry.out.sq_id = next_sq;
+    stb2_q.push_back(entry);
+    if (stb2_q.size() > stb2_peak) stb2_peak = stb2_q.size();
+    next_sq = sq_inc(next_sq, Cfg.stb2_entries);
+    return entry.sq_id;
+  endfunction
+
+  // Commit every store up to this one, so that they leave in program order
+  function automatic void commit_through(csl_store_commit_t store);
+    int last;
+    last = stb2_index(store.sq_id);
+    if (last < 0) $fatal(1, "cycle %0d: commit of sq %h, which STB2 does not hold", cycle, store.sq_id);
+    for (int i = 0; i <= last; i++) begin
+      if (!stb2_q[i].committed) begin
+        stb2_q[i].committed = 1'b1;
+        wb_q.push_back(stb2_q[i].out);
+      end
+    end
+  endfunction
+
+  function automatic void commit_oldest();
+    foreach (stb2_q[i]) begin
+      if (!stb2_q[i].committed) begin
+        commit_through(stb2_q[i].out);
+        return;
+      end
+    end
+  endfunction
+
+  // A committed store leaves once it has executed and would have completed
+  function automatic bit stb2_may_leave(sq_id_t sq_id);
+    int i;
+    i = stb2_index(sq_id);
+    return i >= 0 && stb2_q[i].executed && cycle >= stb2_q[i].ready_cycle;
+  endfunction
+
+  // Remove the uncommitted stores that a flush removes
+  function automatic void stb2_flush(sq_id_t point);
+    for (int i = 0; i < stb2_q.size(); i++) begin
+      if (!stb2_q[i].committed && !sq_entry_older(stb2_q[i].sq_id, point)) begin
+        stb2_q.delete(i);
+        i--;
+      end
+    end
+  endfunction
+
   // Flush
   bit flush_now;
   csl_flush_t flush_cur;
@@ -354,7 +427,7 @@ module csl_dbank_tb;
 
   function automatic bit killed(csl_uop_t uop);
     if (!flush_now) return 1'b0;
-    if (uop.kind == UOP_STORE) return !sq_older(uop.sq_id, flush_cur.sq_id);
+    if (uop.kind == UOP_STORE) return !sq_entry_older(uop.sq_id, flush_cur.sq_id);
     return !lq_older(uop.lq_id, flush_cur.lq_id);
   endfunction
 
@@ -418,9 +491,7 @@ module csl_dbank_tb;
     store.alias_bits = ALIAS_W'(alias_of_va(va));
     store.mask = GRANULE_BYTES'($urandom_range(1, 255));
     store.data = {$urandom(), $urandom()};
-    if (recent_sq.size() > 0 && $urandom_range(1) == 0) begin
-      store.sq_id = recent_sq[$urandom_range(recent_sq.size()-1)];
-    end
+    store.sq_id = stb2_alloc(store, 1'b1);
     return store;
   endfunction
 
@@ -519,11 +590,14 @@ module csl_dbank_tb;
 
     // Committed stores, held for an armed READ of their line
     if (m_sent >= 0 && mshr[m_sent].store_at_send && !wb_have) begin
+      if (stb2_q.size() == 0 || stb2_q[0].sq_id != mshr[m_sent].store.sq_id || wb_q.size() > 0)
+        $fatal(1, "cycle %0d: store at READ sent is not the oldest in STB2", cycle);
+      stb2_q[0].committed = 1'b1;
       wb_cur = mshr[m_sent].store;
       wb_have = 1'b1;
       mshr[m_sent].store_at_send = 1'b0;
     end
-    if (!wb_have && wb_q.size() > 0) begin
+    if (!wb_have && wb_q.size() > 0 && stb2_may_leave(wb_q[0].sq_id)) begin
       wb_cur  = wb_q.pop_front();
       wb_have = 1'b1;
     end
@@ -687,6 +761,19 @@ module csl_dbank_tb;
     if (st_e3.valid && st_e3.uop.kind == UOP_LOAD) begin
       load_in_e3(st_e3);
     end
+
+    // Mark a translated store executed, and replay one without a translation from STB2
+    if (st_e3.valid && st_e3.uop.kind == UOP_STORE && !killed(st_e3.uop)) begin
+      int index;
+      index = stb2_index(st_e3.uop.sq_id);
+      if (index < 0) $fatal(1, "cycle %0d: store sq %h in E3 holds no STB2 entry", cycle, st_e3.uop.sq_id);
+      if (st_e3.tlb_ok) begin
+        stb2_q[index].executed = 1'b1;
+        stb2_q[index].ready_cycle = cycle + 4;
+      end else begin
+        sq_q.push_back(st_e3.uop);
+      end
+    end
     if (e4_o.valid !== st_e4.valid || (st_e4.valid && e4_o.uop !== st_e4.uop)) begin
       $fatal(1, "cycle %0d: E4 valid %0d expected %0d", cycle, e4_o.valid, st_e4.valid);
     end
@@ -815,6 +902,9 @@ module csl_dbank_tb;
         cover_store_at_send++;
       end
       if (wb_ready_o) begin
+        if (stb2_q.size() == 0 || stb2_q[0].sq_id != wb_i.sq_id || !stb2_q[0].committed)
+          $fatal(1, "cycle %0d: sq %h left out of program order", cycle, wb_i.sq_id);
+        void'(stb2_q.pop_front());
         for (int b = 0; b < GRANULE_BYTES; b++) begin
           if (wb_i.mask[b]) model.write((64'(wb_i.pa) & ~64'h7) + 64'(b), wb_i.data[b], cycle);
         end
@@ -963,6 +1053,7 @@ module csl_dbank_tb;
         waiters.delete(i);
         i--;
       end
+      stb2_flush(flush_cur.sq_id);
       next_lq   = flush_cur.lq_id;
       next_sq   = flush_cur.sq_id;
       flush_now = 1'b0;
@@ -1041,18 +1132,20 @@ module csl_dbank_tb;
   endtask
 
   task automatic commit_store(csl_store_commit_t store);
-    wb_q.push_back(store);
+    commit_through(store);
     while (wb_q.size() > 0 || wb_have) step();
   endtask
 
+  // A store that executed outside this bank's STB1 takes the next SQ id at once
   function automatic csl_store_commit_t store_at(longint unsigned va, logic [7:0] mask,
-                                                 logic [63:0] data);
+                                                 logic [63:0] data, bit dispatch = 1'b1);
     csl_store_commit_t store;
     store = '0;
     store.pa = PA_W'(translate(va));
     store.alias_bits = ALIAS_W'(alias_of_va(va));
     store.mask = mask;
     store.data = data;
+    if (dispatch) store.sq_id = stb2_alloc(store, 1'b1);
     return store;
   endfunction
 
@@ -1193,7 +1286,7 @@ module csl_dbank_tb;
     // Stores to two lines coalesce and never stall
     wb_stall_max = 0;
     for (int i = 0; i < 24; i++) begin
-      wb_q.push_back(store_at(
+      commit_through(store_at(
                      line_va(
                          i % 2, 0, 1
                      ) | 64'((i % 8) << 3),
@@ -1211,7 +1304,7 @@ module csl_dbank_tb;
 
     // Stores to many lines force updates while issue runs
     for (int i = 0; i < 40; i++) begin
-      wb_q.push_back(store_at(
+      commit_through(store_at(
                      line_va(
                          i % 4, 0, (i / 4) % 3 == 2 ? 5 : (i / 4) % 3
                      ) | 64'(((i / 12) % 2) << 7) | 64'((i % 8) << 3),
@@ -1251,7 +1344,7 @@ module csl_dbank_tb;
       int page;
       for (int p = 0; p < 4; p++) do_load(line_va(p, 0, 5), SIZE_D, 1'b0, hit, data);
       page = round % 4;
-      wb_q.push_back(store_at(
+      commit_through(store_at(
                      line_va(page, 0, 5) | 64'((round % 8) << 3), 8'hFF, {$urandom(), $urandom()}));
       step(round % 6);
       m = free_mshr();
@@ -1289,7 +1382,7 @@ module csl_dbank_tb;
       mshr[m].remote_write = 1'b1;
       mshr[m].due = cycle;
       mshr[m].store_at_send = round % 2 == 0;
-      mshr[m].store = store_at(va, 8'hC0, {$urandom(), $urandom()});
+      mshr[m].store = store_at(va, 8'hC0, {$urandom(), $urandom()}, round % 2 == 0);
       mshr[m].state = M_SEND;
       while (mshr[m].state == M_SEND || mshr[m].state == M_ARMED) step();
       if (round % 2 == 1) commit_store(store_at(va, 8'h30, {$urandom(), $urandom()}));
@@ -1638,23 +1731,94 @@ module csl_dbank_tb;
     if (data === first.data) $fatal(1, "test stb1: load read a purged entry");
   endtask
 
+  // Write out every store that STB2 holds
+  task automatic retire_stores();
+    if (stb2_q.size() > 0) commit_through(stb2_q[stb2_q.size()-1].out);
+    while (wb_q.size() > 0 || wb_have) step();
+  endtask
+
+  // Directed: flush of a full STB2 at its tail, which keeps the head, and at its head
+  task automatic test_stb2_full_flush();
+    longint unsigned va;
+    bit hit;
+    logic [XLEN-1:0] data;
+    result_t result;
+    csl_uop_t head, load;
+    csl_uop_t none[$];
+    sq_id_t tail;
+    $display("test stb2 full flush: flush at the tail and at the head of a full STB2");
+    for (int round = 0; round < 2; round++) begin
+      va = line_va(3, 0, 2) | 64'(8 * (round + 1));
+      wait_drained(500, "test stb2 full flush");
+      retire_stores();
+      do_load(va, SIZE_D, 1'b0, hit, data);
+
+      // Execute the head store into STB1, then dispatch stores until STB2 is full
+      head = make_store(va, 8'hFF);
+      issue_q.push_back(head);
+      wait_drained(500, "test stb2 full flush");
+      while (!stb2_full()) void'(make_store(line_va(3, 0, 3), 8'hFF));
+      tail = next_sq;
+      if (tail[SQ_IDX_W-1:0] != head.sq_id[SQ_IDX_W-1:0] || tail[SQ_ID_W-1] == head.sq_id[SQ_ID_W-1])
+        $fatal(1, "test stb2 full flush: tail %h is not the head %h with the other wrap bit", tail,
+               head.sq_id);
+
+      // Flush at the tail keeps every store, or at the head removes every store
+      flush_cur.lq_id = next_lq;
+      flush_cur.sq_id = (round == 0) ? tail : head.sq_id;
+      flush_now = 1'b1;
+      step(2);
+      if (stb2_q.size() != ((round == 0) ? Cfg.stb2_entries : 0))
+        $fatal(1, "test stb2 full flush: %0d stores left after the flush", stb2_q.size());
+
+      // The load forwards from the head's entry only while the head is kept
+      load = make_load(va, SIZE_D, 1'b0);
+      store_then_load(none, load, result);
+      if (round == 0 && (!result.first_hit || result.data !== head.data))
+        $fatal(1, "test stb2 full flush: load read %h hit %0d after a flush at the tail, head %h",
+               result.data, result.first_hit, head.data);
+      if (round == 1 && result.data !== data)
+        $fatal(1, "test stb2 full flush: load read %h after a flush at the head, memory %h",
+               result.data, data);
+      $display("test stb2 full flush: flush at the %s, load read %h", (round == 0) ? "tail" : "head",
+               result.data);
+
+      // Flush the stores behind the head, then write the head out
+      if (round == 0) begin
+        flush_cur.lq_id = next_lq;
+        flush_cur.sq_id = sq_inc(head.sq_id, Cfg.stb2_entries);
+        flush_now = 1'b1;
+        step(2);
+        retire_stores();
+        do_load(va, SIZE_D, 1'b0, hit, data);
+        if (data !== head.data)
+          $fatal(1, "test stb2 full flush: load read %h after the head left, expected %h", data,
+                 head.data);
+      end
+    end
+  endtask
+
   // Random traffic from every source
   task automatic test_random(int unsigned cycles, bit with_reset);
     $display("test random: %0d cycles", cycles);
     inject = 1'b1;
     for (int unsigned t = 0; t < cycles; t++) begin
       if (issue_q.size() < 4 && $urandom_range(99) < 60) begin
-        issue_q.push_back(($urandom_range(99) < 80) ? random_load(0, Pages) : random_store_uop());
+        if ($urandom_range(99) < 80 || stb2_full()) issue_q.push_back(random_load(0, Pages));
+        else issue_q.push_back(random_store_uop());
       end
       if (reroute_q.size() < 3 && $urandom_range(99) < 8)
         reroute_q.push_back(random_load(0, Pages));
-      if (sq_q.size() < 2 && $urandom_range(99) < 3) sq_q.push_back(make_store(line_va(1, 1, 1)));
+      if (sq_q.size() < 2 && $urandom_range(99) < 3 && !stb2_full())
+        sq_q.push_back(make_store(line_va(1, 1, 1)));
       if (lq_q.size() < 4 && $urandom_range(99) < 2) begin
         lq_q.push_back(make_return());
         lq_wake_q.push_back(1'b0);
       end
-      if (wb_q.size() < 2 && $urandom_range(99) < 30)
-        wb_q.push_back(random_store($urandom_range(LocalPages - 1)));
+      // Dispatch stores that execute in another bank, and commit slowly and quickly in turns so
+      // that STB2 and STB1 fill up and drain
+      if ($urandom_range(99) < 20 && !stb2_full()) void'(random_store($urandom_range(LocalPages - 1)));
+      if (wb_q.size() < 2 && $urandom_range(99) < (((t / 2000) % 2 == 0) ? 60 : 8)) commit_oldest();
       if ($urandom_range(999) < 4) begin
         longint unsigned line;
         line = translate(line_va(4 + $urandom_range(1), 0, random_index())) >> LINE_OFFSET_W;
@@ -1675,15 +1839,17 @@ module csl_dbank_tb;
         // Roll back to a recent load boundary
         flush_cur.lq_id = next_lq;
         flush_cur.sq_id = next_sq;
+        // Step back only over uncommitted stores, as a flush never removes a committed one
         for (int k = 0; k < int'($urandom_range(2)); k++) begin
-          flush_cur.sq_id = (flush_cur.sq_id[SQ_IDX_W-1:0] == 0) ?
-              {~flush_cur.sq_id[SQ_ID_W-1], SQ_IDX_W'(Cfg.stb2_entries - 1)} : flush_cur.sq_id - 1;
+          if (k >= stb2_q.size() || stb2_q[stb2_q.size()-1-k].committed) break;
+          flush_cur.sq_id = stb2_q[stb2_q.size()-1-k].sq_id;
         end
         for (int k = 0; k < int'($urandom_range(3)); k++) begin
           flush_cur.lq_id = (flush_cur.lq_id[LQ_IDX_W-1:0] == 0) ?
               {~flush_cur.lq_id[LQ_ID_W-1], LQ_IDX_W'(Cfg.lq_entries - 1)} : flush_cur.lq_id - 1;
         end
         flush_now = 1'b1;
+        if (stb2_full() && flush_cur.sq_id == next_sq) cover_stb2_full++;
       end
       if (with_reset && t == cycles / 2) begin
         reset_midway();
@@ -1723,7 +1889,7 @@ module csl_dbank_tb;
     for (int m = 0; m < Mshrs; m++) mshr[m].state = M_FREE;
     if (stb1_model != null) stb1_model.reset();
     stb1_purge_now = 1'b0;
-    recent_sq.delete();
+    stb2_q.delete();
   endtask
 
   // Reset in mid-traffic, then traffic in the first cycle after it
@@ -1735,7 +1901,7 @@ module csl_dbank_tb;
     step(3);
     @(negedge clk_i);
     rst_ni = 1'b1;
-    wb_q.push_back(random_store(0));
+    commit_through(random_store(0));
     lq_q.push_back(make_load(line_va(0, 0, 0), SIZE_D, 1'b0));
     lq_wake_q.push_back(1'b0);
     probe_q.push_back('{kind: 0, m: -1, alias_bits: 0,
@@ -1774,6 +1940,7 @@ module csl_dbank_tb;
     test_fill_probe();
     test_probe_over_store();
     test_stb1();
+    test_stb2_full_flush();
     test_random(RandomCycles, 1'b1);
 
     $display("coverage: hits %0d misses %0d fills %0d probes %0d stores %0d flushes %0d",
@@ -1784,6 +1951,8 @@ module csl_dbank_tb;
              cover_stb1_bytes, cover_stb1_only, cover_stb1_mixed, cover_stb1_partial_miss);
     $display("coverage: skip_stb1 loads %0d, nfs stores %0d, STB1 leaves %0d, evictions %0d",
              cover_skip, cover_nfs, cover_stb1_leave, stb1_model.evictions);
+    $display("coverage: STB2 peak %0d stores, flushes at the tail of a full STB2 %0d", stb2_peak,
+             cover_stb2_full);
     if (cover_stb1_only == 0 || cover_stb1_mixed == 0 || cover_stb1_partial_miss == 0 ||
         cover_skip == 0 || cover_nfs == 0 || cover_stb1_leave == 0) begin
       $fatal(1, "an STB1 cover point was not reached");
