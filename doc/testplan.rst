@@ -1516,6 +1516,24 @@ failures come often, and it requires at least one of them. The model keeps
 the held request until the core accepts it, as the LQ does, and then
 expects the request for the older load.
 
+Unit testbench of a bank
+------------------------
+
+The testbench in ``dv/unit/dbank`` drives bank 2 of ``CslCfgA`` with every
+source of slots, and plays the STB2 side by the store contract of the Unit
+boundaries page. A store holds its SQ id from dispatch until it leaves for
+the write buffer, in program order and only after it has executed, or until
+a flush removes it, so no STB1 entry outlives the reuse of its SQ id. A
+store that misses the DTLB replays from STB2, and a flush never removes a
+committed store. Stores that execute in other banks take SQ ids as well.
+Commits alternate between slow and fast runs of 2,000 cycles, so STB2 fills
+to its 112 stores, STB1 replaces entries and random flushes reach the tail
+of a full STB2. A directed case executes one store into STB1, dispatches
+stores behind it until STB2 is full and flushes at the tail, which must keep
+the head. A load must then forward the head's bytes, and after the head is
+written out it must read them from the cache. The same case with a flush at
+the head must remove the entry.
+
 Unit testbench of a bank pair
 -----------------------------
 

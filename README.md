@@ -440,11 +440,6 @@ their test module, `formal/run_task.py` or the mutant table.
   arbiter must change. The STB2 port still starts its aging again after
   each grant, and the store bound was not checked against back-to-back
   STB2 replays.
-- The bank unit testbench writes a store out only when a random commit
-  happens to name its SQ id, so an STB1 entry can outlive the reuse of its
-  SQ id, which a real STB2 never allows. The flush of a full STB2, which
-  keeps the entry of its head, is reached there only by chance (seeds 1
-  and 4). The STB1 unit testbench tests it directly.
 - `release_tests.alias_progress` checks each completion against a bound
   taken from the latest event the load could have waited for, which is
   weaker than the design's bound. If the core never issues an older load of
