@@ -1471,8 +1471,33 @@ Unit testbench of the LQ
 The LQ testbench in ``dv/unit/lq`` plays the core, the slices, STB2, the
 MSHRs, the walker and the probe search around one ``csl_lq`` of
 ``CslCfgA`` (160 entries), and its model predicts every output cycle by
-cycle. The model's probe rule and flush removal are written from the
-Interface page alone (Probes and squashes, Redispatch and flush). It also
+cycle except the replay offers and the redispatch request, where the
+Interface and Unit boundaries pages leave a choice to the LQ. The model's
+probe rule and flush removal are written from the Interface page alone
+(Probes and squashes, Redispatch and flush).
+
+The pages fix neither which waiting part a bank's replay offer names nor
+when an offer that stays ungranted gives way to another. An offer must name
+a part, or the return of a split load, that waits for that bank, with the
+fields of its entry, and ``replay_wake`` must be set exactly for a part
+woken by a fill. An offer of a load that the flush of the same cycle
+removes may stand. Every waiting part is also held to the replay bound of
+the Design page at the LQ port: a part whose event came in cycle *e* must
+be granted by cycle *e* + 6 + *n*, where *n* counts the cycles in which the
+bank refused the offer, the grants to woken parts, to older loads and to
+the load itself, and five cycles for each older load of the bank that
+halted while it waited. Every refusal of the testbench's bank counts in
+*n*, so the bank's share of the bound is not checked here.
+
+A redispatch request must name a load that has a cause, with its ROB id and
+store boundary, and ``skip_stb1`` set only for a failed check and clear
+only for a violation or squash. A waiting request may stay or be replaced by
+one for an older load. When the register was free at the end of a cycle
+(no request, a request taken or a request whose load was flushed), the next
+cycle must present the oldest cause, leaving out loads younger than a
+request that the core has taken and not yet flushed, and no request when no
+cause is left. The pages do not say whether a request for such a younger
+load may be presented before that flush, so that case is not judged. It also
 checks that the redispatch port stays high for a squashed load until the
 core takes a request for it or an older load, except while the core owes a
 flush. A load that completes with an exception is never retired, and the

@@ -79,6 +79,9 @@ module csl_lq_ref
 
   localparam int N = Cfg.lq_entries;
 
+  // Cycles from the event to the grant that the replay bound leaves, one before E2
+  localparam int unsigned ReplayGrantLatency = 6;
+
   typedef enum int {
     S_IDLE,
     S_PIPE,
@@ -131,10 +134,9 @@ module csl_lq_ref
   int                     m_count;
   int                     m_ready_count;
   bit                     m_active;
-  bit                     m_last_valid;
-  lq_id_t                 m_last;
-  bit                     m_held;
-  csl_redispatch_t        m_held_payload;
+  bit                     d_free;
+  bit                     d_wait;
+  lq_id_t                 d_wait_id;
   bit                     m_ev_order;
   bit                     m_owed;
   lq_id_t                 m_owed_id;
@@ -146,12 +148,10 @@ module csl_lq_ref
   bit                     r_walk_fault   [SLICES];
   bit                     r_walk_access  [SLICES];
 
-  // Replay picks made last cycle, offered in this one
-  bit                     p_valid        [SLICES];
-  int                     p_entry        [SLICES];
-  int                     p_part         [SLICES];
-  bit                     p_ret          [SLICES];
-  bit                     p_woken        [SLICES];
+  // Replay waits of each entry: parts 0 and 1, then the split return
+  bit                     w_on           [     N] [3];
+  longint unsigned        w_since        [     N] [3];
+  int unsigned            w_lost         [     N] [3];
 
   // Parts waiting for their check result, one and two cycles after cycle 4
   bit                     f_valid        [SLICES] [2];
@@ -259,74 +259,41 @@ module csl_lq_ref
   endfunction
 
   function automatic void fail(string what);
-    $display("lq ref: head %h tail %h, last request %0b %h, owed %0b %h", m_head, m_tail,
-             m_last_valid, m_last, m_owed, m_owed_id);
+    $display("lq ref: head %h tail %h, register free %0b, waiting request %0b %h, owed %0b %h",
+             m_head, m_tail, d_free, d_wait, d_wait_id, m_owed, m_owed_id);
     if (redispatch_valid_i) begin
       $display("lq ref: the LQ names lq id %h rob %0d skip %0b", redispatch_i.lq_id,
                redispatch_i.rob_id, redispatch_i.skip_stb1);
       $display("lq ref: %s", describe(int'(redispatch_i.lq_id[LQ_IDX_W-1:0])));
     end
-    if (m_held) $display("lq ref: model holds %s", describe(int'(m_held_payload.lq_id[LQ_IDX_W-1:0])));
     $fatal(1, "lq ref: cycle %0d: %s", cycle, what);
   endfunction
 
-  // Replay pick of one bank, leaving out a part granted in this cycle
-  function automatic void expected_offer(int bank, bit skip_valid, int skip_entry, int skip_part,
-                                         bit skip_ret, output bit valid, output int entry,
-                                         output int part, output bit ret, output bit woken);
-    bit found_woken;
-    bit found_other;
-    int woken_entry, woken_part, other_entry, other_part;
-    bit other_ret;
-    found_woken = 0;
-    found_other = 0;
-    woken_entry = 0;
-    woken_part  = 0;
-    other_entry = 0;
-    other_part  = 0;
-    other_ret   = 0;
-    for (int k = 0; k < m_count; k++) begin
-      int i;
-      i = int'(add_id(m_head, k) & lq_id_t'(LQ_IDX_W'('1)));
-      if (!m_valid[i] || m_halted[i]) continue;
-      for (int p = 0; p < 2; p++) begin
-        if (m_state[i][p] != S_READY || bank_of(part_va(i, p), Cfg.banks) != SLICE_W'(bank))
-          continue;
-        if (skip_valid && !skip_ret && skip_entry == i && skip_part == p) continue;
-        if (m_woken[i][p]) begin
-          if (!found_woken) begin
-            found_woken = 1;
-            woken_entry = i;
-            woken_part  = p;
-          end
-        end else if (!found_other) begin
-          found_other = 1;
-          other_entry = i;
-          other_part  = p;
-          other_ret   = 0;
-        end
-      end
-      if (!found_other && !(skip_valid && skip_ret && skip_entry == i) && m_split[i] &&
-          !m_ret_sent[i] && m_state[i][0] == S_DONE &&
-          m_state[i][1] == S_DONE && bank_of(
-              m_addr[i], Cfg.banks
-          ) == SLICE_W'(bank)) begin
-        found_other = 1;
-        other_entry = i;
-        other_part  = 0;
-        other_ret   = 1;
-      end
-    end
-    woken = found_woken;
-    valid = found_woken || found_other;
-    entry = found_woken ? woken_entry : other_entry;
-    part  = found_woken ? woken_part : other_part;
-    ret   = !found_woken && other_ret;
+  // A load with a cause that a request may name: a violation or squash, or a failed check
+  function automatic bit has_cause(int i);
+    return m_valid[i] && (m_viol[i] || m_fail[i]);
   endfunction
 
-  function automatic bit eligible(int i);
-    return m_valid[i] && (m_viol[i] || m_fail[i]) && !flushed(id_of(i)) &&
-        !(m_last_valid && !precedes(id_of(i), m_last));
+  // Entry of an LQ id in flight, or -1
+  function automatic int entry_of(lq_id_t id);
+    int i;
+    i = int'(id[LQ_IDX_W-1:0]);
+    if (i >= N || !m_valid[i] || m_wrap[i] != id[LQ_ID_W-1]) return -1;
+    return i;
+  endfunction
+
+  // Bank of a part, or of the split return (slot 2)
+  function automatic int slot_bank(int i, int slot);
+    return int'(bank_of(slot == 2 ? m_addr[i] : part_va(i, slot), Cfg.banks));
+  endfunction
+
+  // The part or split return waits for a replay slot of its bank
+  function automatic bit waits_replay(int i, int p, bit ret, int bank);
+    if (!m_valid[i] || m_halted[i]) return 0;
+    if (ret)
+      return m_split[i] && !m_ret_sent[i] && m_state[i][0] == S_DONE && m_state[i][1] == S_DONE &&
+          bank_of(m_addr[i], Cfg.banks) == SLICE_W'(bank);
+    return m_state[i][p] == S_READY && bank_of(part_va(i, p), Cfg.banks) == SLICE_W'(bank);
   endfunction
 
   function automatic void reset_model();
@@ -338,6 +305,7 @@ module csl_lq_ref
       m_busy[i] = 0;
       m_squash[i] = 0;
       m_watch[i] = 0;
+      w_on[i] = '{0, 0, 0};
     end
     m_owed = 0;
     m_head = '0;
@@ -346,12 +314,11 @@ module csl_lq_ref
     m_count = 0;
     m_ready_count = 0;
     m_active = 0;
-    m_last_valid = 0;
-    m_held = 0;
+    d_free = 1;
+    d_wait = 0;
     m_ev_order = 0;
     for (int b = 0; b < SLICES; b++) begin
       r_valid[b] = 0;
-      p_valid[b] = 0;
       f_valid[b][0] = 0;
       f_valid[b][1] = 0;
     end
@@ -485,7 +452,6 @@ module csl_lq_ref
     bit clear_pending[N];
     bit new_viol[N];
     bit any_viol;
-    bit start_held;
     bit start_halted[N];
     bit new_exc[N];
     logic [4:0] new_cause[N];
@@ -533,75 +499,74 @@ module csl_lq_ref
         fail($sformatf("bank %0d load_ok %0b, expected %0b", b, load_ok_i[b], exp_ok));
     end
 
-    // Replay offers: last cycle's pick, while its part still asks for the bank
+    // Replay offers. The unit contract leaves the pick free, so an offer must name a part or
+    // split return that waits for this bank, with the fields of its entry, within the bound below.
     for (int b = 0; b < SLICES; b++) begin
-      bit v, ret, woken;
-      int e, p;
-      v = p_valid[b];
-      e = p_entry[b];
-      p = p_part[b];
-      ret = p_ret[b];
-      woken = p_woken[b];
-      if (v && !(m_valid[e] && !m_halted[e])) v = 0;
-      if (v && !ret && !(m_state[e][p] == S_READY && bank_of(
-              part_va(e, p), Cfg.banks
-          ) == SLICE_W'(b)))
-        v = 0;
-      if (v && ret && !(m_split[e] && !m_ret_sent[e] && m_state[e][0] == S_DONE &&
-                        m_state[e][1] == S_DONE && bank_of(m_addr[e], Cfg.banks) == SLICE_W'(b)))
-        v = 0;
+      int i, p;
+      bit ret;
+      csl_uop_t u;
+      u = replay_uop_i[b];
+      offer_valid[b] = 0;
+      offer_entry[b] = 0;
+      offer_part[b] = 0;
+      offer_ret[b] = 0;
+      if (!replay_valid_i[b]) continue;
+      i = entry_of(u.lq_id);
+      ret = u.kind == UOP_RETURN;
+      p = ret ? 0 : int'(u.part);
+      if (i < 0) fail($sformatf("bank %0d replay of lq id %h, which the LQ does not hold", b, u.lq_id));
+      if (u.kind !== UOP_LOAD && !ret) fail($sformatf("bank %0d replay kind %s", b, u.kind.name()));
 
       // An offer of a load that this cycle's flush removes may stand or be withdrawn
-      if (v && flushed(id_of(e)) && !replay_valid_i[b]) v = 0;
-      offer_valid[b] = v;
-      offer_entry[b] = e;
+      if (!flushed(u.lq_id)) begin
+        if (!waits_replay(i, p, ret, b))
+          fail($sformatf("bank %0d offers %s part %0d of entry %0d, which waits for no slot of the bank (%s)",
+                         b, u.kind.name(), u.part, i, describe(i)));
+        if (replay_wake_i[b] !== (!ret && m_woken[i][p]))
+          fail($sformatf("bank %0d replay wake %0b for entry %0d part %0d, woken by a fill %0b", b,
+                         replay_wake_i[b], i, p, !ret && m_woken[i][p]));
+      end
+      if (u.size !== m_size[i] || u.is_unsigned !== m_uns[i]) fail("replay size or sign");
+      if (u.sq_id !== m_sq[i] || u.skip_stb1 !== m_skip[i]) fail("replay boundary or skip");
+      if (u.split !== m_split[i] || u.part !== 1'(p)) fail("replay split or part");
+      if (!ret) begin
+        if (u.va !== part_va(i, p)) fail($sformatf("replay va %h, expected %h", u.va, part_va(i, p)));
+        if (u.mask !== (m_split[i] ? part_mask(i, p) : part_mask(i, 0))) fail("replay mask");
+      end else if (u.data !== assembled(i)) begin
+        fail($sformatf("return data %h, expected %h", u.data, assembled(i)));
+      end
+      offer_valid[b] = 1;
+      offer_entry[b] = i;
       offer_part[b]  = p;
       offer_ret[b]   = ret;
-      if (replay_valid_i[b] !== v) begin
-        int i;
-        i = int'(replay_uop_i[b].lq_id[LQ_IDX_W-1:0]);
-        fail($sformatf(
-             "bank %0d replay valid %0b, expected %0b (entry %0d, offered entry %0d %s part %0d, model states %s %s split %0b halted %0b return sent %0b)",
-             b,
-             replay_valid_i[b],
-             v,
-             e,
-             i,
-             replay_uop_i[b].kind.name(),
-             replay_uop_i[b].part,
-             m_state[i][0].name(),
-             m_state[i][1].name(),
-             m_split[i],
-             m_halted[i],
-             m_ret_sent[i]
-             ));
-      end
-      if (v) begin
-        csl_uop_t u;
-        u = replay_uop_i[b];
-        if (replay_wake_i[b] !== woken) fail($sformatf("bank %0d replay wake", b));
-        if (u.kind !== (ret ? UOP_RETURN : UOP_LOAD)) fail($sformatf("bank %0d replay kind", b));
-        if (u.lq_id !== id_of(e))
-          fail($sformatf("bank %0d replay lq id %h, expected %h", b, u.lq_id, id_of(e)));
-        if (u.size !== m_size[e] || u.is_unsigned !== m_uns[e]) fail("replay size or sign");
-        if (u.sq_id !== m_sq[e] || u.skip_stb1 !== m_skip[e]) fail("replay boundary or skip");
-        if (u.split !== m_split[e] || u.part !== 1'(p)) fail("replay split or part");
-        if (!ret) begin
-          if (u.va !== part_va(e, p))
-            fail($sformatf("replay va %h, expected %h", u.va, part_va(e, p)));
-          if (u.mask !== (m_split[e] ? part_mask(e, p) : part_mask(e, 0))) fail("replay mask");
-        end else if (u.data !== assembled(e)) begin
-          fail($sformatf("return data %h, expected %h", u.data, assembled(e)));
-        end
-      end
     end
 
-    // Pick for the next cycle from the state at the start of this one
-    for (int b = 0; b < SLICES; b++) begin
-      bit granted;
-      granted = offer_valid[b] && replay_ready_i[b];
-      expected_offer(b, granted, offer_entry[b], offer_part[b], offer_ret[b], p_valid[b],
-                     p_entry[b], p_part[b], p_ret[b], p_woken[b]);
+    // Replay bound. A part whose event came in cycle e reaches E2 by e + 7 + n, so it is granted
+    // by e + 6 + n. Here n counts the cycles in which the bank refused the LQ port and the
+    // grants to woken parts, to older loads, to the load itself and to loads that this
+    // cycle's flush removes, and five cycles for each older load that halted while waiting.
+    for (int i = 0; i < N; i++) begin
+      for (int slot = 0; slot < 3; slot++) begin
+        int b;
+        bit granted;
+        if (!w_on[i][slot]) continue;
+        b = slot_bank(i, slot);
+        granted = offer_valid[b] && replay_ready_i[b] && offer_entry[b] == i &&
+            offer_ret[b] == (slot == 2) && (slot == 2 || offer_part[b] == slot);
+        if (granted) continue;
+        if (cycle > w_since[i][slot] + ReplayGrantLatency + w_lost[i][slot])
+          fail($sformatf("entry %0d %s not granted %0d cycles after its event, %0d slots counted",
+                         i, slot == 2 ? "return" : $sformatf("part %0d", slot), cycle - w_since[i][slot],
+                         w_lost[i][slot]));
+        if (replay_valid_i[b] && !replay_ready_i[b]) begin
+          w_lost[i][slot]++;
+        end else if (offer_valid[b] && replay_ready_i[b]) begin
+          int g;
+          g = offer_entry[b];
+          if (replay_wake_i[b] || g == i || precedes(id_of(g), id_of(i)) || flushed(id_of(g)))
+            w_lost[i][slot]++;
+        end
+      end
     end
 
     // Check results of cycle 6, and the loads they complete at once
@@ -671,11 +636,39 @@ module csl_lq_ref
 
     // Redispatch port and events. A request for a load that this cycle's flush
     // removes may be withdrawn in this cycle already.
-    if (redispatch_valid_i !== m_held &&
-        !(m_held && !redispatch_valid_i && flushed(m_held_payload.lq_id)))
-      fail($sformatf("redispatch valid %0b, expected %0b", redispatch_valid_i, m_held));
-    if (redispatch_valid_i && redispatch_i !== m_held_payload)
-      fail($sformatf("redispatch payload %h, expected %h", redispatch_i, m_held_payload));
+    // A request names a load with a cause and its own fields. A waiting request may only be
+    // replaced by one for an older load.
+    if (redispatch_valid_i) begin
+      int r;
+      r = entry_of(redispatch_i.lq_id);
+      if (r < 0) fail($sformatf("redispatch names lq id %h, which the LQ does not hold", redispatch_i.lq_id));
+      if (!has_cause(r)) fail($sformatf("redispatch names entry %0d, which has no cause", r));
+      if (redispatch_i.rob_id !== m_rob[r] || redispatch_i.sq_id !== m_sq[r])
+        fail($sformatf("redispatch rob %0d sq %h, entry %0d has rob %0d sq %h", redispatch_i.rob_id,
+                       redispatch_i.sq_id, r, m_rob[r], m_sq[r]));
+      if (redispatch_i.skip_stb1 ? !m_fail[r] : !m_viol[r])
+        fail($sformatf("redispatch skip_stb1 %0b for entry %0d, failed check %0b, violation %0b",
+                       redispatch_i.skip_stb1, r, m_fail[r], m_viol[r]));
+      if (d_wait && redispatch_i.lq_id != d_wait_id && !precedes(redispatch_i.lq_id, d_wait_id))
+        fail($sformatf("waiting request for lq id %h replaced by one for younger lq id %h", d_wait_id,
+                       redispatch_i.lq_id));
+    end
+
+    // A register left free at the end of the last cycle was loaded with the oldest cause, leaving
+    // out loads that the flush owed for a taken request will remove
+    if (d_free) begin
+      int oldest;
+      oldest = -1;
+      for (int k = 0; k < m_count && oldest < 0; k++) begin
+        int i;
+        i = int'(add_id(m_head, k) & lq_id_t'(LQ_IDX_W'('1)));
+        if (has_cause(i) && (!m_owed || precedes(id_of(i), m_owed_id))) oldest = i;
+      end
+      if (oldest >= 0 && !(redispatch_valid_i && redispatch_i.lq_id == id_of(oldest)))
+        fail($sformatf("redispatch valid %0b lq id %h, the oldest cause is entry %0d (%s)",
+                       redispatch_valid_i, redispatch_i.lq_id, oldest, describe(oldest)));
+      if (oldest < 0 && !m_owed && redispatch_valid_i) fail("redispatch request without a cause");
+    end
 
     // Hold the port for a squashed load until the core takes a request for it
     // or an older load, except while the core owes a flush
@@ -689,7 +682,6 @@ module csl_lq_ref
     if (ev_redispatch_i !== (redispatch_valid_i && redispatch_ready_i)) fail("redispatch event");
 
     // Snapshot state that this cycle reads
-    start_held = m_held;
     for (int i = 0; i < N; i++) begin
       start_halted[i] = m_halted[i];
       new_exc[i] = 0;
@@ -938,49 +930,25 @@ module csl_lq_ref
       if ((new_viol[i] || squash_now[i]) && m_valid[i]) m_viol[i] = 1;
     end
 
-    // Redispatch register, which sees this cycle's causes
-    begin
-      bit dropped;
-      dropped = m_held && flushed(m_held_payload.lq_id);
-      if (m_owed && flushed(m_owed_id)) m_owed = 0;
-      if (m_held && redispatch_ready_i) begin
-        if (!dropped) begin
-          for (int i = 0; i < N; i++) begin
-            if (!precedes(id_of(i), m_held_payload.lq_id)) m_watch[i] = 0;
-          end
-          if (!m_owed || precedes(m_held_payload.lq_id, m_owed_id)) m_owed_id = m_held_payload.lq_id;
-          m_owed = 1;
+    // Redispatch requests taken or dropped in this cycle
+    if (m_owed && flushed(m_owed_id)) m_owed = 0;
+    if (redispatch_valid_i && redispatch_ready_i) begin
+      int r;
+      r = entry_of(redispatch_i.lq_id);
+      if (!flushed(redispatch_i.lq_id)) begin
+        for (int i = 0; i < N; i++) begin
+          if (!precedes(id_of(i), redispatch_i.lq_id)) m_watch[i] = 0;
         end
-        m_held = 0;
-        redispatches_o++;
-      end else if (dropped) begin
-        m_held = 0;
+        if (!m_owed || precedes(redispatch_i.lq_id, m_owed_id)) m_owed_id = redispatch_i.lq_id;
+        m_owed = 1;
+        m_viol[r] = 0;
+        m_fail[r] = 0;
       end
-      if (!start_held || redispatch_ready_i || dropped) begin
-        int pick;
-        pick = -1;
-        for (int k = 0; k < m_count && pick < 0; k++) begin
-          int i;
-          i = int'(add_id(m_head, k) & lq_id_t'(LQ_IDX_W'('1)));
-          if (eligible(i)) pick = i;
-        end
-        if (pick >= 0) begin
-          m_held = 1;
-          m_held_payload.rob_id = m_rob[pick];
-          m_held_payload.lq_id = id_of(pick);
-          m_held_payload.sq_id = m_sq[pick];
-          m_held_payload.skip_stb1 = m_fail[pick];
-          m_viol[pick] = 0;
-          m_fail[pick] = 0;
-          m_last_valid = 1;
-          m_last = id_of(pick);
-        end else if (m_last_valid && flushed(m_last)) begin
-          m_last_valid = 0;
-        end
-      end else if (m_last_valid && flushed(m_last)) begin
-        m_last_valid = 0;
-      end
+      redispatches_o++;
     end
+    d_wait = redispatch_valid_i && !redispatch_ready_i && !flushed(redispatch_i.lq_id);
+    d_wait_id = redispatch_i.lq_id;
+    d_free = !d_wait;
 
     // Retire
     ready_head = m_head;
@@ -1092,6 +1060,34 @@ module csl_lq_ref
         if (m_busy[i] > ReplayBound) fail($sformatf("entry %0d exceeded the replay bound", i));
       end else begin
         m_busy[i] = 0;
+      end
+    end
+
+    // An older load that halts while it waits costs the loads behind it on its bank five cycles
+    for (int h = 0; h < N; h++) begin
+      if (start_halted[h] || !m_halted[h]) continue;
+      for (int slot = 0; slot < 3; slot++) begin
+        if (!w_on[h][slot]) continue;
+        for (int i = 0; i < N; i++) begin
+          for (int other = 0; other < 3; other++) begin
+            if (w_on[i][other] && i != h && precedes(id_of(h), id_of(i)) &&
+                slot_bank(i, other) == slot_bank(h, slot))
+              w_lost[i][other] += 5;
+          end
+        end
+      end
+    end
+
+    // Replay waits that start with this cycle's events
+    for (int i = 0; i < N; i++) begin
+      for (int slot = 0; slot < 3; slot++) begin
+        bit now;
+        now = waits_replay(i, slot == 2 ? 0 : slot, slot == 2, slot_bank(i, slot));
+        if (now && !w_on[i][slot]) begin
+          w_since[i][slot] = cycle;
+          w_lost[i][slot]  = 0;
+        end
+        w_on[i][slot] = now;
       end
     end
   endtask

@@ -472,9 +472,15 @@ their test module, `formal/run_task.py` or the mutant table.
   over the whole LQ, which was not run. Rows 1 to 41 were first run before
   they were committed. A seed of a unit testbench in the four-state
   simulator gives other stimulus than the same seed on Verilator.
-- The LQ unit testbench's replay-offer rule and redispatch pick are still
-  the LQ designer's, so they are not independent, and the squash-hold check
-  is skipped in flush cycles.
+- The LQ unit testbench checks replay offers and redispatch requests against
+  what the Interface and Unit boundaries pages fix, not against one pick.
+  It cannot show which waiting part an offer should name, only that the
+  part waits for that bank and meets the replay bound, and it counts every
+  refusal of its bank toward the bound, so the bank's share of the bound
+  is not checked there. It does not judge a request for a load younger
+  than one that the core has taken before the flush of that request,
+  which the pages leave open. The squash-hold check is skipped in flush
+  cycles.
 - A FILL error that reaches a load whose check has already failed is
   ignored by the LQ, because that load is redispatched and takes no
   exception, while the LQ testbench's model marks the part faulted and
