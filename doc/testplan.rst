@@ -1071,6 +1071,19 @@ the retry that the program would then take.
        and the SC must succeed
      - Passes on variant A (READ accepted in cycle 115, the SC's
        WRITE and the held acknowledgement in 157, remote write in 162)
+   * - amo_go_pending_flush
+     - 24 rounds of an amoadd or amoswap that is the first access to its
+       page under Sv48, and a load of its word that waits until the AMO
+       completes. The AMO is issued at the head, after its ``go`` or just
+       before it, so it misses the DTLB while the unit holds the ``go``,
+       and the flush that answers the redispatch removes its record. The
+       AMO is dispatched again with the same record id and issued, and its
+       second ``go`` comes 30 cycles after that issue. An AMO request or a
+       completion before the second ``go`` fails the test, and at least 12
+       AMOs must be flushed with their ``go`` held and no AMO request sent
+     - Passes on variant A in both simulators and on variant B in the
+       four-state simulator (24 of 24 AMOs flushed with their ``go`` held,
+       each redispatched once)
    * - store_load_race
      - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,

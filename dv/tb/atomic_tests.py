@@ -66,6 +66,7 @@ TESTS = [
     "amo_in_flight_flush",
     "m2_lr_sc_in_probe_window",
     "m4_sc_holds_alias_probe",
+    "amo_go_pending_flush",
 ]
 
 KNOWN_FAILURES = {}
@@ -1262,3 +1263,96 @@ async def ssbd_latency(dut):
     held = [latencies for ssbd, kind, latencies in results if ssbd and kind == "behind_unknown_store"][0]
     if min(held) <= 4:
         raise AssertionError("a load behind a store with no address returned in cycle 4 with SSBD on")
+
+
+@cocotb.test()
+async def amo_go_pending_flush(dut):
+    """A flush removes the head AMO while its go is pending and the AMO has not started.
+
+    Each AMO is the first access to its page, so it misses the DTLB after its
+    go and the unit asks for a redispatch that names it. The flush that
+    answers removes its record with the go still held. The AMO is dispatched
+    again with the same record id and issued, and its second go comes at
+    least 30 cycles after that issue, so an AMO request or a completion
+    before that go shows a go that outlived its record.
+    """
+    name = "amo_go_pending_flush"
+    rng = random.Random(seed_of(name))
+    rounds = 24
+    tables = PageTables()
+    program = []
+    lines = {}
+    go_first = {}
+    for index in range(rounds):
+        page = 0x0010_0000 + 0x1000 * index
+        physical = streams.DATA_BASE + 0xC0_0000 + 0x1000 * index
+        tables.map(1, page, physical, PAGE_4K, FLAGS)
+        offset = 64 * rng.randrange(64) + 8 * rng.randrange(8)
+        amo = len(program)
+        program.append(word_op(rng, AMO, page + offset, 8, amo_op=rng.choice((AMO_ADD, AMO_SWAP))))
+        program.append(MemOp(LOAD, page + offset, 8))
+        lines[amo] = (physical + offset) // 64
+        go_first[amo] = index % 2 == 0
+    harness = watch(
+        make(
+            dut,
+            seed_of(name),
+            program,
+            xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+            tables=tables,
+            core=CoreConfig(mispredict=0.0),
+        )
+    )
+    by_line = {line: seq for seq, line in lines.items()}
+    delays = {seq: rng.randint(0, 3) for seq in lines}
+    reached = set()
+    sent = set()
+
+    # Keep each load off its page until its AMO completes, so that no walk fills the DTLB first.
+    # Issue the AMO at the head, after its go or before it by round, and hold the second go 30
+    # cycles past the new issue.
+    def issue_filter(core, uop):
+        if uop.seq is None:
+            return True
+        if uop.seq - 1 in lines:
+            return completed(harness, uop.seq - 1)
+        if uop.seq not in lines or uop.redispatches:
+            return True
+        if not go_first[uop.seq]:
+            return uop is core.window[0]
+        return uop.go_cycle is not None and core.env.cycle >= uop.go_cycle + delays[uop.seq]
+
+    def go_filter(core, uop):
+        if uop.seq not in lines:
+            return True
+        if uop.redispatches:
+            return uop.issue_cycle is not None and core.env.cycle >= uop.issue_cycle + 30
+        if go_first[uop.seq]:
+            return True
+        return uop.issue_cycle is not None and core.env.cycle >= uop.issue_cycle + delays[uop.seq]
+
+    # Count the flushes that remove an AMO with its go held and no AMO request sent
+    def on_core(event, uop, detail):
+        if event == "flush" and detail == "redispatch" and uop.seq in lines:
+            if uop.go_cycle is not None and uop.state != COMPLETED and uop.seq not in sent:
+                reached.add(uop.seq)
+                harness.log.info("cycle %d: flush removes %s, go since cycle %d", harness.env.cycle, uop.describe(), uop.go_cycle)
+
+    # An AMO request needs the go of the current dispatch
+    def on_l2(event, *args):
+        if event != "amo" or args[0] not in by_line:
+            return
+        seq = by_line[args[0]]
+        uop = uop_of(harness, seq)
+        sent.add(seq)
+        if uop is None or uop.go_cycle is None:
+            harness.env.error(f"cycle {harness.env.cycle}: AMO request for line {args[0]:#x} before the go of its dispatch")
+
+    harness.core.issue_filter = issue_filter
+    harness.core.go_filter = go_filter
+    harness.core.listeners.append(on_core)
+    harness.l2.listeners.append(on_l2)
+    await run_atomics(dut, harness, name)
+    redispatched = sum(1 for seq in lines if uop_of(harness, seq) is not None and uop_of(harness, seq).redispatches)
+    harness.log.info("%s: %d of %d AMOs flushed with their go pending, %d redispatched", name, len(reached), rounds, redispatched)
+    assert len(reached) >= rounds // 2, f"only {len(reached)} AMOs were flushed with their go pending, {rounds // 2} needed"

@@ -404,9 +404,6 @@ their test module, `formal/run_task.py` or the mutant table.
   copy select and a 2:1 payload multiplexer to the upper replay port and
   one exchange of a ready bit between the arbiters of a pair, the same depth
   as the exchange of fills and probes. `make elab` reads it.
-- Atomics: no directed test has a flush remove the head record while its
-  `go` is pending and not yet started, which the unit handles by dropping
-  the pending `go` with the record.
 - The bank pair unit testbench (`dv/unit/dbank_pair`) drives no STB1
   purge, bank fence, split load or store replay into STB1, so the pair
   rules in those cases are checked by the top-level pair tests and the pair
