@@ -1550,9 +1550,10 @@ a younger load, which the core has not yet accepted, cannot take the
 register in cycle 6. It must keep its cause and be requested later with
 ``skip_stb1`` set, or it never completes. The last phase fails one check in
 four and lets the core accept a request in one cycle of ten, so such
-failures come often, and it requires at least one of them. The model keeps
-the held request until the core accepts it, as the LQ does, and then
-expects the request for the older load.
+failures come often, and it requires at least one of them. The model lets
+the held request stay until the core accepts it or give way to the older
+load, and once the register is free it expects the request for the older
+load.
 
 Unit testbench of a bank
 ------------------------
