@@ -371,7 +371,8 @@ module csl_dbank_tb;
   function automatic void commit_through(csl_store_commit_t store);
     int last;
     last = stb2_index(store.sq_id);
-    if (last < 0) $fatal(1, "cycle %0d: commit of sq %h, which STB2 does not hold", cycle, store.sq_id);
+    if (last < 0)
+      $fatal(1, "cycle %0d: commit of sq %h, which STB2 does not hold", cycle, store.sq_id);
     for (int i = 0; i <= last; i++) begin
       if (!stb2_q[i].committed) begin
         stb2_q[i].committed = 1'b1;
@@ -766,7 +767,8 @@ module csl_dbank_tb;
     if (st_e3.valid && st_e3.uop.kind == UOP_STORE && !killed(st_e3.uop)) begin
       int index;
       index = stb2_index(st_e3.uop.sq_id);
-      if (index < 0) $fatal(1, "cycle %0d: store sq %h in E3 holds no STB2 entry", cycle, st_e3.uop.sq_id);
+      if (index < 0)
+        $fatal(1, "cycle %0d: store sq %h in E3 holds no STB2 entry", cycle, st_e3.uop.sq_id);
       if (st_e3.tlb_ok) begin
         stb2_q[index].executed = 1'b1;
         stb2_q[index].ready_cycle = cycle + 4;
@@ -1744,8 +1746,8 @@ module csl_dbank_tb;
     logic [XLEN-1:0] data;
     result_t result;
     csl_uop_t head, load;
-    csl_uop_t none[$];
-    sq_id_t tail;
+    csl_uop_t none [$];
+    sq_id_t   tail;
     $display("test stb2 full flush: flush at the tail and at the head of a full STB2");
     for (int round = 0; round < 2; round++) begin
       va = line_va(3, 0, 2) | 64'(8 * (round + 1));
@@ -1760,8 +1762,12 @@ module csl_dbank_tb;
       while (!stb2_full()) void'(make_store(line_va(3, 0, 3), 8'hFF));
       tail = next_sq;
       if (tail[SQ_IDX_W-1:0] != head.sq_id[SQ_IDX_W-1:0] || tail[SQ_ID_W-1] == head.sq_id[SQ_ID_W-1])
-        $fatal(1, "test stb2 full flush: tail %h is not the head %h with the other wrap bit", tail,
-               head.sq_id);
+        $fatal(
+            1,
+            "test stb2 full flush: tail %h is not the head %h with the other wrap bit",
+            tail,
+            head.sq_id
+        );
 
       // Flush at the tail keeps every store, or at the head removes every store
       flush_cur.lq_id = next_lq;
@@ -1775,13 +1781,22 @@ module csl_dbank_tb;
       load = make_load(va, SIZE_D, 1'b0);
       store_then_load(none, load, result);
       if (round == 0 && (!result.first_hit || result.data !== head.data))
-        $fatal(1, "test stb2 full flush: load read %h hit %0d after a flush at the tail, head %h",
-               result.data, result.first_hit, head.data);
+        $fatal(
+            1,
+            "test stb2 full flush: load read %h hit %0d after a flush at the tail, head %h",
+            result.data,
+            result.first_hit,
+            head.data
+        );
       if (round == 1 && result.data !== data)
-        $fatal(1, "test stb2 full flush: load read %h after a flush at the head, memory %h",
-               result.data, data);
-      $display("test stb2 full flush: flush at the %s, load read %h", (round == 0) ? "tail" : "head",
-               result.data);
+        $fatal(
+            1,
+            "test stb2 full flush: load read %h after a flush at the head, memory %h",
+            result.data,
+            data
+        );
+      $display("test stb2 full flush: flush at the %s, load read %h",
+               (round == 0) ? "tail" : "head", result.data);
 
       // Flush the stores behind the head, then write the head out
       if (round == 0) begin
@@ -1792,8 +1807,12 @@ module csl_dbank_tb;
         retire_stores();
         do_load(va, SIZE_D, 1'b0, hit, data);
         if (data !== head.data)
-          $fatal(1, "test stb2 full flush: load read %h after the head left, expected %h", data,
-                 head.data);
+          $fatal(
+              1,
+              "test stb2 full flush: load read %h after the head left, expected %h",
+              data,
+              head.data
+          );
       end
     end
   endtask
@@ -1817,7 +1836,8 @@ module csl_dbank_tb;
       end
       // Dispatch stores that execute in another bank, and commit slowly and quickly in turns so
       // that STB2 and STB1 fill up and drain
-      if ($urandom_range(99) < 20 && !stb2_full()) void'(random_store($urandom_range(LocalPages - 1)));
+      if ($urandom_range(99) < 20 && !stb2_full())
+        void'(random_store($urandom_range(LocalPages - 1)));
       if (wb_q.size() < 2 && $urandom_range(99) < (((t / 2000) % 2 == 0) ? 60 : 8)) commit_oldest();
       if ($urandom_range(999) < 4) begin
         longint unsigned line;
