@@ -1081,9 +1081,8 @@ the retry that the program would then take.
        second ``go`` comes 30 cycles after that issue. An AMO request or a
        completion before the second ``go`` fails the test, and at least 12
        AMOs must be flushed with their ``go`` held and no AMO request sent
-     - Passes on variant A in both simulators and on variant B in the
-       four-state simulator (24 of 24 AMOs flushed with their ``go`` held,
-       each redispatched once)
+     - Passes on both variants in both simulators (24 of 24 AMOs flushed
+       with their ``go`` held, each redispatched once)
    * - store_load_race
      - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,
