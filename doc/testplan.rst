@@ -1082,6 +1082,18 @@ the retry that the program would then take.
        and the SC must succeed
      - Passes on variant A (READ accepted in cycle 115, the SC's
        WRITE and the held acknowledgement in 157, remote write in 162)
+   * - amo_go_pending_flush
+     - 24 rounds of an amoadd or amoswap that is the first access to its
+       page under Sv48, and a load of its word that waits until the AMO
+       completes. The AMO is issued at the head, after its ``go`` or just
+       before it, so it misses the DTLB while the unit holds the ``go``,
+       and the flush that answers the redispatch removes its record. The
+       AMO is dispatched again with the same record id and issued, and its
+       second ``go`` comes 30 cycles after that issue. An AMO request or a
+       completion before the second ``go`` fails the test, and at least 12
+       AMOs must be flushed with their ``go`` held and no AMO request sent
+     - Passes on both variants in both simulators (24 of 24 AMOs flushed
+       with their ``go`` held, each redispatched once)
    * - store_load_race
      - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,
@@ -1487,8 +1499,33 @@ Unit testbench of the LQ
 The LQ testbench in ``dv/unit/lq`` plays the core, the slices, STB2, the
 MSHRs, the walker and the probe search around one ``csl_lq`` of
 ``CslCfgA`` (160 entries), and its model predicts every output cycle by
-cycle. The model's probe rule and flush removal are written from the
-Interface page alone (Probes and squashes, Redispatch and flush). It also
+cycle except the replay offers and the redispatch request, where the
+Interface and Unit boundaries pages leave a choice to the LQ. The model's
+probe rule and flush removal are written from the Interface page alone
+(Probes and squashes, Redispatch and flush).
+
+The pages fix neither which waiting part a bank's replay offer names nor
+when an offer that stays ungranted gives way to another. An offer must name
+a part, or the return of a split load, that waits for that bank, with the
+fields of its entry, and ``replay_wake`` must be set exactly for a part
+woken by a fill. An offer of a load that the flush of the same cycle
+removes may stand. Every waiting part is also held to the replay bound of
+the Design page at the LQ port: a part whose event came in cycle *e* must
+be granted by cycle *e* + 6 + *n*, where *n* counts the cycles in which the
+bank refused the offer, the grants to woken parts, to older loads and to
+the load itself, and five cycles for each older load of the bank that
+halted while it waited. Every refusal of the testbench's bank counts in
+*n*, so the bank's share of the bound is not checked here.
+
+A redispatch request must name a load that has a cause, with its ROB id and
+store boundary, and ``skip_stb1`` set only for a failed check and clear
+only for a violation or squash. A waiting request may stay or be replaced by
+one for an older load. When the register was free at the end of a cycle
+(no request, a request taken or a request whose load was flushed), the next
+cycle must present the oldest cause, leaving out loads younger than a
+request that the core has taken and not yet flushed, and no request when no
+cause is left. The pages do not say whether a request for such a younger
+load may be presented before that flush, so that case is not judged. It also
 checks that the redispatch port stays high for a squashed load until the
 core takes a request for it or an older load, except while the core owes a
 flush. A load that completes with an exception is never retired, and the
@@ -1528,9 +1565,28 @@ a younger load, which the core has not yet accepted, cannot take the
 register in cycle 6. It must keep its cause and be requested later with
 ``skip_stb1`` set, or it never completes. The last phase fails one check in
 four and lets the core accept a request in one cycle of ten, so such
-failures come often, and it requires at least one of them. The model keeps
-the held request until the core accepts it, as the LQ does, and then
-expects the request for the older load.
+failures come often, and it requires at least one of them. The model lets
+the held request stay until the core accepts it or give way to the older
+load, and once the register is free it expects the request for the older
+load.
+
+Unit testbench of a bank
+------------------------
+
+The testbench in ``dv/unit/dbank`` drives bank 2 of ``CslCfgA`` with every
+source of slots, and plays the STB2 side by the store contract of the Unit
+boundaries page. A store holds its SQ id from dispatch until it leaves for
+the write buffer, in program order and only after it has executed, or until
+a flush removes it, so no STB1 entry outlives the reuse of its SQ id. A
+store that misses the DTLB replays from STB2, and a flush never removes a
+committed store. Stores that execute in other banks take SQ ids as well.
+Commits alternate between slow and fast runs of 2,000 cycles, so STB2 fills
+to its 112 stores, STB1 replaces entries and random flushes reach the tail
+of a full STB2. A directed case executes one store into STB1, dispatches
+stores behind it until STB2 is full and flushes at the tail, which must keep
+the head. A load must then forward the head's bytes, and after the head is
+written out it must read them from the cache. The same case with a flush at
+the head must remove the entry.
 
 Unit testbench of a bank pair
 -----------------------------

@@ -454,9 +454,6 @@ their test module, `formal/run_task.py` or the mutant table.
   copy select and a 2:1 payload multiplexer to the upper replay port and
   one exchange of a ready bit between the arbiters of a pair, the same depth
   as the exchange of fills and probes. `make elab` reads it.
-- Atomics: no directed test has a flush remove the head record while its
-  `go` is pending and not yet started, which the unit handles by dropping
-  the pending `go` with the record.
 - The bank pair unit testbench (`dv/unit/dbank_pair`) drives no STB1
   purge, bank fence, split load or store replay into STB1, so the pair
   rules in those cases are checked by the top-level pair tests and the pair
@@ -488,11 +485,6 @@ their test module, `formal/run_task.py` or the mutant table.
   `p_sq_run_lost`). The STB2 side of the store bound, from the end of a
   walk to the offer, is checked by the STB2 unit testbench and not proven,
   and `release_tests.alias_progress` does not count store replays in *n*.
-- The bank unit testbench writes a store out only when a random commit
-  happens to name its SQ id, so an STB1 entry can outlive the reuse of its
-  SQ id, which a real STB2 never allows. The flush of a full STB2, which
-  keeps the entry of its head, is reached there only by chance (seeds 1
-  and 4). The STB1 unit testbench tests it directly.
 - `release_tests.alias_progress` checks each completion against a bound
   taken from the latest event the load could have waited for, which is
   weaker than the design's bound. If the core never issues an older load of
@@ -531,9 +523,15 @@ their test module, `formal/run_task.py` or the mutant table.
   first run before they were committed. A seed of a unit testbench in the
   four-state simulator gives other stimulus than the same seed on
   Verilator.
-- The LQ unit testbench's replay-offer rule and redispatch pick are still
-  the LQ designer's, so they are not independent, and the squash-hold check
-  is skipped in flush cycles.
+- The LQ unit testbench checks replay offers and redispatch requests against
+  what the Interface and Unit boundaries pages fix, not against one pick.
+  It cannot show which waiting part an offer should name, only that the
+  part waits for that bank and meets the replay bound, and it counts every
+  refusal of its bank toward the bound, so the bank's share of the bound
+  is not checked there. It does not judge a request for a load younger
+  than one that the core has taken before the flush of that request,
+  which the pages leave open. The squash-hold check is skipped in flush
+  cycles.
 - A FILL error that reaches a load whose check has already failed is
   ignored by the LQ, because that load is redispatched and takes no
   exception, while the LQ testbench's model marks the part faulted and
