@@ -1,10 +1,10 @@
 # Top-level cocotb test modules and their tests
 
 import functools
+import hashlib
 import importlib
 import os
 import pathlib
-import zlib
 
 HERE = pathlib.Path(__file__).resolve().parent
 
@@ -83,12 +83,17 @@ BOTH_MODULES = {"cover_tests", "release_tests"}
 ALL_VARIANTS = os.environ.get("CSL_LENGTH", "ci") == "regress" or os.environ.get("CSL_ALL_VARIANTS") == "1"
 
 
+def name_hash(name):
+    """A hash of a test name that stays the same from run to run."""
+    return int(hashlib.sha1(name.encode()).hexdigest()[:8], 16)
+
+
 def ci_variant(module, test):
     """The one variant on which CI runs a test that applies to both.
 
     The choice hashes the name, so that adding a test moves no other.
     """
-    return "ab"[zlib.crc32(f"{module}.{test}".encode()) % 2]
+    return "ab"[name_hash(f"{module}.{test}") % 2]
 
 
 def runs(variant):
@@ -117,19 +122,20 @@ def runs(variant):
 def four_state_set(variant):
     """The tests of a variant that CI runs in the four-state simulator.
 
-    Besides the named set, each variant takes one run in twelve of its runs in
-    CI, variant A from the first and variant B from the second, so
-    that the four-state simulator sees a part of each variant and Verilator,
-    which counts line and branch coverage, runs the rest.
+    Besides the named set, each variant takes about one run in twelve, chosen
+    by a hash of the variant and the test name, so that the four-state
+    simulator sees a part of each variant, adding a test moves no other, and
+    Verilator, which counts line and branch coverage, runs the rest.
     """
     chosen = set(FOUR_STATE_ALWAYS)
-    offset = {"a": 0, "b": 1}.get(variant, 0)
-    names = sorted(f"{module}.{test}" for module, test, _ in runs(variant))
-    chosen.update(name for index, name in enumerate(names) if index % FOUR_STATE_STRIDE == offset)
+    for module, test, _ in runs(variant):
+        name = f"{module}.{test}"
+        if name_hash(f"{variant}:{name}") % FOUR_STATE_STRIDE == 0:
+            chosen.add(name)
     return chosen
 
 
-# One test in FOUR_STATE_STRIDE of each variant runs in the four-state simulator
+# About one test in FOUR_STATE_STRIDE of each variant runs in the four-state simulator
 FOUR_STATE_STRIDE = int(os.environ.get("CSL_FOUR_STATE_STRIDE", "12"))
 
 
