@@ -125,22 +125,23 @@ runs `make -k ci` and ends with the count of passed and failed checks.
   one of its sources differs from the last build;
 - the reference-model and program-flow checks in `dv/model` and `dv/spike`;
 - every top-level cocotb test listed in a `dv/tb/*_tests.py` module, once.
-  A test that applies to both variants runs on one of them, chosen by a
+  A test that applies to both variants runs on one of them, picked by a
   hash of its name, except the tests that measure a figure of each variant,
-  the cover-point tests and the four-state named set, which run on both
-  (`BOTH_VARIANTS` in `dv/tb/suites.py`). `make regress` and
+  the cover-point and release tests and the four-state named set, which run
+  on both (`BOTH_VARIANTS` in `dv/tb/suites.py`). `make regress` and
   `CSL_ALL_VARIANTS=1` run every test on both variants. The split halves
   the top-level CPU time, which the two-core limit needs. A named set (reset
   from X, a reset in mid-traffic with an access in the first cycle after
-  it, and a short link reset) and one run in twelve of each variant run in
-  the four-state simulator, which starts every flop at X. The others run on
-  the Verilator build from random initial state and write coverage points.
-  `tools/README.rst` gives the split and its reason, and `CSL_SIM` (or
-  `CSL_SIM_A`, `CSL_SIM_B`) puts every test in one simulator. Random
-  streams run at 30% of their length (`CSL_CI_FRACTION`); a test that
-  measures a figure keeps its full sample. Tests listed under
-  `KNOWN_FAILURES` in their module run as expected failures on both
-  variants, and those under `KNOWN_FAILURES_B` on variant B only.
+  it, and a short link reset) and about one run in twelve of each variant,
+  also picked by a hash, run in the four-state simulator, which starts every
+  flop at X. The others run on the Verilator build from random initial
+  state and write coverage points. `tools/README.rst` gives the split and
+  its reason, and `CSL_SIM` (or `CSL_SIM_A`, `CSL_SIM_B`) puts every test in
+  one simulator. Random streams run at 30% of their length
+  (`CSL_CI_FRACTION`); a test that measures a figure keeps its full sample.
+  Tests listed under `KNOWN_FAILURES` in their module run as expected
+  failures on both variants, and those under `KNOWN_FAILURES_B` on variant
+  B only.
 
 `make mutants` applies each row of `dv/mutants/table.csv` to a copy of the
 tree and runs the unit testbench seed or the equivalence proof that the row
