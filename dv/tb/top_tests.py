@@ -1,6 +1,9 @@
 # Top-level tests of csl_lsu
 
+import atexit
+import cProfile
 import os
+import pathlib
 import random
 
 import cocotb
@@ -29,6 +32,10 @@ from .registers import COUNTER_BASE, ID_ADDRESS, ID_VALUE
 from .signals import CocotbBus
 from .structs import INPUTS, L2_PROBE, PORT_WIDTHS
 from .walker import WalkerConfig
+
+# Profile the testbench's Python with CSL_PROFILE=1, one stats file a run in build/tb/profile
+PROFILE = os.environ.get("CSL_PROFILE") == "1"
+profiler = None
 
 # Cycles the core waits after a completion before it commits (0 unless set for diagnosis)
 COMMIT_DELAY = int(os.environ.get("CSL_COMMIT_DELAY", "0"))
@@ -79,7 +86,24 @@ def probes_pending(l2):
     return bool(queued or presenting or l2.probes_out)
 
 
+def save_profile():
+    if profiler is None:
+        return
+    folder = pathlib.Path(__file__).resolve().parents[2] / "build" / "tb" / "profile"
+    folder.mkdir(parents=True, exist_ok=True)
+    module = os.environ.get("COCOTB_TEST_MODULES", "tests").rpartition(".")[2]
+    variant = os.environ.get("CSL_VARIANT", "a")
+    seed = os.environ.get("CSL_SEED", "0")
+    profiler.dump_stats(folder / f"{variant}_{module}.s{seed}.prof")
+    profiler.enable()
+
+
 def make(dut, seed, program, stream=None, **options):
+    global profiler
+    if PROFILE and profiler is None:
+        profiler = cProfile.Profile()
+        atexit.register(save_profile)
+        profiler.enable()
     bus = CocotbBus(dut, PORT_WIDTHS)
     harness = Harness(bus, seed, stream or streams.plain_stream(program), program, log=dut._log, **options)
     harness.core.config.commit_delay = COMMIT_DELAY
@@ -162,6 +186,7 @@ async def drain(harness):
 
 
 def finish(harness, name):
+    save_profile()
     coverage.sample_stats(harness)
     coverage.export(name)
     harness.log.info("%s: %s", name, harness.summary())
