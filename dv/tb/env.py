@@ -78,6 +78,20 @@ class Env:
         self.reset_cycles_left = cycles
 
     def drive_all(self):
+        self.bus.hold()
+        try:
+            self._drive_all()
+        finally:
+            self.bus.release()
+
+    def sample_all(self):
+        self.bus.hold()
+        try:
+            self._sample_all()
+        finally:
+            self.bus.release()
+
+    def _drive_all(self):
         self.cycle += 1
         if self.reset_cycles_left > 0:
             self.reset_cycles_left -= 1
@@ -99,7 +113,7 @@ class Env:
         for component in self.components:
             component.drive()
 
-    def sample_all(self):
+    def _sample_all(self):
         for component in self.components:
             component.sample()
         for hook in self.cycle_hooks:

@@ -16,6 +16,12 @@ class SignalBus:
     def get(self, name):
         return self.values[name]
 
+    def hold(self):
+        pass
+
+    def release(self):
+        pass
+
     def unknown(self, name):
         return False
 
@@ -44,6 +50,7 @@ class CocotbBus:
         self.handles = {}
         self.readers = {}
         self.written = {}
+        self.held = None
         self.clock = clock
         self.widths = dict(widths)
         for name, width in widths.items():
@@ -54,17 +61,35 @@ class CocotbBus:
             self.handles[name] = handle
             self.readers[name] = text_reader(handle)
 
+    def hold(self):
+        """Keep each value read until release().
+
+        Only for one callback of the simulator, in which no port changes
+        because writes take effect after the callback returns.
+        """
+        self.held = {}
+
+    def release(self):
+        self.held = None
+
     def get(self, name):
         """Read a port; unknown bits read as zero (see unknown())."""
+        held = self.held
+        if held is not None:
+            value = held.get(name)
+            if value is not None:
+                return value
         text = self.readers[name]()
         try:
-            return int(text, 2)
+            value = int(text, 2)
         except ValueError:
-            pass
-        try:
-            return int(text.translate(RESOLVE_WEAK), 2)
-        except ValueError:
-            return int(text.translate(UNKNOWN_AS_ZERO), 2)
+            try:
+                value = int(text.translate(RESOLVE_WEAK), 2)
+            except ValueError:
+                value = int(text.translate(UNKNOWN_AS_ZERO), 2)
+        if held is not None:
+            held[name] = value
+        return value
 
     def unknown(self, name):
         return bool(self.readers[name]().translate(DROP_KNOWN))
