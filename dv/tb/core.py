@@ -220,6 +220,7 @@ class CoreModel(Component):
         self.next_sq = 0
         self.next_amo = 0
         self.ids_known = True
+        self.wrong_path_fetched = False
         self.pending_flushes = []
         self.flush_now = None
         self.flush_index = None
@@ -414,6 +415,8 @@ class CoreModel(Component):
             op, seq, block = self.stream[self.stream_pos]
             self.stream_pos += 1
             self.window.append(CoreUop(op=op, seq=seq, wrong_path=seq is None, block=block))
+            if seq is None:
+                self.wrong_path_fetched = True
 
     def _choose_flush(self):
         """Pick the oldest due flush; return (target, skip_stb1, kind)."""
@@ -1113,6 +1116,8 @@ class CoreModel(Component):
 
     def _schedule_wrong_path(self):
         """Flush every dispatched wrong-path block once it is whole in the window."""
+        if not self.wrong_path_fetched:
+            return
         seen = set()
         for index, uop in enumerate(self.window):
             if not uop.wrong_path or uop.state == PENDING or uop.block in seen:

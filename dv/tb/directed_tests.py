@@ -39,13 +39,20 @@ class Trace:
     def __init__(self, harness):
         self.env = harness.env
         self.events = []
+        self.by_event = {}
         harness.l2.listeners.append(self.record)
 
     def record(self, event, *args):
-        self.events.append((self.env.cycle, event) + args)
+        entry = (self.env.cycle, event) + args
+        self.events.append(entry)
+        self.by_event.setdefault(event, []).append(entry)
 
+    # Read one kind from its own list, because checks ask at every completion
     def of(self, event, line=None):
-        return [entry for entry in self.events if entry[1] == event and (line is None or entry[2] == line)]
+        entries = self.by_event.get(event, ())
+        if line is None:
+            return list(entries)
+        return [entry for entry in entries if entry[2] == line]
 
     def first_cycle(self, event, line=None, alias=None):
         for entry in self.of(event, line):
