@@ -184,6 +184,9 @@ def run_verilator(variant, module, name, seed):
             results_xml=str(results),
             plusargs=plusargs,
             extra_env={
+                # Let the model queue port writes itself and drive the clock
+                # from C++, which saves two Python wake-ups a cycle
+                "COCOTB_TRUST_INERTIAL_WRITES": "1",
                 "PYTHONPATH": str(ROOT),
                 "CSL_VARIANT": variant,
                 "CSL_SEED": str(seed),
