@@ -178,6 +178,10 @@ sum with the longest test and the two-core estimate (the sum over two plus
 the longest test). `make durations` copies that file over
 `dv/durations.csv`.
 
+With `CSL_PROFILE=1` every top-level run also writes the Python profile of
+its testbench to `build/tb/profile`, one file per variant, module and seed,
+which you can read with `python3 -m pstats`.
+
 `.ci/run` installs each package that the tests use and checks each one by
 itself: gcc-riscv64-unknown-elf, picolibc-riscv64-unknown-elf and
 device-tree-compiler from Debian, and cocotb 2.1.0, cocotb-coverage 2.0,
