@@ -6,3 +6,6 @@ formal/csl_bank_slot_watch.sv
 formal/csl_bank_load_watch.sv
 formal/csl_order_watch.sv
 formal/csl_check_watch.sv
+formal/csl_stb1_watch.sv
+formal/csl_ready_watch.sv
+formal/csl_replay_watch.sv
