@@ -11,7 +11,7 @@ depth 8
 timeout 3600
 
 [engines]
-~cover: abc bmc3
+~cover: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
