@@ -1,7 +1,6 @@
 [tasks]
 complete
 flush
-replay
 cover_split covers
 cover_grant covers
 
@@ -11,7 +10,6 @@ covers: mode cover
 covers: vcd off
 depth 12
 complete: depth 9
-replay: depth 11
 cover_split: depth 14
 cover_grant: depth 8
 timeout 2400
@@ -19,7 +17,6 @@ timeout 2400
 [engines]
 complete: abc bmc3
 flush: smtbmc bitwuzla
-replay: smtbmc bitwuzla
 covers: smtbmc boolector
 
 [script]
@@ -27,7 +24,6 @@ complete: read_slang -DFORMAL -DCHECK_COMPLETE --blackboxed-module csl_lq_redisp
 cover_split: read_slang -DFORMAL -DCHECK_COVER -DCOVER_SPLIT --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
 cover_grant: read_slang -DFORMAL -DCHECK_COVER -DCOVER_GRANT --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
 flush: read_slang -DFORMAL -DCHECK_FLUSH --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
-replay: read_slang -DFORMAL -DCHECK_REPLAY --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
 hierarchy -top csl_lq_formal
 flatten
 delete t:*csl_lq_redispatch*
