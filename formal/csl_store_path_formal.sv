@@ -7,6 +7,7 @@ module csl_store_path_formal
     parameter bit ResetTso = 1'b0,
     parameter bit SameLine = 1'b1,
     parameter bit Stream = 1'b0,
+    parameter int unsigned DrainEntries = 2,
     localparam int unsigned Lanes = 2,
     localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES),
     localparam int unsigned GranuleW = LINE_OFFSET_W - GranuleShift,
@@ -56,6 +57,19 @@ module csl_store_path_formal
 );
 
   localparam int unsigned Depth = Cfg.stb2_entries;
+
+  // Size the drain apart from the rest. With the two entries of CslCfgFormal it takes stores only
+  // while empty, so the first part of a store split inside one line holds the only entry until
+  // its second part joins, which cannot enter, and nothing behind that store is checked.
+  function automatic csl_cfg_t drain_config(int unsigned entries);
+    csl_cfg_t cfg;
+    cfg = Cfg;
+    cfg.drain_entries = entries;
+    return cfg;
+  endfunction
+
+  localparam csl_cfg_t DrainCfg = drain_config(DrainEntries);
+
   localparam int unsigned Slots = COMMIT_STORES;
   localparam int unsigned TagW = 8;
 
@@ -196,7 +210,7 @@ module csl_store_path_formal
   );
 
   csl_drain #(
-      .Cfg(Cfg)
+      .Cfg(DrainCfg)
   ) u_drain (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -720,6 +734,12 @@ module csl_store_path_formal
   c_path_behind_written :
   cover property (@(posedge clk_i) rst_ni && write_first && first_taken_q &&
       (write_first_tag == first_tag_q) && (first_tag_q > tag_t'(2)));
+
+`ifdef COVER_SPLIT_JOIN
+  // Let the second part of a store split inside one line join its first part in the drain
+  c_path_split_joined :
+  cover property (@(posedge clk_i) rst_ni && u_drain.joining && u_drain.accept);
+`endif
 `endif
 
 `else
