@@ -25,7 +25,7 @@ never from the RTL under proof.
        source that its E3 record names, and no stale cache byte) and ``lq
        complete`` (a load completes only after its check passed)
    * - 4. A replayed load completes within a stated bound
-     - ``lq replay`` (bounded), ``lq_bound`` (unbounded) and ``bank_slot``
+     - ``lq_bound`` (unbounded) and ``bank_slot``
        (the bank grants a waiting replay within the slots that the LQ
        proof leaves to it)
 
@@ -77,11 +77,13 @@ an entry written earlier. Every other field stays as in ``CslCfgFormal``
 Results
 -------
 
-Every figure below was measured through ``formal/run_task.py`` (or sby
-itself with the same file and task) on six of the eight cores, one task at
-a time or up to three side by side, on a machine shared with other jobs
-with a load average between 20 and 30 on eight cores. Wall-clock times were
-up to twice the CPU times given here. A bounded check (BMC) proves that no
+The CPU column gives two figures for each task: its CPU seconds in the
+clean CI run of commit c1b270d (``dv/durations.csv``), and its CPU seconds
+in a run of sby on the same file and task, as ``formal/run_task.py`` starts
+it, on six of the eight cores of a machine shared with other jobs, at a
+load average between 20 and 33. "not run" means that the task did not
+change and was not run again. Wall-clock times were two to four times the
+CPU times. A bounded check (BMC) proves that no
 trace of at most the stated number of cycles from reset violates the
 property. It is not a proof for longer traces. A proof by k-induction holds
 for traces of every length. A cover task passes only when it reaches every
@@ -89,146 +91,169 @@ cover point within its depth.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 32 20 18 12
+   :widths: 17 30 20 19 14
 
    * - Task
      - Properties
      - Kind, depth and engine
      - Result
-     - CPU time
+     - CPU s, CI run of c1b270d and here
    * - ``store_path line``
      - ``p_path_once``, ``p_path_byte_order``, ``p_path_committed``,
        ``p_path_pair_order`` (bytes in one line), ``p_path_landed``
      - BMC, 13 cycles, abc bmc3
      - pass
-     - 99 s
+     - 105 / 114
    * - ``store_path order``
      - the same, bytes in either line, starting in TSO
      - BMC, 13 cycles, abc bmc3
      - pass
-     - 169 s
+     - 132 / not run
    * - ``store_path stream``
      - the same, bytes in either line, starting in RVWMO, in the stream
        environment
      - BMC, 16 cycles, smtbmc bitwuzla
      - pass
-     - 268 s
+     - 237 / 254
    * - ``store_path cover``
      - ``c_path_pair_written``, ``c_path_landed_after_switch``,
        ``c_path_behind_written``, in the stream environment
      - cover, 16 cycles, smtbmc bitwuzla
      - all three reached (steps 14, 14 and 15)
-     - 102 s
+     - 137 / not run
    * - ``drain rvwmo_line``
      - ``p_once``, ``p_byte_order``, ``p_pair_order``, ``p_landed``
-     - BMC, 8 cycles, abc bmc3
+     - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 66 s
+     - 108 / 60 (113 with abc bmc3)
    * - ``drain rvwmo_fence``
      - the same, ordered by a barrier or TSO
-     - BMC, 8 cycles, abc bmc3
+     - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 58 s
+     - 111 / 58
    * - ``drain tso``
      - the same, starting in TSO
-     - BMC, 8 cycles, abc bmc3
+     - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 56 s
+     - 105 / 63
    * - ``drain cover``
      - ``c_pair_written``, ``c_younger_landed``
      - cover, 8 cycles, smtbmc yices
      - both reached (steps 5 and 7)
-     - 28 s
+     - 54 / 59 with smtbmc bitwuzla, not run with yices
    * - ``check bytes``
      - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
      - k-induction, k = 6, smtbmc bitwuzla
      - proved
-     - 13 s
+     - 19 / not run
    * - ``stb1 forward``
      - ``p_stb1_pairs``, ``p_stb1_covers``
      - BMC, 7 cycles, abc bmc3
      - pass
-     - 29 s
+     - 42 / not run
    * - ``lq complete``
      - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
      - BMC, 9 cycles, abc bmc3
      - pass (the 10-cycle run ended at its time limit after 232 CPU s)
-     - 93 s
+     - 96 / not run
    * - ``lq flush``
      - ``p_flush_keeps_older``
      - BMC, 12 cycles, smtbmc bitwuzla
      - pass
-     - 80 s
-   * - ``lq replay``
-     - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
-     - BMC, 11 cycles, smtbmc bitwuzla
-     - pass
-     - 64 s
+     - 86 / not run
    * - ``lq cover_split``
      - ``c_split_complete``, with the cover's own assumptions below
      - cover, 14 cycles, smtbmc boolector
      - reached at step 13
-     - 79 s
+     - 93 / not run
    * - ``lq cover_grant``
      - ``c_late_grant``
      - cover, 8 cycles, smtbmc boolector
      - reached at step 7
-     - 32 s
+     - 33 / not run
    * - ``lq_bound bound``
      - the replay properties and the ``h_`` helpers
      - k-induction, k = 6, smtbmc yices
      - proved
-     - 67 s
+     - 62 / not run
    * - ``bank_slot bound``
      - ``p_lq_replay_lost``, ``p_lq_run_lost``, ``p_sq_replay_lost``,
        ``p_wake_lost`` and the ``h_`` helpers
      - k-induction, k = 8, smtbmc yices
      - proved
-     - 2 s
+     - 2 / not run
    * - ``bank_slot cover``
      - ``c_lq_lost``, ``c_sq_lost``, ``c_wake_lost``, ``c_run_lost``,
        ``c_back_aged``, ``c_run_turn``
      - cover, 12 cycles, smtbmc yices
      - all reached (steps 4 to 10)
-     - 3 s
+     - 2 / not run
    * - ``bank_load data``
      - ``p_bank_stb1_byte``, ``p_bank_cache_byte``
      - BMC, 11 cycles, smtbmc yices
      - pass
-     - 7 s
+     - 7 / not run
    * - ``bank_load fresh``
      - ``p_bank_fresh``
      - BMC, 10 cycles, smtbmc yices
      - pass
-     - 271 s
+     - 226 / not run
    * - ``bank_load cover``
      - ``c_bank_fill_read``, ``c_bank_store_read``, ``c_bank_written_read``
      - cover, 12 cycles, smtbmc yices
      - all reached (steps 8, 9 and 10)
-     - 25 s
+     - 20 / not run
 
-The figures of ``drain`` and ``stb1 forward`` are those of the CI
-accounting in ``dv/durations.csv``. These tasks did not change, and their
-runs were not repeated. Every other figure is from a run of the committed
-file and task. The load inflates CPU time as well: ``lq complete`` and
-``lq_bound``, which did not change either, took 93 s and 67 s here against
-52 s and 45 s in the CI accounting. Added up, the tasks that
-``make formal`` runs take about 1,300 CPU s, inside the budget of the
-formal step of about 1,500 CPU s. Before the engines were
-chosen per task, the same set took about 1,970 CPU s, of which the single
-``lq cover`` task took 968 s. ``abc pdr`` was tried on ``store_path line``
-and ``lq flush`` and was stopped without a result after about two and five
-minutes, so both stay bounded.
+In the CI run of c1b270d the 21 tasks took 1,749 CPU s together, against
+a budget of about 1,500 CPU s for the formal step and a target of 1,400.
+Two changes have been made since. The three BMC tasks of the drain moved
+from abc bmc3 to smtbmc bitwuzla, and the bounded ``lq replay`` task was
+dropped (see below). Taking the figures measured here for the drain tasks
+and the CI figures for the rest, the 20 tasks add up to about 1,530 CPU s,
+still over the target. The engines below were also tried, on the tasks of
+the same table, and were slower or not better:
 
-The bank tasks ``bank_slot bound``, ``bank_slot cover``, ``bank_load
-data`` and ``bank_load cover`` took 36 CPU s together and ``bank_load
-fresh`` 271 CPU s, on a machine shared with other jobs, and are not in that
-sum. In the clean CI run of commit c1b270d, where the formal tasks started
-first on a machine loaded by other jobs, the 21 tasks took 1,749 CPU s
-together, over the budget. The drain tasks, which did not change, took 105
-to 111 CPU s each there against 56 to 66 s in the quiet run of commit
-785b146, so the load inflated that sum, but a quiet run of the whole set
-has not been made.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Task
+     - Engine
+     - Outcome
+   * - ``drain rvwmo_line``
+     - smtbmc yices
+     - stopped in step 7 of 8 after 120 s, when bitwuzla had finished
+   * - ``drain rvwmo_line``
+     - btor btormc
+     - stopped at bound 7 after 81 CPU s, with one of four properties done
+   * - ``drain cover``
+     - smtbmc bitwuzla
+     - passed in 59 CPU s, against 54 s with yices in the CI run
+   * - ``store_path line``
+     - smtbmc yices
+     - stopped in step 12 of 13 after 13 minutes, when abc bmc3 had
+       finished in 4 minutes
+   * - ``store_path stream``
+     - smtbmc yices
+     - stopped after 9 minutes in the first steps
+   * - ``bank_load fresh``
+     - smtbmc bitwuzla
+     - stopped in step 8 of 10 after 170 CPU s in the solver alone
+   * - ``bank_load fresh``
+     - abc bmc3
+     - stopped after 197 CPU s in the conversion to an AIG, before the
+       solver started
+
+About 100 CPU s of ``bank_load fresh`` are spent in Yosys reading and
+preparing the bank (mostly ``check`` and ``opt_clean``), before the solver
+starts. ``abc pdr`` was tried earlier on ``store_path line`` and ``lq
+flush`` and was stopped without a result after about two and five minutes.
+
+With every input free, ``store_path line`` took 15 s up to step 11 and
+124 s up to step 12 in abc bmc3, so each further cycle costs several times
+the one before. A 14-cycle check of the store path with every input free
+would take several times the whole formal budget, and the tasks stay at
+13 cycles.
 
 The depth counts cycles from the reset cycle on, and Yosys reports a
 property one cycle after the cycle it samples. In the store path harness a
@@ -249,10 +274,10 @@ store behind two older ones was first reached at step 17, by a cover of
 22 cycles that was run once and is not part of the task set, so no task
 checks it.
 
-In the ``lq replay`` task a part that becomes ready in cycle *r* must be
-granted by cycle *r* + 1 + *n*, so 11 cycles check the bound for every part
-that becomes ready by cycle 8 with *n* = 0, and for later parts with
-correspondingly fewer slots taken ahead.
+The bounded ``lq replay`` task (11 cycles, smtbmc bitwuzla, 74 CPU s in the
+CI run of c1b270d) was dropped, because ``lq_bound`` reads the same harness
+in the same environment (``CHECK_BOUND`` adds helper assertions only) and
+proves the same three properties for traces of every length.
 
 Every sby timeout is a wall-clock limit, set for this loaded machine. With a
 core to itself, each task needs about its CPU time.
@@ -849,6 +874,33 @@ does, and carries the result to the answer three cycles later. It checks
 the pass, fail and wait rules of every answer, and that a passed answer
 names the load that entered three cycles before.
 
+``formal/csl_stb1_watch.sv`` is bound into every ``csl_stb1``. It records
+the VA granule, mask, translation and PA of every store part that STB1
+takes, by SQ id and upper mark, and checks every byte that STB1 forwards
+against the part it names.
+
+``formal/csl_ready_watch.sv`` is bound into every ``csl_lq_entry``. For each
+part it finds the event that ends its wait, as the LQ harness does, and
+checks that the part is ready in the next cycle and stays ready until a
+replay grant, unless its load leaves, halts or gets a slice result. The
+grant is the entry's own grant input.
+
+``formal/csl_replay_watch.sv`` is bound into every ``csl_lq_replay`` and
+counts, for every part that is ready for its bank, the cycles it waits and
+the slots excused as the LQ harness counts them, with the same slack of two
+cycles. A part whose bank changes while it waits starts a new count in the
+other bank's picker.
+
+``csl_bank_load_watch`` also watches one filled line of its bank at a time.
+A watch opens at a fill taken while the write buffer is empty and closes at
+a second fill, a probe or a READ notice of the line and at a bank fence. It
+keeps the line's bytes from the fill and from every committed store that the
+write buffer takes, and checks every byte of a load that hit in the fill's
+set, that its mask covers and that the record does not name as an STB1 byte,
+against the value before the load's E2 cycle or the store taken in it. A
+load whose E2 cycle lies less than two cycles after the watch opened is not
+checked.
+
 The table gives every formal property and its twin in simulation.
 
 .. list-table::
@@ -898,7 +950,7 @@ The table gives every formal property and its twin in simulation.
        pairing at the E4 data of the load
    * - ``stb1``
      - ``p_stb1_covers``
-     - none
+     - ``csl_stb1_watch``, ``a_stb1_covers``
    * - ``lq``
      - ``p_complete_checked``
      - ``csl_load_watch``, ``a_watch_fast_checked`` and
@@ -913,9 +965,14 @@ The table gives every formal property and its twin in simulation.
      - ``p_flush_keeps_older``
      - ``csl_lq_watch``, ``a_lq_flush_keeps_older``, one cycle later
    * - ``lq``, ``lq_bound``
-     - ``p_event_ready``, ``p_ready_held``, ``p_replay_bound``
-     - none of the same form. ``csl_lq`` asserts its own looser bound on the
-       busy cycles of every entry (``a_replay_bound``).
+     - ``p_event_ready``, ``p_ready_held``
+     - ``csl_ready_watch``, ``a_ready_event`` and ``a_ready_held``, for
+       every part
+   * - ``lq``, ``lq_bound``
+     - ``p_replay_bound``
+     - ``csl_replay_watch``, ``a_replay_bound``, for every part. ``csl_lq``
+       also asserts its own looser bound on the busy cycles of every entry
+       (``a_replay_bound``).
    * - ``bank_slot``
      - ``p_lq_replay_lost``, ``p_lq_run_lost``, ``p_sq_replay_lost``,
        ``p_wake_lost``
@@ -926,13 +983,11 @@ The table gives every formal property and its twin in simulation.
      - ``csl_bank_load_watch``, ``a_bank_stb1_byte``
    * - ``bank_load``
      - ``p_bank_cache_byte``, ``p_bank_fresh``
-     - none
+     - ``csl_bank_load_watch``, ``a_bank_fresh``, on the watched line only
 
-The properties still without a twin (``p_stb1_covers``, the LQ readiness
-and replay bound, and the bank's cache and fresh bytes) need the harness's
-tagged data or a model of the whole unit. The top-level testbench compares
-every load value and the final memory with the reference model, which
-covers their outcome but not the rule itself.
+Simulation has no tagged data, so ``a_bank_fresh`` stands in for both bank
+properties. A cache byte that is not memory is caught only on a watched
+line, and only when its value differs from the memory byte.
 
 You run a top-level test in the four-state simulator with every checker
 bound through the script that its pytest case calls, for example::
@@ -979,9 +1034,21 @@ LQ, bank slot and bank load checkers existed.
      - pass, 1249 CPU s with the build
    * - The same with ``csl_order_watch`` and ``csl_check_watch``
      - pass, 1337 CPU s with the build
+   * - ``top_tests.single_loads_and_stores``,
+       ``top_tests.load_from_two_stores_and_cache``,
+       ``forward_tests.stb1_coverage``,
+       ``fence_tests.fences_with_remote_writes`` and
+       ``release_tests.woken_load_before_probe``, variants A and B, and
+       ``pair_tests.pair_replays``, variant B, with every checker including
+       ``csl_stb1_watch``, ``csl_ready_watch``, ``csl_replay_watch`` and the
+       fresh-byte watch of ``csl_bank_load_watch``
+     - pass
 
-The order watch opens rarely in a stream, because the drain seldom empties
-while stores arrive. A count of its events, taken with a temporary display
+The fresh-byte watch opened 16 times and checked between 6 and 9 loads per
+bank in ``forward_tests.stb1_coverage`` (variant A, counted with a
+temporary display in a copy of the checker, with the fault of the
+write-buffer merge planted). The order watch opens rarely in a stream,
+because the drain seldom empties while stores arrive. A count of its events, taken with a temporary display
 that is not part of the checker, gave one watch in
 ``single_loads_and_stores``, two in ``drain_under_backpressure`` and in
 ``random_stream_seed1``, and eleven (nine of them ordered pairs of
@@ -994,7 +1061,9 @@ Deliberate test bugs
 --------------------
 
 Each bug below was applied to a copy of the file, never to the product, to
-show that the check in question can fail.
+show that the check in question can fail. The faults for the simulation
+twins were planted together in one copy of the tree, each behind a plusarg
+of its own, so that one build of the copy served every run.
 
 .. list-table::
    :header-rows: 1
@@ -1094,10 +1163,25 @@ show that the check in question can fail.
        data write has no effect behind STB2 (argued from the RTL, not
        proven)
    * - The replay picker never asks for part 0 of entry 0 (``&& (i != 0)`` added to ``part0_request``, ``csl_lq_replay.sv``)
-     - ``lq replay``
+     - ``lq replay`` (since dropped)
      - ``p_replay_bound`` fails at step 8
+   * - The same, on the plusarg ``fault_replay_skip`` of a copy of the tree
+     - ``a_replay_bound`` of ``csl_replay_watch`` in ``top_tests.single_loads_and_stores``, variant A, four-state simulator
+     - fails for entry 0 when it has waited 32 cycles with 30 excused, and ``csl_lq``'s own looser ``a_replay_bound`` fails later
+   * - STB1 takes every byte of a matching entry as covered (``|| fault_on`` on ``mask_q`` in ``covering``, ``csl_stb1.sv``)
+     - ``a_stb1_covers`` in ``top_tests.load_from_two_stores_and_cache``, variant A, four-state simulator
+     - fails on every byte position, 5,516 error lines in the run
+   * - A wake-up from slice 0 leaves its part waiting (the ready arm of ``PART_WAIT_FILL`` skipped for ``k == 0``, ``csl_lq_entry.sv``)
+     - ``a_ready_event`` in ``top_tests.single_loads_and_stores``, variant A, four-state simulator
+     - fails four times before the testbench watchdog ends the run at cycle 4,093
+   * - A ready part is not ready in any cycle with a wake-up (``&& !(|wake_valid_i)`` on ``ready_o``, ``csl_lq_entry.sv``)
+     - ``a_ready_held`` in ``top_tests.single_loads_and_stores``, variant A, four-state simulator
+     - fails four times, and ``a_ready_event`` seven times, while the testbench passes the run
+   * - Loads take the array byte where the write buffer holds a newer one (the write-buffer arm of the E3 merge, ``csl_dbank.sv``)
+     - ``a_bank_fresh`` in ``top_tests.load_from_two_stores_and_cache`` and ``forward_tests.stb1_coverage``, variant A, four-state simulator
+     - fails once in each, on the load that the testbench then reports with a wrong value. Not caught in ``top_tests.single_loads_and_stores``, where the testbench passes too
    * - A held replay offer is never replaced by an older or woken pick (``|| pick_better`` removed from ``load_pick``, ``csl_lq_replay.sv``)
-     - ``lq replay``, ``lq_bound bound``
+     - ``lq replay`` (since dropped), ``lq_bound bound``
      - not caught within 11 cycles, and the induction no longer closes (whether the change can break the bound was not analysed)
    * - A load whose check failed or asked it to wait completes (``csl_lq.sv``)
      - ``a_watch_fast_checked`` in ``forward_tests.stb1_overwritten_store`` and ``atomic_tests.ssbd_latency``, variant A
@@ -1166,7 +1250,7 @@ Not proven
   In ``bank_load data`` (11 cycles) the arrays and the write buffer are
   free, so it shows the merge and the E3 record, not the bytes that the
   arrays and the write buffer hold. ``bank_load fresh`` keeps them, in two
-  sets with a macro model of two words, runs outside ``make formal``, stops
+  sets with a macro model of two words, stops
   at 10 cycles, before a load that reads the array after a write-buffer
   update reaches E4, and watches one byte of a line that is filled once
   and takes no store before its fill, so a store that waits for the fill
@@ -1187,6 +1271,11 @@ Not proven
   replays of the load's bank. Each such turn can add one cycle. The store
   bound was not checked against back-to-back STB2 replays, whose port
   still starts its aging again after each grant.
+* ``p_replay_bound`` and its twin excuse a cycle in which the offer
+  register of the part's bank holds the watched part (or a part ahead of
+  it) and the picker does not offer it, which is meant for a load that
+  halts or is flushed. A picker that held back its own offer for another
+  reason would pass both. This was found by reading and not run.
 * The completion within five cycles of E2 is not proven.
 * ``csl_lq_snoop`` and ``csl_lq_redispatch`` are not part of any proof. The
   LQ unit testbench checks the probe search against its reference model.
@@ -1210,9 +1299,17 @@ Not proven
   only while it is empty, and it holds the entry of a first part while the
   STB2 head still names the store. A store split inside one line sends both
   parts to one bank, so its parts leave STB2 in different cycles, and the
-  second part then waits for a drain that cannot write. Read from the RTL
-  and not run, this means that the store path tasks never drain past such a
-  store, so later stores of that trace are not checked. The drain has eight
-  entries in every shipped configuration.
+  second part cannot enter. The store path tasks therefore never drain past
+  such a store. The cover ``c_path_split_joined`` (the second part joins
+  its first part in the drain, compiled with ``COVER_SPLIT_JOIN``) stayed
+  unreached in 16 cycles of the ``cover`` task with two drain entries,
+  while the other three covers were reached, and it was reached at step 11
+  with three (``-G DrainEntries=3``), where ``c_path_behind_written`` came
+  at step 13. Three entries were not adopted because they made the tasks
+  slower: ``line`` took 161 CPU s against 114 with two, and ``stream`` was
+  stopped in its last step after 335 CPU s against 254 for the whole run
+  with two, which the CPU budget of the formal step cannot take. The drain
+  logic is the same at every size and has eight entries in every shipped
+  configuration.
 * ``lq complete`` reached 9 cycles, and its 10-cycle run ended at its time
   limit, so the task is bounded at 9 cycles.

@@ -272,11 +272,13 @@ barriers (8 cycles). Invariant 3 is proved in parts: the STB2 check's
 youngest-older-store rule per byte by k-induction (k = 6), STB1 forwarding
 (7 cycles), the bank's load data path (11 cycles) and LQ completion (9
 cycles). Invariant 4, the replay bound, is proved by k-induction on the LQ
-side (k = 6) and on the bank slot arbiter (k = 8), beside a bounded check
-of 11 cycles. Every cover point of the proofs is reached. The 21 tasks
-took 1,749 CPU seconds in the clean CI run of commit c1b270d, against a
-budget of about 1,500, on a machine loaded by other jobs for part of the
-run (see Run time and Known issues). `doc/formal.rst` gives
+side (k = 6) and on the bank slot arbiter (k = 8). Every cover point of
+the proofs is reached. The 21 tasks took 1,749 CPU seconds in the clean CI
+run of commit c1b270d, against a budget of about 1,500, on a machine loaded
+by other jobs for part of the run (see Run time and Known issues). Since
+then the drain tasks moved to another solver and the bounded replay task,
+which the unbounded one covers, was dropped, which brings the 20 tasks to
+about 1,530 CPU s by the same accounting. `doc/formal.rst` gives
 every task, its depth and its CPU time, and every property's twin among
 the concurrent assertions bound into every top-level simulation
 (`formal/csl_*_watch.sv`, listed in `rtl/csl_sim.f`).
@@ -453,10 +455,15 @@ their test module, `formal/run_task.py` or the mutant table.
 - Formal: with every input free, the store path proof checks only the
   first WRITEs after reset (13 cycles). The 16-cycle `stream` task goes
   deeper but leaves out L2 and write-buffer backpressure and flushes, and
-  the landing of a store behind two older ones lies beyond its depth. With
-  the two drain entries of the proof configuration, a store split inside
-  one line blocks the drain (found by reading, not run), so the store path
-  tasks check nothing behind such a store. Planted faults that lose,
+  the landing of a store behind two older ones lies beyond its depth. A
+  14-cycle run with every input free would take several times the CI
+  budget. With the two drain entries of the proof configuration, a store
+  split inside one line blocks the drain, so the store path tasks check
+  nothing behind such a store: a cover of the second part joining its first
+  part stays unreached in 16 cycles with two entries and is reached with
+  three, which made the tasks too slow for the budget. The 20 formal tasks
+  add up to about 1,530 CPU s (CI figures, with the drain tasks measured
+  after their move to bitwuzla), over the target of 1,400. Planted faults that lose,
   duplicate or reorder a store are caught by `stream` only, not by the
   13-cycle tasks. The LQ replay bound is proved by k-induction for waits
   of up to 254 cycles, where the harness counters stop. The bank's load
@@ -465,12 +472,18 @@ their test module, `formal/run_task.py` or the mutant table.
   fresh`) reaches 10 cycles, short of a
   load that reads the array after a write-buffer update, covers two sets
   of one bank, and leaves out stores that wait for the fill of their line
-  and a second alias of the watched line. Six formal properties have no
-  simulation twin (listed in `doc/formal.rst`). The store order twin opens
+  and a second alias of the watched line. The simulation twin of the bank's
+  cache and fresh bytes checks only the line of the latest fill taken while
+  the write buffer was empty, a few loads a bank in a test, and the twin of
+  `p_ready_held` takes the entry's grant input as the grant. The replay
+  bound excuses a cycle in which the offer register holds the watched part
+  without offering it (meant for a load that halts or is flushed), so a
+  picker that holds back its own offer would pass it. The store order twin opens
   a watch only when the drain is empty, which is rare in a stream, checks
   the order of a pair only in one line or under TSO, and was not shown to
-  catch a fault of byte order. The bank slot and LQ twins were not shown
-  to catch a planted fault in a top-level run.
+  catch a fault of byte order. The bank slot twin and the LQ queue twin
+  (`csl_lq_watch`) were not shown to catch a planted fault in a top-level
+  run.
 - Mutants 40 and 55 are waived as equivalent by argument, the two that the
   rules allow. eqy proved every partition of mutant 40 except
   `switch_acked_o`, which it left undecided, and mutant 55 needs a proof
