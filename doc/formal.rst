@@ -163,9 +163,9 @@ cover point within its depth.
      - 86 / not run
    * - ``lq cover_split``
      - ``c_split_complete``, with the cover's own assumptions below
-     - cover, 14 cycles, smtbmc boolector
+     - cover, 14 cycles, smtbmc bitwuzla
      - reached at step 13
-     - 93 / not run
+     - 93 / 72 (102 with boolector)
    * - ``lq cover_grant``
      - ``c_late_grant``
      - cover, 8 cycles, smtbmc boolector
@@ -206,11 +206,13 @@ cover point within its depth.
 
 In the CI run of c1b270d the 21 tasks took 1,749 CPU s together, against
 a budget of about 1,500 CPU s for the formal step and a target of 1,400.
-Two changes have been made since. The three BMC tasks of the drain moved
-from abc bmc3 to smtbmc bitwuzla, and the bounded ``lq replay`` task was
-dropped (see below). Taking the figures measured here for the drain tasks
-and the CI figures for the rest, the 20 tasks add up to about 1,530 CPU s,
-still over the target. The engines below were also tried, on the tasks of
+Three changes have been made since. The three BMC tasks of the drain moved
+from abc bmc3 to smtbmc bitwuzla, ``lq cover_split`` moved from smtbmc
+boolector to smtbmc bitwuzla (72 CPU s against 102, in two runs one after
+the other), and the bounded ``lq replay`` task was dropped (see below).
+Taking the figures measured here for the changed tasks and the CI figures
+for the rest, the 20 tasks add up to about 1,510 CPU s, still over the
+target. The engines below were also tried, on the tasks of
 the same table, and were slower or not better:
 
 .. list-table::

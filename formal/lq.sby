@@ -17,7 +17,8 @@ timeout 2400
 [engines]
 complete: abc bmc3
 flush: smtbmc bitwuzla
-covers: smtbmc boolector
+cover_split: smtbmc bitwuzla
+cover_grant: smtbmc boolector
 
 [script]
 complete: read_slang -DFORMAL -DCHECK_COMPLETE --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
