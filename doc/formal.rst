@@ -153,9 +153,9 @@ cover point within its depth.
      - 42 / not run
    * - ``lq complete``
      - ``p_complete_checked``, ``p_complete_once``, ``p_allocate_free``
-     - BMC, 9 cycles, abc bmc3
+     - BMC, 9 cycles, smtbmc bitwuzla
      - pass (the 10-cycle run ended at its time limit after 232 CPU s)
-     - 96 / not run
+     - 96 / 56 (85 with abc bmc3)
    * - ``lq flush``
      - ``p_flush_keeps_older``
      - BMC, 12 cycles, smtbmc bitwuzla
@@ -206,13 +206,15 @@ cover point within its depth.
 
 In the CI run of c1b270d the 21 tasks took 1,749 CPU s together, against
 a budget of about 1,500 CPU s for the formal step and a target of 1,400.
-Three changes have been made since. The three BMC tasks of the drain moved
-from abc bmc3 to smtbmc bitwuzla, ``lq cover_split`` moved from smtbmc
-boolector to smtbmc bitwuzla (72 CPU s against 102, in two runs one after
-the other), and the bounded ``lq replay`` task was dropped (see below).
-Taking the figures measured here for the changed tasks and the CI figures
-for the rest, the 20 tasks add up to about 1,510 CPU s, still over the
-target. The engines below were also tried, on the tasks of
+Four changes have been made since. The three BMC tasks of the drain moved
+from abc bmc3 to smtbmc bitwuzla, ``lq complete`` moved from abc bmc3 to
+smtbmc bitwuzla (56 CPU s against 85, in two runs side by side), ``lq
+cover_split`` moved from smtbmc boolector to smtbmc bitwuzla (72 CPU s
+against 102, in two runs one after the other), and the bounded ``lq
+replay`` task was dropped (see below). Taking the figures measured here for
+the changed tasks and the CI figures for the rest, the 20 tasks add up to
+about 1,470 CPU s, inside the budget of about 1,500 but over the target.
+The engines below were also tried, on the tasks of
 the same table, and were slower or not better:
 
 .. list-table::

@@ -15,7 +15,7 @@ cover_grant: depth 8
 timeout 2400
 
 [engines]
-complete: abc bmc3
+complete: smtbmc bitwuzla
 flush: smtbmc bitwuzla
 cover_split: smtbmc bitwuzla
 cover_grant: smtbmc boolector

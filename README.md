@@ -276,9 +276,10 @@ side (k = 6) and on the bank slot arbiter (k = 8). Every cover point of
 the proofs is reached. The 21 tasks took 1,749 CPU seconds in the clean CI
 run of commit c1b270d, against a budget of about 1,500, on a machine loaded
 by other jobs for part of the run (see Run time and Known issues). Since
-then the drain tasks and the split-load cover moved to another solver and
-the bounded replay task, which the unbounded one covers, was dropped, which
-brings the 20 tasks to about 1,510 CPU s by the same accounting. `doc/formal.rst` gives
+then the drain tasks, LQ completion and the split-load cover moved to
+another solver and the bounded replay task, which the unbounded one covers,
+was dropped, which brings the 20 tasks to about 1,470 CPU s by the same
+accounting. `doc/formal.rst` gives
 every task, its depth and its CPU time, and every property's twin among
 the concurrent assertions bound into every top-level simulation
 (`formal/csl_*_watch.sv`, listed in `rtl/csl_sim.f`).
@@ -462,7 +463,7 @@ their test module, `formal/run_task.py` or the mutant table.
   nothing behind such a store: a cover of the second part joining its first
   part stays unreached in 16 cycles with two entries and is reached with
   three, which made the tasks too slow for the budget. The 20 formal tasks
-  add up to about 1,510 CPU s (CI figures, with the tasks that changed
+  add up to about 1,470 CPU s (CI figures, with the tasks that changed
   solver measured after the change), over the target of 1,400. Planted faults that lose,
   duplicate or reorder a store are caught by `stream` only, not by the
   13-cycle tasks. The LQ replay bound is proved by k-induction for waits
