@@ -247,6 +247,14 @@ the same table, and were slower or not better:
      - abc bmc3
      - stopped after 197 CPU s in the conversion to an AIG, before the
        solver started
+   * - ``bank_load fresh``
+     - smtbmc yices, with ``flatten`` before ``prep``
+     - stopped after the first Yosys stage took 61 CPU s, against 56 s
+       without ``flatten``
+   * - ``lq flush``
+     - smtbmc yices
+     - stopped in step 10 of 12 after 148 s, when bitwuzla had passed all
+       12 steps in 77 s (81 CPU s)
 
 About 100 CPU s of ``bank_load fresh`` are spent in Yosys reading and
 preparing the bank (mostly ``check`` and ``opt_clean``), before the solver
