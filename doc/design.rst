@@ -384,7 +384,10 @@ precedence over the clear.
 
 The ordering search of the LQ reports, for each slice, a store that found a
 younger performed load and one such load (``order_valid``, ``order_lq_id``,
-``order_sq_id``). The store's record keeps the key of that load, the last
+``order_sq_id``). The report of a store that executes in E3 in cycle *c*
+leaves the LQ in cycle *c* + 2, one cycle after its search (see Ordering),
+and names the found load of lowest LQ index that the flush of cycle *c* + 1
+did not remove. The store's record keeps the key of that load, the last
 report winning and the highest slice winning within a cycle. When the store
 commits with such a report, its key and the load's key are merged:
 
@@ -932,7 +935,10 @@ A store that executes in E3 in cycle *c* searches the LQ in cycle *c* + 1 for
 younger loads that have performed and overlap it, and asks for a redispatch
 from the oldest. A load performs when it reads its data from the bank. The
 search runs a cycle after E3 so that a load and a store in E3 in the same
-cycle are caught by it.
+cycle are caught by it. The choice of the one load that the predictor's
+report names is split over two cycles, because a priority pick over 160
+entries does not fit behind the search. Each group of 16 entries registers
+its lowest hit, and the lowest group is taken in cycle *c* + 2.
 
 An L2 probe takes a bank slot, invalidates the line in the set of its alias
 and searches the LQ for loads of the line. The search covers every load that

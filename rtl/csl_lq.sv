@@ -531,10 +531,12 @@ module csl_lq
       .mask_i       (part_mask),
       .load_valid_i (perform_valid),
       .load_i       (perform),
+      .flushed_i    (flushed),
       .violation_o  (violation),
       .any_o        (any_violation),
       .found_o      (order_valid_o),
-      .found_lq_id_o(order_lq_id_o)
+      .found_lq_id_o(order_lq_id_o),
+      .found_sq_id_o(order_sq_id_o)
   );
 
   // Probe search
@@ -566,10 +568,6 @@ module csl_lq
       .retire_i       (retiring),
       .squash_o       (squash)
   );
-
-  for (genvar b = 0; b < SLICES; b++) begin : g_order_sq_id
-    assign order_sq_id_o[b] = store_search[b].sq_id;
-  end
 
   // Completion
   csl_lq_complete #(

@@ -5,11 +5,8 @@ module csl_lq_order
 #(
     parameter int unsigned Entries = 160
 ) (
-    // The assertions sample the clock and reset
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [ SLICES-1:0]                         store_valid_i,
     input  csl_store_search_t [ SLICES-1:0]                         store_i,
     input  logic              [Entries-1:0]                         wrap_i,
@@ -18,11 +15,19 @@ module csl_lq_order
     input  logic              [Entries-1:0][1:0][GRANULE_BYTES-1:0] mask_i,
     input  logic              [ SLICES-1:0]                         load_valid_i,
     input  csl_check_req_t    [ SLICES-1:0]                         load_i,
+    input  logic              [Entries-1:0]                         flushed_i,
     output logic              [Entries-1:0]                         violation_o,
     output logic                                                    any_o,
     output logic              [ SLICES-1:0]                         found_o,
-    output lq_id_t            [ SLICES-1:0]                         found_lq_id_o
+    output lq_id_t            [ SLICES-1:0]                         found_lq_id_o,
+    output sq_id_t            [ SLICES-1:0]                         found_sq_id_o
 );
+
+  localparam int unsigned GroupSize = 16;
+  localparam int unsigned OffsetW = $clog2(GroupSize);
+  localparam int unsigned Groups = (Entries + GroupSize - 1) / GroupSize;
+
+  typedef logic [OffsetW-1:0] offset_t;
 
   logic [SLICES-1:0][ SLICES-1:0] load_match;
   logic [SLICES-1:0][Entries-1:0] store_hit;
@@ -66,20 +71,6 @@ module csl_lq_order
     end
   end
 
-  // Name one load found by each store, the lowest index winning
-  for (genvar s = 0; s < SLICES; s++) begin : g_found
-    always_comb begin
-      found_lq_id_o[s] = '0;
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (store_hit[s][i]) begin
-          found_lq_id_o[s] = {wrap_i[i], LQ_IDX_W'(i)};
-        end
-      end
-    end
-
-    assign found_o[s] = |store_hit[s];
-  end
-
   // Compare stores with parts performing now
   for (genvar l = 0; l < SLICES; l++) begin : g_load_match
     for (genvar s = 0; s < SLICES; s++) begin : g_store
@@ -91,12 +82,87 @@ module csl_lq_order
 
   assign any_o = |violation_o;
 
+  // Name one load found by each store, the lowest index winning. The pick is
+  // split at groups of 16 entries, so the report leaves one cycle after the
+  // search.
+  for (genvar s = 0; s < SLICES; s++) begin : g_found
+    logic [Groups-1:0] group_valid_q;
+    offset_t [Groups-1:0] group_offset_q;
+    logic [Groups-1:0] group_wrap_q;
+    sq_id_t sq_id_q;
+    logic [Groups-1:0] group_first;
+
+    // Pick the lowest live hit of each group
+    for (genvar g = 0; g < Groups; g++) begin : g_group
+      logic [GroupSize-1:0] hit;
+      logic [GroupSize-1:0] wrap;
+      logic [GroupSize-1:0] first;
+      offset_t offset;
+
+      for (genvar k = 0; k < GroupSize; k++) begin : g_member
+        if (g * GroupSize + k < Entries) begin : g_live
+          assign hit[k]  = store_hit[s][g*GroupSize+k] && !flushed_i[g*GroupSize+k];
+          assign wrap[k] = wrap_i[g*GroupSize+k];
+        end else begin : g_pad
+          assign hit[k]  = 1'b0;
+          assign wrap[k] = 1'b0;
+        end
+      end
+
+      assign first = hit & (~hit + GroupSize'(1));
+
+      always_comb begin
+        offset = '0;
+        for (int k = 0; k < GroupSize; k++) begin
+          offset = offset | (first[k] ? OffsetW'(k) : '0);
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          group_valid_q[g] <= 1'b0;
+        end else begin
+          group_valid_q[g] <= |hit;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        group_offset_q[g] <= offset;
+        group_wrap_q[g]   <= |(first & wrap);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      sq_id_q <= store_i[s].sq_id;
+    end
+
+    // Pick the lowest group in the next cycle
+    assign group_first = group_valid_q & (~group_valid_q + Groups'(1));
+
+    always_comb begin
+      found_lq_id_o[s] = '0;
+      for (int g = 0; g < Groups; g++) begin
+        found_lq_id_o[s] = found_lq_id_o[s] | (group_first[g] ? {
+          group_wrap_q[g], LQ_IDX_W'(g * GroupSize) | LQ_IDX_W'(group_offset_q[g])
+        } : '0);
+      end
+    end
+
+    assign found_o[s] = |group_valid_q;
+    assign found_sq_id_o[s] = sq_id_q;
+  end
+
   // Assertions
 
 `ifndef SYNTHESIS
   a_needs_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (store_valid_i != '0) || (violation_o == '0));
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_found_check
+    a_found_needs_store :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) found_o[s] |-> $past(store_valid_i[s]));
+  end
 `endif
 
 endmodule

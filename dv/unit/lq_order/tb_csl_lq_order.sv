@@ -19,15 +19,18 @@ module tb_csl_lq_order;
   logic [Entries-1:0][1:0][GRANULE_BYTES-1:0] mask;
   logic [SLICES-1:0] load_valid;
   csl_check_req_t [SLICES-1:0] load;
+  logic [Entries-1:0] flushed;
   logic [Entries-1:0] violation;
   logic any;
   logic [SLICES-1:0] found;
   lq_id_t [SLICES-1:0] found_lq_id;
+  sq_id_t [SLICES-1:0] found_sq_id;
 
   granule_t granule_pool[Granules];
   int unsigned checks;
   int unsigned single_top;
   int unsigned load_hits;
+  int unsigned flushed_hits;
 
   csl_lq_order #(
       .Entries(Entries)
@@ -42,10 +45,12 @@ module tb_csl_lq_order;
       .mask_i       (mask),
       .load_valid_i (load_valid),
       .load_i       (load),
+      .flushed_i    (flushed),
       .violation_o  (violation),
       .any_o        (any),
       .found_o      (found),
-      .found_lq_id_o(found_lq_id)
+      .found_lq_id_o(found_lq_id),
+      .found_sq_id_o(found_sq_id)
   );
 
   initial clk = 1'b0;
@@ -66,16 +71,19 @@ module tb_csl_lq_order;
     return granule_a == granule_b && (mask_a & mask_b) != 0;
   endfunction
 
-  // Compare every output with a search written out entry by entry
+  // Compare every output with a search written out entry by entry. The
+  // violations are seen at once and the reports after the next clock edge.
   task automatic check(string what);
     logic [Entries-1:0] expect_violation;
-    bit expect_found;
-    logic [LQ_ID_W-1:0] expect_id;
+    bit expect_found[SLICES];
+    logic [LQ_ID_W-1:0] expect_id[SLICES];
+    sq_id_t expect_sq_id[SLICES];
     #1;
     expect_violation = '0;
     for (int s = 0; s < SLICES; s++) begin
-      expect_found = 0;
-      expect_id = '0;
+      expect_found[s] = 0;
+      expect_id[s] = '0;
+      expect_sq_id[s] = store[s].sq_id;
       for (int i = 0; i < Entries; i++) begin
         logic [LQ_ID_W-1:0] id;
         bit hit;
@@ -101,18 +109,31 @@ module tb_csl_lq_order;
         end
         if (hit) begin
           expect_violation[i] = 1'b1;
-          if (!expect_found) expect_id = id;
-          expect_found = 1;
+          if (flushed[i]) begin
+            flushed_hits++;
+          end else begin
+            if (!expect_found[s]) expect_id[s] = id;
+            expect_found[s] = 1;
+          end
         end
       end
-      if (found[s] != expect_found)
-        $fatal(1, "%s: store %0d found %b, expected %b", what, s, found[s], expect_found);
-      if (expect_found && found_lq_id[s] != expect_id)
-        $fatal(1, "%s: store %0d named lq %h, expected %h", what, s, found_lq_id[s], expect_id);
     end
     if (violation != expect_violation)
       $fatal(1, "%s: violations %h, expected %h", what, violation, expect_violation);
     if (any != (expect_violation != '0)) $fatal(1, "%s: any %b", what, any);
+
+    @(posedge clk);
+    #1;
+    for (int s = 0; s < SLICES; s++) begin
+      if (found[s] != expect_found[s])
+        $fatal(1, "%s: store %0d found %b, expected %b", what, s, found[s], expect_found[s]);
+      if (expect_found[s] && found_lq_id[s] != expect_id[s])
+        $fatal(1, "%s: store %0d named lq %h, expected %h", what, s, found_lq_id[s], expect_id[s]);
+      if (expect_found[s] && found_sq_id[s] != expect_sq_id[s])
+        $fatal(
+            1, "%s: store %0d named sq %h, expected %h", what, s, found_sq_id[s], expect_sq_id[s]
+        );
+    end
     checks++;
   endtask
 
@@ -125,6 +146,7 @@ module tb_csl_lq_order;
     mask = '0;
     load_valid = '0;
     load = '0;
+    flushed = '0;
   endtask
 
   initial begin
@@ -134,10 +156,13 @@ module tb_csl_lq_order;
     checks = 0;
     single_top = 0;
     load_hits = 0;
+    flushed_hits = 0;
     rst_n = 1'b0;
     clear();
     repeat (2) @(posedge clk);
     rst_n = 1'b1;
+    // Start the stimulus clear of the clock edge
+    #2;
     for (int g = 0; g < Granules; g++) granule_pool[g] = granule_t'({$urandom, $urandom});
 
     // One performed part in each entry in turn, found by one store
@@ -149,6 +174,7 @@ module tb_csl_lq_order;
         wrap = {Entries{1'($urandom_range(0, 1))}};
         store_valid[s] = 1'b1;
         store[s].lq_id = {wrap[0], LQ_IDX_W'($urandom_range(0, i))};
+        store[s].sq_id = sq_id_t'($urandom);
         store[s].granule = granule_pool[0];
         store[s].mask = 8'h01 << $urandom_range(0, 7);
         performed[i][p] = 1'b1;
@@ -192,11 +218,16 @@ module tb_csl_lq_order;
         load[l].granule = granule_pool[$urandom_range(0, Granules-1)];
         load[l].mask = 8'($urandom);
       end
+      // Remove some entries by a flush in a quarter of the runs
+      if (run % 4 == 3) begin
+        for (int i = 0; i < Entries; i++) flushed[i] = $urandom_range(0, 9) == 0;
+      end
       check($sformatf("random run %0d", run));
     end
-    $display("lq_order: %0d checks, %0d with the top entry alone, %0d load hits", checks,
-             single_top, load_hits);
-    if (single_top == 0 || load_hits == 0) $fatal(1, "lq_order: a case was never reached");
+    $display("lq_order: %0d checks, %0d with the top entry alone, %0d load hits, %0d flushed hits",
+             checks, single_top, load_hits, flushed_hits);
+    if (single_top == 0 || load_hits == 0 || flushed_hits == 0)
+      $fatal(1, "lq_order: a case was never reached");
     $display("TEST PASSED");
     $finish;
   end
