@@ -935,7 +935,10 @@ A store that executes in E3 in cycle *c* searches the LQ in cycle *c* + 1 for
 younger loads that have performed and overlap it, and asks for a redispatch
 from the oldest. A load performs when it reads its data from the bank. The
 search runs a cycle after E3 so that a load and a store in E3 in the same
-cycle are caught by it. The choice of the one load that the predictor's
+cycle are caught by it. A violation sets the redispatch cause of the load
+at the end of cycle *c* + 1, and the cause joins the redispatch pick in cycle
+*c* + 2. The request is therefore on the port in cycle *c* + 3, when the
+store completes, and the search stays off the pick. The choice of the one load that the predictor's
 report names is split over two cycles, because a priority pick over 160
 entries does not fit behind the search. Each group of 16 entries registers
 its lowest hit, and the lowest group is taken in cycle *c* + 2.

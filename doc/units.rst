@@ -194,8 +194,8 @@ Stores
 ------
 
 STB2 writes the address, mask and data of a store from E3 and completes it
-on ``complete_o.other`` three cycles later, after the LQ ordering search of
-the store has raised any redispatch it causes. A store that misses the DTLB waits
+on ``complete_o.other`` three cycles later. By then the LQ presents any
+redispatch request that the ordering search of the store causes. A store that misses the DTLB waits
 in STB2 and replays through ``sq_replay``. The LQ reads the same E3 record
 and searches for younger performed loads one cycle later, so a load and a
 store that meet in E3 in the same cycle are caught by the search.

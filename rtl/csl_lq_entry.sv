@@ -38,7 +38,8 @@ module csl_lq_entry
     input logic                    fast_sent_i,
 
     // Ordering, redispatch and completion
-    input logic   violation_i,
+    input logic   order_i,
+    input logic   squash_i,
     input logic   take_i,
     input logic   completion_sent_i,
     input logic   last_sent_valid_i,
@@ -279,8 +280,8 @@ module csl_lq_entry
       pending_d = 1'b1;
     end
 
-    // Store-load ordering cause
-    if (violation_i) begin
+    // Store-load ordering and probe squash causes
+    if (order_i || squash_i) begin
       cause_d = 1'b1;
     end
 
@@ -422,11 +423,13 @@ module csl_lq_entry
   assign completion_o.tval = exception_q ? addr_q : '0;
   assign completion_o.value = '0;
 
-  // Causes of this cycle count, so that a violation found in cycle 4 is on
-  // the port in cycle 5, before the store can commit. Causes younger than the
-  // last request wait for its flush. The flush of this cycle is applied after
-  // the pick, to keep it off the search.
-  assign cause_eligible_o = valid_q && (cause_q || violation_i || fail_now) &&
+  // A squash or a failed check of this cycle counts at once. A store ordering
+  // violation found in cycle 4 counts from cycle 5 and reaches the port in
+  // cycle 6, when the store completes, to keep the ordering search off the
+  // redispatch pick. Causes younger than the last request wait for its flush.
+  // The flush of this cycle is applied after the pick, to keep it off the
+  // search.
+  assign cause_eligible_o = valid_q && (cause_q || squash_i || fail_now) &&
       !(last_sent_valid_i && !lq_entry_older(
       id, last_sent_i
   ));

@@ -484,6 +484,7 @@ module csl_lq_ref
     bit offer_ret[SLICES];
     bit clear_pending[N];
     bit new_viol[N];
+    int taken;
     bit any_viol;
     bit start_held;
     bit start_halted[N];
@@ -935,10 +936,11 @@ module csl_lq_ref
           m_pending[i] = 1;
         end
       end
-      if ((new_viol[i] || squash_now[i]) && m_valid[i]) m_viol[i] = 1;
+      if (squash_now[i] && m_valid[i]) m_viol[i] = 1;
     end
 
-    // Redispatch register, which sees this cycle's causes
+    // Redispatch register, which sees this cycle's squashes and failed checks
+    taken = -1;
     begin
       bit dropped;
       dropped = m_held && flushed(m_held_payload.lq_id);
@@ -972,6 +974,7 @@ module csl_lq_ref
           m_held_payload.skip_stb1 = m_fail[pick];
           m_viol[pick] = 0;
           m_fail[pick] = 0;
+          taken = pick;
           m_last_valid = 1;
           m_last = id_of(pick);
         end else if (m_last_valid && flushed(m_last)) begin
@@ -980,6 +983,11 @@ module csl_lq_ref
       end else if (m_last_valid && flushed(m_last)) begin
         m_last_valid = 0;
       end
+    end
+
+    // Store ordering causes count from the next cycle, except at the entry taken now
+    for (int i = 0; i < N; i++) begin
+      if (new_viol[i] && m_valid[i] && i != taken) m_viol[i] = 1;
     end
 
     // Retire

@@ -638,11 +638,12 @@ module csl_lq_tb;
     lq_id_t id;
     sq_id_t boundary;
 
+    // A store completes three cycles after E3 and commits in a later cycle
     for (int k = 0; k < COMMIT_STORES; k++) begin
       int s;
       if (sq_commit == sq_tail) break;
       s = int'(sq_commit[SQ_IDX_W-1:0]);
-      if (!s_issued[s] || s_exec_at[s] > longint'(cycle) - 2) break;
+      if (!s_issued[s] || s_exec_at[s] > longint'(cycle) - 4) break;
       if (lq_head != lq_tail && !sq_older(sq_commit, l_sq[int'(lq_head[LQ_IDX_W-1:0])])) break;
       sq_commit = sq_add(sq_commit, 1);
     end
