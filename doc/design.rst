@@ -812,7 +812,10 @@ from the cycle in which its walk ended. A store replay of a variant B pair
 reaches E2 of both banks by cycle *e* + 8 + *n*, where *n* counts the
 slots of either bank. The cycles of a bank fence, from the BANKS write to
 the end of the fence, are added to the bound, because replays are held for
-the whole fence.
+the whole fence. So is the cycle after the end of the fence, in which the
+LQ hides its offers. The LQ maps replay banks with a copy of the map that
+is one cycle old, to keep the map input off the pick, and the offers of the
+cycle after a change were formed under the old map.
 
 The bound has two parts. At the LQ port, a run of offers (the cycles from
 the first offer to the first cycle without one) loses at most four slots of

@@ -195,6 +195,10 @@ module csl_lq
   lq_id_t last_sent_q;
   logic ev_order_violation_q;
 
+  // Replay banks
+  csl_bank_map_e bank_map_q;
+  logic map_changed;
+
   // Allocate, retire and flush
   csl_lq_alloc #(
       .Entries(Entries)
@@ -434,7 +438,7 @@ module csl_lq
         .skip_stb1_o         (entry_skip_stb1[i]),
         .split_o             (entry_split[i]),
         .value_o             (entry_value[i]),
-        .bank_map_i          (bank_map_i)
+        .bank_map_i          (bank_map_q)
     );
 
     assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];
@@ -490,6 +494,20 @@ module csl_lq
     assign replay_source[i].value = entry_value[i];
   end
 
+  // Map replay banks from a copy of the map a cycle old, and hide the offers
+  // in the cycle after a change. The map changes only at the end of a fence,
+  // while the offers are hidden anyway, so this costs one replay cycle a fence
+  // and keeps the map input off the pick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_map_q <= MAP_FULL;
+    end else begin
+      bank_map_q <= bank_map_i;
+    end
+  end
+
+  assign map_changed = bank_map_i != bank_map_q;
+
   for (genvar b = 0; b < SLICES; b++) begin : g_replay
     csl_lq_replay #(
         .Cfg (Cfg),
@@ -505,7 +523,8 @@ module csl_lq
         .source_i     (replay_source),
         .flush_valid_i(flush_valid_i),
         .flush_lq_id_i(flush_i.lq_id),
-        .bank_map_i   (bank_map_i),
+        .bank_map_i   (bank_map_q),
+        .hide_i       (map_changed),
         .valid_o      (replay_valid_o[b]),
         .uop_o        (replay_uop_o[b]),
         .wake_o       (replay_wake_o[b]),
@@ -641,7 +660,7 @@ module csl_lq
     end else begin
       for (int i = 0; i < Entries; i++) begin
         busy_cycles_q[i] <= !entry_busy[i] ? '0 :
-            replay_hold_i ? busy_cycles_q[i] : busy_cycles_q[i] + 1'b1;
+            (replay_hold_i || map_changed) ? busy_cycles_q[i] : busy_cycles_q[i] + 1'b1;
       end
     end
   end

@@ -20,6 +20,7 @@ module csl_lq_replay
     input logic                                                              flush_valid_i,
     input lq_id_t                                                            flush_lq_id_i,
     input csl_bank_map_e                                                     bank_map_i,
+    input logic                                                              hide_i,
 
     // Offer to the bank
     output logic                          valid_o,
@@ -176,7 +177,7 @@ module csl_lq_replay
       offer_return_q ? return_request : offer_part_q ? part1_request : part0_request));
   assign flushed = flush_valid_i && !lq_entry_older(offer_id_q, flush_lq_id_i);
 
-  assign valid_o = still_requested && !flushed;
+  assign valid_o = still_requested && !flushed && !hide_i;
 
   // Load the pick once the offer is taken, lost or outranked
   assign load_pick = (valid_o && taken_i) || !still_requested || pick_better;
