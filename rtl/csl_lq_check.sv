@@ -81,6 +81,8 @@ module csl_lq_check
   always_comb begin
     check_o = '0;
     check_o.valid = live;
+    check_o.answer = follow_valid_q[1] && check_rsp_valid_i;
+    check_o.wrap = follow_id_q[1][LQ_ID_W-1];
     check_o.index = index;
     check_o.part = follow_part_q[1];
     check_o.tag = check_rsp_i.wait_sq_id;

@@ -163,8 +163,11 @@ module csl_lq_entry
       if (result_hit[b] && !result_i[b].is_return) begin
         sq_id_now = result_i[b].sq_id;
       end
-      check_hit[b] = check_i[b].valid && (check_i[b].index == EntryIndex) && valid_q &&
-          !halted_q && (state_q[check_i[b].part] == PART_CHECK);
+      // Match the answer with the entry's own state rather than the check's
+      // view of it, which keeps the read of 160 entries off the redispatch pick
+      check_hit[b] = check_i[b].answer && (check_i[b].index == EntryIndex) &&
+          (check_i[b].wrap == wrap_q) && valid_q && !halted_q &&
+          (state_q[check_i[b].part] == PART_CHECK);
       fail_now = fail_now || (check_hit[b] && check_i[b].fail);
     end
   end
@@ -501,6 +504,11 @@ module csl_lq_entry
         sq_older(
         last_wait_q[check_i[b].part], check_i[b].tag
     ));
+
+    // The entry's own match agrees with the check unit's view of the entry
+    a_answer_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check_i[b].answer && (check_i[b].index == EntryIndex) |-> check_i[b].valid == check_hit[b]);
   end
 `endif
 

@@ -61,6 +61,8 @@ package csl_lq_pkg;
   // STB2 check result of one slice in cycle 6
   typedef struct packed {
     logic                valid;
+    logic                answer;
+    logic                wrap;
     logic [LQ_IDX_W-1:0] index;
     logic                part;
     part_state_e         state;
