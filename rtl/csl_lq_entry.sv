@@ -102,6 +102,7 @@ module csl_lq_entry
   logic halted_q;
   logic halted_d;
   logic cause_q;
+  logic taken_q;
   logic cause_d;
   logic skip_cause_q;
   logic skip_cause_d;
@@ -288,8 +289,10 @@ module csl_lq_entry
       cause_d = 1'b1;
     end
 
-    // Clear a cause once the redispatch register takes it
-    if (take_i) begin
+    // Clear the causes a cycle after the redispatch register takes them. The
+    // entry is then the last request, and none of its causes counts until the
+    // flush that removes it, so the delay keeps the pick off these registers.
+    if (taken_q) begin
       cause_d = 1'b0;
       skip_cause_d = 1'b0;
     end
@@ -344,6 +347,7 @@ module csl_lq_entry
       halted_q <= 1'b0;
       cause_q <= 1'b0;
       skip_cause_q <= 1'b0;
+      taken_q <= 1'b0;
     end else begin
       valid_q <= valid_d;
       wrap_q <= wrap_d;
@@ -358,6 +362,7 @@ module csl_lq_entry
       halted_q <= halted_d;
       cause_q <= cause_d;
       skip_cause_q <= skip_cause_d;
+      taken_q <= take_i;
     end
   end
 
