@@ -38,7 +38,8 @@ module csl_lq_entry
     input logic                    fast_sent_i,
 
     // Ordering, redispatch and completion
-    input logic   violation_i,
+    input logic   order_i,
+    input logic   squash_i,
     input logic   take_i,
     input logic   completion_sent_i,
     input logic   last_sent_valid_i,
@@ -101,6 +102,7 @@ module csl_lq_entry
   logic halted_q;
   logic halted_d;
   logic cause_q;
+  logic taken_q;
   logic cause_d;
   logic skip_cause_q;
   logic skip_cause_d;
@@ -162,8 +164,11 @@ module csl_lq_entry
       if (result_hit[b] && !result_i[b].is_return) begin
         sq_id_now = result_i[b].sq_id;
       end
-      check_hit[b] = check_i[b].valid && (check_i[b].index == EntryIndex) && valid_q &&
-          !halted_q && (state_q[check_i[b].part] == PART_CHECK);
+      // Match the answer with the entry's own state rather than the check's
+      // view of it, which keeps the read of 160 entries off the redispatch pick
+      check_hit[b] = check_i[b].answer && (check_i[b].index == EntryIndex) &&
+          (check_i[b].wrap == wrap_q) && valid_q && !halted_q &&
+          (state_q[check_i[b].part] == PART_CHECK);
       fail_now = fail_now || (check_hit[b] && check_i[b].fail);
     end
   end
@@ -279,13 +284,15 @@ module csl_lq_entry
       pending_d = 1'b1;
     end
 
-    // Store-load ordering cause
-    if (violation_i) begin
+    // Store-load ordering and probe squash causes
+    if (order_i || squash_i) begin
       cause_d = 1'b1;
     end
 
-    // Clear a cause once the redispatch register takes it
-    if (take_i) begin
+    // Clear the causes a cycle after the redispatch register takes them. The
+    // entry is then the last request, and none of its causes counts until the
+    // flush that removes it, so the delay keeps the pick off these registers.
+    if (taken_q) begin
       cause_d = 1'b0;
       skip_cause_d = 1'b0;
     end
@@ -340,6 +347,7 @@ module csl_lq_entry
       halted_q <= 1'b0;
       cause_q <= 1'b0;
       skip_cause_q <= 1'b0;
+      taken_q <= 1'b0;
     end else begin
       valid_q <= valid_d;
       wrap_q <= wrap_d;
@@ -354,6 +362,7 @@ module csl_lq_entry
       halted_q <= halted_d;
       cause_q <= cause_d;
       skip_cause_q <= skip_cause_d;
+      taken_q <= take_i;
     end
   end
 
@@ -422,11 +431,13 @@ module csl_lq_entry
   assign completion_o.tval = exception_q ? addr_q : '0;
   assign completion_o.value = '0;
 
-  // Causes of this cycle count, so that a violation found in cycle 4 is on
-  // the port in cycle 5, before the store can commit. Causes younger than the
-  // last request wait for its flush. The flush of this cycle is applied after
-  // the pick, to keep it off the search.
-  assign cause_eligible_o = valid_q && (cause_q || violation_i || fail_now) &&
+  // A squash or a failed check of this cycle counts at once. A store ordering
+  // violation found in cycle 4 counts from cycle 5 and reaches the port in
+  // cycle 6, when the store completes, to keep the ordering search off the
+  // redispatch pick. Causes younger than the last request wait for its flush.
+  // The flush of this cycle is applied after the pick, to keep it off the
+  // search.
+  assign cause_eligible_o = valid_q && (cause_q || squash_i || fail_now) &&
       !(last_sent_valid_i && !lq_entry_older(
       id, last_sent_i
   ));
@@ -498,6 +509,11 @@ module csl_lq_entry
         sq_older(
         last_wait_q[check_i[b].part], check_i[b].tag
     ));
+
+    // The entry's own match agrees with the check unit's view of the entry
+    a_answer_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check_i[b].answer && (check_i[b].index == EntryIndex) |-> check_i[b].valid == check_hit[b]);
   end
 `endif
 

@@ -95,38 +95,39 @@ module csl_lq_ref
   } pstate_e;
 
   // Entry state
-  bit                     m_valid        [     N];
-  bit                     m_wrap         [     N];
-  bit                     m_amo          [     N];
-  rob_id_t                m_rob          [     N];
-  mem_size_e              m_size         [     N];
-  bit                     m_uns          [     N];
-  va_t                    m_addr         [     N];
-  bit                     m_split        [     N];
-  pstate_e                m_state        [     N] [2];
-  int                     m_tag          [     N] [2];
-  bit                     m_woken        [     N] [2];
-  logic            [63:0] m_raw          [     N] [2];
-  logic            [52:0] m_gran         [     N] [2];
-  logic            [ 7:0] m_mask         [     N] [2];
-  sq_id_t                 m_sq           [     N];
-  bit                     m_skip         [     N];
-  bit                     m_ret_sent     [     N];
-  bit                     m_pending      [     N];
-  bit                     m_completed    [     N];
-  bit                     m_exc          [     N];
-  logic            [ 4:0] m_cause        [     N];
-  bit                     m_halted       [     N];
-  bit                     m_tso          [     N];
-  bit                     m_known        [     N] [2];
-  bit                     m_fault        [     N] [2];
-  bit                     m_failed       [     N] [2];
-  bit                     m_fail_seen    [     N];
-  bit                     m_watch        [     N];
-  bit                     m_squash       [     N];
-  bit                     m_viol         [     N];
-  bit                     m_fail         [     N];
-  int unsigned            m_busy         [     N];
+  bit                     m_valid       [     N];
+  bit                     m_wrap        [     N];
+  bit                     m_amo         [     N];
+  rob_id_t                m_rob         [     N];
+  mem_size_e              m_size        [     N];
+  bit                     m_uns         [     N];
+  va_t                    m_addr        [     N];
+  bit                     m_split       [     N];
+  pstate_e                m_state       [     N] [2];
+  int                     m_tag         [     N] [2];
+  bit                     m_woken       [     N] [2];
+  logic            [63:0] m_raw         [     N] [2];
+  logic            [52:0] m_gran        [     N] [2];
+  logic            [ 7:0] m_mask        [     N] [2];
+  sq_id_t                 m_sq          [     N];
+  bit                     m_skip        [     N];
+  bit                     m_ret_sent    [     N];
+  bit                     m_pending     [     N];
+  bit                     m_completed   [     N];
+  bit                     m_exc         [     N];
+  logic            [ 4:0] m_cause       [     N];
+  bit                     m_halted      [     N];
+  bit                     m_tso         [     N];
+  bit                     m_known       [     N] [2];
+  bit                     m_fault       [     N] [2];
+  bit                     m_failed      [     N] [2];
+  bit                     m_fail_seen   [     N];
+  bit                     m_watch       [     N];
+  bit                     m_squash      [     N];
+  bit                     m_viol        [     N];
+  bit                     m_viol_next   [     N];
+  bit                     m_fail        [     N];
+  int unsigned            m_busy        [     N];
 
   lq_id_t                 m_head;
   lq_id_t                 m_order_head;
@@ -142,21 +143,21 @@ module csl_lq_ref
   lq_id_t                 m_owed_id;
 
   // Slice results registered for cycle 4
-  bit                     r_valid        [SLICES];
-  csl_e3_t                r_e3           [SLICES];
-  bit                     r_walk_seen    [SLICES];
-  bit                     r_walk_fault   [SLICES];
-  bit                     r_walk_access  [SLICES];
+  bit                     r_valid       [SLICES];
+  csl_e3_t                r_e3          [SLICES];
+  bit                     r_walk_seen   [SLICES];
+  bit                     r_walk_fault  [SLICES];
+  bit                     r_walk_access [SLICES];
 
   // Replay waits of each entry: parts 0 and 1, then the split return
-  bit                     w_on           [     N] [3];
-  longint unsigned        w_since        [     N] [3];
-  int unsigned            w_lost         [     N] [3];
+  bit                     w_on          [     N] [3];
+  longint unsigned        w_since       [     N] [3];
+  int unsigned            w_lost        [     N] [3];
 
   // Parts waiting for their check result, one and two cycles after cycle 4
-  bit                     f_valid        [SLICES] [2];
-  lq_id_t                 f_id           [SLICES] [2];
-  int                     f_part         [SLICES] [2];
+  bit                     f_valid       [SLICES] [2];
+  lq_id_t                 f_id          [SLICES] [2];
+  int                     f_part        [SLICES] [2];
 
   longint unsigned        cycle;
   longint unsigned        trace_from;
@@ -240,15 +241,31 @@ module csl_lq_ref
   function automatic string describe(int i);
     string text;
     text = $sformatf(
-        "entry %0d id %h valid %0b amo %0b split %0b halted %0b fail %0b viol %0b tso %0b", i,
-        id_of(i), m_valid[i], m_amo[i], m_split[i], m_halted[i], m_fail_seen[i], m_viol[i],
-        m_tso[i]);
+        "entry %0d id %h valid %0b amo %0b split %0b halted %0b fail %0b viol %0b tso %0b",
+        i,
+        id_of(
+            i
+        ),
+        m_valid[i],
+        m_amo[i],
+        m_split[i],
+        m_halted[i],
+        m_fail_seen[i],
+        m_viol[i],
+        m_tso[i]
+    );
     for (int p = 0; p < 2; p++) begin
       text = {
         text,
         $sformatf(
-            ", part %0d %s line %h known %0b fault %0b failed %0b", p, m_state[i][p].name(),
-            m_gran[i][p][PA_W-4:LINE_OFFSET_W-3], m_known[i][p], m_fault[i][p], m_failed[i][p])
+            ", part %0d %s line %h known %0b fault %0b failed %0b",
+            p,
+            m_state[i][p].name(),
+            m_gran[i][p][PA_W-4:LINE_OFFSET_W-3],
+            m_known[i][p],
+            m_fault[i][p],
+            m_failed[i][p]
+        )
       };
     end
     return text;
@@ -292,7 +309,9 @@ module csl_lq_ref
     if (!m_valid[i] || m_halted[i]) return 0;
     if (ret)
       return m_split[i] && !m_ret_sent[i] && m_state[i][0] == S_DONE && m_state[i][1] == S_DONE &&
-          bank_of(m_addr[i], Cfg.banks) == SLICE_W'(bank);
+          bank_of(
+          m_addr[i], Cfg.banks
+      ) == SLICE_W'(bank);
     return m_state[i][p] == S_READY && bank_of(part_va(i, p), Cfg.banks) == SLICE_W'(bank);
   endfunction
 
@@ -301,6 +320,7 @@ module csl_lq_ref
       m_valid[i] = 0;
       m_pending[i] = 0;
       m_viol[i] = 0;
+      m_viol_next[i] = 0;
       m_fail[i] = 0;
       m_busy[i] = 0;
       m_squash[i] = 0;
@@ -436,8 +456,18 @@ module csl_lq_ref
       if (tracing())
         $display(
             "lq ref: cycle %0d probe of line %h, candidate %h squash %0b (hold %0b %h, tso %0b, older open %0b, on the line %0b)",
-            cycle, probe_line_i, id_of(i), m_squash[i], hold_valid_i, hold_lq_id_i, tso_applies,
-            older_open[i], older_open_line[i]);
+            cycle,
+            probe_line_i,
+            id_of(
+                i
+            ),
+            m_squash[i],
+            hold_valid_i,
+            hold_lq_id_i,
+            tso_applies,
+            older_open[i],
+            older_open_line[i]
+        );
       if (m_squash[i] && (m_fault[i][0] || m_fault[i][1] || m_fail_seen[i])) squash_halted_o++;
     end
   endfunction
@@ -511,26 +541,42 @@ module csl_lq_ref
       offer_part[b] = 0;
       offer_ret[b] = 0;
       if (!replay_valid_i[b]) continue;
-      i = entry_of(u.lq_id);
+      i   = entry_of(u.lq_id);
       ret = u.kind == UOP_RETURN;
-      p = ret ? 0 : int'(u.part);
-      if (i < 0) fail($sformatf("bank %0d replay of lq id %h, which the LQ does not hold", b, u.lq_id));
+      p   = ret ? 0 : int'(u.part);
+      if (i < 0)
+        fail($sformatf("bank %0d replay of lq id %h, which the LQ does not hold", b, u.lq_id));
       if (u.kind !== UOP_LOAD && !ret) fail($sformatf("bank %0d replay kind %s", b, u.kind.name()));
 
       // An offer of a load that this cycle's flush removes may stand or be withdrawn
       if (!flushed(u.lq_id)) begin
         if (!waits_replay(i, p, ret, b))
-          fail($sformatf("bank %0d offers %s part %0d of entry %0d, which waits for no slot of the bank (%s)",
-                         b, u.kind.name(), u.part, i, describe(i)));
+          fail($sformatf(
+               "bank %0d offers %s part %0d of entry %0d, which waits for no slot of the bank (%s)",
+               b,
+               u.kind.name(),
+               u.part,
+               i,
+               describe(
+                   i
+               )
+               ));
         if (replay_wake_i[b] !== (!ret && m_woken[i][p]))
-          fail($sformatf("bank %0d replay wake %0b for entry %0d part %0d, woken by a fill %0b", b,
-                         replay_wake_i[b], i, p, !ret && m_woken[i][p]));
+          fail($sformatf(
+               "bank %0d replay wake %0b for entry %0d part %0d, woken by a fill %0b",
+               b,
+               replay_wake_i[b],
+               i,
+               p,
+               !ret && m_woken[i][p]
+               ));
       end
       if (u.size !== m_size[i] || u.is_unsigned !== m_uns[i]) fail("replay size or sign");
       if (u.sq_id !== m_sq[i] || u.skip_stb1 !== m_skip[i]) fail("replay boundary or skip");
       if (u.split !== m_split[i] || u.part !== 1'(p)) fail("replay split or part");
       if (!ret) begin
-        if (u.va !== part_va(i, p)) fail($sformatf("replay va %h, expected %h", u.va, part_va(i, p)));
+        if (u.va !== part_va(i, p))
+          fail($sformatf("replay va %h, expected %h", u.va, part_va(i, p)));
         if (u.mask !== (m_split[i] ? part_mask(i, p) : part_mask(i, 0))) fail("replay mask");
       end else if (u.data !== assembled(i)) begin
         fail($sformatf("return data %h, expected %h", u.data, assembled(i)));
@@ -555,9 +601,15 @@ module csl_lq_ref
             offer_ret[b] == (slot == 2) && (slot == 2 || offer_part[b] == slot);
         if (granted) continue;
         if (cycle > w_since[i][slot] + ReplayGrantLatency + w_lost[i][slot])
-          fail($sformatf("entry %0d %s not granted %0d cycles after its event, %0d slots counted",
-                         i, slot == 2 ? "return" : $sformatf("part %0d", slot), cycle - w_since[i][slot],
-                         w_lost[i][slot]));
+          fail($sformatf(
+               "entry %0d %s not granted %0d cycles after its event, %0d slots counted",
+               i,
+               slot == 2 ? "return" : $sformatf(
+                   "part %0d", slot
+               ),
+               cycle - w_since[i][slot],
+               w_lost[i][slot]
+               ));
         if (replay_valid_i[b] && !replay_ready_i[b]) begin
           w_lost[i][slot]++;
         end else if (offer_valid[b] && replay_ready_i[b]) begin
@@ -641,17 +693,33 @@ module csl_lq_ref
     if (redispatch_valid_i) begin
       int r;
       r = entry_of(redispatch_i.lq_id);
-      if (r < 0) fail($sformatf("redispatch names lq id %h, which the LQ does not hold", redispatch_i.lq_id));
+      if (r < 0)
+        fail($sformatf("redispatch names lq id %h, which the LQ does not hold", redispatch_i.lq_id
+             ));
       if (!has_cause(r)) fail($sformatf("redispatch names entry %0d, which has no cause", r));
       if (redispatch_i.rob_id !== m_rob[r] || redispatch_i.sq_id !== m_sq[r])
-        fail($sformatf("redispatch rob %0d sq %h, entry %0d has rob %0d sq %h", redispatch_i.rob_id,
-                       redispatch_i.sq_id, r, m_rob[r], m_sq[r]));
+        fail($sformatf(
+             "redispatch rob %0d sq %h, entry %0d has rob %0d sq %h",
+             redispatch_i.rob_id,
+             redispatch_i.sq_id,
+             r,
+             m_rob[r],
+             m_sq[r]
+             ));
       if (redispatch_i.skip_stb1 ? !m_fail[r] : !m_viol[r])
-        fail($sformatf("redispatch skip_stb1 %0b for entry %0d, failed check %0b, violation %0b",
-                       redispatch_i.skip_stb1, r, m_fail[r], m_viol[r]));
+        fail($sformatf(
+             "redispatch skip_stb1 %0b for entry %0d, failed check %0b, violation %0b",
+             redispatch_i.skip_stb1,
+             r,
+             m_fail[r],
+             m_viol[r]
+             ));
       if (d_wait && redispatch_i.lq_id != d_wait_id && !precedes(redispatch_i.lq_id, d_wait_id))
-        fail($sformatf("waiting request for lq id %h replaced by one for younger lq id %h", d_wait_id,
-                       redispatch_i.lq_id));
+        fail($sformatf(
+             "waiting request for lq id %h replaced by one for younger lq id %h",
+             d_wait_id,
+             redispatch_i.lq_id
+             ));
     end
 
     // A register left free at the end of the last cycle was loaded with the oldest cause, leaving
@@ -665,9 +733,22 @@ module csl_lq_ref
         if (has_cause(i) && (!m_owed || precedes(id_of(i), m_owed_id))) oldest = i;
       end
       if (oldest >= 0 && !(redispatch_valid_i && redispatch_i.lq_id == id_of(oldest)))
-        fail($sformatf("redispatch valid %0b lq id %h, the oldest cause is entry %0d (%s)",
-                       redispatch_valid_i, redispatch_i.lq_id, oldest, describe(oldest)));
+        fail($sformatf(
+             "redispatch valid %0b lq id %h, the oldest cause is entry %0d (%s)",
+             redispatch_valid_i,
+             redispatch_i.lq_id,
+             oldest,
+             describe(
+                 oldest
+             )
+             ));
       if (oldest < 0 && !m_owed && redispatch_valid_i) fail("redispatch request without a cause");
+    end
+
+    // Count the store ordering violations of the last cycle from now on
+    for (int i = 0; i < N; i++) begin
+      if (m_viol_next[i] && m_valid[i]) m_viol[i] = 1;
+      m_viol_next[i] = 0;
     end
 
     // Hold the port for a squashed load until the core takes a request for it
@@ -801,19 +882,42 @@ module csl_lq_ref
         if (r_valid[b])
           $display(
               "lq ref: cycle %0d bank %0d result %s lq %h sq %h part %0d tlb hit %0b fault %0b hit %0b line %h",
-              cycle, b, r_e3[b].uop.kind.name(), r_e3[b].uop.lq_id, r_e3[b].uop.sq_id,
-              r_e3[b].uop.part, r_e3[b].tlb.hit, r_e3[b].tlb.fault, r_e3[b].hit,
-              r_e3[b].tlb.pa[PA_W-1:LINE_OFFSET_W]);
+              cycle,
+              b,
+              r_e3[b].uop.kind.name(),
+              r_e3[b].uop.lq_id,
+              r_e3[b].uop.sq_id,
+              r_e3[b].uop.part,
+              r_e3[b].tlb.hit,
+              r_e3[b].tlb.fault,
+              r_e3[b].hit,
+              r_e3[b].tlb.pa[PA_W-1:LINE_OFFSET_W]
+          );
         if (check_rsp_valid_i[b])
-          $display("lq ref: cycle %0d bank %0d check lq %h pass %0b wait %0b", cycle, b,
-                   check_rsp_i[b].lq_id, check_rsp_i[b].pass, check_rsp_i[b].wait_store);
+          $display(
+              "lq ref: cycle %0d bank %0d check lq %h pass %0b wait %0b",
+              cycle,
+              b,
+              check_rsp_i[b].lq_id,
+              check_rsp_i[b].pass,
+              check_rsp_i[b].wait_store
+          );
         if (replay_valid_i[b] && replay_ready_i[b])
-          $display("lq ref: cycle %0d bank %0d replay granted lq %h part %0d", cycle, b,
-                   replay_uop_i[b].lq_id, replay_uop_i[b].part);
+          $display(
+              "lq ref: cycle %0d bank %0d replay granted lq %h part %0d",
+              cycle,
+              b,
+              replay_uop_i[b].lq_id,
+              replay_uop_i[b].part
+          );
       end
       if (redispatch_valid_i)
-        $display("lq ref: cycle %0d redispatch lq %h ready %0b", cycle, redispatch_i.lq_id,
-                 redispatch_ready_i);
+        $display(
+            "lq ref: cycle %0d redispatch lq %h ready %0b",
+            cycle,
+            redispatch_i.lq_id,
+            redispatch_ready_i
+        );
       if (flush_valid_i) $display("lq ref: cycle %0d flush to lq %h", cycle, flush_i.lq_id);
       if (commit_loads_i != 0) $display("lq ref: cycle %0d retire %0d", cycle, commit_loads_i);
       if (hold_valid_i) $display("lq ref: cycle %0d hold from %h", cycle, hold_lq_id_i);
@@ -927,7 +1031,8 @@ module csl_lq_ref
           m_pending[i] = 1;
         end
       end
-      if ((new_viol[i] || squash_now[i]) && m_valid[i]) m_viol[i] = 1;
+      if (squash_now[i] && m_valid[i]) m_viol[i] = 1;
+      if (new_viol[i] && m_valid[i]) m_viol_next[i] = 1;
     end
 
     // Redispatch requests taken or dropped in this cycle
@@ -942,6 +1047,7 @@ module csl_lq_ref
         if (!m_owed || precedes(redispatch_i.lq_id, m_owed_id)) m_owed_id = redispatch_i.lq_id;
         m_owed = 1;
         m_viol[r] = 0;
+        m_viol_next[r] = 0;
         m_fail[r] = 0;
       end
       redispatches_o++;
@@ -1000,6 +1106,7 @@ module csl_lq_ref
           m_exc[i] = 0;
           m_halted[i] = 0;
           m_viol[i] = 0;
+          m_viol_next[i] = 0;
           m_fail[i] = 0;
           m_busy[i] = 0;
           m_tso[i] = tso_i;
@@ -1070,8 +1177,13 @@ module csl_lq_ref
         if (!w_on[h][slot]) continue;
         for (int i = 0; i < N; i++) begin
           for (int other = 0; other < 3; other++) begin
-            if (w_on[i][other] && i != h && precedes(id_of(h), id_of(i)) &&
-                slot_bank(i, other) == slot_bank(h, slot))
+            if (w_on[i][other] && i != h && precedes(
+                    id_of(h), id_of(i)
+                ) && slot_bank(
+                    i, other
+                ) == slot_bank(
+                    h, slot
+                ))
               w_lost[i][other] += 5;
           end
         end
