@@ -129,8 +129,10 @@ module csl_dbank_wb
   logic store_fire;
   logic [Entries-1:0] store_match;
   logic [Entries-1:0] free;
-  logic [IdxW-1:0] match_idx;
+  logic [Entries-1:0] free_pick;
   logic [IdxW-1:0] free_idx;
+  logic [Entries-1:0] store_write;
+  logic store_alloc;
   logic sent_own;
   logic store_sent;
   logic store_waits;
@@ -139,6 +141,8 @@ module csl_dbank_wb
   logic [Entries-1:0] retire_rmw;
   logic [Entries-1:0] retire_look;
   logic [Entries-1:0] retire_purge;
+  logic [Entries-1:0] store_sets;
+  logic [Entries-1:0] valid_kept;
   logic [CountW-1:0] occupancy;
   logic [Entries-1:0] candidate;
   logic [Entries-1:0] purge_candidate;
@@ -162,22 +166,27 @@ module csl_dbank_wb
 
   // Match the store against entries and find a free one
   always_comb begin
-    match_idx = '0;
-    free_idx  = '0;
+    free_idx = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
       store_match[i] = valid_q[i] && (line_q[i] == store_line);
       free[i] = !valid_q[i] && !busy_i[i];
-      if (store_match[i]) begin
-        match_idx = IdxW'(i);
-      end
       if (free[i]) begin
         free_idx = IdxW'(i);
       end
     end
   end
 
+  // Decode the free entry from state alone
+  always_comb begin
+    free_pick = '0;
+    free_pick[free_idx] = |free;
+  end
+
+  // Store acceptance, by entry rather than by index
   assign store_ready_o = enable_i && ((|store_match) || (|free));
   assign store_fire = store_valid_i && store_ready_o;
+  assign store_write = (store_valid_i && enable_i) ? store_match : '0;
+  assign store_alloc = store_valid_i && enable_i && !(|store_match) && (|free);
 
   // Decide whether a new entry waits for the fill of its line
   assign sent_own = read_sent_valid_i && owns_line(read_sent_line_i, bank_map_i);
@@ -208,13 +217,13 @@ module csl_dbank_wb
         read_known = 1'b1;
       end
     end
-    if (sent_own && !read_known) begin
-      for (int unsigned r = 0; r < ReadSlots; r++) begin
-        if (!placed && !read_valid_q[r]) begin
+    for (int unsigned r = 0; r < ReadSlots; r++) begin
+      if (!placed && !read_valid_q[r]) begin
+        read_line_d[r] = read_sent_line_i;
+        if (sent_own && !read_known) begin
           read_valid_d[r] = 1'b1;
-          read_line_d[r] = read_sent_line_i;
-          placed = 1'b1;
         end
+        placed = 1'b1;
       end
     end
   end
@@ -361,64 +370,91 @@ module csl_dbank_wb
       end
     end
 
-    if (store_fire) begin
-      if (|store_match) begin
+    valid_kept = valid_d;
+
+    // Store into the entry of its line
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (store_write[i]) begin
         if (store_sent) begin
           // Reuse the dropped entry for a store that must wait for the fill
-          valid_d[match_idx] = 1'b1;
-          wait_d[match_idx]  = 1'b1;
-          phase_d[match_idx] = '0;
-          alias_d[match_idx] = store_i.alias_bits;
-          mask_d[match_idx]  = store_mask;
-          data_d[match_idx]  = store_data;
-        end else if (retire_rmw[match_idx]) begin
+          valid_d[i] = 1'b1;
+          wait_d[i]  = 1'b1;
+          phase_d[i] = '0;
+          alias_d[i] = store_i.alias_bits;
+          mask_d[i]  = store_mask;
+          data_d[i]  = store_data;
+        end else if (retire_rmw[i]) begin
           // Keep only the new bytes, the rest is in the array now
-          valid_d[match_idx] = 1'b1;
-          mask_d[match_idx]  = store_mask;
-          data_d[match_idx]  = store_data;
-        end else if (retire_purge[match_idx]) begin
+          valid_d[i] = 1'b1;
+          mask_d[i]  = store_mask;
+          data_d[i]  = store_data;
+        end else if (retire_purge[i]) begin
           // Keep the entry for the new bytes, because a fill can cache the line again
-          valid_d[match_idx] = 1'b1;
-          alias_d[match_idx] = store_i.alias_bits;
-          mask_d[match_idx]  = store_mask;
-          data_d[match_idx]  = store_data;
-        end else if (!retire_look[match_idx]) begin
+          valid_d[i] = 1'b1;
+          alias_d[i] = store_i.alias_bits;
+          mask_d[i]  = store_mask;
+          data_d[i]  = store_data;
+        end else if (!retire_look[i]) begin
           // Coalesce, unless the last lookup just found no copy left to update
-          if (mask_q[match_idx] == '0) begin
-            alias_d[match_idx] = store_i.alias_bits;
+          if (mask_q[i] == '0) begin
+            alias_d[i] = store_i.alias_bits;
           end
-          mask_d[match_idx] = mask_q[match_idx] | store_mask;
+          mask_d[i] = mask_q[i] | store_mask;
           for (int unsigned b = 0; b < LINE_BYTES; b++) begin
             if (store_mask[b]) begin
-              data_d[match_idx][b] = store_data[b];
+              data_d[i][b] = store_data[b];
             end
           end
         end
-      end else begin
-        valid_d[free_idx] = 1'b1;
-        wait_d[free_idx]  = store_waits;
-        phase_d[free_idx] = '0;
-        purge_d[free_idx] = 1'b0;
-        line_d[free_idx]  = store_line;
-        alias_d[free_idx] = store_i.alias_bits;
-        mask_d[free_idx]  = store_mask;
-        data_d[free_idx]  = store_data;
       end
     end
+
+    // Load the free entry every cycle. Its contents count only once the store
+    // allocates it, and writing it unconditionally keeps the store's line
+    // compare off the path into these wide registers.
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (free_pick[i]) begin
+        wait_d[i]  = store_waits;
+        line_d[i]  = store_line;
+        alias_d[i] = store_i.alias_bits;
+        mask_d[i]  = store_mask;
+        data_d[i]  = store_data;
+      end
+    end
+
+    // Allocate the free entry
+    if (store_alloc) begin
+      valid_d[free_idx] = 1'b1;
+      phase_d[free_idx] = '0;
+      purge_d[free_idx] = 1'b0;
+    end
+  end
+
+  // Entries that the store makes valid, at most one
+  for (genvar i = 0; i < Entries; i++) begin : g_sets
+    assign store_sets[i] = (store_write[i] && (store_sent || retire_rmw[i] || retire_purge[i])) ||
+        (free_pick[i] && store_alloc);
   end
 
   // Count the entries free in the next cycle for STB2's write-out credit. An
   // entry that a job still holds counts only once it is idle, because only a
   // granted job can make a free entry busy, and jobs are granted to valid ones.
+  // The count leaves out the store, whose line compare arrives late, and the
+  // store then takes one off it.
   logic [CreditW-1:0] credit_q;
   logic [CreditW-1:0] credit_d;
+  logic [CreditW-1:0] credit_kept;
+  logic store_takes;
 
   always_comb begin
-    credit_d = '0;
+    credit_kept = '0;
     for (int unsigned i = 0; i < Entries; i++) begin
-      credit_d = credit_d + CreditW'(!valid_d[i] && !busy_i[i]);
+      credit_kept = credit_kept + CreditW'(!valid_kept[i] && !busy_i[i]);
     end
   end
+
+  assign store_takes = |(store_sets & ~valid_kept & ~busy_i);
+  assign credit_d = store_takes ? credit_kept - CreditW'(1) : credit_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -517,6 +553,14 @@ module csl_dbank_wb
   // The credit never promises an entry that is not free
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit_q) <= 32'($countones(free)))
   else $error("write buffer credit above its free entries");
+
+  // The store makes at most one entry valid, and the split credit count agrees
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(store_sets))
+  else $error("write buffer store made several entries valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credit_d) == 32'($countones(
+      ~valid_d & ~busy_i
+  )))
+  else $error("write buffer credit differs from its free entries");
 
   // READ tracking never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni) sent_own && !read_known |-> !(&read_valid_q))
