@@ -270,10 +270,26 @@ module csl_dbank
   // Hand the fill over in its write slot
   assign fill_ready_o = e2_op_q == OP_FILL_WRITE;
 
+  // Flush each slot source before the grant selects one. The age compare then
+  // runs beside the arbiter instead of after it, because the grant arrives
+  // late and a short flush path puts hold buffers in front of e2_op_q.
+  logic e1_flushed;
+  logic reroute_flushed;
+  logic lq_replay_flushed;
+  logic sq_replay_flushed;
+
+  always_comb begin
+    e1_flushed = flushed(e1_uop_i.kind, e1_uop_i.lq_id, e1_uop_i.sq_id);
+    reroute_flushed = flushed(reroute_uop_i.kind, reroute_uop_i.lq_id, reroute_uop_i.sq_id);
+    lq_replay_flushed = flushed(lq_replay_uop_i.kind, lq_replay_uop_i.lq_id, lq_replay_uop_i.sq_id);
+    sq_replay_flushed = flushed(sq_replay_uop_i.kind, sq_replay_uop_i.lq_id, sq_replay_uop_i.sq_id);
+  end
+
   // Load the winner into E2
   always_comb begin
     csl_uop_t uop;
     logic take_uop;
+    logic uop_flushed;
     e2_op_d = OP_IDLE;
     e2_set_d = e2_set_q;
     e2_tag_d = e2_tag_q;
@@ -281,11 +297,24 @@ module csl_dbank
     e2_uop_d = e2_uop_q;
     take_uop = 1'b1;
     uop = e1_uop_i;
+    uop_flushed = e1_flushed;
     unique case (1'b1)
-      grant_reroute: uop = reroute_uop_i;
-      grant_wake, grant_lq: uop = lq_replay_uop_i;
-      grant_sq: uop = sq_replay_uop_i;
-      grant_e1: uop = e1_uop_i;
+      grant_reroute: begin
+        uop = reroute_uop_i;
+        uop_flushed = reroute_flushed;
+      end
+      grant_wake, grant_lq: begin
+        uop = lq_replay_uop_i;
+        uop_flushed = lq_replay_flushed;
+      end
+      grant_sq: begin
+        uop = sq_replay_uop_i;
+        uop_flushed = sq_replay_flushed;
+      end
+      grant_e1: begin
+        uop = e1_uop_i;
+        uop_flushed = e1_flushed;
+      end
       default: take_uop = 1'b0;
     endcase
 
@@ -296,7 +325,7 @@ module csl_dbank
     end else if (take_uop) begin
       e2_uop_d = uop;
       e2_set_d = set_of(uop.va, map_count);
-      e2_op_d  = (flush_valid_i && flushed(uop.kind, uop.lq_id, uop.sq_id)) ? OP_IDLE : OP_UOP;
+      e2_op_d  = (flush_valid_i && uop_flushed) ? OP_IDLE : OP_UOP;
     end else if (grant_fill) begin
       e2_op_d  = OP_FILL_READ;
       e2_set_d = fill_i.set;
