@@ -98,7 +98,8 @@ Viñals, Llabería), sections 2.3 and 5.
 
 Layout runs unit by unit (`make pnr`, see Layout below). This release is not
 release 1.0: 400 MHz is not shown for the whole block, and the layouts of
-csl_dbank miss setup at the slow corner (see Known issues).
+csl_dbank miss setup at the slow corner (variant A) and hold at the fast
+corner (variant B) (see Known issues).
 
 ## Building and testing
 
@@ -337,7 +338,7 @@ below was proved equal to its RTL.
 | csl_drain, A and B | 38,739 | 4,592 | 128.6 | 78.6 | 662.6 | 9.3 | 0 | 0 |
 | csl_mshr, A / B | 36,517 / 29,836 | 4,089 / 3,298 | 113.2 / 98.2 | 66.6 / 68.6 | 555.8 / 547.6 | 9.5 / 9.8 | 0 | 0 |
 | csl_dtlb, A and B | 76,495 | 9,160 | 102.4 | 78.2 | 961.6 | 9.6 | 0 | 0 |
-| csl_dbank, A / B | 114,492 / 106,669 | 26,735 / 26,258 | **-43.1 / -33.0** | 30.1 / 30.0 | 508.0 / 503.2 | 9.8 / 8.9 | 0 | 0 |
+| csl_dbank, A / B | 117,660 / 104,879 | 27,025 / 26,131 | **-18.7** / 10.5 | 30.0 / 30.0 | 502.9 / 488.2 | 7.2 / **-6.4** | 0 | 0 |
 | csl_agu, A / B | 27,443 / 26,801 | 3,188 / 3,116 | 65.1 / 34.6 | 76.7 / 77.0 | 671.5 / 677.9 | 9.9 / 9.6 | 0 | 0 |
 | csl_amo, A / B | 53,790 / 54,034 | 6,385 / 6,371 | 267.8 / 193.1 | 59.3 / 60.4 | 651.7 / 588.5 | 10.8 / 10.3 | 0 | 0 |
 | csl_pred reduced, A / B | 70,339 / 49,012 | 8,314 / 5,914 | 245.1 / 358.1 | 75.8 / 76.3 | 1003.4 / 1054.1 | 8.2 / 8.6 | 0 | 0 |
@@ -345,6 +346,9 @@ below was proved equal to its RTL.
 | csl_lq reduced, A | 156,320 | 18,663 | 69.5 | 61.8 | 541.0 | 8.8 | 0 | 0 |
 
 Cell counts leave out fill and tap cells and hold the hold buffers. The
+csl_dbank row was measured with `make pnr PNR_UNIT=csl_dbank` on commit
+feeea0c, one variant at a time, before the flush compare of the bank was
+moved ahead of the slot grant. The
 variant B runs of the reduced STB2 and LQ did not finish. The runs were made
 unit by unit with the script that `make pnr` calls, and the whole list has
 not been run as one command.
@@ -513,13 +517,18 @@ their test module, `formal/run_task.py` or the mutant table.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
   bank arbiters.
-- Layout (`make pnr`): both csl_dbank runs miss setup at the slow corner,
-  by 43.1 ps (variant A, from `read_sent_line_i` into the write buffer's
-  `wait_q`) and 33.0 ps (variant B, from `wb_i` into the write buffer's
-  `line_q`). The clock reaches the bank's registers 360 to 400 ps late at
-  the slow corner while inputs have a 20 ps minimum delay, so hold repair
-  adds buffers on these long paths. Registering these inputs at the bank is
-  the likely fix. `csl_stb2_b_reduced` and `csl_lq_b_reduced` did not finish,
+- Layout (`make pnr PNR_UNIT=csl_dbank`, commit feeea0c): the variant A
+  layout misses setup at the slow corner by 18.7 ps, from `bank_map_i`
+  through the slot arbiter and the flush compare of the granted µop into
+  the bank's `e2_op_q`, and the variant B layout misses hold at the fast
+  corner by 6.4 ps, from `flush_i` into the same register. The clock reaches
+  the bank's registers 360 to 400 ps late at the slow corner while inputs
+  have a 20 ps minimum delay, so hold repair puts buffers in front of
+  `e2_op_q` that the long path also passes, and in variant B it ran out of
+  setup slack to add more. The write-buffer paths that missed before (into
+  `wait_q` and `line_q`) now meet. Since that run, the flush of each slot
+  source is computed before the grant selects one, which shortens the long
+  path into `e2_op_q`. That change has not been laid out. `csl_stb2_b_reduced` and `csl_lq_b_reduced` did not finish,
   csl_pred, csl_stb2 and csl_lq ran only at the reduced configuration, and
   paths that cross units are covered only by the 30% port budgets of each
   unit. The reduced whole block synthesizes with a worst endpoint slack of
