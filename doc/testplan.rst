@@ -1741,7 +1741,7 @@ surviving. You can run a few rows outside pytest with::
 
    python3 dv/mutants/mutants.py run 79 80 --jobs 2
 
-Rows 79 to 84 carry the faults of rows 24, 25, 27, 33, 54 and 73 again,
+Rows 79 to 85 carry the faults of rows 24, 25, 27, 33, 54, 73 and 51 again,
 whose lines were rewritten by later design changes. Each fault sits on the
 line that does the job of its first line today, with the same operator on
 the same logic. The rows were committed before they were run.
@@ -1790,6 +1790,14 @@ the same logic. The rows were committed before they were run.
        placed completion
      - ``&&`` to ``||``
      - LQ model (the replay bound)
+   * - 85
+     - 51
+     - The pick of the lowest group in ``csl_lq_order``, which with the
+       lowest hit of each group registered a cycle earlier names the load
+       that a store's ordering search reports
+     - Loop bound ``g < Groups`` to ``g < Groups - 1``, which leaves out the
+       highest group as the first fault left out the highest entry
+     - Ordering testbench (store named the wrong load)
 
 Two of these lines moved with their job. The write-out stage took the check
 window from ``csl_stb2`` into ``csl_stb2_out``, and the probe search now
