@@ -150,7 +150,7 @@ names, and ends with the number of rows killed, proved, waived and
 surviving. A proof row names eqy or a SymbiYosys miter of the original
 and the mutated unit (`dv/mutants/miter/`), and it counts only when its log
 ends in a full pass. The Mutant table section of
-the test plan gives the table's rules and the six rows that carry the
+the test plan gives the table's rules and the seven rows that carry the
 faults of rewritten lines again. `make formal` runs every SymbiYosys task
 under `formal/`, each as its own job, and fails on anything but a pass (see
 `doc/formal.rst`). It leaves out the tasks listed in `KNOWN_FAILURES` of
