@@ -376,91 +376,53 @@ is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
 their test module, `formal/run_task.py` or the mutant table.
 
-- 400 MHz is missed. The paths of the second synthesis run (commit
-  81bfee6, -903 ps at the worst endpoint, 457 ps by the layout estimate)
-  were redesigned: a write-out register stage with a write-buffer credit
-  between STB2 and the write buffers, STB2 and LQ readiness without the
-  retire term, dispatch ids from held tail windows, the LQ flush through
-  registered entry ages, a copy of the bank map for every unit, and a
-  registered second part in the address slices. The third whole-block run
-  of variant A (`make synth`, commit 785b146) gives 1,897,978 cells with
-  211,161 registers and an area of 307,101 µm², a miss of 460 ps by the
-  layout estimate, -605 ps at the worst endpoint and a total negative
-  slack of -2,017 ns (-20,704 ns before). The STB2 path into the write
-  buffers is gone from the worst paths. Because the worst path misses by
-  far, synthesis relaxes its aim for the whole clock, so other paths can
-  miss by as much until the worst are mended. The worst paths are:
+- 400 MHz is missed. The fourth whole-block run of variant A (`make
+  synth`, commit 42d78d1) gives 1,879,083 cells with 211,212 registers and
+  an area of 305,602 µm², a miss of 122 ps by the layout estimate, -518 ps
+  at the worst endpoint and a total negative slack of -1,106 ns (the third
+  run, of commit 785b146, gave -460 ps by the estimate, -605 ps and
+  -2,017 ns). Its worst endpoints are the predictor's input registers of
+  the LQ ordering reports (`order_lq_id_q`), reached from `flush_i`, the
+  MSHR's `miss_rsp_q` and the LQ's `e3_q` through the LQ ordering search,
+  and its latest paths by the estimate run from the LQ check follower
+  (`follow_id_q`, -122 ps) and the LQ entry wrap bits (-118 ps) into
+  `complete_o`. Because the worst path misses, synthesis relaxes its aim
+  for the whole clock, so other paths can miss by as much until the worst
+  are mended. The last whole-block run of variant B (`make synth
+  SYNTH_VARIANT=b`, commit 785b146) missed by 300 ps by the estimate and
+  670 ps at the worst endpoint (STB2 `head_q` into the drain's `data_q`).
 
-  | Unit | Start | End | Slack (ps) |
-  |---|---|---|---|
-  | csl_pred | `flush_i` | `sq_load_key` of the store-set predictor (the worst endpoints) | -605 (endpoint) |
-  | csl_lq | `follow_id_q` of the check follower | `complete_o`, a path to a port | -460 (estimate) |
-  | csl_lq | `offer_valid_q` of a replay offer | `offer_uop_q` of the same offer | -224 (estimate) |
-  | csl_agu | `flush_i` | `entry_q` of a reroute queue | -161 (estimate) |
-  | top level | `dispatch_i` | `dispatch_rsp_o` | -15 (estimate) |
+  After that run the LQ, STB2, the address slices and the bank were changed
+  for timing. The LQ reports a store's ordering search over two cycles
+  (the lowest hit of each group of 16 entries is registered), takes
+  store-ordering causes into the redispatch pick a cycle later, maps replay
+  banks with a registered copy of the bank map, and matches check answers
+  against each entry's own state. STB2 picks each replay under both bank
+  maps, keeps the pick in the offer register, starts its oldest-first finds
+  from a registered head mask, forms the flush tail for each clamp point
+  and reads the write-out parts a cycle ahead into offer registers. The
+  address slices decode the bank of an issued µop at issue, take flushed
+  reroute-queue entries out a cycle later, form each queue with and without
+  a pop and check the second part's address after its register. The unit
+  runs (`make synth SYNTH_TOP=...`, variant A unless named, with the unit's
+  ports carrying 30% budgets) give:
 
-  Unit runs (`make synth SYNTH_TOP=...`, variant A, where the unit's ports
-  carry 30% budgets) also miss: csl_lq by 1,408 ps at the worst endpoint
-  (the store-execute ordering search, `e3_q` to `order_lq_id_o`), csl_stb2
-  by 312 and csl_agu by 161. Since these runs, csl_pred registers the
-  ordering reports of the LQ before they mark the store records, so the
-  path of the worst endpoints, from `flush_i` through the LQ ordering search
-  into `sq_load_key`, now ends at the predictor's input registers and keeps
-  only its LQ part, and csl_ctl keeps the carry out of the low half of each
-  event counter in a register. The unit run of csl_pred
-  (`make synth SYNTH_TOP=csl_pred`) meets the clock with 81 ps at the worst
-  endpoint (26 ps before), and `sq_load_key` is no longer among its 20 worst
-  endpoints. The unit run of csl_ctl (`make synth SYNTH_TOP=csl_ctl`) meets
-  it with 639 ps (-66 ps before). The fourth whole-block run of variant A
-  (`make synth`, commit 42d78d1), after these two changes, gives 1,879,083
-  cells with 211,212 registers and an area of 305,602 µm², a miss of
-  122 ps by the layout estimate, -518 ps at the worst endpoint and a total
-  negative slack of -1,106 ns. The worst endpoints are now the predictor's
-  input registers of the ordering reports (`order_lq_id_q`), reached from
-  `flush_i` and from the MSHR's `miss_rsp_q` and the LQ's `e3_q` through
-  the LQ ordering search (-90 and -49 ps by the estimate), and the many LQ
-  entry registers behind `flush_i`. The latest paths by the estimate run
-  from the LQ check follower (`follow_id_q`, -122 ps) and the entry wrap
-  bits (-118 ps) into `complete_o`.
-  STB2 and the address slices were then
-  changed for timing. STB2 picks each replay under both bank maps, keeps the
-  pick in the offer register and reads the offered part behind it, starts
-  its oldest-first finds from a registered mask of the head, forms the
-  flush tail for each clamp point, and reads the write-out parts a cycle
-  ahead into offer registers, so the drain and the write-out stage take
-  them from registers. The address slices decode the bank of an issued µop
-  at issue, count the issue of the cycle in a population count of its own,
-  mark the reroute-queue entries that a flush removes and take them out a
-  cycle later, form each queue with and without a pop, load their E1
-  registers whenever they are ready and check the second part's address
-  after its register. The unit runs (`make synth SYNTH_TOP=csl_stb2`, with
-  `SYNTH_VARIANT=b` for variant B, and `make synth SYNTH_TOP=csl_agu`) give:
+  | Unit | Worst endpoint before (ps) | Worst endpoint after (ps) | Layout estimate after (ps) | Worst path after |
+  |---|---|---|---|---|
+  | csl_lq | -1,365 (estimate -1,117, `e3_q` into `order_lq_id_o`) | -324 | +20 | the replay pick, from the registered bank map copy into the offer registers |
+  | csl_stb2 | -316 (`bank_map_i` into the replay offer) | -30 | not recorded | the replay pick, from `valid_q` through the 224-part find into the part states |
+  | csl_stb2, B | not run | -248 | not recorded | the same replay pick |
+  | csl_agu | -178 (`issue_hold_i` into `ready_q`) | -155 | not recorded | the issue port's address bits through the bank decode and the queue count into `ready_q` |
+  | csl_pred | +26 | +81 | not recorded | met, with the ordering reports registered at its input |
+  | csl_ctl | -66 | +639 | not recorded | met, with the counter carry registered |
 
-  | Unit | Worst endpoint before (ps) | Worst endpoint after (ps) | Total negative slack before / after (ns) | Cells before / after | Worst path after |
-  |---|---|---|---|---|---|
-  | csl_stb2, A | -316 (`bank_map_i` into the replay offer) | -30 | -123.0 / -0.04 | 501,886 / 607,765 | the replay pick, from `valid_q` through the 224-part find into the part states |
-  | csl_stb2, B | not run | -248 | not run / -14.3 | not run / 599,569 | the same replay pick |
-  | csl_agu, A | -178 (`issue_hold_i` into `ready_q`) | -155 | -0.73 / -0.54 | 19,879 / 19,009 | the issue port's address bits through the bank decode, the queue count and the set-aside chain into `ready_q` |
-
-  The variant B run of csl_stb2 was made before the change of the flush
-  tail, which touches only the tail. The same paths move by up to 150 ps
-  from one run to the next, as synthesis trades spare time for area. The
-  replay pick of STB2, which searches 224 parts and marks the picked part in
-  one cycle, and the readiness of the address slices, which follows the
-  address bits of the issue port, remain the limits of these units. STB2
-  grew by about a fifth in cells, with the seven entry reads of the
-  write-out offer and a second replay search in each bank. The whole block
-  has not been synthesized again since these changes, so the whole-block
-  figures above predate them, and whether the variant B path from
-  STB2 `head_q` into the drain's `data_q` is gone has not been measured.
-  Variant B, synthesized whole for the first time (`make synth SYNTH_VARIANT=b`, commit 785b146), gives
-  1,699,329 cells with 202,421 registers and an area of 284,635 µm², a miss
-  of 300 ps by the layout estimate, -670 ps at the worst endpoint (STB2
-  `head_q` into the drain's `data_q`) and a total negative slack of
-  -2,755 ns. Its latest paths are the LQ check follower and entry wrap bits
-  into `complete_o` (-300 and -293 ps), the replay offer (-239 ps) and a
-  bank map copy into a replay offer (-232 ps). The paths of the exchange
-  between the banks of a pair are not among the worst.
+  The same paths move by up to 150 ps from one run to the next, as
+  synthesis trades spare time for area. The replay picks of the LQ and
+  STB2, each a wide pick with its payload in one cycle, and the readiness
+  of the address slices remain the limits. STB2 grew by about a fifth in
+  cells. The whole block has not been synthesized since these changes, so
+  whether it meets the clock, and whether the variant B path from STB2
+  `head_q` into the drain is gone, has not been measured.
 - The variant B store replay of a pair, which offers a store on both banks
   of the pair and grants it in one slot, has not been synthesized. It adds a
   copy select and a 2:1 payload multiplexer to the upper replay port and
