@@ -25,6 +25,13 @@ SEEDS = tuple(range(1, 9)) if REGRESS else (1, 2)
 # known issues. A testbench that stops writes no coverage points.
 KNOWN_FAILURES = {}
 
+# CI runs these testbenches in the four-state simulator, which builds them in
+# seconds where a Verilator build of the LQ or STB2 testbench takes 400 to
+# 1,100 CPU seconds, more than a fifth of the two-core limit. They write no
+# line or branch points there; the top-level runs cover both units. make
+# regress runs them on Verilator like every other testbench.
+FOUR_STATE_UNITS = ("lq", "stb2")
+
 
 def plusargs(unit):
     path = ROOT / "dv" / "unit" / unit / "regress.args"
@@ -42,11 +49,18 @@ def unit_params():
     return found
 
 
+def runner(unit):
+    """The script that builds and runs a unit testbench in this run."""
+    if unit in FOUR_STATE_UNITS and not REGRESS:
+        return ROOT / "tools" / "sim_unit.sh"
+    return ROOT / "dv" / "unit" / "run_unit.sh"
+
+
 @pytest.mark.parametrize("seed", SEEDS)
 @pytest.mark.parametrize("unit", unit_params())
 def test_unit(unit, seed):
     run = subprocess.run(
-        [str(ROOT / "dv" / "unit" / "run_unit.sh"), unit, str(seed), *plusargs(unit)],
+        [str(runner(unit)), unit, str(seed), *plusargs(unit)],
         cwd=ROOT,
         capture_output=True,
         text=True,

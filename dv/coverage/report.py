@@ -16,6 +16,7 @@ TARGET = 90.0
 
 # Unit testbenches listed as known failures in dv/test_units.py
 sys.path.insert(0, str(ROOT))
+from dv.test_units import FOUR_STATE_UNITS  # noqa: E402
 from dv.test_units import KNOWN_FAILURES as KNOWN_UNIT_FAILURES  # noqa: E402
 
 # Unit testbench runs are unit_<unit>_<seed>.dat, top-level runs top_<variant>_<module>.<test>.s<seed>.dat
@@ -118,6 +119,10 @@ def find_inputs():
     excused = set(KNOWN_UNIT_FAILURES)
     for unit in sorted(excused & {unit for unit, runs in unit_runs.items() if not runs}):
         print(f"coverage: unit {unit} is a known failure and left no points")
+    # CI runs some testbenches in the four-state simulator, which writes no points
+    for unit in sorted(set(FOUR_STATE_UNITS) & {unit for unit, runs in unit_runs.items() if not runs}):
+        print(f"coverage: unit {unit} ran in the four-state simulator and left no points")
+    excused |= set(FOUR_STATE_UNITS)
     missing = [f"unit testbench {unit}" for unit, runs in unit_runs.items() if not runs and unit not in excused]
     missing += [f"top level of variant {variant}" for variant, runs in top_runs.items() if not runs]
     missing += [f"{path.relative_to(ROOT)} (name not understood)" for path in unknown]

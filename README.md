@@ -123,7 +123,13 @@ runs `make -k ci` and ends with the count of passed and failed checks.
 - the unit testbenches in `dv/unit` under Verilator, from random initial
   state with assertions and line and branch coverage on, seeds 1 and 2
   each. `dv/unit/run_unit.sh` rebuilds a testbench whenever the content of
-  one of its sources differs from the last build;
+  one of its sources differs from the last build. The LQ and STB2
+  testbenches run in the four-state simulator instead, from X, because
+  their Verilator builds took 1,100 and 400 CPU seconds, and they write no
+  coverage points there (`FOUR_STATE_UNITS` in `dv/test_units.py`; `make
+  regress` runs them on Verilator). Without their points the merged
+  coverage of the clean run of commit 8c4a363 falls from 99.5% to 99.4% of
+  lines and from 98.5% to 98.4% of branches;
 - the reference-model and program-flow checks in `dv/model` and `dv/spike`;
 - every top-level cocotb test listed in a `dv/tb/*_tests.py` module, once.
   A test that applies to both variants runs on one of them, picked by a
