@@ -213,7 +213,8 @@ cover_split`` moved from smtbmc boolector to smtbmc bitwuzla (72 CPU s
 against 102, in two runs one after the other), and the bounded ``lq
 replay`` task was dropped (see below). Taking the figures measured here for
 the changed tasks and the CI figures for the rest, the 20 tasks add up to
-about 1,470 CPU s, inside the budget of about 1,500 but over the target.
+about 1,470 CPU s. In the clean CI runs of commits 8c4a363 and 530c6ab,
+each on six cores beside a two-core run, they took 1,522 and 1,376 CPU s.
 The engines below were also tried, on the tasks of
 the same table, and were slower or not better:
 

@@ -208,43 +208,43 @@ minutes on eight.
 
 A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
 environment into which the script installed the PyPI packages) of commit
-c1b270d on six cores of the eight-core machine took 45 minutes (`make ci`
-2,689 s) and ended `571 passed, 1 failed`. The failure, seed 2 of the bank
-unit testbench on Verilator, was the testbench's STB1 model removing the
-head of a full STB2 at a flush to its tail, which the next commit mends
-(seeds 1 and 2 then pass on their own). Every bin of the 54 cover points
-was hit. For its first 15 minutes the run shared the machine with other
-jobs on the two other cores, which inflates the CPU seconds: the drain
-proofs took 105 to 111 CPU s each against 56 to 66 s in the quiet run of
-commit 785b146. The pytest session summed 15,133 CPU seconds:
+8c4a363 on six cores (`taskset -c 2-7`), beside the two-core run below,
+took 41 minutes (`make ci` 2,410 s) and ended `476 passed, 0 failed`. Its
+pytest session summed 12,421 CPU seconds:
 
 | Part | CPU seconds |
 |---|---|
-| Variant A top-level tests (135, with the Verilator build and the four-state set) | 3,997 |
-| Variant B top-level tests (142, the same) | 3,878 |
-| Unit testbenches (19 units, 2 seeds each, with their builds) | 4,083 |
-| Mutants (64 rows and 2 table checks) | 1,408 |
-| Proofs (21 tasks) | 1,749 |
-| Model and program-flow checks | 18 |
+| Variant A top-level runs (77, with the Verilator build of 1,375 s) | 3,015 |
+| Variant B top-level runs (99, with the Verilator build of 1,795 s) | 3,736 |
+| Unit testbenches (19 units, 2 seeds each, with their builds) | 3,306 |
+| Mutants (70 rows and 2 table checks) | 828 |
+| Proofs (20 tasks) | 1,522 |
+| Model and program-flow checks | 15 |
 
-A second clean run, of commit e86c94c, on all eight cores of the
-otherwise idle machine took 33 minutes (`make ci` 1,948 s) and ended
-`572 passed, 0 failed`, with 14,599 CPU seconds in the pytest session (top
-level 3,868 on variant A and 3,696 on variant B, units 3,903, mutants
-1,350, proofs 1,767, model and program checks 16). The two-core estimate
-from the first run's CPU seconds (the sum over two plus the longest test)
-is 8,854 s and from the second 8,849 s, about 148 minutes, over the target,
-and no clean
-two-core run of this commit was made: two were started and stopped because
-other work loaded the machine. The last clean two-core run, of commit
-f6e4f4d (cores 0 and 1 by `taskset`, so `nproc` gives 2, beside a six-core
-run), took 86 minutes (5,162 s, 9,853 CPU seconds in the pytest session).
-Since then the test set gained two unit testbenches (`dbank_pair`,
-`arb_pair`), seven proof tasks and two top-level tests (three on variant
-B), so whether the
-final commit meets 100 minutes on two cores is not shown (see Known
-issues).
+The LQ and STB2 unit testbenches took 1,231 and 523 CPU seconds of the
+unit share, nearly all of it their Verilator builds. The next commits run
+them in the four-state simulator, where both seeds of both take 175 CPU
+seconds, which brings the sum to about 10,800 CPU seconds.
 
+A two-core run of the same commit (`taskset -c 0,1`, so that `nproc`
+gives 2), started beside the six-core run and sharing the machine with
+that run and with the next one for most of its time, had not finished
+after 105 minutes, with about two thirds of the top-level runs done. It
+shows that commit 8c4a363 does not meet the two-core limit on a shared
+machine; it was not repeated alone.
+
+A clean run of commit 530c6ab, which runs the LQ and STB2 unit
+testbenches in the four-state simulator, on six cores beside the same
+two-core run, took 35 minutes (`make ci` 2,033 s) and ended `476 passed,
+0 failed`. Its pytest session summed 10,976 CPU seconds: top level 3,323
+on variant A and 3,772 on variant B (with their Verilator builds of 1,494
+and 1,644 s), units 1,661, mutants 827, proofs 1,376 and model and
+program checks 17. Half the sum, which is what two busy cores need, is
+5,488 s (91 minutes), and the pessimistic estimate that adds the longest
+test, a model build, is 7,132 s (119 minutes). Lint and elaboration add
+about 400 CPU seconds beside the session. Whether the final commit meets
+100 minutes on two cores is therefore not shown by a measured run, and it
+is near the limit (see Known issues).
 
 ## Documents
 
@@ -258,7 +258,8 @@ the tests and cover points.
 
 Every figure below names the make target that measured it. Targets are the
 requirements' figures. The test figures come from the clean CI run of commit
-c1b270d.
+c1b270d. Every test that measures them passed again in the clean run of
+commit 8c4a363, whose figures were not copied here.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -280,8 +281,8 @@ c1b270d.
 | STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,306 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
 | Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 132 cycles (variant A) and 111 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
-| Line coverage of the RTL, unit and top-level tests of both variants, commit c1b270d | 90% | 99.5% (3,563 of 3,581 lines), without seed 2 of the bank unit testbench | `make coverage` |
-| Branch coverage of the RTL, unit and top-level tests of both variants, commit c1b270d | 90% | 98.5% (1,416 of 1,437 arms), without seed 2 of the bank unit testbench | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 99.5% (3,680 of 3,698 lines) | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 98.5% (1,422 of 1,444 arms) | `make coverage` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,699,329 cells (202,421 registers), area 284,635 µm², clock missed by 300 ps by the layout estimate and by 670 ps at the worst endpoint (commit 785b146) | `make synth SYNTH_VARIANT=b` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 1,897,978 cells (211,161 registers), area 307,101 µm², clock missed by 460 ps by the layout estimate and by 605 ps at the worst endpoint (commit 785b146); the second run, on commit 81bfee6, missed by 457 ps and 903 ps | `make synth` |
 
@@ -296,13 +297,13 @@ youngest-older-store rule per byte by k-induction (k = 6), STB1 forwarding
 (7 cycles), the bank's load data path (11 cycles) and LQ completion (9
 cycles). Invariant 4, the replay bound, is proved by k-induction on the LQ
 side (k = 6) and on the bank slot arbiter (k = 8). Every cover point of
-the proofs is reached. The 21 tasks took 1,749 CPU seconds in the clean CI
-run of commit c1b270d, against a budget of about 1,500, on a machine loaded
-by other jobs for part of the run (see Run time and Known issues). Since
-then the drain tasks, LQ completion and the split-load cover moved to
-another solver and the bounded replay task, which the unbounded one covers,
-was dropped, which brings the 20 tasks to about 1,470 CPU s by the same
-accounting. `doc/formal.rst` gives
+the proofs is reached. The 20 tasks took 1,376 CPU seconds in the clean CI
+run of commit 530c6ab and 1,522 in that of commit 8c4a363, each on six
+cores beside a two-core run, against a budget of about 1,500 (1,749 for
+21 tasks in the run of commit c1b270d,
+before the drain tasks, LQ completion and the split-load cover moved to
+another solver and the bounded replay task, which the unbounded one
+covers, was dropped). `doc/formal.rst` gives
 every task, its depth and its CPU time, and every property's twin among
 the concurrent assertions bound into every top-level simulation
 (`formal/csl_*_watch.sv`, listed in `rtl/csl_sim.f`).
@@ -313,7 +314,10 @@ store pipeline with 208,562 states and, with two lines, a remote write and a
 mode switch, 2,423,472 states. Each configuration ran in under three minutes
 on a loaded machine.
 
-The coverage figures come from the CI run of commit c1b270d above: seeds 1
+The totals above come from the clean run of commit 8c4a363, in which
+every unit testbench ran on Verilator and each top-level test on one or
+both variants. The figures by unit below come from the earlier CI run of
+commit c1b270d, which ran every top-level test on both variants: seeds 1
 and 2 of every unit testbench (seed 2 of the bank testbench stopped on its
 model fault and left no points), and every top-level test that ran on
 Verilator (120 of variant A and 128 of variant B). They were merged by
@@ -448,13 +452,19 @@ their test module, `formal/run_task.py` or the mutant table.
   so they miss again, which costs time only. The one-cycle margin of the
   probe hold assumes that a woken load reaches the arbiter four cycles after
   the fill's write, which an assertion checks.
-- The CI time on two cores is not shown for the final commit, and the
-  estimate misses the target. The clean eight-core run of commit e86c94c
-  summed 14,599 CPU seconds (proofs 1,767 of them, against their budget of
-  about 1,500), which gives a two-core estimate of about 148 minutes, over
-  the 100-minute target. Two two-core runs started while other jobs loaded
-  the machine were stopped. The last clean two-core run, of commit
-  f6e4f4d, took 86 minutes.
+- The two-core CI time is not shown for the final commit and is near the
+  limit. The clean six-core run of commit 530c6ab summed 10,976 CPU seconds
+  (91 minutes on two busy cores, 119 minutes by the estimate that adds the
+  longest test), down from 14,599 in the run of commit e86c94c. The
+  Verilator builds of the top level (about 1,500 CPU s each) and the
+  proofs (1,376 CPU s) are the largest fixed costs. A two-core run of
+  commit 8c4a363, made on a shared machine, had not finished after 105
+  minutes.
+- The cover bin `('stores', 'no_return')` of `top.forward.sources_x_check`
+  (a load whose bytes come from two or more stores in flight and that
+  returns nothing in cycle 4) was hit in the clean runs that ran every test
+  on both variants and is not hit in the run of commit 8c4a363, after the
+  variant split. No directed test reaches it.
 - The replay bound of the Design page counts the slots of store replays in
   *n*, because an aged STB2 replay takes its turn after each aged LQ grant
   (`c_run_turn`), so each such turn adds one cycle to the wait of a load
@@ -480,8 +490,8 @@ their test module, `formal/run_task.py` or the mutant table.
   nothing behind such a store: a cover of the second part joining its first
   part stays unreached in 16 cycles with two entries and is reached with
   three, which made the tasks too slow for the budget. The 20 formal tasks
-  add up to about 1,470 CPU s (CI figures, with the tasks that changed
-  solver measured after the change), over the target of 1,400. Planted faults that lose,
+  took 1,376 and 1,522 CPU s in the clean runs of commits 530c6ab and
+  8c4a363, near the budget of about 1,500. Planted faults that lose,
   duplicate or reorder a store are caught by `stream` only, not by the
   13-cycle tasks. The LQ replay bound is proved by k-induction for waits
   of up to 254 cycles, where the harness counters stop. The bank's load
