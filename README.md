@@ -226,12 +226,12 @@ unit share, nearly all of it their Verilator builds. The next commits run
 them in the four-state simulator, where both seeds of both take 175 CPU
 seconds, which brings the sum to about 10,800 CPU seconds.
 
-A two-core run of the same commit (`taskset -c 0,1`, so that `nproc`
-gives 2), started beside the six-core run and sharing the machine with
-that run and with the next one for most of its time, had not finished
-after 105 minutes, with about two thirds of the top-level runs done. It
-shows that commit 8c4a363 does not meet the two-core limit on a shared
-machine; it was not repeated alone.
+A clean two-core run of the same commit (`taskset -c 0,1`, so that
+`nproc` gives 2), started beside the six-core run, took 111 minutes
+(`make ci` 6,652 s, 12,603 CPU seconds in the pytest session) and ended
+`476 passed, 0 failed`. For 76 of those minutes six-core runs shared the
+machine. Commit 8c4a363 therefore misses the two-core limit of 100
+minutes on a shared machine; it was not repeated alone.
 
 A clean run of commit 530c6ab, which runs the LQ and STB2 unit
 testbenches in the four-state simulator, on six cores beside the same
@@ -458,8 +458,11 @@ their test module, `formal/run_task.py` or the mutant table.
   longest test), down from 14,599 in the run of commit e86c94c. The
   Verilator builds of the top level (about 1,500 CPU s each) and the
   proofs (1,376 CPU s) are the largest fixed costs. A two-core run of
-  commit 8c4a363, made on a shared machine, had not finished after 105
-  minutes.
+  commit 8c4a363, made while six-core runs shared the machine for 76 of
+  its minutes, took 111 minutes and summed 12,603 CPU seconds. The final
+  commit takes about 1,650 CPU seconds less (the LQ and STB2 unit
+  testbenches in the four-state simulator), about 14 minutes on two cores,
+  but no two-core run of it was made.
 - The cover bin `('stores', 'no_return')` of `top.forward.sources_x_check`
   (a load whose bytes come from two or more stores in flight and that
   returns nothing in cycle 4) was hit in the clean runs that ran every test
