@@ -119,10 +119,12 @@ def find_inputs():
     excused = set(KNOWN_UNIT_FAILURES)
     for unit in sorted(excused & {unit for unit, runs in unit_runs.items() if not runs}):
         print(f"coverage: unit {unit} is a known failure and left no points")
-    # CI runs some testbenches in the four-state simulator, which writes no points
+    # CI runs some testbenches in the four-state simulator, which writes no
+    # points. Excuse one only when its run log shows that it ran there.
     for unit in sorted(set(FOUR_STATE_UNITS) & {unit for unit, runs in unit_runs.items() if not runs}):
-        print(f"coverage: unit {unit} ran in the four-state simulator and left no points")
-    excused |= set(FOUR_STATE_UNITS)
+        if any((ROOT / "build" / "unit_sim" / unit).glob("run_*.log")):
+            print(f"coverage: unit {unit} ran in the four-state simulator and left no points")
+            excused.add(unit)
     missing = [f"unit testbench {unit}" for unit, runs in unit_runs.items() if not runs and unit not in excused]
     missing += [f"top level of variant {variant}" for variant, runs in top_runs.items() if not runs]
     missing += [f"{path.relative_to(ROOT)} (name not understood)" for path in unknown]
