@@ -50,5 +50,8 @@ puts "synth: latest paths of each kind"
 report_estimate -path_count 4
 puts "synth: worst endpoints"
 report_checks -path_count 20 -group_count 20 -format end
+puts "synth: every failing endpoint"
+report_checks -slack_max 0 -path_count 1000000 -format end
+puts "synth: end of failing endpoints"
 report_wns
 report_tns
