@@ -14,14 +14,40 @@ module fakeram7_64x256 #(
 );
 
   logic [Bits-1:0] mem[Words];
+  logic enable_unknown;
+  logic write_unknown;
+  logic may_write;
+
+  // Treat an unknown control as a possible access, so that X reaches the
+  // read data and the array instead of reading as an idle cycle
+  assign enable_unknown = $isunknown(ce_in);
+  assign write_unknown = (ce_in !== 1'b0) && $isunknown(we_in);
+  assign may_write = (ce_in !== 1'b0) && (we_in !== 1'b0);
 
   // Write, or register the read word
   always_ff @(posedge clk) begin
-    if (ce_in) begin
+    if (enable_unknown || write_unknown) begin
+      rd_out <= 'x;
+      if (may_write) begin
+        if ($isunknown(addr_in)) begin
+          for (int word = 0; word < Words; word++) begin
+            mem[word] <= 'x;
+          end
+        end else begin
+          mem[addr_in] <= 'x;
+        end
+      end
+    end else if (ce_in) begin
       if (we_in) begin
-        mem[addr_in] <= wd_in;
+        if ($isunknown(addr_in)) begin
+          for (int word = 0; word < Words; word++) begin
+            mem[word] <= 'x;
+          end
+        end else begin
+          mem[addr_in] <= wd_in;
+        end
       end else begin
-        rd_out <= mem[addr_in];
+        rd_out <= $isunknown(addr_in) ? 'x : mem[addr_in];
       end
     end
   end
