@@ -914,9 +914,11 @@ or fence that has completed without an exception.
 Translation
 -----------
 
-The DTLB translates each access in E2 under the value of ``xlate_i`` in that
-cycle. If you change ``xlate_i`` while µops are in flight, each of them
-translates under either the old or the new value.
+The DTLB registers ``xlate_i`` and translates each access in E2 under the
+value that ``xlate_i`` had in the cycle before, so a µop issued in the cycle
+of a change or later translates under the new value. If you change
+``xlate_i`` while µops are in flight, each of them translates under either
+the old or the new value.
 
 .. list-table:: ``csl_xlate_t``
    :header-rows: 1

@@ -123,6 +123,9 @@ module csl_dtlb
   logic request_valid_q;
   walk_id_t request_id_q;
 
+  // Translation settings of the previous cycle
+  csl_xlate_t xlate_q;
+
   // Lookup results
   logic active_q;
   logic translate;
@@ -150,7 +153,17 @@ module csl_dtlb
   logic any_free;
   entry_id_t first_free;
 
-  assign translate = xlate_i.sv48 && (xlate_i.priv != PRIV_M);
+  // Register the translation settings, because the port arrives late in the
+  // cycle and feeds every tag compare and the walk allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xlate_q <= '0;
+    end else begin
+      xlate_q <= xlate_i;
+    end
+  end
+
+  assign translate = xlate_q.sv48 && (xlate_q.priv != PRIV_M);
 
   // Look up the four ports
   for (genvar b = 0; b < Ports; b++) begin : g_lookup
@@ -172,7 +185,7 @@ module csl_dtlb
     for (genvar e = 0; e < Entries; e++) begin : g_match
       assign hit_vector[b][e] = valid_q[e] && vpn_matches(
           entry_q[e].vpn, entry_q[e].leaf.size, vpn
-      ) && (entry_q[e].g || entry_q[e].asid == xlate_i.asid);
+      ) && (entry_q[e].g || entry_q[e].asid == xlate_q.asid);
     end
 
     assign hit = |hit_vector[b];
@@ -193,19 +206,19 @@ module csl_dtlb
       if (is_store) begin
         denied = denied || !hit_entry.w || !hit_entry.d;
       end else begin
-        denied = denied || !(hit_entry.r || (hit_entry.x && xlate_i.mxr));
+        denied = denied || !(hit_entry.r || (hit_entry.x && xlate_q.mxr));
       end
-      if (xlate_i.priv == PRIV_U) begin
+      if (xlate_q.priv == PRIV_U) begin
         denied = denied || !hit_entry.u;
       end else begin
-        denied = denied || (hit_entry.u && !xlate_i.sum);
+        denied = denied || (hit_entry.u && !xlate_q.sum);
       end
     end
 
     // Find a walk of the same page
     for (genvar w = 0; w < Walks; w++) begin : g_merge
       assign merge_vector[b][w] = busy_q[w] && !stale_q[w] && walk_vpn_q[w] == vpn &&
-          walk_asid_q[w] == xlate_i.asid;
+          walk_asid_q[w] == xlate_q.asid;
     end
 
     assign merged[b] = |merge_vector[b];
@@ -327,7 +340,7 @@ module csl_dtlb
               stale_d[w] = 1'b0;
               sent_d[w] = 1'b0;
               walk_vpn_d[w] = lookup_uop_i[b].va[VpnLsb+VPN_W-1:VpnLsb];
-              walk_asid_d[w] = xlate_i.asid;
+              walk_asid_d[w] = xlate_q.asid;
               shared_d[w] = 1'b0;
             end
             seen = seen + 1'b1;

@@ -661,7 +661,7 @@ module tb_csl_dtlb;
           in_flight[p].valid  = 1'b1;
           in_flight[p].access = a;
           in_flight[p].cycle  = cycle;
-          in_flight[p].xlate  = xlate_next;
+          in_flight[p].xlate  = xlate;
           lookup_valid[p] <= 1'b1;
           lookup_uop[p]   <= a.uop;
         end
