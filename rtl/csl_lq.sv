@@ -136,6 +136,7 @@ module csl_lq
   logic [Entries-1:0] cause_eligible;
   csl_redispatch_t [Entries-1:0] redispatch_info;
   va_t [Entries-1:0] entry_addr;
+  carry_t [Entries-1:0] entry_carry;
   mem_size_e [Entries-1:0] entry_size;
   logic [Entries-1:0] entry_unsigned;
   sq_id_t [Entries-1:0] entry_sq_id;
@@ -306,6 +307,7 @@ module csl_lq
       result[b].sq_id = e3.uop.sq_id;
       result[b].skip_stb1 = e3.uop.skip_stb1;
       result[b].granule = e3.tlb.pa[PA_W-1:3];
+      result[b].carry = carry_of(e3.uop.va);
       result[b].mask = e3.uop.mask;
       result[b].addr = e3.uop.part ? {e3.uop.va[XLEN-1:3] - (XLEN - 3)'(1), offset} : e3.uop.va;
       result[b].state = PART_DONE;
@@ -432,13 +434,14 @@ module csl_lq
         .cause_eligible_o    (cause_eligible[i]),
         .redispatch_o        (redispatch_info[i]),
         .addr_o              (entry_addr[i]),
+        .carry_o             (entry_carry[i]),
         .size_o              (entry_size[i]),
         .unsigned_o          (entry_unsigned[i]),
         .sq_id_o             (entry_sq_id[i]),
         .skip_stb1_o         (entry_skip_stb1[i]),
         .split_o             (entry_split[i]),
         .value_o             (entry_value[i]),
-        .bank_map_i          (bank_map_q)
+        .bank_map_i          (bank_map_i)
     );
 
     assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];
@@ -485,6 +488,7 @@ module csl_lq
   for (genvar i = 0; i < Entries; i++) begin : g_source
     assign replay_source[i].id = entry_id[i];
     assign replay_source[i].addr = entry_addr[i];
+    assign replay_source[i].carry = entry_carry[i];
     assign replay_source[i].size = entry_size[i];
     assign replay_source[i].is_unsigned = entry_unsigned[i];
     assign replay_source[i].sq_id = entry_sq_id[i];
@@ -494,10 +498,11 @@ module csl_lq
     assign replay_source[i].value = entry_value[i];
   end
 
-  // Map replay banks from a copy of the map a cycle old, and hide the offers
-  // in the cycle after a change. The map changes only at the end of a fence,
-  // while the offers are hidden anyway, so this costs one replay cycle a fence
-  // and keeps the map input off the pick.
+  // The entries register their replay banks from the map input, so the banks
+  // follow the map a cycle late, and the offers of the cycle after a change
+  // were picked under the old map and are hidden. The map changes only at the
+  // end of a fence, while the offers are hidden anyway, so this costs one
+  // replay cycle a fence and keeps the map off the pick.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_map_q <= MAP_FULL;
@@ -513,25 +518,23 @@ module csl_lq
         .Cfg (Cfg),
         .Bank(b)
     ) u_replay (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .head_i       (head),
-        .ready_i      (part_ready),
-        .woken_i      (part_woken),
-        .bank_i       (part_bank),
-        .return_i     (return_ready),
-        .source_i     (replay_source),
-        .flush_valid_i(flush_valid_i),
-        .flush_lq_id_i(flush_i.lq_id),
-        .bank_map_i   (bank_map_q),
-        .hide_i       (map_changed),
-        .valid_o      (replay_valid_o[b]),
-        .uop_o        (replay_uop_o[b]),
-        .wake_o       (replay_wake_o[b]),
-        .taken_i      (replay_ready_i[b]),
-        .grant_o      (grant[b]),
-        .part_o       (grant_part[b]),
-        .return_o     (grant_return[b])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .head_i    (head),
+        .ready_i   (part_ready),
+        .woken_i   (part_woken),
+        .bank_i    (part_bank),
+        .return_i  (return_ready),
+        .source_i  (replay_source),
+        .bank_map_i(bank_map_q),
+        .hide_i    (map_changed),
+        .valid_o   (replay_valid_o[b]),
+        .uop_o     (replay_uop_o[b]),
+        .wake_o    (replay_wake_o[b]),
+        .taken_i   (replay_ready_i[b]),
+        .grant_o   (grant[b]),
+        .part_o    (grant_part[b]),
+        .return_o  (grant_return[b])
     );
 
     assign grant_fire[b] = replay_valid_o[b] && replay_ready_i[b];

@@ -65,6 +65,7 @@ module csl_lq_entry
     output logic                                           cause_eligible_o,
     output csl_redispatch_t                                redispatch_o,
     output va_t                                            addr_o,
+    output carry_t                                         carry_o,
     output mem_size_e                                      size_o,
     output logic                                           unsigned_o,
     output sq_id_t                                         sq_id_o,
@@ -72,7 +73,7 @@ module csl_lq_entry
     output logic                                           split_o,
     output granule_data_t                                  value_o,
 
-    // Bank map in force
+    // Bank map in force, a cycle ahead of the replay pickers' copy
     input csl_bank_map_e bank_map_i
 );
 
@@ -111,6 +112,10 @@ module csl_lq_entry
   mem_size_e size_q;
   logic unsigned_q;
   va_t addr_q;
+  va_t addr_d;
+  carry_t carry_q;
+  carry_t carry_d;
+  logic [LQ_PARTS-1:0][SLICE_W-1:0] bank_q;
   sq_id_t sq_id_q;
   logic skip_stb1_q;
   granule_t [LQ_PARTS-1:0] granule_q;
@@ -375,7 +380,6 @@ module csl_lq_entry
     end
     for (int b = 0; b < SLICES; b++) begin
       if (result_hit[b] && !result_i[b].is_return) begin
-        addr_q <= result_i[b].addr;
         sq_id_q <= result_i[b].sq_id;
         skip_stb1_q <= result_i[b].skip_stb1;
         granule_q[result_i[b].part] <= result_i[b].granule;
@@ -394,6 +398,30 @@ module csl_lq_entry
     if (new_exception && !halted_q) begin
       exc_cause_q <= new_cause;
     end
+    addr_q  <= addr_d;
+    carry_q <= carry_d;
+  end
+
+  // Take the address from any part and the carry run from the second
+  always_comb begin
+    addr_d  = addr_q;
+    carry_d = carry_q;
+    for (int b = 0; b < SLICES; b++) begin
+      if (result_hit[b] && !result_i[b].is_return) begin
+        addr_d = result_i[b].addr;
+        if (result_i[b].part) begin
+          carry_d = result_i[b].carry;
+        end
+      end
+    end
+  end
+
+  // Register the replay bank of each part from the next address and the map
+  // input. The pickers then see the bank that the map copy of the cycle
+  // before gives, and no map logic lies in front of their search.
+  always_ff @(posedge clk_i) begin
+    bank_q[0] <= replay_bank(Cfg, bank_map_i, addr_d, EntryIndex[0]);
+    bank_q[1] <= replay_bank(Cfg, bank_map_i, second_va(addr_d, carry_d), EntryIndex[0]);
   end
 
   // Views
@@ -418,8 +446,7 @@ module csl_lq_entry
       (state_q[0] inside {PART_DONE, PART_CHECK});
   assign performed_o[1] = valid_q && load_op_q && !halted_q && split_q &&
       (state_q[1] inside {PART_DONE, PART_CHECK});
-  assign bank_o[0] = home_bank(Cfg, bank_map_i, addr_q);
-  assign bank_o[1] = home_bank(Cfg, bank_map_i, {addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000});
+  assign bank_o = bank_q;
   assign return_ready_o = valid_q && !halted_q && split_q && !return_sent_q &&
       (state_q[0] == PART_DONE) && (state_q[1] == PART_DONE);
 
@@ -447,6 +474,7 @@ module csl_lq_entry
   assign redispatch_o.skip_stb1 = skip_cause_q || fail_now;
 
   assign addr_o = addr_q;
+  assign carry_o = carry_q;
   assign size_o = size_q;
   assign unsigned_o = unsigned_q;
   assign sq_id_o = sq_id_q;
@@ -476,6 +504,12 @@ module csl_lq_entry
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid_q);
+
+  // The carry run gives the next granule to a second part that waits for a replay
+  a_second_va :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o[1] |-> second_va(
+      addr_q, carry_q
+  ) == {addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000});
 
   // A fast completion follows a passing check of a whole load
   a_fast_from_check :

@@ -12,6 +12,11 @@ package csl_lq_pkg;
   typedef logic [PA_W-1:3] granule_t;
   typedef logic [LQ_TAG_W-1:0] wait_tag_t;
 
+  // Bits of the first part's granule address that the carry into the second
+  // part's granule flips, less one (XLEN - 3 when every bit flips)
+  localparam int unsigned CARRY_W = $clog2(XLEN - 2);
+  typedef logic [CARRY_W-1:0] carry_t;
+
   typedef enum logic [3:0] {
     PART_IDLE       = 4'd0,
     PART_PIPE       = 4'd1,
@@ -40,6 +45,7 @@ package csl_lq_pkg;
     sq_id_t              sq_id;
     logic                skip_stb1;
     granule_t            granule;
+    carry_t              carry;
     byte_mask_t          mask;
     byte_mask_t          data_enable;
     granule_data_t       data;
@@ -49,6 +55,7 @@ package csl_lq_pkg;
   typedef struct packed {
     lq_id_t                    id;
     va_t                       addr;
+    carry_t                    carry;
     mem_size_e                 size;
     logic                      is_unsigned;
     sq_id_t                    sq_id;
@@ -71,5 +78,32 @@ package csl_lq_pkg;
     logic                fail;
     logic                complete;
   } lq_check_t;
+
+  // Carry run of a split load, found from the address of its second part
+  function automatic carry_t carry_of(va_t second);
+    carry_t run;
+    run = carry_t'(XLEN - 3);
+    for (int j = XLEN - 1; j >= 3; j--) begin
+      if (second[j]) run = carry_t'(j - 3);
+    end
+    return run;
+  endfunction
+
+  // Address of the second part, the granule after the first part's
+  function automatic va_t second_va(va_t first, carry_t run);
+    va_t second;
+    second = '0;
+    for (int j = 3; j < XLEN; j++) begin
+      second[j] = first[j] ^ (carry_t'(j - 3) <= run);
+    end
+    return second;
+  endfunction
+
+  // Bank that replays a load part. A replicated pair serves even entries on
+  // its lower bank and odd ones on its upper bank.
+  function automatic logic [SLICE_W-1:0] replay_bank(csl_cfg_t cfg, csl_bank_map_e map, va_t va,
+                                                     logic odd);
+    return home_bank(cfg, map, va) | SLICE_W'(pairs_replicated(cfg, map) && odd);
+  endfunction
 
 endpackage
