@@ -639,7 +639,8 @@ MSHR comes. ``c_late_grant`` (a watched part granted after a slot was taken
 ahead of it) runs in the full environment.
 
 The harness reads the offer register of each bank's replay picker
-(``offer_valid_q``, ``offer_wake_q``, ``offer_id_q`` in ``csl_lq_replay``),
+(``offer_valid_q`` and ``offer_wake_q`` in ``csl_lq_replay``) and the
+identifier that the picker reads from the offered entry (``offer_source``),
 so it must follow that register if the picker changes. The ``lq_bound``
 task also reads the rest of that register and the pointers, the held tail
 window, the dispatch ready register and the entry ages of ``csl_lq_alloc``.

@@ -494,7 +494,7 @@ module csl_lq_formal
   for (genvar b = 0; b < SLICES; b++) begin : g_picked
     assign picked[b] = u_lq.g_replay[b].u_replay.offer_valid_q;
     assign picked_woken[b] = u_lq.g_replay[b].u_replay.offer_wake_q;
-    assign picked_id[b] = u_lq.g_replay[b].u_replay.offer_id_q;
+    assign picked_id[b] = u_lq.g_replay[b].u_replay.offer_source.id;
   end
 
   // An offer of a part ahead of the watched one that is withdrawn (its load halted) or
@@ -657,7 +657,7 @@ module csl_lq_formal
 
     assign entry = u_lq.g_replay[b].u_replay.offer_entry_q;
     assign return_offer = u_lq.g_replay[b].u_replay.offer_return_q;
-    assign uop = u_lq.g_replay[b].u_replay.offer_uop_q;
+    assign uop = u_lq.g_replay[b].u_replay.uop_o;
 
     h_offer_one :
     assert property (@(posedge clk_i) !rst_ni || (((entry & (entry - Entries'(1))) == '0) &&

@@ -120,5 +120,5 @@ bind csl_lq_replay csl_replay_watch #(
     .taken_i      (taken_i),
     .offer_valid_i(offer_valid_q),
     .offer_wake_i (offer_wake_q),
-    .offer_id_i   (offer_id_q)
+    .offer_id_i   (offer_source.id)
 );
