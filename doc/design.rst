@@ -810,16 +810,29 @@ by the bank arbitration and the write of the granted entry does not fit one
 cycle. In each cycle the picker of a bank ranks the parts that wait for that
 bank: woken by a fill first, then the oldest, then part 0 ahead of part 1 of
 one load, and a split load's return with the other loads. It leaves out the
-part on offer and loads its winner, with the fields the bank needs, into
-the bank's offer register when the offer is granted, when the offered part
-no longer waits for the bank, or when the winner ranks above the offered
-part. The part on offer in cycle *t* is therefore the part that ranked first
-in cycle *t* - 1, leaving out one granted in cycle *t* - 1. It is withdrawn
-in cycle *t* when its load has halted or has been removed, and when the
-flush of cycle *t* removes it. A part stays in its waiting state until its
-grant, so a withdrawn part is simply picked again later. A split load returns its assembled data through
-one more replay slot (``UOP_RETURN``), on the port of the bank that gives the
-slot. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
+part on offer and loads its winner into the bank's offer register when the
+offer is granted, when the offered part no longer waits for the bank, or
+when the winner ranks above the offered part. The part on offer in cycle *t*
+is therefore the part that ranked first in cycle *t* - 1, leaving out one
+granted in cycle *t* - 1. It is withdrawn in cycle *t* when its load has
+halted or has been removed. A part stays in its waiting state until its
+grant, so a withdrawn part is simply picked again later. A split load
+returns its assembled data through one more replay slot (``UOP_RETURN``), on
+the port of the bank that gives the slot.
+
+To keep the search short, nothing is read from the entries behind it. Each
+entry registers the replay bank of each part, with the entry's parity
+already applied for a replicated pair, and the length of the carry from its
+first granule into its second, which the second part's E3 result gives. The
+woken parts and the others are searched side by side. Whether the winner
+ranks above the offered part is found from the requests and from the ages
+of the entries against the head and the offered entry, beside the search.
+The offer register holds only the one-hot entry, the part and the return
+and wake bits. The µop is read from the offered entry in the offer cycle,
+and the second part's address is formed there by flipping the bits of the
+carry. An offer that the flush of its own cycle removes is not withdrawn.
+The bank turns its grant into an idle slot, and the removal of the entry
+wins over the grant. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
 once aged.
 
 The STB2 replay picker of a bank finds the oldest waiting part under each of
@@ -855,9 +868,11 @@ five cycles (six for a pair), which are the slots it lost and one cycle in
 which the port is idle before the next offer. The cycles of a bank fence, from the BANKS write to
 the end of the fence, are added to every bound, because replays are held for
 the whole fence. So is the cycle after the end of the fence, in which the
-LQ hides its offers. The LQ maps replay banks with a copy of the map that
-is one cycle old, to keep the map input off the pick, and the offers of the
-cycle after a change were formed under the old map.
+LQ hides its offers. The entries register their replay banks from the map
+input, so that no map logic lies on the pick, and the banks follow a change
+one cycle late. The offers of the cycle after a change were picked under the
+old map and are hidden, and an offer picked in that cycle is checked against
+the new banks in the next.
 
 The bound has two parts. At the LQ port, a run of offers (the cycles from
 the first offer to the first cycle without one) loses at most four slots of
