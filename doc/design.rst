@@ -823,7 +823,7 @@ the port of the bank that gives the slot.
 To keep the search short, nothing is read from the entries behind it. Each
 entry registers the replay bank of each part, with the entry's parity
 already applied for a replicated pair, and the length of the carry from its
-first granule into its second, which the second part's E3 result gives. The
+first granule into its second, which the E3 result of either part gives. The
 woken parts and the others are searched side by side. Whether the winner
 ranks above the offered part is found from the requests and from the ages
 of the entries against the head and the offered entry, beside the search.

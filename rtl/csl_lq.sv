@@ -258,21 +258,23 @@ module csl_lq
   for (genvar b = 0; b < SLICES; b++) begin : g_result
     // The way and the copy of the valid bit are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    csl_e3_t       e3;
+    csl_e3_t           e3;
     /* verilator lint_on UNUSEDSIGNAL */
-    lq_idx_t       index;
-    logic          present;
-    logic          live;
-    logic          flushed_now;
-    logic          is_load;
-    logic          is_return;
-    logic          fault;
-    logic          walk_woken;
-    logic          walk_fault;
-    logic          walk_access;
-    logic    [3:0] first_bytes;
-    logic    [2:0] offset;
-    logic          load_hit;
+    lq_idx_t           index;
+    logic              present;
+    logic              live;
+    logic              flushed_now;
+    logic              is_load;
+    logic              is_return;
+    logic              fault;
+    logic              walk_woken;
+    logic              walk_fault;
+    logic              walk_access;
+    logic        [3:0] first_bytes;
+    logic        [2:0] offset;
+    logic              load_hit;
+    carry_t            carry;
+    va_granule_t       first;
 
     assign e3 = e3_q[b];
     assign index = e3.uop.lq_id[LQ_IDX_W-1:0];
@@ -293,6 +295,10 @@ module csl_lq
 
     assign load_hit = e3.tlb.hit && !fault && e3.hit;
 
+    // Find the first part's granule from the second part's without an adder
+    assign carry = carry_of(e3.uop.part ? e3.uop.va : ~e3.uop.va);
+    assign first = carry_flip(e3.uop.va[XLEN-1:3], carry);
+
     // Place the part bytes in load order
     assign first_bytes = size_bytes(e3.uop.size) - count_ones(e3.uop.mask);
     assign offset = e3.uop.part ? 3'(4'd8 - first_bytes) : e3.uop.va[2:0];
@@ -307,9 +313,9 @@ module csl_lq
       result[b].sq_id = e3.uop.sq_id;
       result[b].skip_stb1 = e3.uop.skip_stb1;
       result[b].granule = e3.tlb.pa[PA_W-1:3];
-      result[b].carry = carry_of(e3.uop.va);
+      result[b].carry = carry;
       result[b].mask = e3.uop.mask;
-      result[b].addr = e3.uop.part ? {e3.uop.va[XLEN-1:3] - (XLEN - 3)'(1), offset} : e3.uop.va;
+      result[b].addr = e3.uop.part ? {first, offset} : e3.uop.va;
       result[b].state = PART_DONE;
 
       if (is_return) begin

@@ -402,16 +402,14 @@ module csl_lq_entry
     carry_q <= carry_d;
   end
 
-  // Take the address from any part and the carry run from the second
+  // Take the address and its carry run from either part
   always_comb begin
     addr_d  = addr_q;
     carry_d = carry_q;
     for (int b = 0; b < SLICES; b++) begin
       if (result_hit[b] && !result_i[b].is_return) begin
-        addr_d = result_i[b].addr;
-        if (result_i[b].part) begin
-          carry_d = result_i[b].carry;
-        end
+        addr_d  = result_i[b].addr;
+        carry_d = result_i[b].carry;
       end
     end
   end
@@ -421,7 +419,9 @@ module csl_lq_entry
   // before gives, and no map logic lies in front of their search.
   always_ff @(posedge clk_i) begin
     bank_q[0] <= replay_bank(Cfg, bank_map_i, addr_d, EntryIndex[0]);
-    bank_q[1] <= replay_bank(Cfg, bank_map_i, second_va(addr_d, carry_d), EntryIndex[0]);
+    bank_q[1] <= replay_bank(
+        Cfg, bank_map_i, {carry_flip(addr_d[XLEN-1:3], carry_d), 3'b000}, EntryIndex[0]
+    );
   end
 
   // Views
@@ -507,9 +507,9 @@ module csl_lq_entry
 
   // The carry run gives the next granule to a second part that waits for a replay
   a_second_va :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o[1] |-> second_va(
-      addr_q, carry_q
-  ) == {addr_q[XLEN-1:3] + (XLEN - 3)'(1), 3'b000});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o[1] |-> carry_flip(
+      addr_q[XLEN-1:3], carry_q
+  ) == addr_q[XLEN-1:3] + (XLEN - 3)'(1));
 
   // A fast completion follows a passing check of a whole load
   a_fast_from_check :

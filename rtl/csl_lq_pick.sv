@@ -21,15 +21,27 @@ module csl_lq_pick
   logic [Entries-1:0] first_masked;
   logic [Entries-1:0] first_any;
 
+  // Mark every bit above a set bit, through a prefix OR of log depth. An
+  // increment would do the same, but synthesis builds it as a carry chain
+  // that takes most of the cycle at this width.
+  function automatic logic [Entries-1:0] above_set(logic [Entries-1:0] bits);
+    logic [Entries-1:0] span;
+    span = bits;
+    for (int shift = 1; shift < Entries; shift *= 2) begin
+      span = span | (span << shift);
+    end
+    return span << 1;
+  endfunction
+
   // Split requests at the head
   for (genvar i = 0; i < Entries; i++) begin : g_from_head
     assign from_head[i] = (LQ_IDX_W'(i) >= head_i);
   end
 
-  // Isolate the lowest set bit with a carry chain
+  // Isolate the lowest set bit
   assign masked = request_i & from_head;
-  assign first_masked = masked & (~masked + Entries'(1));
-  assign first_any = request_i & (~request_i + Entries'(1));
+  assign first_masked = masked & ~above_set(masked);
+  assign first_any = request_i & ~above_set(request_i);
 
   assign valid_o = |request_i;
   assign grant_o = (|masked) ? first_masked : first_any;

@@ -16,6 +16,7 @@ package csl_lq_pkg;
   // part's granule flips, less one (XLEN - 3 when every bit flips)
   localparam int unsigned CARRY_W = $clog2(XLEN - 2);
   typedef logic [CARRY_W-1:0] carry_t;
+  typedef logic [XLEN-1:3] va_granule_t;
 
   typedef enum logic [3:0] {
     PART_IDLE       = 4'd0,
@@ -79,24 +80,26 @@ package csl_lq_pkg;
     logic                complete;
   } lq_check_t;
 
-  // Carry run of a split load, found from the address of its second part
-  function automatic carry_t carry_of(va_t second);
+  // Carry run of a split load: the lowest set bit of the second part's
+  // granule address, or of the first part's inverted
+  function automatic carry_t carry_of(va_t bits);
     carry_t run;
     run = carry_t'(XLEN - 3);
     for (int j = XLEN - 1; j >= 3; j--) begin
-      if (second[j]) run = carry_t'(j - 3);
+      if (bits[j]) run = carry_t'(j - 3);
     end
     return run;
   endfunction
 
-  // Address of the second part, the granule after the first part's
-  function automatic va_t second_va(va_t first, carry_t run);
-    va_t second;
-    second = '0;
+  // Granule address of one part from the other's, by flipping the bits of
+  // the carry run. It takes the place of an adder, which synthesis builds as
+  // a long chain.
+  function automatic va_granule_t carry_flip(va_granule_t other, carry_t run);
+    va_granule_t flipped;
     for (int j = 3; j < XLEN; j++) begin
-      second[j] = first[j] ^ (carry_t'(j - 3) <= run);
+      flipped[j] = other[j] ^ (carry_t'(j - 3) <= run);
     end
-    return second;
+    return flipped;
   endfunction
 
   // Bank that replays a load part. A replicated pair serves even entries on

@@ -216,7 +216,8 @@ module csl_lq_replay
     uop_o.is_unsigned = offer_source.is_unsigned;
     uop_o.lq_id = offer_source.id;
     uop_o.sq_id = offer_source.sq_id;
-    uop_o.va = offer_part_q ? second_va(offer_source.addr, offer_source.carry) : offer_source.addr;
+    uop_o.va = offer_part_q ?
+        {carry_flip(offer_source.addr[XLEN-1:3], offer_source.carry), 3'b000} : offer_source.addr;
     uop_o.mask = offer_source.mask[offer_part_q];
     uop_o.data = offer_return_q ? extended : '0;
     uop_o.split = offer_source.split;
