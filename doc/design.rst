@@ -886,10 +886,30 @@ Completion
 
 The LQ completes a load when its check has passed and no part is
 outstanding, so no forwarded or unchecked value retires. A load that is not
-split completes in C4, on the completion slot of its slice. Split loads and
-faults complete from their LQ entry on a slot that C4 leaves free. The slots
-are placed without looking at a flush of the same cycle, and a completion
-that this flush removes is then dropped from its slot, which stays empty.
+split completes in C4, on the completion slot of its slice. Its check
+follower reads the LQ entry in C3 and registers whether a pass in C4 will
+complete the load, together with the load's ROB id. The load is armed when
+its entry is valid under the load's identifier, is not halted, holds the
+part in its check and is not split, and when the flush of C3 does not remove
+it. In C4 the completion is the armed bit and the pass bit, so no entry read
+lies in front of ``complete_o``. The entry cannot change in between, because
+an entry whose part is in its check has not completed and cannot retire, a
+whole load has no other part that could halt it, and the ROB id is written
+only at allocation.
+
+Split loads and faults complete from their LQ entry on a slot that no armed
+load holds. The entries are taken in four groups (entry *i* in group
+*i* mod 4), lowest entry first. A slot is held for every armed load whether
+its check passes or not, so that the check result stays off the placement.
+When the check fails or waits, the slot stays empty in that cycle and the
+entry completion goes in a later one.
+
+The slots do not look at the flush of their own cycle. A completion that
+this flush removes still shows on ``complete_o``, where the Interface page
+makes it void, and its entry leaves at the end of the cycle, so no later
+completion names it. This keeps ``flush_i`` off ``complete_o`` and off the
+atomics unit, which takes the LQ slots.
+
 STB2 completes a store three cycles after its last part was
 translated. It reads the entry in the first of those cycles, compares the
 flush with the registered SQ id in each of them, and drives ``complete_o``
@@ -903,8 +923,7 @@ distance from the head in a register, set a cycle ahead from the head and
 the retire count, and the LQ computes the distance of ``flush_i.lq_id`` from
 the head once. An entry is removed when its distance is not below the
 flush's. The redispatch pick and the probe search take this flag of each
-entry, and each completion slot compares the age of the entry it picked, so
-no entry identifier or wrap bit lies between the flush and them. A load's E3 result may still be written into an entry
+entry, so no entry identifier or wrap bit lies between the flush and them. A load's E3 result may still be written into an entry
 that the flush of the same cycle removes, because allocation sets every
 state bit of the entry again.
 

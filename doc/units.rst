@@ -236,9 +236,9 @@ The LQ completes a load on ``complete_o.load`` once its check has passed
 and no part is outstanding. ``commit_i.loads`` retires the oldest entries,
 which must have completed, and is zero in every cycle in which
 ``redispatch_valid_o`` is high. A load that passes in C4 completes on the
-slot of its slice in cycle 6. Other completions take the slots left free. A
-completion that the flush of the same cycle removes is dropped, and its slot
-stays empty in that cycle. A store that finds a younger performed load that
+slot of its slice in cycle 6. Other completions take the slots that no
+load armed for that cycle holds. A completion that the flush of the same
+cycle removes can still show in that cycle, and it is void. A store that finds a younger performed load that
 overlaps it asks for a redispatch from the oldest such load. The core
 answers every redispatch with a flush to the load's identifiers.
 

@@ -151,8 +151,6 @@ module csl_lq
   // Retire and flush
   lq_id_t [COMMIT_LOADS-1:0] retire_id;
   logic [Entries-1:0] flushed;
-  logic [Entries-1:0][LQ_IDX_W-1:0] entry_age;
-  logic [LQ_IDX_W:0] flush_distance;
 
   // Slice results in cycle 4
   logic [SLICES-1:0] e3_valid_q;
@@ -170,6 +168,7 @@ module csl_lq
   logic [SLICES-1:0] expect_check;
   lq_check_t [SLICES-1:0] check;
   rob_id_t [Entries-1:0] entry_rob_id;
+  logic [SLICES-1:0] fast_armed;
   logic [SLICES-1:0] fast_valid;
   csl_complete_slot_t [SLICES-1:0] fast_info;
   lq_id_t [SLICES-1:0] fast_lq_id;
@@ -218,8 +217,6 @@ module csl_lq
       .retire_id_o     (retire_id),
       .retiring_o      (retiring),
       .flushed_o       (flushed),
-      .age_o           (entry_age),
-      .flush_distance_o(flush_distance),
       .valid_i         (entry_valid)
   );
 
@@ -468,6 +465,7 @@ module csl_lq
         .checking_i       (part_checking),
         .rob_id_i         (entry_rob_id),
         .check_o          (check[b]),
+        .fast_armed_o     (fast_armed[b]),
         .fast_valid_o     (fast_valid[b]),
         .fast_o           (fast_info[b]),
         .fast_lq_id_o     (fast_lq_id[b])
@@ -477,7 +475,7 @@ module csl_lq
   always_comb begin
     fast_sent = '0;
     for (int b = 0; b < SLICES; b++) begin
-      if (fast_valid[b]) fast_sent[check[b].index] = 1'b1;
+      if (fast_valid[b]) fast_sent[fast_lq_id[b][LQ_IDX_W-1:0]] = 1'b1;
     end
   end
 
@@ -593,19 +591,15 @@ module csl_lq
   csl_lq_complete #(
       .Entries(Entries)
   ) u_complete (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .fast_valid_i    (fast_valid),
-      .fast_i          (fast_info),
-      .fast_lq_id_i    (fast_lq_id),
-      .pending_i       (completion_pending),
-      .info_i          (completion_info),
-      .age_i           (entry_age),
-      .flush_distance_i(flush_distance),
-      .flush_valid_i   (flush_valid_i),
-      .flush_lq_id_i   (flush_i.lq_id),
-      .complete_o      (complete_o),
-      .sent_o          (completion_sent)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fast_armed_i(fast_armed),
+      .fast_valid_i(fast_valid),
+      .fast_i      (fast_info),
+      .pending_i   (completion_pending),
+      .info_i      (completion_info),
+      .complete_o  (complete_o),
+      .sent_o      (completion_sent)
   );
 
   // Redispatch, never for a load that retires in this cycle

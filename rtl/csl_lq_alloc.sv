@@ -28,10 +28,6 @@ module csl_lq_alloc
     output logic   [     Entries-1:0] retiring_o,
     output logic   [     Entries-1:0] flushed_o,
 
-    // Entry ages and the flush point's distance, both from the head
-    output logic [Entries-1:0][LQ_IDX_W-1:0] age_o,
-    output logic [ LQ_IDX_W:0]               flush_distance_o,
-
     // Entry occupancy, seen by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [Entries-1:0] valid_i
@@ -175,8 +171,6 @@ module csl_lq_alloc
   end
 
   assign head_o = head_q[LQ_IDX_W-1:0];
-  assign age_o = age_q;
-  assign flush_distance_o = flush_distance;
 
   // Assertions
 

@@ -35,6 +35,7 @@ module csl_lq_check
 
     // Next state of the checked part, and its completion in C4
     output lq_check_t          check_o,
+    output logic               fast_armed_o,
     output logic               fast_valid_o,
     output csl_complete_slot_t fast_o,
     output lq_id_t             fast_lq_id_o
@@ -44,19 +45,26 @@ module csl_lq_check
   lq_id_t [1:0] follow_id_q;
   logic [1:0] follow_part_q;
   logic [1:0] follow_split_q;
+  logic fast_armed_q;
+  rob_id_t fast_rob_id_q;
+  logic [LQ_IDX_W-1:0] early_index;
+  logic early_kept;
+  logic early_live;
   logic [LQ_IDX_W-1:0] index;
   logic live;
   logic visible;
 
   // Follow the part for two cycles, dropping it on its flush
+  assign early_kept = follow_valid_q[0] && !(flush_valid_i && !lq_entry_older(
+      follow_id_q[0], flush_lq_id_i
+  ));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       follow_valid_q <= '0;
     end else begin
       follow_valid_q[0] <= expect_i && !(flush_valid_i && !lq_entry_older(lq_id_i, flush_lq_id_i));
-      follow_valid_q[1] <= follow_valid_q[0] && !(flush_valid_i && !lq_entry_older(
-          follow_id_q[0], flush_lq_id_i
-      ));
+      follow_valid_q[1] <= early_kept;
     end
   end
 
@@ -69,9 +77,31 @@ module csl_lq_check
     follow_split_q[1] <= follow_split_q[0];
   end
 
+  // Decide in C3 whether a pass in C4 completes the load. The entry read then
+  // stays off the path to complete_o. A whole load cannot halt, retire or
+  // change its id while its only part is in its check, and the flush of C3 is
+  // taken here, so the entry holds the same view in C4.
+  assign early_index = follow_id_q[0][LQ_IDX_W-1:0];
+  assign early_live = early_kept && valid_i[early_index] &&
+      (wrap_i[early_index] == follow_id_q[0][LQ_ID_W-1]) && !halted_i[early_index] &&
+      checking_i[early_index][follow_part_q[0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fast_armed_q <= 1'b0;
+    end else begin
+      fast_armed_q <= early_live && !follow_split_q[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fast_rob_id_q <= rob_id_i[early_index];
+  end
+
   assign index = follow_id_q[1][LQ_IDX_W-1:0];
-  // A flush in this cycle removes the entry whatever the check does to it, and
-  // the completion slot drops it, which keeps the flush off this decision.
+  // A flush in this cycle removes the entry whatever the check does to it, so
+  // it stays off this decision. The entries match the answer themselves, and
+  // this view feeds only the assertions.
   assign live = follow_valid_q[1] && check_rsp_valid_i && valid_i[index] &&
       (wrap_i[index] == follow_id_q[1][LQ_ID_W-1]) && !halted_i[index] &&
       checking_i[index][follow_part_q[1]];
@@ -98,12 +128,13 @@ module csl_lq_check
   end
 
   // Complete a passing load on the slot of its slice
-  assign fast_valid_o = check_o.valid && check_o.complete;
+  assign fast_armed_o = fast_armed_q;
+  assign fast_valid_o = fast_armed_q && check_rsp_valid_i && check_rsp_i.pass;
 
   always_comb begin
     fast_o = '0;
     fast_o.valid = 1'b1;
-    fast_o.rob_id = rob_id_i[index];
+    fast_o.rob_id = fast_rob_id_q;
   end
 
   assign fast_lq_id_o = follow_id_q[1];
@@ -114,6 +145,23 @@ module csl_lq_check
   a_check_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       follow_valid_q[1] |-> check_rsp_valid_i && (check_rsp_i.lq_id == follow_id_q[1]));
+
+  // The decision of C3 agrees with the entry as C4 sees it
+  a_armed_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      follow_valid_q[1] && !follow_split_q[1] |-> fast_armed_q == check_o.valid);
+
+  a_armed_followed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fast_armed_q |-> follow_valid_q[1] && !follow_split_q[1]);
+
+  a_fast_rob_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fast_armed_q |-> fast_rob_id_q == rob_id_i[index]);
+
+  a_fast_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fast_valid_o == (check_o.valid && check_o.complete));
 `endif
 
 endmodule

@@ -7,28 +7,22 @@ module csl_lq_complete
 ) (
     // The assertions sample the clock and reset
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               [ SLICES-1:0]               fast_valid_i,
-    input  csl_complete_slot_t [ SLICES-1:0]               fast_i,
-    input  lq_id_t             [ SLICES-1:0]               fast_lq_id_i,
-    input  logic               [Entries-1:0]               pending_i,
-    input  csl_complete_slot_t [Entries-1:0]               info_i,
-    input  logic               [Entries-1:0][LQ_IDX_W-1:0] age_i,
-    input  logic               [ LQ_IDX_W:0]               flush_distance_i,
-    input  logic                                           flush_valid_i,
-    input  lq_id_t                                         flush_lq_id_i,
-    output csl_complete_slot_t [ SLICES-1:0]               complete_o,
-    output logic               [Entries-1:0]               sent_o
+    input  logic               [ SLICES-1:0] fast_armed_i,
+    input  logic               [ SLICES-1:0] fast_valid_i,
+    input  csl_complete_slot_t [ SLICES-1:0] fast_i,
+    input  logic               [Entries-1:0] pending_i,
+    input  csl_complete_slot_t [Entries-1:0] info_i,
+    output csl_complete_slot_t [ SLICES-1:0] complete_o,
+    output logic               [Entries-1:0] sent_o
 );
 
   localparam int unsigned GroupSize = Entries / SLICES;
   localparam int unsigned SlotW = $clog2(SLICES);
 
   logic [SLICES-1:0] group_request;
-  logic [SLICES-1:0] group_flushed;
-  logic [SLICES-1:0] fast_flushed;
   csl_complete_slot_t [SLICES-1:0] group_info;
   logic [SLICES-1:0][GroupSize-1:0] group_first;
   logic [SLICES-1:0] placed;
@@ -37,7 +31,6 @@ module csl_lq_complete
   // Pick the lowest pending entry of each group, entry i in group i mod SLICES
   for (genvar k = 0; k < SLICES; k++) begin : g_group
     logic [GroupSize-1:0] pending;
-    logic [ LQ_IDX_W-1:0] age;
 
     for (genvar j = 0; j < GroupSize; j++) begin : g_member
       assign pending[j] = pending_i[j*SLICES+k];
@@ -47,24 +40,21 @@ module csl_lq_complete
 
     always_comb begin
       group_info[k] = '0;
-      age = '0;
       for (int j = 0; j < GroupSize; j++) begin
         group_info[k] = group_info[k] |
             (info_i[j*SLICES+k] & {$bits(csl_complete_slot_t) {group_first[k][j]}});
-        age = age | (age_i[j*SLICES+k] & {LQ_IDX_W{group_first[k][j]}});
       end
     end
 
-    // Compare the pick's registered age with the flush point's distance, both from the head
     assign group_request[k] = |pending;
-    assign group_flushed[k] = flush_valid_i && ({1'b0, age} >= flush_distance_i);
-    assign fast_flushed[k]  = flush_valid_i && !lq_entry_older(fast_lq_id_i[k], flush_lq_id_i);
   end
 
-  // Place the group picks on the slots that the check leaves free
+  // Place the group picks on the slots that no armed check holds. A slot
+  // held for a check that does not pass stays empty, which keeps the check
+  // result off the placement.
   always_comb begin
     logic [SLICES-1:0] used;
-    used = fast_valid_i;
+    used = fast_armed_i;
     placed = '0;
     placed_slot = '0;
     for (int k = 0; k < SLICES; k++) begin
@@ -78,20 +68,19 @@ module csl_lq_complete
     end
   end
 
-  // Place first, then drop a completion that the flush of this cycle removes.
-  // The slot of a dropped completion stays empty, which keeps the flush
-  // compare next to the port.
+  // Fill the slots. The flush of this cycle is not looked at, because a
+  // completion that it removes is void at the port, and the entry is gone in
+  // the next cycle.
   always_comb begin
     for (int slot = 0; slot < SLICES; slot++) begin
       complete_o[slot] = '0;
-      if (fast_valid_i[slot]) begin
+      if (fast_armed_i[slot]) begin
         complete_o[slot] = fast_i[slot];
-        complete_o[slot].valid = !fast_flushed[slot];
+        complete_o[slot].valid = fast_valid_i[slot];
       end
       for (int k = 0; k < SLICES; k++) begin
         if (placed[k] && (placed_slot[k] == SlotW'(slot))) begin
           complete_o[slot] = group_info[k];
-          complete_o[slot].valid = !group_flushed[k];
         end
       end
     end
@@ -117,18 +106,21 @@ module csl_lq_complete
     assign slot_valid[k] = complete_o[k].valid;
   end
 
-  // Every placed completion fills one slot, and those that the flush removes leave it empty
+  // Every placed completion and every passing check fills one slot of its own
   a_sent_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(sent_o) == $countones(placed));
 
   a_kept_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      placed & ~group_flushed
+      placed
   ) + $countones(
-      fast_valid_i & ~fast_flushed
+      fast_valid_i
   ) == $countones(
       slot_valid
   ));
+
+  a_fast_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fast_valid_i & ~fast_armed_i) == '0);
 
   a_sent_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_o & ~pending_i) == '0);

@@ -64,6 +64,7 @@ module csl_lq_ref
 
     output int unsigned max_busy_o,
     output int unsigned completions_o,
+    output int unsigned flushed_completions_o,
     output int unsigned returns_o,
     output int unsigned violations_o,
     output int unsigned redispatches_o,
@@ -347,6 +348,7 @@ module csl_lq_ref
   initial begin
     max_busy_o = 0;
     completions_o = 0;
+    flushed_completions_o = 0;
     returns_o = 0;
     violations_o = 0;
     redispatches_o = 0;
@@ -635,13 +637,14 @@ module csl_lq_ref
       i = int'(f_id[b][1][LQ_IDX_W-1:0]);
       p = f_part[b][1];
       if (!(m_valid[i] && m_wrap[i] == f_id[b][1][LQ_ID_W-1] && !m_halted[i] &&
-            m_state[i][p] == S_CHECK && !flushed(
-              f_id[b][1]
-          )))
+            m_state[i][p] == S_CHECK))
         continue;
+      // A pass completes the load even when the flush of this cycle removes it,
+      // because the completion slots never look at that flush
+      if (check_rsp_i[b].pass && !m_split[i]) fast_due[i] = 1;
+      if (flushed(f_id[b][1])) continue;
       check_hit[i][p]  = 1;
       check_bank[i][p] = b;
-      if (check_rsp_i[b].pass && !m_split[i]) fast_due[i] = 1;
     end
 
     // Completions
@@ -660,7 +663,6 @@ module csl_lq_ref
         end
         if (hits != 1)
           fail($sformatf("completion of rob %0d matches %0d entries", complete_i[k].rob_id, hits));
-        if (flushed(id_of(i_hit))) fail("completion of a flushed entry");
         if (complete_i[k].exception !== m_exc[i_hit])
           fail($sformatf("completion exception of entry %0d", i_hit));
         if (m_exc[i_hit]) exceptions_o++;
@@ -679,6 +681,7 @@ module csl_lq_ref
           fail("completion from the check with an exception");
         clear_pending[i_hit] = 1;
         completions_o++;
+        if (flushed(id_of(i_hit))) flushed_completions_o++;
       end
     end
     for (int i = 0; i < N; i++) begin

@@ -96,6 +96,7 @@ module csl_lq_tb;
 
   int unsigned                             max_busy;
   int unsigned                             completions;
+  int unsigned                             flushed_completions;
   int unsigned                             returns;
   int unsigned                             violations;
   int unsigned                             redispatches;
@@ -163,63 +164,64 @@ module csl_lq_tb;
       .Cfg        (Cfg),
       .ReplayBound(ReplayBound)
   ) u_ref (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .dispatch_valid_i    (dispatch_valid),
-      .dispatch_i          (dispatch),
-      .dispatch_ready_i    (dispatch_ready),
-      .dispatch_lq_id_i    (dispatch_lq_id),
-      .e3_i                (e3),
-      .check_rsp_valid_i   (check_rsp_valid),
-      .check_rsp_i         (check_rsp),
-      .e4_i                (e4),
-      .release_valid_i     (release_valid),
-      .release_i           (release_data),
-      .load_ok_i           (load_ok),
-      .miss_rsp_valid_i    (miss_rsp_valid),
-      .miss_rsp_i          (miss_rsp),
-      .wake_valid_i        (wake_valid),
-      .wake_i              (wake),
-      .mshr_freed_i        (mshr_freed),
-      .walk_done_valid_i   (walk_done_valid),
-      .walk_done_id_i      (walk_done_id),
-      .walk_done_fault_i   (walk_done_fault),
-      .walk_done_access_i  (walk_done_access),
-      .visible_sq_id_i     (visible_sq_id),
-      .probe_valid_i       (probe_valid),
-      .probe_line_i        (probe_line),
-      .tso_i               (tso),
-      .hold_valid_i        (hold_valid),
-      .hold_lq_id_i        (hold_lq_id),
-      .sq_oldest_i         (sq_commit),
-      .replay_valid_i      (replay_valid),
-      .replay_uop_i        (replay_uop),
-      .replay_wake_i       (replay_wake),
-      .replay_ready_i      (replay_ready),
-      .complete_i          (complete),
-      .redispatch_valid_i  (redispatch_valid),
-      .redispatch_ready_i  (redispatch_ready),
-      .redispatch_i        (redispatch),
-      .commit_loads_i      (commit_loads),
-      .flush_valid_i       (flush_valid),
-      .flush_i             (flush),
-      .ev_order_violation_i(ev_order_violation),
-      .ev_redispatch_i     (ev_redispatch),
-      .note_valid_i        (note_valid),
-      .note_addr_i         (note_addr),
-      .max_busy_o          (max_busy),
-      .completions_o       (completions),
-      .returns_o           (returns),
-      .violations_o        (violations),
-      .redispatches_o      (redispatches),
-      .replays_o           (replays),
-      .same_cycle_o        (same_cycle),
-      .exceptions_o        (exceptions),
-      .flushes_o           (flushes),
-      .wraps_o             (wraps),
-      .squashes_o          (squashes),
-      .squashes_retired_o  (squashes_retired),
-      .squash_halted_o     (squash_halted)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .dispatch_valid_i     (dispatch_valid),
+      .dispatch_i           (dispatch),
+      .dispatch_ready_i     (dispatch_ready),
+      .dispatch_lq_id_i     (dispatch_lq_id),
+      .e3_i                 (e3),
+      .check_rsp_valid_i    (check_rsp_valid),
+      .check_rsp_i          (check_rsp),
+      .e4_i                 (e4),
+      .release_valid_i      (release_valid),
+      .release_i            (release_data),
+      .load_ok_i            (load_ok),
+      .miss_rsp_valid_i     (miss_rsp_valid),
+      .miss_rsp_i           (miss_rsp),
+      .wake_valid_i         (wake_valid),
+      .wake_i               (wake),
+      .mshr_freed_i         (mshr_freed),
+      .walk_done_valid_i    (walk_done_valid),
+      .walk_done_id_i       (walk_done_id),
+      .walk_done_fault_i    (walk_done_fault),
+      .walk_done_access_i   (walk_done_access),
+      .visible_sq_id_i      (visible_sq_id),
+      .probe_valid_i        (probe_valid),
+      .probe_line_i         (probe_line),
+      .tso_i                (tso),
+      .hold_valid_i         (hold_valid),
+      .hold_lq_id_i         (hold_lq_id),
+      .sq_oldest_i          (sq_commit),
+      .replay_valid_i       (replay_valid),
+      .replay_uop_i         (replay_uop),
+      .replay_wake_i        (replay_wake),
+      .replay_ready_i       (replay_ready),
+      .complete_i           (complete),
+      .redispatch_valid_i   (redispatch_valid),
+      .redispatch_ready_i   (redispatch_ready),
+      .redispatch_i         (redispatch),
+      .commit_loads_i       (commit_loads),
+      .flush_valid_i        (flush_valid),
+      .flush_i              (flush),
+      .ev_order_violation_i (ev_order_violation),
+      .ev_redispatch_i      (ev_redispatch),
+      .note_valid_i         (note_valid),
+      .note_addr_i          (note_addr),
+      .max_busy_o           (max_busy),
+      .completions_o        (completions),
+      .flushed_completions_o(flushed_completions),
+      .returns_o            (returns),
+      .violations_o         (violations),
+      .redispatches_o       (redispatches),
+      .replays_o            (replays),
+      .same_cycle_o         (same_cycle),
+      .exceptions_o         (exceptions),
+      .flushes_o            (flushes),
+      .wraps_o              (wraps),
+      .squashes_o           (squashes),
+      .squashes_retired_o   (squashes_retired),
+      .squash_halted_o      (squash_halted)
   );
 
   initial clk = 1'b0;
@@ -1091,6 +1093,7 @@ module csl_lq_tb;
     int unsigned seed;
     int unsigned mark;
     int unsigned mark2;
+    int unsigned mark3;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("length=%d", length_percent)) length_percent = DefaultLength;
     void'($urandom(seed));
@@ -1249,9 +1252,11 @@ module csl_lq_tb;
     p_flush = 3;
     mark = flushes;
     mark2 = wraps;
+    mark3 = flushed_completions;
     run_phase("random", 30000);
     require("flushes", mark, flushes);
     require("identifier wraps", mark2, wraps);
+    require("completions in the cycle of the flush that removes them", mark3, flushed_completions);
 
     // Reset in the middle of traffic, dispatch in the first cycle after it
     $display("lq tb: reset under traffic at cycle %0d", cycle);
