@@ -1038,18 +1038,18 @@ cycle *p*, and the bank signals the probe done in cycle *p* + 2. A load in
 E2 in cycle *p* - 1 or earlier has its result written into its LQ entry by
 the end of cycle *p* + 1, so the entry state read in cycle *p* + 2 holds
 every load that read the bank before the probe and no load that read it
-after. In that cycle each entry is compared with the probe's line, and
-three vectors are registered: the entries with a performed part on the
-line, the entries with an open part, and the entries with an open part
-whose line is the probe's or is not known. A part is open until its check
-has passed, and its line is known once a translated result has been written
-for it. The fence hold and the ordering mode are also taken in cycle
-*p* + 2, which the Interface page allows because the remote write follows
-the acknowledgement. In cycle
-*p* + 3 a prefix OR from the LQ head over the second or third vector gives,
-for each entry, whether an older load is still open, and the squash joins
-the store ordering causes at the entries. The probe is acknowledged in the
-same cycle.
+after. In that cycle each entry is compared with the probe's line. A part
+is open until its check has passed, and its line is known once a translated
+result has been written for it. A prefix OR from the LQ head then gives,
+for each entry, whether an older load has an open part, and whether an
+older load has an open part whose line is the probe's or is not known.
+These two vectors are registered with the entries that have a performed
+part on the line. The fence hold and the ordering mode are also taken in
+cycle *p* + 2, which the Interface page allows because the remote write
+follows the acknowledgement. In cycle *p* + 3 the squash is formed from the
+registered vectors and joins the store ordering causes at the entries, so
+the prefix OR stays off the redispatch pick. The probe is acknowledged in
+the same cycle.
 
 The squash must be on the redispatch port by cycle *p* + 4 because an older
 load that performs in cycle *p* can complete in cycle *p* + 3 and be

@@ -66,19 +66,20 @@ module csl_lq_snoop
   entry_vector_t load_q;
   logic [Entries-1:0][LQ_PARTS-1:0] known_q;
 
-  // First step, registered
-  logic search_q;
-  logic [LQ_IDX_W-1:0] head_q;
-  entry_vector_t hit_q;
-  entry_vector_t open_any_q;
-  entry_vector_t open_line_q;
-  entry_vector_t strict_q;
-  entry_vector_t hold_q;
-
-  // Second step
+  // First step
+  entry_vector_t open_any;
+  entry_vector_t open_line;
   entry_vector_t from_head;
   entry_vector_t older_any;
   entry_vector_t older_line;
+
+  // First step, registered
+  logic search_q;
+  entry_vector_t hit_q;
+  entry_vector_t strict_q;
+  entry_vector_t hold_q;
+  entry_vector_t older_any_q;
+  entry_vector_t older_line_q;
 
   logic [SLICES-1:0] translated;
 
@@ -142,62 +143,77 @@ module csl_lq_snoop
     end
 
     assign hit = |(performed_i[i] & on_line);
+    assign open_any[i] = |open_part;
+    assign open_line[i] = |(open_part & (~known_q[i] | on_line |{LQ_PARTS{faulted_i[i]}}));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hit_q[i] <= 1'b0;
-        open_any_q[i] <= 1'b0;
-        open_line_q[i] <= 1'b0;
         strict_q[i] <= 1'b0;
         hold_q[i] <= 1'b0;
       end else if (probe_valid_i) begin
         hit_q[i] <= hit && !flushed_i[i] && !retire_i[i];
-        open_any_q[i] <= |open_part;
-        open_line_q[i] <= |(open_part & (~known_q[i] | on_line |{LQ_PARTS{faulted_i[i]}}));
         strict_q[i] <= tso_q[i] || tso_i;
         hold_q[i] <= hold_valid_i && !lq_entry_older(id_i[i], hold_lq_id_i);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      search_q <= 1'b0;
-      head_q   <= '0;
-    end else begin
-      search_q <= probe_valid_i;
-      if (probe_valid_i) begin
-        head_q <= head_i;
-      end
-    end
-  end
-
-  // Find the entries with an older open load, oldest first from the head
+  // Find the entries with an older open load, oldest first from the head. The
+  // prefix runs before the register, from the head of the same cycle as the
+  // open vectors, so the second step only gates it into the squash.
   for (genvar i = 0; i < Entries; i++) begin : g_from_head
-    assign from_head[i] = LQ_IDX_W'(i) >= head_q;
+    assign from_head[i] = LQ_IDX_W'(i) >= head_i;
   end
 
   assign older_any = from_head & set_below(
-      open_any_q & from_head
+      open_any & from_head
   ) | ~from_head & (set_below(
-      open_any_q
-  ) | {Entries{|(open_any_q & from_head)}});
+      open_any
+  ) | {Entries{|(open_any & from_head)}});
   assign older_line = from_head & set_below(
-      open_line_q & from_head
+      open_line & from_head
   ) | ~from_head & (set_below(
-      open_line_q
-  ) | {Entries{|(open_line_q & from_head)}});
+      open_line
+  ) | {Entries{|(open_line & from_head)}});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_q <= 1'b0;
+      older_any_q <= '0;
+      older_line_q <= '0;
+    end else begin
+      search_q <= probe_valid_i;
+      if (probe_valid_i) begin
+        older_any_q  <= older_any;
+        older_line_q <= older_line;
+      end
+    end
+  end
 
   // Squash performed loads of the line behind an open load or an open barrier.
   // A load that retires in the squash cycle is left out by the redispatch
   // pick, because the core has taken its commit decision before the request
   // can reach the port.
   assign squash_o = {Entries{search_q}} & valid_i & hit_q &
-      (hold_q | (strict_q & older_any) | (~strict_q & older_line));
+      (hold_q | (strict_q & older_any_q) | (~strict_q & older_line_q));
 
   // Assertions
 
 `ifndef SYNTHESIS
+  entry_vector_t open_any_q;
+  entry_vector_t open_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_any_q  <= '0;
+      open_line_q <= '0;
+    end else if (probe_valid_i) begin
+      open_any_q  <= open_any;
+      open_line_q <= open_line;
+    end
+  end
+
   a_squash_reason :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (squash_o & ~hold_q) != '0 |-> (open_line_q | open_any_q) != '0);
