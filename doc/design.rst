@@ -897,12 +897,17 @@ an entry whose part is in its check has not completed and cannot retire, a
 whole load has no other part that could halt it, and the ROB id is written
 only at allocation.
 
-Split loads and faults complete from their LQ entry on a slot that no armed
-load holds. The entries are taken in four groups (entry *i* in group
-*i* mod 4), lowest entry first. A slot is held for every armed load whether
-its check passes or not, so that the check result stays off the placement.
-When the check fails or waits, the slot stays empty in that cycle and the
-entry completion goes in a later one.
+Split loads and faults complete from their LQ entry. The entries form four
+groups (entry *i* in group *i* mod 4), and each group picks its lowest
+pending entry a cycle ahead and registers the pick with the entry's
+completion. The pick leaves out the entry that the register sends in the
+same cycle, and it is dropped when the flush of that cycle removes its
+entry. An entry therefore completes one cycle after it becomes pending at
+the earliest. The registered picks go on the slots that no armed load
+holds. A slot is held for every armed load whether its check passes or not,
+so that the check result stays off the placement. When the check fails or
+waits, the slot stays empty in that cycle and the entry completion goes in
+a later one.
 
 The slots do not look at the flush of their own cycle. A completion that
 this flush removes still shows on ``complete_o``, where the Interface page

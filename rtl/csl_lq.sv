@@ -13,7 +13,7 @@ module csl_lq
     // allows 8 cycles a grant, which also covers an older offer that is
     // withdrawn when its load halts. The rest covers the pick stage, the
     // pipeline from grant to check result (6 cycles) and the completion
-    // slot, which serves lq_entries / 4 entries.
+    // slot, which serves lq_entries / 4 entries through a pick register.
     parameter int unsigned ReplayBound = (2 * Cfg.lq_entries + 1) * 8 + 7 + Cfg.lq_entries / 4 + 4
 ) (
     input logic clk_i,
@@ -598,6 +598,7 @@ module csl_lq
       .fast_i      (fast_info),
       .pending_i   (completion_pending),
       .info_i      (completion_info),
+      .flushed_i   (flushed),
       .complete_o  (complete_o),
       .sent_o      (completion_sent)
   );

@@ -5,16 +5,14 @@ module csl_lq_complete
 #(
     parameter int unsigned Entries = 160
 ) (
-    // The assertions sample the clock and reset
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [ SLICES-1:0] fast_armed_i,
     input  logic               [ SLICES-1:0] fast_valid_i,
     input  csl_complete_slot_t [ SLICES-1:0] fast_i,
     input  logic               [Entries-1:0] pending_i,
     input  csl_complete_slot_t [Entries-1:0] info_i,
+    input  logic               [Entries-1:0] flushed_i,
     output csl_complete_slot_t [ SLICES-1:0] complete_o,
     output logic               [Entries-1:0] sent_o
 );
@@ -22,21 +20,30 @@ module csl_lq_complete
   localparam int unsigned GroupSize = Entries / SLICES;
   localparam int unsigned SlotW = $clog2(SLICES);
 
-  logic [SLICES-1:0] group_request;
+  logic [SLICES-1:0] group_kept;
   csl_complete_slot_t [SLICES-1:0] group_info;
   logic [SLICES-1:0][GroupSize-1:0] group_first;
+  logic [SLICES-1:0] pick_valid_q;
+  logic [SLICES-1:0][GroupSize-1:0] pick_first_q;
+  csl_complete_slot_t [SLICES-1:0] pick_info_q;
   logic [SLICES-1:0] placed;
   logic [SLICES-1:0][SlotW-1:0] placed_slot;
 
-  // Pick the lowest pending entry of each group, entry i in group i mod SLICES
+  // Pick the lowest pending entry of each group a cycle ahead, entry i in
+  // group i mod SLICES. The entry that the pick register sends in this cycle
+  // is left out, and a pick that the flush of this cycle removes is dropped.
   for (genvar k = 0; k < SLICES; k++) begin : g_group
     logic [GroupSize-1:0] pending;
+    logic [GroupSize-1:0] flushed;
+    logic [GroupSize-1:0] waiting;
 
     for (genvar j = 0; j < GroupSize; j++) begin : g_member
       assign pending[j] = pending_i[j*SLICES+k];
+      assign flushed[j] = flushed_i[j*SLICES+k];
     end
 
-    assign group_first[k] = pending & (~pending + GroupSize'(1));
+    assign waiting = pending & ~(pick_first_q[k] &{GroupSize{placed[k]}});
+    assign group_first[k] = waiting & (~waiting + GroupSize'(1));
 
     always_comb begin
       group_info[k] = '0;
@@ -46,10 +53,25 @@ module csl_lq_complete
       end
     end
 
-    assign group_request[k] = |pending;
+    assign group_kept[k] = (|waiting) && !(|(group_first[k] & flushed));
   end
 
-  // Place the group picks on the slots that no armed check holds. A slot
+  // Register the picks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= '0;
+      pick_first_q <= '0;
+    end else begin
+      pick_valid_q <= group_kept;
+      pick_first_q <= group_first;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_info_q <= group_info;
+  end
+
+  // Place the registered picks on the slots that no armed check holds. A slot
   // held for a check that does not pass stays empty, which keeps the check
   // result off the placement.
   always_comb begin
@@ -59,7 +81,7 @@ module csl_lq_complete
     placed_slot = '0;
     for (int k = 0; k < SLICES; k++) begin
       for (int slot = 0; slot < SLICES; slot++) begin
-        if (group_request[k] && !placed[k] && !used[slot]) begin
+        if (pick_valid_q[k] && !placed[k] && !used[slot]) begin
           placed[k] = 1'b1;
           placed_slot[k] = SlotW'(slot);
           used[slot] = 1'b1;
@@ -80,7 +102,7 @@ module csl_lq_complete
       end
       for (int k = 0; k < SLICES; k++) begin
         if (placed[k] && (placed_slot[k] == SlotW'(slot))) begin
-          complete_o[slot] = group_info[k];
+          complete_o[slot] = pick_info_q[k];
         end
       end
     end
@@ -88,7 +110,7 @@ module csl_lq_complete
 
   for (genvar k = 0; k < SLICES; k++) begin : g_sent
     for (genvar j = 0; j < GroupSize; j++) begin : g_member
-      assign sent_o[j*SLICES+k] = group_first[k][j] && placed[k];
+      assign sent_o[j*SLICES+k] = pick_first_q[k][j] && placed[k];
     end
   end
 
@@ -121,6 +143,26 @@ module csl_lq_complete
 
   a_fast_armed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fast_valid_i & ~fast_armed_i) == '0);
+
+  // A registered pick still names a pending entry, with the completion the entry shows now
+  for (genvar k = 0; k < SLICES; k++) begin : g_pick_check
+    csl_complete_slot_t shown;
+
+    always_comb begin
+      shown = '0;
+      for (int j = 0; j < GroupSize; j++) begin
+        shown = shown | (info_i[j*SLICES+k] & {$bits(csl_complete_slot_t) {pick_first_q[k][j]}});
+      end
+    end
+
+    a_pick_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q[k] |-> $onehot(
+        pick_first_q[k]
+    ));
+
+    a_pick_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q[k] |-> shown == pick_info_q[k]);
+  end
 
   a_sent_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_o & ~pending_i) == '0);
