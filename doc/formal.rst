@@ -163,9 +163,9 @@ cover point within its depth.
      - 86 / not run
    * - ``lq cover_split``
      - ``c_split_complete``, with the cover's own assumptions below
-     - cover, 14 cycles, smtbmc bitwuzla
-     - reached at step 13
-     - 93 / 72 (102 with boolector)
+     - cover, 15 cycles, smtbmc bitwuzla
+     - reached at step 14
+     - not run / 28
    * - ``lq cover_grant``
      - ``c_late_grant``
      - cover, 8 cycles, smtbmc boolector
@@ -631,7 +631,7 @@ slices:
   and ``replay_ready_i`` are free.
 
 Each LQ cover point has a task of its own. ``c_split_complete`` (a split
-load completes without an exception) needs a return µop, so it lies 13
+load completes without an exception) needs a return µop, so it lies 14
 cycles deep. Its task adds assumptions that keep to one legal behaviour
 and leave the solver fewer choices in each cycle: dispatch uses slot 0
 only, and no flush, retirement, miss answer, wake-up, walk end or freed

@@ -10,7 +10,7 @@ covers: mode cover
 covers: vcd off
 depth 12
 complete: depth 9
-cover_split: depth 14
+cover_split: depth 15
 cover_grant: depth 8
 timeout 2400
 
