@@ -158,10 +158,9 @@ module csl_lq_snoop_miter
   assign gold_state.load = u_lq.u_snoop.load_q;
   assign gold_state.known = u_lq.u_snoop.known_q;
   assign gold_state.search = u_lq.u_snoop.search_q;
-  assign gold_state.head = u_lq.u_snoop.head_q;
   assign gold_state.hit = u_lq.u_snoop.hit_q;
-  assign gold_state.open_any = u_lq.u_snoop.open_any_q;
-  assign gold_state.open_line = u_lq.u_snoop.open_line_q;
+  assign gold_state.older_any = u_lq.u_snoop.older_any_q;
+  assign gold_state.older_line = u_lq.u_snoop.older_line_q;
   assign gold_state.hold = u_lq.u_snoop.hold_q;
 
   // Track the entries not allocated since reset

@@ -12,10 +12,9 @@ package csl_lq_snoop_miter_pkg;
     logic [Entries-1:0]               load;
     logic [Entries-1:0][LQ_PARTS-1:0] known;
     logic                             search;
-    logic [LQ_IDX_W-1:0]              head;
     logic [Entries-1:0]               hit;
-    logic [Entries-1:0]               open_any;
-    logic [Entries-1:0]               open_line;
+    logic [Entries-1:0]               older_any;
+    logic [Entries-1:0]               older_line;
     logic [Entries-1:0]               hold;
   } snoop_state_t;
 

@@ -66,10 +66,9 @@ module csl_lq_snoop_probe
   assign state_o.load = u_snoop.load_q;
   assign state_o.known = u_snoop.known_q;
   assign state_o.search = u_snoop.search_q;
-  assign state_o.head = u_snoop.head_q;
   assign state_o.hit = u_snoop.hit_q;
-  assign state_o.open_any = u_snoop.open_any_q;
-  assign state_o.open_line = u_snoop.open_line_q;
+  assign state_o.older_any = u_snoop.older_any_q;
+  assign state_o.older_line = u_snoop.older_line_q;
   assign state_o.hold = u_snoop.hold_q;
   assign tso_o = u_snoop.tso_q;
   assign strict_o = u_snoop.strict_q;
