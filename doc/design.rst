@@ -901,10 +901,35 @@ Completion
 
 The LQ completes a load when its check has passed and no part is
 outstanding, so no forwarded or unchecked value retires. A load that is not
-split completes in C4, on the completion slot of its slice. Split loads and
-faults complete from their LQ entry on a slot that C4 leaves free. The slots
-are placed without looking at a flush of the same cycle, and a completion
-that this flush removes is then dropped from its slot, which stays empty.
+split completes in C4, on the completion slot of its slice. Its check
+follower reads the LQ entry in C3 and registers whether a pass in C4 will
+complete the load, together with the load's ROB id. The load is armed when
+its entry is valid under the load's identifier, is not halted, holds the
+part in its check and is not split, and when the flush of C3 does not remove
+it. In C4 the completion is the armed bit and the pass bit, so no entry read
+lies in front of ``complete_o``. The entry cannot change in between, because
+an entry whose part is in its check has not completed and cannot retire, a
+whole load has no other part that could halt it, and the ROB id is written
+only at allocation.
+
+Split loads and faults complete from their LQ entry. The entries form four
+groups (entry *i* in group *i* mod 4), and each group picks its lowest
+pending entry a cycle ahead and registers the pick with the entry's
+completion. The pick leaves out the entry that the register sends in the
+same cycle, and it is dropped when the flush of that cycle removes its
+entry. An entry therefore completes one cycle after it becomes pending at
+the earliest. The registered picks go on the slots that no armed load
+holds. A slot is held for every armed load whether its check passes or not,
+so that the check result stays off the placement. When the check fails or
+waits, the slot stays empty in that cycle and the entry completion goes in
+a later one.
+
+The slots do not look at the flush of their own cycle. A completion that
+this flush removes still shows on ``complete_o``, where the Interface page
+makes it void, and its entry leaves at the end of the cycle, so no later
+completion names it. This keeps ``flush_i`` off ``complete_o`` and off the
+atomics unit, which takes the LQ slots.
+
 STB2 completes a store three cycles after its last part was
 translated. It reads the entry in the first of those cycles, compares the
 flush with the registered SQ id in each of them, and drives ``complete_o``
@@ -918,8 +943,7 @@ distance from the head in a register, set a cycle ahead from the head and
 the retire count, and the LQ computes the distance of ``flush_i.lq_id`` from
 the head once. An entry is removed when its distance is not below the
 flush's. The redispatch pick and the probe search take this flag of each
-entry, and each completion slot compares the age of the entry it picked, so
-no entry identifier or wrap bit lies between the flush and them. A load's E3 result may still be written into an entry
+entry, so no entry identifier or wrap bit lies between the flush and them. A load's E3 result may still be written into an entry
 that the flush of the same cycle removes, because allocation sets every
 state bit of the entry again.
 
@@ -1034,18 +1058,18 @@ cycle *p*, and the bank signals the probe done in cycle *p* + 2. A load in
 E2 in cycle *p* - 1 or earlier has its result written into its LQ entry by
 the end of cycle *p* + 1, so the entry state read in cycle *p* + 2 holds
 every load that read the bank before the probe and no load that read it
-after. In that cycle each entry is compared with the probe's line, and
-three vectors are registered: the entries with a performed part on the
-line, the entries with an open part, and the entries with an open part
-whose line is the probe's or is not known. A part is open until its check
-has passed, and its line is known once a translated result has been written
-for it. The fence hold and the ordering mode are also taken in cycle
-*p* + 2, which the Interface page allows because the remote write follows
-the acknowledgement. In cycle
-*p* + 3 a prefix OR from the LQ head over the second or third vector gives,
-for each entry, whether an older load is still open, and the squash joins
-the store ordering causes at the entries. The probe is acknowledged in the
-same cycle.
+after. In that cycle each entry is compared with the probe's line. A part
+is open until its check has passed, and its line is known once a translated
+result has been written for it. A prefix OR from the LQ head then gives,
+for each entry, whether an older load has an open part, and whether an
+older load has an open part whose line is the probe's or is not known.
+These two vectors are registered with the entries that have a performed
+part on the line. The fence hold and the ordering mode are also taken in
+cycle *p* + 2, which the Interface page allows because the remote write
+follows the acknowledgement. In cycle *p* + 3 the squash is formed from the
+registered vectors and joins the store ordering causes at the entries, so
+the prefix OR stays off the redispatch pick. The probe is acknowledged in
+the same cycle.
 
 The squash must be on the redispatch port by cycle *p* + 4 because an older
 load that performs in cycle *p* can complete in cycle *p* + 3 and be

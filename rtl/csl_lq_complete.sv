@@ -5,71 +5,83 @@ module csl_lq_complete
 #(
     parameter int unsigned Entries = 160
 ) (
-    // The assertions sample the clock and reset
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               [ SLICES-1:0]               fast_valid_i,
-    input  csl_complete_slot_t [ SLICES-1:0]               fast_i,
-    input  lq_id_t             [ SLICES-1:0]               fast_lq_id_i,
-    input  logic               [Entries-1:0]               pending_i,
-    input  csl_complete_slot_t [Entries-1:0]               info_i,
-    input  logic               [Entries-1:0][LQ_IDX_W-1:0] age_i,
-    input  logic               [ LQ_IDX_W:0]               flush_distance_i,
-    input  logic                                           flush_valid_i,
-    input  lq_id_t                                         flush_lq_id_i,
-    output csl_complete_slot_t [ SLICES-1:0]               complete_o,
-    output logic               [Entries-1:0]               sent_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic               [ SLICES-1:0] fast_armed_i,
+    input  logic               [ SLICES-1:0] fast_valid_i,
+    input  csl_complete_slot_t [ SLICES-1:0] fast_i,
+    input  logic               [Entries-1:0] pending_i,
+    input  csl_complete_slot_t [Entries-1:0] info_i,
+    input  logic               [Entries-1:0] flushed_i,
+    output csl_complete_slot_t [ SLICES-1:0] complete_o,
+    output logic               [Entries-1:0] sent_o
 );
 
   localparam int unsigned GroupSize = Entries / SLICES;
   localparam int unsigned SlotW = $clog2(SLICES);
 
-  logic [SLICES-1:0] group_request;
-  logic [SLICES-1:0] group_flushed;
-  logic [SLICES-1:0] fast_flushed;
+  logic [SLICES-1:0] group_kept;
   csl_complete_slot_t [SLICES-1:0] group_info;
   logic [SLICES-1:0][GroupSize-1:0] group_first;
+  logic [SLICES-1:0] pick_valid_q;
+  logic [SLICES-1:0][GroupSize-1:0] pick_first_q;
+  csl_complete_slot_t [SLICES-1:0] pick_info_q;
   logic [SLICES-1:0] placed;
   logic [SLICES-1:0][SlotW-1:0] placed_slot;
 
-  // Pick the lowest pending entry of each group, entry i in group i mod SLICES
+  // Pick the lowest pending entry of each group a cycle ahead, entry i in
+  // group i mod SLICES. The entry that the pick register sends in this cycle
+  // is left out, and a pick that the flush of this cycle removes is dropped.
   for (genvar k = 0; k < SLICES; k++) begin : g_group
     logic [GroupSize-1:0] pending;
-    logic [ LQ_IDX_W-1:0] age;
+    logic [GroupSize-1:0] flushed;
+    logic [GroupSize-1:0] waiting;
 
     for (genvar j = 0; j < GroupSize; j++) begin : g_member
       assign pending[j] = pending_i[j*SLICES+k];
+      assign flushed[j] = flushed_i[j*SLICES+k];
     end
 
-    assign group_first[k] = pending & (~pending + GroupSize'(1));
+    assign waiting = pending & ~(pick_first_q[k] &{GroupSize{placed[k]}});
+    assign group_first[k] = waiting & (~waiting + GroupSize'(1));
 
     always_comb begin
       group_info[k] = '0;
-      age = '0;
       for (int j = 0; j < GroupSize; j++) begin
         group_info[k] = group_info[k] |
             (info_i[j*SLICES+k] & {$bits(csl_complete_slot_t) {group_first[k][j]}});
-        age = age | (age_i[j*SLICES+k] & {LQ_IDX_W{group_first[k][j]}});
       end
     end
 
-    // Compare the pick's registered age with the flush point's distance, both from the head
-    assign group_request[k] = |pending;
-    assign group_flushed[k] = flush_valid_i && ({1'b0, age} >= flush_distance_i);
-    assign fast_flushed[k]  = flush_valid_i && !lq_entry_older(fast_lq_id_i[k], flush_lq_id_i);
+    assign group_kept[k] = (|waiting) && !(|(group_first[k] & flushed));
   end
 
-  // Place the group picks on the slots that the check leaves free
+  // Register the picks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= '0;
+      pick_first_q <= '0;
+    end else begin
+      pick_valid_q <= group_kept;
+      pick_first_q <= group_first;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_info_q <= group_info;
+  end
+
+  // Place the registered picks on the slots that no armed check holds. A slot
+  // held for a check that does not pass stays empty, which keeps the check
+  // result off the placement.
   always_comb begin
     logic [SLICES-1:0] used;
-    used = fast_valid_i;
+    used = fast_armed_i;
     placed = '0;
     placed_slot = '0;
     for (int k = 0; k < SLICES; k++) begin
       for (int slot = 0; slot < SLICES; slot++) begin
-        if (group_request[k] && !placed[k] && !used[slot]) begin
+        if (pick_valid_q[k] && !placed[k] && !used[slot]) begin
           placed[k] = 1'b1;
           placed_slot[k] = SlotW'(slot);
           used[slot] = 1'b1;
@@ -78,20 +90,19 @@ module csl_lq_complete
     end
   end
 
-  // Place first, then drop a completion that the flush of this cycle removes.
-  // The slot of a dropped completion stays empty, which keeps the flush
-  // compare next to the port.
+  // Fill the slots. The flush of this cycle is not looked at, because a
+  // completion that it removes is void at the port, and the entry is gone in
+  // the next cycle.
   always_comb begin
     for (int slot = 0; slot < SLICES; slot++) begin
       complete_o[slot] = '0;
-      if (fast_valid_i[slot]) begin
+      if (fast_armed_i[slot]) begin
         complete_o[slot] = fast_i[slot];
-        complete_o[slot].valid = !fast_flushed[slot];
+        complete_o[slot].valid = fast_valid_i[slot];
       end
       for (int k = 0; k < SLICES; k++) begin
         if (placed[k] && (placed_slot[k] == SlotW'(slot))) begin
-          complete_o[slot] = group_info[k];
-          complete_o[slot].valid = !group_flushed[k];
+          complete_o[slot] = pick_info_q[k];
         end
       end
     end
@@ -99,7 +110,7 @@ module csl_lq_complete
 
   for (genvar k = 0; k < SLICES; k++) begin : g_sent
     for (genvar j = 0; j < GroupSize; j++) begin : g_member
-      assign sent_o[j*SLICES+k] = group_first[k][j] && placed[k];
+      assign sent_o[j*SLICES+k] = pick_first_q[k][j] && placed[k];
     end
   end
 
@@ -117,18 +128,41 @@ module csl_lq_complete
     assign slot_valid[k] = complete_o[k].valid;
   end
 
-  // Every placed completion fills one slot, and those that the flush removes leave it empty
+  // Every placed completion and every passing check fills one slot of its own
   a_sent_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(sent_o) == $countones(placed));
 
   a_kept_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      placed & ~group_flushed
+      placed
   ) + $countones(
-      fast_valid_i & ~fast_flushed
+      fast_valid_i
   ) == $countones(
       slot_valid
   ));
+
+  a_fast_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fast_valid_i & ~fast_armed_i) == '0);
+
+  // A registered pick still names a pending entry, with the completion the entry shows now
+  for (genvar k = 0; k < SLICES; k++) begin : g_pick_check
+    csl_complete_slot_t shown;
+
+    always_comb begin
+      shown = '0;
+      for (int j = 0; j < GroupSize; j++) begin
+        shown = shown | (info_i[j*SLICES+k] & {$bits(csl_complete_slot_t) {pick_first_q[k][j]}});
+      end
+    end
+
+    a_pick_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q[k] |-> $onehot(
+        pick_first_q[k]
+    ));
+
+    a_pick_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q[k] |-> shown == pick_info_q[k]);
+  end
 
   a_sent_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sent_o & ~pending_i) == '0);
