@@ -64,7 +64,6 @@ module csl_stb2
   localparam int unsigned Parts = 2;
   localparam int unsigned Banks = SLICES;
   localparam int unsigned FindW = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam int unsigned PartFindW = $clog2(Depth * Parts);
   localparam int unsigned GranuleLsb = $clog2(GRANULE_BYTES);
   localparam int unsigned CountW = SQ_ID_W + 1;
   localparam int unsigned WindowSlots = 2 * COMMIT_STORES;
@@ -306,9 +305,9 @@ module csl_stb2
   );
 
   // Replay
-  logic [Depth*Parts-1:0] replay_due;
-  logic [Banks-1:0] replay_load;
-  logic [Banks-1:0][PartFindW-1:0] replay_pick;
+  logic [Depth*Parts-1:0] replay_due_q;
+  logic [Depth*Parts-1:0] replay_due_d;
+  logic [Depth*Parts-1:0] replay_sent;
   pa_t part_pa[Depth][Parts];
   logic [GRANULE_BYTES-1:0] part_mask[Depth][Parts];
   logic [GRANULE_BYTES-1:0][7:0] part_data[Depth][Parts];
@@ -316,9 +315,8 @@ module csl_stb2
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       for (int unsigned part = 0; part < Parts; part++) begin
-        replay_due[entry*Parts+part] = valid_q[entry] && (state_q[entry][part] == PART_REPLAY);
-        part_pa[entry][part] = part_q[entry][part].pa;
-        part_va[entry][part] = part_q[entry][part].va;
+        part_pa[entry][part]   = part_q[entry][part].pa;
+        part_va[entry][part]   = part_q[entry][part].va;
         part_mask[entry][part] = part_q[entry][part].mask;
         part_data[entry][part] = part_q[entry][part].data;
       end
@@ -331,8 +329,7 @@ module csl_stb2
   ) u_replay (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .due_i         (replay_due),
-      .head_index_i  (head_q[SQ_IDX_W-1:0]),
+      .due_i         (replay_due_q),
       .head_above_i  (head_above_q),
       .removed_i     (removed),
       .wrap_i        (wrap_q),
@@ -347,8 +344,7 @@ module csl_stb2
       .replay_valid_o(replay_valid_o),
       .replay_uop_o  (replay_uop_o),
       .replay_ready_i(replay_ready_i),
-      .sent_o        (replay_load),
-      .sent_pick_o   (replay_pick),
+      .sent_o        (replay_sent),
       .bank_map_i    (bank_map_i),
       .hold_i        (replay_hold_i)
   );
@@ -617,10 +613,14 @@ module csl_stb2
     // Take the picked pending completion
     if (pending_take) pending_d[pending_pick] = 1'b0;
 
-    // Mark parts handed to a replay slot
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (replay_load[bank]) begin
-        state_d[FindW'(replay_pick[bank]>>1)][replay_pick[bank][0]] = PART_SENT;
+    // Mark parts handed to a replay slot. The parts that wait for a replay are
+    // kept in flops of their own as well, so that the replay pick starts from
+    // registers and not from the entry state.
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      for (int unsigned part = 0; part < Parts; part++) begin
+        replay_due_d[entry*Parts+part] = valid_d[entry] && (state_d[entry][part] == PART_REPLAY) &&
+            !replay_sent[entry*Parts+part];
+        if (replay_sent[entry*Parts+part]) state_d[entry][part] = PART_SENT;
       end
     end
   end
@@ -639,6 +639,7 @@ module csl_stb2
       known_q <= '{default: '0};
       state_q <= '{default: PART_IDLE};
       walk_q <= '{default: '0};
+      replay_due_q <= '0;
     end else begin
       valid_q <= valid_d;
       committed_q <= committed_d;
@@ -652,6 +653,7 @@ module csl_stb2
       known_q <= known_d;
       state_q <= state_d;
       walk_q <= walk_d;
+      replay_due_q <= replay_due_d;
     end
   end
 
@@ -751,6 +753,15 @@ module csl_stb2
 
   assign occupancy = sq_distance(head_q, tail_q);
   assign committed_count = sq_distance(head_q, commit_q);
+
+  // The replay flops follow the entry state
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_due_assert
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          replay_due_q[entry*Parts+part] ==
+          (valid_q[entry] && (state_q[entry][part] == PART_REPLAY)));
+    end
+  end
 
   // The head mask marks the entries at and above the head index
   for (genvar entry = 0; entry < Depth; entry++) begin : g_above_assert
