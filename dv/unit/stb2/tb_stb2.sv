@@ -7,6 +7,7 @@ module tb_stb2;
   logic done_full;
   logic done_small;
   logic done_fenced;
+  logic done_switched;
 
   initial begin
     clk = 1'b0;
@@ -46,8 +47,20 @@ module tb_stb2;
       .done_o(done_fenced)
   );
 
+  // Full size with the map changed after holds, as bank fences do
+  tb_stb2_env #(
+      .Cfg         (CslCfgA),
+      .SwitchMap   (1'b1),
+      .SeedOffset  (3),
+      .Name        ("stb2 switched"),
+      .RandomCycles(3000)
+  ) u_switched (
+      .clk_i (clk),
+      .done_o(done_switched)
+  );
+
   initial begin
-    wait (done_full && done_small && done_fenced);
+    wait (done_full && done_small && done_fenced && done_switched);
     $display("TEST PASSED");
     $finish;
   end

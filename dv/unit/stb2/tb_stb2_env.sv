@@ -7,6 +7,7 @@ module tb_stb2_env
 #(
     parameter csl_cfg_t Cfg = CslCfgA,
     parameter csl_bank_map_e BankMap = MAP_FULL,
+    parameter bit SwitchMap = 1'b0,
     parameter int unsigned SeedOffset = 0,
     parameter string Name = "stb2",
     parameter int unsigned RandomCycles = 4000
@@ -59,6 +60,8 @@ module tb_stb2_env
   logic sc_done_success;
   logic replay_hold;
   int hold_left;
+  logic hold_was_on;
+  csl_bank_map_e bank_map;
 
   // The top level passes a group on only when every unit takes it
   assign dispatch_valid = dispatch_offer && dispatch_ready;
@@ -98,7 +101,7 @@ module tb_stb2_env
       .empty_o           (empty),
       .flush_valid_i     (flush_valid),
       .flush_i           (flush),
-      .bank_map_i        (BankMap),
+      .bank_map_i        (bank_map),
       .replay_hold_i     (replay_hold),
       .sc_done_valid_i   (sc_done_valid),
       .sc_done_sq_id_i   (sc_done_sq_id),
@@ -159,7 +162,7 @@ module tb_stb2_env
   endfunction
 
   function automatic int bank_of_va(va_t va);
-    return (Banks == 4) ? int'(va[7:6]) : int'(va[6]);
+    return (Banks == 4 && bank_map == MAP_FULL) ? int'(va[7:6]) : int'(va[6]);
   endfunction
 
   // The four alias pages of a VA share one physical page, and some frames have PA bit 55 set
@@ -574,6 +577,12 @@ module tb_stb2_env
       replay_hold = 1'b1;
       hold_left--;
     end
+
+    // Change the bank map after the last cycle of a hold, as the clear cycle
+    // of a fence does, and only while no replay is offered
+    if (SwitchMap && hold_was_on && !replay_hold && replay_valid == '0 && chance(50)) begin
+      bank_map = (bank_map == MAP_FULL) ? MAP_FENCED : MAP_FULL;
+    end
   endfunction
 
   // Pick a load address that meets a store in flight or one that has just left
@@ -720,6 +729,7 @@ module tb_stb2_env
     p.sc_done_sq_id = sc_done_sq_id;
     p.sc_done_success = sc_done_success;
     p.replay_hold = replay_hold;
+    p.bank_map = bank_map;
     return p;
   endfunction
 
@@ -744,6 +754,7 @@ module tb_stb2_env
     now++;
     settled_seq   = (last_tail_seq < tail_seq) ? last_tail_seq : tail_seq;
     last_tail_seq = tail_seq;
+    hold_was_on   = replay_hold;
     idle_inputs();
     if (reset_done) begin
       rst_n = 1'b1;
@@ -832,6 +843,8 @@ module tb_stb2_env
     rst_n = 1'b0;
     now = 0;
     n_resets = 0;
+    bank_map = BankMap;
+    hold_was_on = 1'b0;
     reset_done = 1'b0;
     rob_counter = 0;
     lq_cursor = 1000;
@@ -887,7 +900,7 @@ module tb_stb2_env
         model.n_walk_completions == 0 || model.n_wraps < 2 || model.n_refused_groups == 0 ||
         model.n_dual_left == 0 || model.n_variant_loads == 0 || model.n_sc_left_success == 0 ||
         model.n_sc_left_fail == 0 || model.n_sc_alone == 0 || model.n_hold_cycles == 0 ||
-        n_resets < 2) begin
+        n_resets < 2 || (SwitchMap && model.n_map_switches == 0)) begin
       $fatal(1, "%s: a rule was not reached by the stimulus", Name);
     end
     monitor_on = 1'b0;

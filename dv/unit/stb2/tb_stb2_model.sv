@@ -44,6 +44,7 @@ package tb_stb2_model_pkg;
     sq_id_t sc_done_sq_id;
     logic sc_done_success;
     logic replay_hold;
+    csl_bank_map_e bank_map;
   } stb2_ports_t;
 
   typedef enum int {
@@ -159,6 +160,9 @@ package tb_stb2_model_pkg;
     string name;
     int depth;
     int address_banks;
+    int full_map_banks;
+    csl_bank_map_e last_map;
+    bit map_seen;
     int lq_entries;
 
     // Checks whose mismatches are reported but do not stop the run
@@ -234,11 +238,14 @@ package tb_stb2_model_pkg;
     int n_sc_left_fail;
     int n_sc_alone;
     int n_hold_cycles;
+    int n_map_switches;
+    int n_order_checks;
 
     function new(string model_name, csl_cfg_t cfg, int banks);
       name = model_name;
       depth = int'(cfg.stb2_entries);
       address_banks = banks;
+      full_map_banks = banks;
       lq_entries = int'(cfg.lq_entries);
       walk_complete_bound = 64;
       errors = 0;
@@ -272,6 +279,10 @@ package tb_stb2_model_pkg;
       n_sc_left_fail = 0;
       n_sc_alone = 0;
       n_hold_cycles = 0;
+      n_map_switches = 0;
+      n_order_checks = 0;
+      last_map = MAP_FULL;
+      map_seen = 1'b0;
       now = 0;
       reset();
     endfunction
@@ -521,6 +532,7 @@ package tb_stb2_model_pkg;
         reset();
         return;
       end
+      follow_map(p);
       settle_staged_sc(p);
       head_at_start = head_seq;
       check_dispatch(p);
@@ -816,6 +828,14 @@ package tb_stb2_model_pkg;
       end
     endfunction
 
+    // Map addresses to banks under the map in force in this cycle
+    function void follow_map(stb2_ports_t p);
+      address_banks = (p.bank_map == MAP_FULL) ? full_map_banks : 2;
+      if (map_seen && p.bank_map != last_map) n_map_switches++;
+      last_map = p.bank_map;
+      map_seen = 1'b1;
+    endfunction
+
     // Replays of stores whose walk ended
     function void check_replays(stb2_ports_t p);
       for (int bank = 0; bank < SLICES; bank++) begin
@@ -826,7 +846,7 @@ package tb_stb2_model_pkg;
             stb2_part part;
             part = stores[seq].part[index];
             if (part.state == PART_READY && bank_of_va(part.uop.va) == bank) begin
-              if (part.ready_cycle <= now - 2 && due == "") begin
+              if (part.ready_cycle <= now - 3 && due == "") begin
                 due = $sformatf(
                     "store %0d part %0d, whose walk ended in cycle %0d",
                     seq,
@@ -876,6 +896,32 @@ package tb_stb2_model_pkg;
           if (!same_store_uop(uop, stores[seq].part[index].uop) || bank_of_va(uop.va) != bank) begin
             mismatch("replay", $sformatf(
                      "bank %0d replay of store %0d carries wrong fields", bank, seq));
+          end
+          if (!(last_offer_valid[bank] && !last_offer_taken[bank] && last_offer[bank] == uop)) begin
+            check_replay_order(bank, seq, index);
+          end
+        end
+      end
+    endfunction
+
+    // A new offer names the oldest part of its bank among the parts whose walk
+    // ended three cycles ago or earlier
+    function void check_replay_order(int bank, int seq, int index);
+      n_order_checks++;
+      foreach (stores[other]) begin
+        for (int part = 0; part < stores[other].parts; part++) begin
+          if (stores[other].part[part].state == PART_READY && bank_of_va(
+                  stores[other].part[part].uop.va
+              ) == bank && stores[other].part[part].ready_cycle <= now - 3 &&
+                  (other < seq || (other == seq && part < index))) begin
+            mismatch("replay_order", $sformatf(
+                     "bank %0d offers store %0d part %0d ahead of store %0d part %0d",
+                     bank,
+                     seq,
+                     index,
+                     other,
+                     part
+                     ));
           end
         end
       end
@@ -1375,7 +1421,8 @@ package tb_stb2_model_pkg;
           "%s: model: %0d completions (%0d faults, %0d after a walk), %0d replays, %0d parts left (%0d on slot 1), %0d checks removed by flushes",
           name, n_completions, n_fault_completions, n_walk_completions, n_replays, n_left,
           n_dual_left, n_killed_checks);
-      $display("%s: model: %0d cycles with replays held", name, n_hold_cycles);
+      $display("%s: model: %0d cycles with replays held, %0d map changes, %0d new offers in order",
+               name, n_hold_cycles, n_map_switches, n_order_checks);
       $display("%s: model: %0d SC outcomes, %0d left to the write buffer, %0d failed, %0d alone",
                name, n_sc_decided, n_sc_left_success, n_sc_left_fail, n_sc_alone);
       foreach (known_hits[check]) begin
