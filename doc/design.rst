@@ -822,15 +822,54 @@ one more replay slot (``UOP_RETURN``), on the port of the bank that gives the
 slot. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
 once aged.
 
-The STB2 replay picker of a bank finds the oldest waiting part under each of
-the two bank maps, and the map in force chooses one of the two picks, so the
-map does not lie on the search of 224 parts. The offer register of a bank
-holds the pick, and the part is read from its entry while it is offered. The
-entry cannot change while its part waits for the bank, and the read then
-follows a register instead of the search. STB2 keeps the entries at and
-above its head index as a registered mask, which the oldest-first searches
-of the replay and completion pickers take in place of a compare with the
-head.
+The STB2 replay picker of a bank takes two cycles, because a search of 224
+parts followed by the offer and the write of the part states does not fit
+one. The parts are split into 14 groups of 16 (eight entries). In the first
+cycle each group finds its two oldest parts that wait for the bank, under
+each of the two bank maps, and the map in force chooses which picks are
+registered, so the map does not lie on the search. Oldest means at or above
+the head first, then the lowest index.
+
+.. list-table:: Group pick registers, for each bank and group
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Register
+     - Bits
+     - Content
+   * - ``first_q``, ``second_q``
+     - 16 each
+     - The oldest and the next oldest waiting part, one-hot, or none
+   * - ``first_above_q``, ``second_above_q``
+     - 1 each
+     - The pick lies at or above the head
+   * - ``first_pair_q``, ``second_pair_q``
+     - 1 each
+     - The pick is a store of a replicated pair (no ``nfs``)
+   * - ``pick_map_q``
+     - 1, one for all banks
+     - The bank map that the picks were made under
+
+In the second cycle the candidate of a group is its first pick if that part
+still waits, and otherwise its second pick if that one still waits. The bank
+takes the oldest candidate over the groups and loads it into its offer
+register when the port is free, and the part state moves to sent at the end
+of that cycle. A part sent in one cycle was still waiting when its group
+picked in that cycle, so the second pick stands in for it and the group
+offers its next part without a gap. A flush removes the youngest stores, so
+a removed first pick comes with a removed second pick and no older waiting
+part is hidden. The head never passes a waiting part, because its store has
+not completed, so the head flags of the first cycle still order the
+candidates in the second. No offer is loaded while ``pick_map_q`` differs
+from the map in force, which is the cycle after the clear cycle of a fence,
+so no part goes to a bank of the old map.
+
+The offer register of a bank holds the pick, and the part is read from its
+entry while it is offered. The entry cannot change while its part waits for
+the bank, and the read then follows a register instead of the search. STB2
+keeps the entries at and above its head index as a registered mask, which
+the oldest-first searches of the replay and completion pickers take in place
+of a compare with the head.
 
 The replay bound is stated from the event that the load waits for. A load
 whose event occurs in cycle *e* reaches E2 of its bank no later than cycle
@@ -844,12 +883,12 @@ passes. A split load's return slot follows the same bound from the cycle in
 which its last part passed.
 
 A store replay whose walk ended in cycle *e* reaches E2 of its bank no
-later than cycle *e* + 7 + *n* + 4\ *j*, where *j* is the number of other
+later than cycle *e* + 8 + *n* + 4\ *j*, where *j* is the number of other
 store replays granted through that bank from cycle *e* + 1 until its own
 grant. They are counted in *n* as well, and each adds up to four cycles
 more because the STB2 port starts its aging again after every grant. A
 store replay of a variant B pair reaches E2 of both banks by cycle
-*e* + 8 + *n* + 5\ *j*, where *n* and *j* count the slots and store replays
+*e* + 9 + *n* + 5\ *j*, where *n* and *j* count the slots and store replays
 of either bank. A store replay on offer that a flush removes adds up to
 five cycles (six for a pair), which are the slots it lost and one cycle in
 which the port is idle before the next offer. The cycles of a bank fence, from the BANKS write to
@@ -857,7 +896,9 @@ the end of the fence, are added to every bound, because replays are held for
 the whole fence. So is the cycle after the end of the fence, in which the
 LQ hides its offers. The LQ maps replay banks with a copy of the map that
 is one cycle old, to keep the map input off the pick, and the offers of the
-cycle after a change were formed under the old map.
+cycle after a change were formed under the old map. STB2 loads no replay
+offer in that cycle either, because its group picks were made under the old
+map.
 
 The bound has two parts. At the LQ port, a run of offers (the cycles from
 the first offer to the first cycle without one) loses at most four slots of
@@ -873,7 +914,8 @@ offer in it. The bank arbiter asserts the limit of each offer. A store replay of
 a pair can lose one slot more, because each bank can give one slot to its
 own aged LQ replay while the other bank waits, and ``csl_lsu`` asserts that
 limit of five over both banks. The rest is the pipeline from the event to
-the offer, which includes the pick stage, and from the grant to E2.
+the offer, which includes the pick stage (two for a store replay), and from
+the grant to E2.
 
 An older load on offer that halts before its grant (a fault, or a failed
 check of its other part) is withdrawn. The port is then idle for a cycle and

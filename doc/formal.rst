@@ -746,7 +746,8 @@ an older part is offered as excused, and ``p_lq_run_lost`` bounds the
 excused cycles that are not in *n* over the whole wait.
 The four lost slots, the pick stage and the slot from grant to E2 make up
 the 7 of the bound *e* + 7 + *n*. ``p_sq_run_lost`` gives the four cycles
-that each other store replay adds to the store bound *e* + 7 + *n* + 4\ *j*.
+that each other store replay adds to the store bound *e* + 8 + *n* + 4\ *j*,
+whose second pick stage gives the eighth cycle.
 The ``h_`` helper invariants relate the
 counts to the arbiter's aging counters, its issue promise and its turn
 flag, and they show more than the properties: an LQ or STB2 offer loses at
@@ -1299,9 +1300,10 @@ Not proven
   is admitted through free partner flags, not proven for two arbiters
   together.
 * The store replay bound is proved on the bank side only. That STB2
-  offers a part within two cycles of the end of its walk, and the next
-  part right after a grant or a flush of the part on offer, is checked by
-  the STB2 unit testbench, not proven.
+  offers a part within three cycles of the end of its walk, the next part
+  right after a grant or a flush of the part on offer, and the oldest part
+  of its bank first, is checked by the STB2 unit testbench and by the
+  assertions of ``csl_stb2_replay``, not proven.
 * ``p_replay_bound`` and its twin excuse a cycle in which the offer
   register of the part's bank holds the watched part (or a part ahead of
   it) and the picker does not offer it, which is meant for a load that

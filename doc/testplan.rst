@@ -1273,9 +1273,10 @@ model's counts, and a mismatch prints the check, the cycle and both values.
 STB2
 ~~~~
 
-The STB2 testbench runs three instances side by side, ``CslCfgA`` (112
-entries, four banks), ``CslCfgA`` under the fenced two-bank map and
-``CslCfgFormal`` (8 entries, two banks), so the small one wraps its
+The STB2 testbench runs four instances side by side, ``CslCfgA`` (112
+entries, four banks), ``CslCfgA`` under the fenced two-bank map, ``CslCfgA``
+with the map changed after some holds and ``CslCfgFormal`` (8 entries, two
+banks), so the small one wraps its
 identifiers and fills up every few cycles. The stimulus plays the
 core (dispatch, commit, flush), the slices (stores and loads in E3 with
 DTLB hits, misses and faults, STB1 bytes from the right store, a wrong one
@@ -1284,7 +1285,9 @@ granted replay to E3 two cycles later. It plays the atomics unit too. An SC
 is issued with ``nfs`` set and never supplies STB1 bytes, and its outcome
 comes once it is at the commit point with every older store gone and before
 its commit. Replay offers are held for up to 24 cycles at a time, as in a
-bank fence. The top level passes a dispatch group
+bank fence, and in the third instance the map changes in half of the
+cycles after a hold ends while no replay is offered, as after the clear
+cycle of a fence. The top level passes a dispatch group
 on only when every unit is ready, so the testbench does the same. LQ ids are
 drawn from a window less than the LQ depth wide, so every pair in flight
 has a defined order.
@@ -1321,10 +1324,12 @@ has a defined order.
        cycles, because the specification gives no bound there.
    * - ``replay``, ``replay_offer``
      - Only parts whose walk ended, with the fields of their E3 record, on
-       the port of their bank. A port is offered a part no later than two
+       the port of their bank. A port is offered a part no later than three
        cycles after its walk ended (the replay bound less four lost slots
        and the cycle to E2), except for one cycle after an offer is taken
-       or flushed, or for two cycles after ``replay_hold_i``.
+       or flushed, or for two cycles after ``replay_hold_i``. A new offer
+       names the oldest part of its bank among those whose walk ended three
+       cycles before or earlier (``replay_order``).
    * - ``replay_hold``
      - No new replay offer in the cycle after ``replay_hold_i``. An offer
        already shown stays until it is taken.
