@@ -323,6 +323,39 @@ module csl_stb2
     end
   end
 
+  // Keep the parts that wait for a replay in flops of their own, so that the
+  // replay pick starts from registers and not from the entry state. A part
+  // waits from the end of its walk until it is sent or a flush removes its
+  // store. Such a store is never committed, so the flush compare alone
+  // decides, which keeps the commit count off this path.
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      logic killed;
+      killed = flush_valid_i && !entry_older(wrap_q[entry], SQ_IDX_W'(entry), flush_i.sq_id);
+      for (int unsigned part = 0; part < Parts; part++) begin
+        logic start;
+        start = valid_q[entry] && (state_q[entry][part] == PART_WALK) && walk_done_valid_i &&
+            (walk_q[entry][part] == walk_done_id_i) && !walk_fault;
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          if (valid_q[entry] && store_valid[bank] && (store_index[bank] == SQ_IDX_W'(entry)) &&
+              (32'(store_part[bank]) == part) && store_woken[bank] && !walk_fault) begin
+            start = 1'b1;
+          end
+        end
+        replay_due_d[entry*Parts+part] = (replay_due_q[entry*Parts+part] || start) && !killed &&
+            !replay_sent[entry*Parts+part];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_due_q <= '0;
+    end else begin
+      replay_due_q <= replay_due_d;
+    end
+  end
+
   csl_stb2_replay #(
       .Cfg  (Cfg),
       .Parts(Parts)
@@ -613,13 +646,9 @@ module csl_stb2
     // Take the picked pending completion
     if (pending_take) pending_d[pending_pick] = 1'b0;
 
-    // Mark parts handed to a replay slot. The parts that wait for a replay are
-    // kept in flops of their own as well, so that the replay pick starts from
-    // registers and not from the entry state.
+    // Mark parts handed to a replay slot
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       for (int unsigned part = 0; part < Parts; part++) begin
-        replay_due_d[entry*Parts+part] = valid_d[entry] && (state_d[entry][part] == PART_REPLAY) &&
-            !replay_sent[entry*Parts+part];
         if (replay_sent[entry*Parts+part]) state_d[entry][part] = PART_SENT;
       end
     end
@@ -639,7 +668,6 @@ module csl_stb2
       known_q <= '{default: '0};
       state_q <= '{default: PART_IDLE};
       walk_q <= '{default: '0};
-      replay_due_q <= '0;
     end else begin
       valid_q <= valid_d;
       committed_q <= committed_d;
@@ -653,7 +681,6 @@ module csl_stb2
       known_q <= known_d;
       state_q <= state_d;
       walk_q <= walk_d;
-      replay_due_q <= replay_due_d;
     end
   end
 
