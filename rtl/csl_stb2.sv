@@ -635,11 +635,12 @@ module csl_stb2
         end
       end
 
-      // Remove on a flush
+      // Remove on a flush. The part states are left as they are, because every
+      // reader checks the valid bit and an allocation sets them idle, which
+      // keeps the flush compare off the state registers.
       if (removed[entry]) begin
         valid_d[entry]   = 1'b0;
         pending_d[entry] = 1'b0;
-        for (int unsigned part = 0; part < Parts; part++) state_d[entry][part] = PART_IDLE;
       end
     end
 
