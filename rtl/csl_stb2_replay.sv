@@ -76,6 +76,7 @@ module csl_stb2_replay
     return (|(request & above)) ? lowest(request & above) : lowest(request);
   endfunction
 
+  // Encode a one-hot member of a group
   function automatic logic [GroupW-1:0] encode(group_t onehot);
     logic [GroupW-1:0] index;
     index = '0;
