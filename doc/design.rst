@@ -828,7 +828,9 @@ one. The parts are split into 14 groups of 16 (eight entries). In the first
 cycle each group finds its two oldest parts that wait for the bank, under
 each of the two bank maps, and the map in force chooses which picks are
 registered, so the map does not lie on the search. Oldest means at or above
-the head first, then the lowest index.
+the head first, then the lowest index. The search starts from flops, because
+STB2 keeps the parts that wait for a replay in a register of their own
+(``replay_due_q``) beside the part states.
 
 .. list-table:: Group pick registers, for each bank and group
    :header-rows: 1

@@ -1285,9 +1285,9 @@ granted replay to E3 two cycles later. It plays the atomics unit too. An SC
 is issued with ``nfs`` set and never supplies STB1 bytes, and its outcome
 comes once it is at the commit point with every older store gone and before
 its commit. Replay offers are held for up to 24 cycles at a time, as in a
-bank fence, and in the third instance the map changes in half of the
-cycles after a hold ends while no replay is offered, as after the clear
-cycle of a fence. The top level passes a dispatch group
+bank fence. In the third instance the map changes, with even odds, in the
+cycle after a hold ends when no replay is offered, as it does after the
+clear cycle of a fence. The top level passes a dispatch group
 on only when every unit is ready, so the testbench does the same. LQ ids are
 drawn from a window less than the LQ depth wide, so every pair in flight
 has a defined order.
