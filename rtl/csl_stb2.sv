@@ -64,7 +64,6 @@ module csl_stb2
   localparam int unsigned Parts = 2;
   localparam int unsigned Banks = SLICES;
   localparam int unsigned FindW = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam int unsigned PartFindW = $clog2(Depth * Parts);
   localparam int unsigned GranuleLsb = $clog2(GRANULE_BYTES);
   localparam int unsigned CountW = SQ_ID_W + 1;
   localparam int unsigned WindowSlots = 2 * COMMIT_STORES;
@@ -306,9 +305,9 @@ module csl_stb2
   );
 
   // Replay
-  logic [Depth*Parts-1:0] replay_due;
-  logic [Banks-1:0] replay_load;
-  logic [Banks-1:0][PartFindW-1:0] replay_pick;
+  logic [Depth*Parts-1:0] replay_due_q;
+  logic [Depth*Parts-1:0] replay_due_d;
+  logic [Depth*Parts-1:0] replay_sent;
   pa_t part_pa[Depth][Parts];
   logic [GRANULE_BYTES-1:0] part_mask[Depth][Parts];
   logic [GRANULE_BYTES-1:0][7:0] part_data[Depth][Parts];
@@ -316,12 +315,44 @@ module csl_stb2
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       for (int unsigned part = 0; part < Parts; part++) begin
-        replay_due[entry*Parts+part] = valid_q[entry] && (state_q[entry][part] == PART_REPLAY);
-        part_pa[entry][part] = part_q[entry][part].pa;
-        part_va[entry][part] = part_q[entry][part].va;
+        part_pa[entry][part]   = part_q[entry][part].pa;
+        part_va[entry][part]   = part_q[entry][part].va;
         part_mask[entry][part] = part_q[entry][part].mask;
         part_data[entry][part] = part_q[entry][part].data;
       end
+    end
+  end
+
+  // Keep the parts that wait for a replay in flops of their own, so that the
+  // replay pick starts from registers and not from the entry state. A part
+  // waits from the end of its walk until it is sent or a flush removes its
+  // store. Such a store is never committed, so the flush compare alone
+  // decides, which keeps the commit count off this path.
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      logic killed;
+      killed = flush_valid_i && !entry_older(wrap_q[entry], SQ_IDX_W'(entry), flush_i.sq_id);
+      for (int unsigned part = 0; part < Parts; part++) begin
+        logic start;
+        start = valid_q[entry] && (state_q[entry][part] == PART_WALK) && walk_done_valid_i &&
+            (walk_q[entry][part] == walk_done_id_i) && !walk_fault;
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          if (valid_q[entry] && store_valid[bank] && (store_index[bank] == SQ_IDX_W'(entry)) &&
+              (32'(store_part[bank]) == part) && store_woken[bank] && !walk_fault) begin
+            start = 1'b1;
+          end
+        end
+        replay_due_d[entry*Parts+part] = (replay_due_q[entry*Parts+part] || start) && !killed &&
+            !replay_sent[entry*Parts+part];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_due_q <= '0;
+    end else begin
+      replay_due_q <= replay_due_d;
     end
   end
 
@@ -331,8 +362,7 @@ module csl_stb2
   ) u_replay (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .due_i         (replay_due),
-      .head_index_i  (head_q[SQ_IDX_W-1:0]),
+      .due_i         (replay_due_q),
       .head_above_i  (head_above_q),
       .removed_i     (removed),
       .wrap_i        (wrap_q),
@@ -347,8 +377,7 @@ module csl_stb2
       .replay_valid_o(replay_valid_o),
       .replay_uop_o  (replay_uop_o),
       .replay_ready_i(replay_ready_i),
-      .sent_o        (replay_load),
-      .sent_pick_o   (replay_pick),
+      .sent_o        (replay_sent),
       .bank_map_i    (bank_map_i),
       .hold_i        (replay_hold_i)
   );
@@ -606,11 +635,12 @@ module csl_stb2
         end
       end
 
-      // Remove on a flush
+      // Remove on a flush. The part states are left as they are, because every
+      // reader checks the valid bit and an allocation sets them idle, which
+      // keeps the flush compare off the state registers.
       if (removed[entry]) begin
         valid_d[entry]   = 1'b0;
         pending_d[entry] = 1'b0;
-        for (int unsigned part = 0; part < Parts; part++) state_d[entry][part] = PART_IDLE;
       end
     end
 
@@ -618,9 +648,9 @@ module csl_stb2
     if (pending_take) pending_d[pending_pick] = 1'b0;
 
     // Mark parts handed to a replay slot
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (replay_load[bank]) begin
-        state_d[FindW'(replay_pick[bank]>>1)][replay_pick[bank][0]] = PART_SENT;
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      for (int unsigned part = 0; part < Parts; part++) begin
+        if (replay_sent[entry*Parts+part]) state_d[entry][part] = PART_SENT;
       end
     end
   end
@@ -751,6 +781,15 @@ module csl_stb2
 
   assign occupancy = sq_distance(head_q, tail_q);
   assign committed_count = sq_distance(head_q, commit_q);
+
+  // The replay flops follow the entry state
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_due_assert
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          replay_due_q[entry*Parts+part] ==
+          (valid_q[entry] && (state_q[entry][part] == PART_REPLAY)));
+    end
+  end
 
   // The head mask marks the entries at and above the head index
   for (genvar entry = 0; entry < Depth; entry++) begin : g_above_assert
