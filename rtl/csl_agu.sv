@@ -35,9 +35,10 @@ module csl_agu
 
   localparam int unsigned Depth = Cfg.reroute_depth;
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned WideCountW = $clog2(Depth + 2 * SLICES + 1);
+  localparam int unsigned WideCountW = $clog2(Depth + 3 * SLICES + 1);
   localparam int unsigned OffsetW = 12;
   localparam int unsigned NextOffsetW = OffsetW + 1;
+  localparam int unsigned HighW = XLEN - OffsetW;
   localparam int unsigned LowW = 8;
   localparam int unsigned BankLsb = LINE_OFFSET_W;
   localparam int unsigned GranuleOffsetW = 3;
@@ -158,7 +159,8 @@ module csl_agu
 
   // Slice decode
   logic [SLICES-1:0][XLEN-1:0] sum;
-  logic [SLICES-1:0][XLEN-1:0] next_sum;
+  logic [SLICES-1:0][OffsetW:0] next_low;
+  logic [SLICES-1:0][HighW-1:0] next_high;
   logic [SLICES-1:0][LowW-1:0] low_sum;
   logic [SLICES-1:0] abk_match;
   logic [SLICES-1:0] needs_split;
@@ -172,6 +174,7 @@ module csl_agu
   logic [SLICES-1:0] push;
   logic [SLICES-1:0] kill;
   logic [SLICES-1:0] busy_next;
+  logic [SLICES-1:0] open;
   logic [SLICES-1:0] need_grant;
   slice_t [SLICES-1:0] grant_target;
   csl_uop_t [SLICES-1:0] first_uop;
@@ -181,20 +184,17 @@ module csl_agu
   // Budget
   count_t [SLICES-1:0] count_q;
   wide_count_t [SLICES-1:0] push_count;
+  wide_count_t [SLICES-1:0] ask_count;
+  wide_count_t [SLICES-1:0] reserved;
   wide_count_t [SLICES-1:0] room;
   logic [SLICES-1:0] grant;
   slice_t rotate_q;
 
   // Next cycle's readiness
   logic [SLICES-1:0] issued;
-  logic [SLICES-1:0] issue_direct;
   logic [SLICES-1:0] issue_split;
   slice_t [SLICES-1:0] issue_target;
   slice_t [SLICES-1:0] issue_next_target;
-  logic [SLICES-1:0] stay;
-  logic [SLICES-1:0] second_direct;
-  slice_t [SLICES-1:0] second_target;
-  logic [SLICES-1:0] busy_ahead;
   wide_count_t [SLICES-1:0] load_ahead;
   logic [SLICES-1:0] ready_d;
 
@@ -208,15 +208,28 @@ module csl_agu
     logic [GranuleOffsetW:0] issue_end;
     logic [1:0] issue_next_bits;
     logic issue_nfs;
-    logic second_done;
 
     // Add base and offset for the first part, and offset plus a granule for the
     // second part beside it. The second part is registered and leaves from the
     // register in the next cycle, which keeps the add off its queue write.
     assign sum[s] = e1_issue_q[s].base + {{(XLEN - OffsetW) {e1_issue_q[s].offset[OffsetW-1]}},
                                           e1_issue_q[s].offset};
-    assign next_sum[s] = e1_issue_q[s].base +
-        {{(XLEN - NextOffsetW) {next_offset_q[s][NextOffsetW-1]}}, next_offset_q[s]};
+
+    // Form the second part's page from the base page, one above or one below,
+    // chosen by the carry of the page offset add and the sign of the offset.
+    // The increment and decrement start from the register, so the 64-bit
+    // carry chain stays off the second part's register.
+    assign next_low[s] = {1'b0, e1_issue_q[s].base[OffsetW-1:0]} +
+        {1'b0, next_offset_q[s][OffsetW-1:0]};
+    always_comb begin
+      unique case ({
+        next_low[s][OffsetW], next_offset_q[s][NextOffsetW-1]
+      })
+        2'b10:   next_high[s] = e1_issue_q[s].base[XLEN-1:OffsetW] + 1'b1;
+        2'b01:   next_high[s] = e1_issue_q[s].base[XLEN-1:OffsetW] - 1'b1;
+        default: next_high[s] = e1_issue_q[s].base[XLEN-1:OffsetW];
+      endcase
+    end
     assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + e1_issue_q[s].offset[LowW-1:0];
     assign abk_match[s] = second_q[s] ? second_match_q[s] : e1_match_q[s];
 
@@ -234,7 +247,7 @@ module csl_agu
     assign lane_mask = {{GRANULE_BYTES{1'b0}}, size_mask(e1_issue_q[s].size)} << granule_offset;
     assign lane_data = e1_issue_q[s].is_store ? {{XLEN{1'b0}}, e1_issue_q[s].store_data} <<
         {granule_offset, 3'b000} : '0;
-    assign next_va = {next_sum[s][XLEN-1:GranuleOffsetW], GranuleOffsetW'(0)};
+    assign next_va = {next_high[s], next_low[s][OffsetW-1:GranuleOffsetW], GranuleOffsetW'(0)};
 
     always_comb begin
       first_uop[s] = '0;
@@ -288,7 +301,12 @@ module csl_agu
     // Hold the slice while a second part remains
     assign busy_next[s] = e1_valid_q[s] && (needs_split[s] || !part_done[s]);
 
-    // Decode the µop issued this cycle for its bank, reroute and split
+    // Open the port only while E1 is free for the next cycle. The split of
+    // the µop accepted last cycle is known here from its registered decode.
+    assign open[s] = ready_q[s] && !busy_next[s];
+
+    // Decode the µop issued this cycle for its bank, reroute and split. The
+    // decode goes only into the E1 registers, never into readiness.
     assign issued[s] = issue_valid_i[s] && issue_ready_o[s];
     assign issue_low = issue_i[s].base[LowW-1:0] + issue_i[s].offset[LowW-1:0];
     assign issue_nfs = issue_i[s].is_store && issue_i[s].nfs;
@@ -297,20 +315,10 @@ module csl_agu
     assign issue_split[s] = issue_end > (GranuleOffsetW + 1)'(GRANULE_BYTES);
     assign issue_next_bits = issue_low[BankLsb+1:BankLsb] +
         2'(issue_low[BankLsb-1:GranuleOffsetW] == '1);
-    assign issue_direct[s] = issue_nfs || bank_matches(
-        issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, narrow
-    );
     assign issue_target[s] = issue_nfs ? Slice : target_of(
         issue_low[BankLsb+1:BankLsb], Slice[0], narrow
     );
     assign issue_next_target[s] = issue_nfs ? Slice : target_of(issue_next_bits, Slice[0], narrow);
-
-    // Predict a second part held in E1 next cycle, and whether it leaves then
-    assign stay[s] = busy_next[s] && !kill[s];
-    assign second_direct[s] = needs_split[s] ? (next_target[s] == Slice) : direct[s];
-    assign second_target[s] = needs_split[s] ? next_target[s] : part_target[s];
-    assign second_done = second_direct[s] ? slot_allow_i[s] : grant[s];
-    assign busy_ahead[s] = stay[s] ? !second_done : (issued[s] && issue_split[s]);
 
     // Ask for queue room for a second part bound to another bank
     always_comb begin
@@ -356,11 +364,12 @@ module csl_agu
       end
     end
 
-    // Capture the port whenever the slice is ready, because its µop in E1
+    // Capture the port whenever the slice is open, because its µop in E1
     // then leaves in this cycle. The enable of these registers then comes
-    // from a register, not from the late handshake.
+    // from registers, not from the late handshake, and e1_valid_q alone
+    // says whether a µop was accepted.
     always_ff @(posedge clk_i) begin
-      if (ready_q[s]) begin
+      if (open[s]) begin
         e1_issue_q[s] <= issue_i[s];
         copy_q[s] <= issue_copy[s];
         next_offset_q[s] <= {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
@@ -403,36 +412,50 @@ module csl_agu
     end
   end
 
-  // Grant queue room to waiting second parts. New issue had its room set aside a cycle earlier.
+  // Count the second parts that ask for room, and the open slices that can reroute into each
+  // queue. An open slice may accept a µop in this cycle whose bank readiness cannot see.
   always_comb begin
-    wide_count_t used;
     for (int b = 0; b < SLICES; b++) begin
-      used = wide_count_t'(count_q[b]) + push_count[b];
-      room[b] = (used >= wide_count_t'(Depth)) ? '0 : wide_count_t'(Depth) - used;
-    end
-    for (int s = 0; s < SLICES; s++) begin
-      grant[s] = need_grant[s] && (room[grant_target[s]] != '0);
-      if (grant[s]) begin
-        room[grant_target[s]] = room[grant_target[s]] - 1'b1;
+      ask_count[b] = '0;
+      reserved[b]  = '0;
+      for (int s = 0; s < SLICES; s++) begin
+        if (need_grant[s] && grant_target[s] == slice_t'(b)) begin
+          ask_count[b] = ask_count[b] + 1'b1;
+        end
+        if (open[s] && reaches(slice_t'(s), slice_t'(b), narrow)) begin
+          reserved[b] = reserved[b] + 1'b1;
+        end
       end
     end
   end
 
-  // Count next cycle's queue entries, pushes and second-part grants at most. Pops and flushes
-  // of this cycle are left out, because they come late from the bank arbiters. The late terms of
-  // this cycle's issue are counted apart and added last.
+  // Grant queue room to second parts, out of the room left after the entries set aside for the
+  // open slices. Parts that already wait go first, so a new split cannot starve them.
   always_comb begin
-    logic [  SLICES-1:0] second_in;
-    logic [2*SLICES-1:0] issue_in;
+    wide_count_t used;
     for (int b = 0; b < SLICES; b++) begin
+      used = wide_count_t'(count_q[b]) + push_count[b] + reserved[b];
+      room[b] = (used >= wide_count_t'(Depth)) ? '0 : wide_count_t'(Depth) - used;
+    end
+    grant = '0;
+    for (int pass = 0; pass < 2; pass++) begin
       for (int s = 0; s < SLICES; s++) begin
-        second_in[s] = stay[s] && !second_direct[s] && (second_target[s] == slice_t'(b));
-        issue_in[2*s] = issued[s] && !issue_direct[s] && (issue_target[s] == slice_t'(b));
-        issue_in[2*s+1] = issued[s] && issue_split[s] && (issue_next_target[s] != slice_t'(s)) &&
-            (issue_next_target[s] == slice_t'(b));
+        if (second_q[s] == (pass == 0)) begin
+          grant[s] = need_grant[s] && (room[grant_target[s]] != '0);
+          if (grant[s]) begin
+            room[grant_target[s]] = room[grant_target[s]] - 1'b1;
+          end
+        end
       end
-      load_ahead[b] = wide_count_t'(count_q[b]) + push_count[b] +
-          wide_count_t'($countones(second_in)) + wide_count_t'($countones(issue_in));
+    end
+  end
+
+  // Bound each queue at the end of the next cycle: its entries, this cycle's pushes, every
+  // second part that asks (granted or not) and one entry for each open slice that reaches it.
+  // Pops of this cycle are left out, because they come late from the bank arbiters.
+  always_comb begin
+    for (int b = 0; b < SLICES; b++) begin
+      load_ahead[b] = wide_count_t'(count_q[b]) + push_count[b] + ask_count[b] + reserved[b];
     end
   end
 
@@ -455,7 +478,7 @@ module csl_agu
       ready_rotation[rotation] = '0;
       for (int k = 0; k < SLICES; k++) begin
         slice = slice_t'(rotation) + slice_t'(k + 1);
-        fits  = !busy_ahead[slice];
+        fits  = 1'b1;
         for (int b = 0; b < SLICES; b++) begin
           if (reaches(slice, slice_t'(b), narrow) && left[b] == '0) begin
             fits = 1'b0;
@@ -475,8 +498,8 @@ module csl_agu
 
   assign ready_d = ready_rotation[rotate_q];
 
-  // Readiness is registered, so it depends on no input of this cycle
-  assign issue_ready_o = ready_q & slot_allow_i & {SLICES{!issue_hold_i}};
+  // Readiness comes from registers, and only the slot promise and the hold gate it
+  assign issue_ready_o = open & slot_allow_i & {SLICES{!issue_hold_i}};
 
   // Report no µop held in E1 or in a reroute queue
   always_comb begin
@@ -579,6 +602,12 @@ module csl_agu
     assert property (@(posedge clk_i) disable iff (!rst_ni) total <= wide_count_t'(Depth))
     else $error("reroute queue %0d overflows", b);
 
+    // Entries, pushes and the room set aside for open slices fit the queue, so a grant never
+    // takes an entry that an accepted µop needs
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wide_count_t'(count_q[b]) + push_count[b] + reserved[b] <= wide_count_t'(Depth))
+    else $error("reroute queue %0d has no room for the open slices", b);
+
     // Pop only a shown head
     assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_pop_i[b] |-> reroute_valid_o[b])
     else $error("reroute queue %0d popped while empty", b);
@@ -606,6 +635,13 @@ module csl_agu
     end
   end
 
+  // Hold one entry for every other slice, because the first cycle after a map change plans room
+  // under the old map
+  initial begin
+    assert (Depth >= SLICES - 1)
+    else $error("reroute queues of %0d entries are too shallow", Depth);
+  end
+
   for (genvar s = 0; s < SLICES; s++) begin : g_slice_check
     localparam slice_t Slice = slice_t'(s);
     logic [1:0] sum_bank_bits;
@@ -630,9 +666,8 @@ module csl_agu
     ))
     else $error("slice %0d issue changed before acceptance", s);
 
-    // Readiness set a cycle ahead never meets a slice still holding a part, so
-    // the E1 registers are free whenever the slice is ready
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q[s] |-> !busy_next[s])
+    // Accept only into a free E1
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready_o[s] |-> !busy_next[s])
     else $error("slice %0d ready while busy", s);
 
     // Accept only into a promised slot
