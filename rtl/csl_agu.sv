@@ -131,6 +131,19 @@ module csl_agu
 
   assign narrow = (bank_map_i == MAP_FENCED) || (Cfg.banks == 2);
 
+  // Plan queue room with a registered copy of the map, which keeps the map
+  // input off the room count. The copy is a cycle late after a map change, so
+  // no slice is made ready in that cycle.
+  logic plan_narrow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_narrow_q <= (Cfg.banks == 2);
+    end else begin
+      plan_narrow_q <= narrow;
+    end
+  end
+
   // Slice state
   logic [SLICES-1:0] ready_q;
   logic [SLICES-1:0] e1_valid_q;
@@ -143,6 +156,7 @@ module csl_agu
   logic [SLICES-1:0] issue_copy;
   logic [SLICES-1:0] issue_drop;
   logic [SLICES-1:0][NextOffsetW-1:0] next_offset_q;
+  logic [SLICES-1:0] next_carry_q;
 
   // Second part, formed beside the first
   csl_uop_t [SLICES-1:0] second_uop_q;
@@ -159,7 +173,7 @@ module csl_agu
 
   // Slice decode
   logic [SLICES-1:0][XLEN-1:0] sum;
-  logic [SLICES-1:0][OffsetW:0] next_low;
+  logic [SLICES-1:0][OffsetW-1:0] next_low;
   logic [SLICES-1:0][HighW-1:0] next_high;
   logic [SLICES-1:0][LowW-1:0] low_sum;
   logic [SLICES-1:0] abk_match;
@@ -187,6 +201,7 @@ module csl_agu
   wide_count_t [SLICES-1:0] ask_count;
   wide_count_t [SLICES-1:0] reserved;
   wide_count_t [SLICES-1:0] room;
+  wide_count_t [SLICES-1:0] ahead;
   logic [SLICES-1:0] grant;
   slice_t rotate_q;
 
@@ -208,6 +223,8 @@ module csl_agu
     logic [GranuleOffsetW:0] issue_end;
     logic [1:0] issue_next_bits;
     logic issue_nfs;
+    logic [NextOffsetW-1:0] issue_next_offset;
+    logic [OffsetW:0] issue_next_page;
 
     // Add base and offset for the first part, and offset plus a granule for the
     // second part beside it. The second part is registered and leaves from the
@@ -216,14 +233,13 @@ module csl_agu
                                           e1_issue_q[s].offset};
 
     // Form the second part's page from the base page, one above or one below,
-    // chosen by the carry of the page offset add and the sign of the offset.
-    // The increment and decrement start from the register, so the 64-bit
-    // carry chain stays off the second part's register.
-    assign next_low[s] = {1'b0, e1_issue_q[s].base[OffsetW-1:0]} +
-        {1'b0, next_offset_q[s][OffsetW-1:0]};
+    // chosen by the sign of the offset and by the carry out of the page
+    // offset, which is found at issue. The increment and decrement start
+    // from registers, so no 64-bit carry chain ends at the second part.
+    assign next_low[s] = e1_issue_q[s].base[OffsetW-1:0] + next_offset_q[s][OffsetW-1:0];
     always_comb begin
       unique case ({
-        next_low[s][OffsetW], next_offset_q[s][NextOffsetW-1]
+        next_carry_q[s], next_offset_q[s][NextOffsetW-1]
       })
         2'b10:   next_high[s] = e1_issue_q[s].base[XLEN-1:OffsetW] + 1'b1;
         2'b01:   next_high[s] = e1_issue_q[s].base[XLEN-1:OffsetW] - 1'b1;
@@ -313,6 +329,12 @@ module csl_agu
     assign issue_end = {1'b0, issue_low[GranuleOffsetW-1:0]} +
         ((GranuleOffsetW + 1)'(1) << issue_i[s].size);
     assign issue_split[s] = issue_end > (GranuleOffsetW + 1)'(GRANULE_BYTES);
+
+    // Find at issue whether the second part's address carries out of the page offset
+    assign issue_next_offset = {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
+        NextOffsetW'(GRANULE_BYTES);
+    assign issue_next_page = {1'b0, issue_i[s].base[OffsetW-1:0]} +
+        {1'b0, issue_next_offset[OffsetW-1:0]};
     assign issue_next_bits = issue_low[BankLsb+1:BankLsb] +
         2'(issue_low[BankLsb-1:GranuleOffsetW] == '1);
     assign issue_target[s] = issue_nfs ? Slice : target_of(
@@ -372,8 +394,8 @@ module csl_agu
       if (open[s]) begin
         e1_issue_q[s] <= issue_i[s];
         copy_q[s] <= issue_copy[s];
-        next_offset_q[s] <= {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
-            NextOffsetW'(GRANULE_BYTES);
+        next_offset_q[s] <= issue_next_offset;
+        next_carry_q[s] <= issue_next_page[OffsetW];
         e1_match_q[s] <= bank_matches(
             issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, narrow
         );
@@ -422,7 +444,7 @@ module csl_agu
         if (need_grant[s] && grant_target[s] == slice_t'(b)) begin
           ask_count[b] = ask_count[b] + 1'b1;
         end
-        if (open[s] && reaches(slice_t'(s), slice_t'(b), narrow)) begin
+        if (open[s] && reaches(slice_t'(s), slice_t'(b), plan_narrow_q)) begin
           reserved[b] = reserved[b] + 1'b1;
         end
       end
@@ -430,23 +452,22 @@ module csl_agu
   end
 
   // Grant queue room to second parts, out of the room left after the entries set aside for the
-  // open slices. Parts that already wait go first, so a new split cannot starve them.
+  // open slices. Parts that already wait go ahead of new ones, so a new split cannot starve them.
   always_comb begin
     wide_count_t used;
     for (int b = 0; b < SLICES; b++) begin
       used = wide_count_t'(count_q[b]) + push_count[b] + reserved[b];
       room[b] = (used >= wide_count_t'(Depth)) ? '0 : wide_count_t'(Depth) - used;
     end
-    grant = '0;
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int s = 0; s < SLICES; s++) begin
-        if (second_q[s] == (pass == 0)) begin
-          grant[s] = need_grant[s] && (room[grant_target[s]] != '0);
-          if (grant[s]) begin
-            room[grant_target[s]] = room[grant_target[s]] - 1'b1;
-          end
+    for (int s = 0; s < SLICES; s++) begin
+      ahead[s] = '0;
+      for (int t = 0; t < SLICES; t++) begin
+        if (t != s && need_grant[t] && grant_target[t] == grant_target[s] &&
+            ((second_q[t] && !second_q[s]) || (second_q[t] == second_q[s] && t < s))) begin
+          ahead[s] = ahead[s] + 1'b1;
         end
       end
+      grant[s] = need_grant[s] && (ahead[s] < room[grant_target[s]]);
     end
   end
 
@@ -480,14 +501,14 @@ module csl_agu
         slice = slice_t'(rotation) + slice_t'(k + 1);
         fits  = 1'b1;
         for (int b = 0; b < SLICES; b++) begin
-          if (reaches(slice, slice_t'(b), narrow) && left[b] == '0) begin
+          if (reaches(slice, slice_t'(b), plan_narrow_q) && left[b] == '0) begin
             fits = 1'b0;
           end
         end
         ready_rotation[rotation][slice] = fits;
         if (fits) begin
           for (int b = 0; b < SLICES; b++) begin
-            if (reaches(slice, slice_t'(b), narrow)) begin
+            if (reaches(slice, slice_t'(b), plan_narrow_q)) begin
               left[b] = left[b] - 1'b1;
             end
           end
@@ -496,7 +517,7 @@ module csl_agu
     end
   end
 
-  assign ready_d = ready_rotation[rotate_q];
+  assign ready_d = (narrow == plan_narrow_q) ? ready_rotation[rotate_q] : '0;
 
   // Readiness comes from registers, and only the slot promise and the hold gate it
   assign issue_ready_o = open & slot_allow_i & {SLICES{!issue_hold_i}};
@@ -527,60 +548,67 @@ module csl_agu
     csl_uop_t [Depth-1:0] entry_d;
     logic [Depth-1:0] dead_q;
     logic [Depth-1:0] dead_d;
-    logic [Depth-1:0] keep;
     logic [Depth-1:0] killed;
+    logic [Depth-1:0] occupied;
+    csl_uop_t [Depth-1:0] entry_in;
+    logic [Depth-1:0] dead_in;
+    logic [SLICES-1:0] take;
+    wide_count_t [SLICES-1:0] place;
+    wide_count_t total_in;
+    logic shift;
     count_t count_d;
     wide_count_t total;
 
-    // Mark the entries that a flush removes and take them out in the next
-    // cycle. The flush compare then feeds only the mark, not the compaction.
-    for (genvar i = 0; i < Depth; i++) begin : g_keep
+    // Mark the entries that a flush removes. A marked entry stays until it
+    // reaches the head and leaves from there unshown, so the flush compare
+    // feeds only the mark.
+    for (genvar i = 0; i < Depth; i++) begin : g_mark
       assign killed[i] = flushed(
           entry_q[i].kind == UOP_STORE, entry_q[i].lq_id, entry_q[i].sq_id, flush_valid_i, flush_i
       );
-      assign keep[i] = (count_q[b] > count_t'(i)) && !dead_q[i];
+      assign occupied[i] = count_q[b] > count_t'(i);
     end
 
     assign reroute_valid_o[b] = (count_q[b] != '0) && !dead_q[0] && !killed[0];
     assign reroute_uop_o[b]   = entry_q[0];
 
-    // Compact the survivors, then append parts in slice order. A part that
-    // the flush of this cycle kills is appended already marked. The queue is
-    // formed with and without a pop of its head, and the pop, which comes
-    // late from the bank arbiter, chooses one.
-    csl_uop_t [1:0][Depth-1:0] entry_next;
-    logic [1:0][Depth-1:0] dead_next;
-    wide_count_t [1:0] total_next;
-
+    // Place this cycle's parts behind the entries, in slice order
     always_comb begin
-      for (int pop = 0; pop < 2; pop++) begin
-        wide_count_t count;
-        entry_next[pop] = entry_q;
-        dead_next[pop] = dead_q;
-        count = '0;
-        for (int i = 0; i < Depth; i++) begin
-          if (keep[i] && !((i == 0) && (pop == 1))) begin
-            entry_next[pop][count[CountW-1:0]] = entry_q[i];
-            dead_next[pop][count[CountW-1:0]] = killed[i];
-            count = count + 1'b1;
-          end
+      wide_count_t position;
+      position = wide_count_t'(count_q[b]);
+      for (int s = 0; s < SLICES; s++) begin
+        take[s]  = append[s] && part_target[s] == slice_t'(b);
+        place[s] = position;
+        if (take[s]) begin
+          position = position + 1'b1;
         end
-        for (int s = 0; s < SLICES; s++) begin
-          if (append[s] && part_target[s] == slice_t'(b)) begin
-            if (count < wide_count_t'(Depth)) begin
-              entry_next[pop][count[CountW-1:0]] = part_uop[s];
-              dead_next[pop][count[CountW-1:0]]  = kill[s];
-            end
-            count = count + 1'b1;
-          end
+      end
+      total_in = position;
+    end
+
+    // Write the parts. A part that the flush of this cycle kills is written
+    // already marked.
+    always_comb begin
+      entry_in = entry_q;
+      dead_in  = dead_q | (killed & occupied);
+      for (int s = 0; s < SLICES; s++) begin
+        if (take[s] && place[s] < wide_count_t'(Depth)) begin
+          entry_in[place[s][CountW-1:0]] = part_uop[s];
+          dead_in[place[s][CountW-1:0]]  = kill[s];
         end
-        total_next[pop] = count;
       end
     end
 
-    assign entry_d = entry_next[reroute_pop_i[b]];
-    assign dead_d  = dead_next[reroute_pop_i[b]];
-    assign total   = total_next[reroute_pop_i[b]];
+    // Shift out the head when the bank pops it or when it is marked. The
+    // pop comes late from the bank arbiter, so it only selects the shift.
+    assign shift = reroute_pop_i[b] || ((count_q[b] != '0) && dead_q[0]);
+    for (genvar i = 0; i < Depth; i++) begin : g_shift
+      localparam int unsigned Next = (i + 1 < Depth) ? i + 1 : i;
+      assign entry_d[i] = shift ? entry_in[Next] : entry_in[i];
+      assign dead_d[i]  = shift ? dead_in[Next] : dead_in[i];
+    end
+
+    assign total   = total_in - wide_count_t'(shift);
     assign count_d = (total > wide_count_t'(Depth)) ? count_t'(Depth) : count_t'(total);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -107,6 +107,8 @@ module tb_csl_agu;
   int issue_percent = 60;
   int correct_percent = 50;
   int forced_bank = -1;
+  int slice_bank[Slices] = '{default: -1};
+  logic [Slices-1:0] slice_off = '0;
   int allow_percent = 85;
   int pop_percent = 70;
   int flush_percent = 0;
@@ -120,6 +122,11 @@ module tb_csl_agu;
   longint pairs_both = 0;
   longint pairs_alone = 0;
   int seed = 1;
+
+  // Window counters of the readiness phases
+  longint bank_busy[Slices];
+  longint ready_low[Slices];
+  longint held[Slices];
 
   function automatic lq_id_t lq_next(lq_id_t id);
     return (id[LQ_IDX_W-1:0] == LQ_IDX_W'(LqDepth - 1)) ? {~id[LQ_ID_W-1], {LQ_IDX_W{1'b0}}} :
@@ -252,6 +259,7 @@ module tb_csl_agu;
       next_lq = lq_next(next_lq);
     end
     slice = aligned_only ? int'(next_seq % Slices) : $urandom_range(Slices - 1);
+    while (slice_off[slice]) slice = (slice + 1) % Slices;
     shape = $urandom_range(99);
     va = random64();
     if (shape < 70) va = {{17{va[47]}}, va[46:0]};
@@ -266,6 +274,7 @@ module tb_csl_agu;
       if (Cfg.variant == VARIANT_B) va[6] = 1'(slice / 2);
       else va[7:6] = 2'(slice);
     end
+    if (slice_bank[slice] >= 0) va[7:6] = 2'(slice_bank[slice]);
     op.issue.base = va - {{52{op.issue.offset[11]}}, op.issue.offset};
     op.issue.pred_bank = 2'(slice);
     op.slice = slice;
@@ -484,6 +493,13 @@ module tb_csl_agu;
         if (reroute_valid[b] && !reroute_pop[b]) stall[b]++;
         else stall[b] = 0;
       end
+
+      // Count bank slots in use, closed ports and offers held back by readiness
+      for (int b = 0; b < Slices; b++) begin
+        if (e1_valid[b] || reroute_pop[b]) bank_busy[b]++;
+        if (!issue_ready[b]) ready_low[b]++;
+        if (issue_valid[b] && slot_allow[b] && !issue_ready[b]) held[b]++;
+      end
     end
 
     allow_prev = slot_allow;
@@ -496,7 +512,9 @@ module tb_csl_agu;
       if (generate_on && rst_n && live_count < MaxLive && $urandom_range(99) < issue_percent) begin
         op_t op;
         op = make_op();
-        if (Cfg.variant == VARIANT_B && op.issue.is_store && $urandom_range(99) < pair_percent) begin
+        if (Cfg.variant == VARIANT_B && op.issue.is_store && $urandom_range(
+                99
+            ) < pair_percent) begin
           make_pair(op);
           pair_pending[op.slice/2].push_back(op);
         end else begin
@@ -508,8 +526,9 @@ module tb_csl_agu;
 
     // Offer a pair-issued store on both ports of its pair at once
     for (int p = 0; p < Slices / 2; p++) begin
-      if (!driving[2*p] && !driving[2*p+1] && pair_pending[p].size() > 0 &&
-          $urandom_range(99) < issue_percent) begin
+      if (!driving[2*p] && !driving[2*p+1] && pair_pending[p].size() > 0 && $urandom_range(
+              99
+          ) < issue_percent) begin
         driven[2*p] = pair_pending[p].pop_front();
         driven[2*p+1] = driven[2*p];
         driven[2*p+1].slice = 2 * p + 1;
@@ -601,6 +620,14 @@ module tb_csl_agu;
     repeat (count) @(posedge clk);
   endtask
 
+  task automatic clear_window();
+    for (int b = 0; b < Slices; b++) begin
+      bank_busy[b] = 0;
+      ready_low[b] = 0;
+      held[b] = 0;
+    end
+  endtask
+
   // Directed split sweep, one µop at a time
   task automatic split_sweep();
     op_t op;
@@ -679,7 +706,7 @@ module tb_csl_agu;
       run_cycles(2000);
       $display("conflict-free stream: %0d accepted in %0d cycles", accepted - start_accepted,
                cycle - start_cycle);
-      if ((accepted - start_accepted) * 100 < (cycle - start_cycle) * 4 * 95) begin
+      if (accepted - start_accepted != (cycle - start_cycle) * Slices) begin
         $fatal(1, "conflict-free stream below four a cycle");
       end
       drain("conflict-free stream");
@@ -702,6 +729,64 @@ module tb_csl_agu;
     drain("four slices to bank 0, slow pops");
     if (backpressure == 0) $fatal(1, "reroute queues never held back issue");
     $display("reroute backpressure held issue for %0d slice cycles", backpressure);
+
+    // Three ports at full rate into the queue of bank 2, which pops in every free slot. Readiness
+    // sees each pop a cycle late, and the queue must still never run dry, so in variant A bank 2
+    // takes a µop in every cycle. Port 2 stays idle, so that its bank slot goes to the queue
+    // alone. In variant B the same stream goes to both banks of pair 0.
+    begin
+      longint start_cycle;
+      longint window;
+      forced_bank   = 2;
+      slice_off     = 4'b0100;
+      aligned_only  = 1'b1;
+      issue_percent = 100;
+      pop_percent   = 100;
+      allow_percent = 100;
+      run_cycles(50);
+      clear_window();
+      start_cycle = cycle;
+      run_cycles(1000);
+      window = cycle - start_cycle;
+      $display("full rate into one queue: bank slots used %0d %0d %0d %0d of %0d cycles",
+               bank_busy[0], bank_busy[1], bank_busy[2], bank_busy[3], window);
+      if (Cfg.variant == VARIANT_A && bank_busy[2] != window) begin
+        $fatal(1, "bank 2 idle in %0d cycles of full-rate reroute", window - bank_busy[2]);
+      end
+      drain("full rate into one queue");
+      slice_off = '0;
+      aligned_only = 1'b0;
+    end
+
+    // In variant B a reroute keeps the low bit of its port, so slice 0 reaches only the queue of
+    // bank 2. With that queue full and popping slowly, slices 1 and 3, whose queues stay empty,
+    // must stay ready in every cycle.
+    if (Cfg.variant == VARIANT_B) begin
+      longint start_cycle;
+      longint window;
+      forced_bank = -1;
+      slice_bank = '{3, 0, 1, 1};
+      aligned_only = 1'b1;
+      issue_percent = 100;
+      pop_percent = 10;
+      allow_percent = 100;
+      run_cycles(50);
+      clear_window();
+      start_cycle = cycle;
+      run_cycles(1000);
+      window = cycle - start_cycle;
+      $display(
+          "one queue of pair 1 full: slice 0 held %0d cycles, ports 1 and 3 closed %0d and %0d",
+          held[0], ready_low[1], ready_low[3]);
+      if (held[0] == 0) $fatal(1, "the queue of bank 2 never held back slice 0");
+      if (ready_low[1] != 0 || ready_low[3] != 0) begin
+        $fatal(1, "a full queue of bank 2 closed a port that cannot reach it");
+      end
+      drain("one queue of pair 1 full");
+      slice_bank   = '{default: -1};
+      aligned_only = 1'b0;
+    end
+
     forced_bank = -1;
     pop_percent = 70;
     allow_percent = 85;
@@ -732,7 +817,7 @@ module tb_csl_agu;
 
     // Stores issued on both ports of a pair, in variant B
     if (Cfg.variant == VARIANT_B) begin
-      pair_percent = 40;
+      pair_percent  = 40;
       store_percent = 60;
       flush_percent = 2;
       run_cycles(6000);
@@ -741,7 +826,7 @@ module tb_csl_agu;
       $display("pair-issued stores: %0d taken on both ports, %0d on one port alone", pairs_both,
                pairs_alone);
       if (pairs_both == 0 || pairs_alone == 0) $fatal(1, "pair issue was not exercised both ways");
-      pair_percent = 0;
+      pair_percent  = 0;
       store_percent = 40;
     end
 
