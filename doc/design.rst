@@ -233,42 +233,106 @@ a reroute queue could overflow, and it never takes back a slot it has
 promised to a µop it has accepted. It also withholds readiness while a load
 woken by a fill is offered, even when that load takes the slot, and in the
 cycle in which an aged LQ replay is granted, because the LQ replay port can
-hold another replay behind either.
-
-The queue count behind readiness leaves out the pops of the current cycle,
-because they come late from the bank arbiters, so freed room shows a cycle
-later. Each slice made ready sets aside one entry in every queue that its
-µops can be rerouted to, in rotating order. Under the four-bank map of
-variant A that is every other queue. In variant B a reroute keeps the low
-bit of its port, so a slice reaches only the bank of the other pair with
-that bit, and under a fenced map only the active banks other than its own.
+hold another replay behind either. The reroute queues add their own
+condition (see Reroute).
 
 Reroute
 -------
 
 The bank check compares the predicted bank with the bank of the address. On
-a mismatch the µop part is written into the 3-deep reroute queue of the
-right bank at the end of E1, and that bank takes it at its next free slot.
-The check and the split decode are made from the low address bits in the
-issue cycle, where readiness needs them anyway, and registered with the µop,
-so E1 takes its queue choice from registers.
-The second part of a split access is formed in the first part's E1 cycle,
-from a second add of the offset plus 8, and registered. It leaves from that
-register in the next cycle, to its bank or its reroute queue, as before.
-The core is not involved. A store with ``nfs`` set stays on the slice where
-it was issued, because it needs only the DTLB in E2.
+a mismatch the µop part is written into the reroute queue of the right bank
+at the end of E1, and that bank takes it at its next free slot. A queue
+holds ``reroute_depth`` parts, 6 in variant A and 3 in variant B. The check
+and the split decode are made from the low address bits in the issue cycle
+and registered with the µop, so E1 takes its queue choice from registers.
+The second part of a split access is formed in the first part's E1 cycle
+and registered. Its page is the page of the base register, the one above or
+the one below, chosen by the sign of the offset and by the carry out of the
+page offset, which is found at issue, so no 64-bit add ends at the second
+part's register. It leaves from that register in the next cycle, to its bank
+or its reroute queue. The core is not involved. A store with ``nfs`` set
+stays on the slice where it was issued, because it needs only the DTLB in
+E2.
 
-A flush marks the queue entries that it removes, and they leave their queue
-at the end of the next cycle. The flush compare then sets only the mark and
-stays off the compaction of the queue. A marked entry at the head is not
-shown to its bank, and a marked entry still takes room in the queue count
-behind readiness for that cycle.
+Issue readiness
+~~~~~~~~~~~~~~~
+
+The readiness of a slice for the next cycle (``ready_q``) is computed from
+registers only. The issue port, the pops of the current cycle and
+``slot_allow_i`` do not feed it, so it cannot see the bank of a µop that is
+accepted in the current cycle. Instead it bounds each queue with these
+terms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Counts
+   * - Entries
+     - Parts in the queue, marked ones included, after the pops of the
+       cycle before. Pops of the current cycle come late from the bank
+       arbiter and are left out.
+   * - Pushes
+     - Parts that E1 writes into the queue at the end of the cycle
+   * - Asks
+     - Second parts that ask for room in the cycle, granted or not
+   * - Open slices
+     - One entry for each slice that is open in the cycle (ready, with E1
+       free for the next cycle) and can reroute into the queue. The first
+       part of a µop it accepts is written at the end of the next cycle.
+
+A slice is made ready, in rotating order, only if every queue that it can
+reach has room for one more entry after these terms and the slices made
+ready before it. That entry is for the µop it may accept in the next cycle,
+which is written at the end of the cycle after. A second part gets room only
+out of the depth less the entries, the pushes and the open slices, and parts
+that already wait go ahead of new ones. With the two rules the entries and
+pushes of a queue never exceed its depth at the end of a cycle, even if no
+pop comes at all, and a waiting second part is granted before the next
+slice that reaches its queue is made ready.
+
+Under the four-bank map of variant A each queue is reached by the three
+other slices, so an empty queue must set aside 3 + 3 entries to keep all
+four slices ready in every cycle, which sets the depth of 6. In variant B a
+reroute keeps the low bit of its port, so slice *s* reaches only the queue
+of bank *s* XOR 2 (slice 0 reaches bank 2), and 2 entries are set aside.
+Under the fenced map of variant B three slices reach each active queue, and
+readiness opens every other cycle, which is what two banks can take.
+
+A port is ready (``issue_ready_o``) when its slice is ready, E1 will be free
+in the next cycle, ``slot_allow_i`` is high and issue is not held. E1 is not
+free while it holds the first part of a split access or a second part that
+has neither its slot nor its queue room. The split of a µop accepted in the
+cycle before is known from its decode, which was registered at issue. The E1
+data registers load whenever the slice is ready and E1 will be free, without
+waiting for the handshake, and only ``e1_valid_q`` records that a µop was
+accepted.
+
+Queue room is planned with a registered copy of the bank map, which keeps
+the map input off the room count. In the first cycle under a new map the
+copy still holds the old one, so no slice is made ready for the cycle after.
+
+Flushes and the reroute bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flush marks the queue entries that it removes. The flush compare then
+sets only the mark. A marked entry is never shown to its bank. It stays in
+the queue and takes room until it reaches the head, and it leaves from there
+in the next cycle.
 
 The reroute bound is stated from issue. A µop rerouted after issue in cycle
 0 reaches E2 of its bank no later than cycle 4 + *q* + *h*, where *q* is the
-number of reroutes ahead of it in the queue and *h* the number of slots of
-that bank taken in between by fills, woken loads, probes, forced
-write-buffer updates and aged replays.
+number of parts ahead of it in the queue, marked ones included, and *h* the
+number of slots of that bank taken in between by fills, woken loads, probes,
+forced write-buffer updates and aged replays. *q* is at most
+``reroute_depth`` − 1, 5 in variant A and 2 in variant B. A second part that
+waits for room counts in *q* the parts that enter the queue before it.
+
+When three ports issue for one bank at full rate and the bank takes its
+queue head in every slot, the queue of variant A fills to 6 and settles at
+3, with one push and one pop a cycle, and the bank takes a part in every
+cycle. The address unit testbench checks this case (``dv/unit/agu``).
 
 Predictors
 ----------

@@ -140,12 +140,13 @@ row whose feature is not in this release says so.
        accepted µops for its next two E2 slots, so a two-cycle reroute wait
        cannot hold. Three reroutes to one slice in a cycle need three slots.
      - Medium
-     - Accepted µops are never preempted, each slice has a 3-deep reroute
-       queue, and the bound counts the reroutes ahead and the slots taken by
-       higher sources.
+     - Accepted µops are never preempted, each slice has a reroute queue
+       (6 parts in variant A, 3 in variant B), and the bound counts the
+       reroutes ahead and the slots taken by higher sources.
      - Reroute bound assertion, and ``reroute_one_bank`` in
        ``dv/tb/directed_tests.py``: every load issued on a wrong port, three
-       ports into bank 2, first data checked against 8 cycles after issue
+       ports into bank 2, first data checked against 11 cycles after issue
+       in variant A and 8 in variant B
      - run: the four-slices-to-one-bank case of ``dv/unit/agu``, the reroute
        bound assertion in ``csl_dbank_arb`` (on in every test) and
        ``reroute_one_bank`` (400 loads, first data 5 to 7 cycles after

@@ -149,7 +149,7 @@ Parameters
      - 4
      - Walks outstanding on the walker port
    * - ``reroute_depth``
-     - 3
+     - 6
      - 3
      - Reroute queue entries per slice
    * - ``bank_pred_entries``, ``store_set_entries``, ``nfs_entries``

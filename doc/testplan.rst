@@ -825,10 +825,11 @@ reference model applies the write at that point of the program.
    * - reroute_one_bank
      - Design-review case 9. 400 loads of warm lines, each issued on a wrong
        port, three quarters of them into bank 2. The first data must come
-       no later than 8 cycles after issue (4 to E2, two reroutes ahead, 2 to
-       the port), the reroute counter must count every load, and at least
+       no later than 4 + (``reroute_depth`` − 1) + 2 cycles after issue (4 to
+       E2, a full queue ahead, 2 to the port), 11 in variant A and 8 in
+       variant B, the reroute counter must count every load, and at least
        one cycle must issue on three or more ports
-     - Passes (5 to 7 cycles)
+     - Passes (5 to 7 cycles in variant A, 5 in variant B)
    * - sfence_stale_walk
      - Second-review case 5. The walker reads the old page table, an
        SFENCE.VMA of the page is accepted before its answer, and the table

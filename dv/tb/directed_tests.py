@@ -19,6 +19,8 @@ SEED = int(os.environ.get("CSL_SEED", "1"))
 BASE = streams.DATA_BASE + 0x80_0000
 FLAGS = PTE_R | PTE_W | PTE_A | PTE_D
 REROUTE_COUNTER = COUNTER_BASE + 8 * 5
+# Reroute queue entries of each variant (reroute_depth on the Interface page)
+REROUTE_DEPTH = {"a": 6, "b": 3}
 
 
 def seed_for(number):
@@ -265,10 +267,13 @@ async def reroute_one_bank(dut):
     latencies = core.load_latencies
     worst = max(latencies)
     three_or_more = sum(1 for count in ports_per_cycle.values() if count >= 3)
+    # Allow 4 cycles to E2, a full queue of reroutes ahead and 2 cycles to the data port
+    bound = 4 + (REROUTE_DEPTH[core.config.variant] - 1) + 2
     harness.log.info(
-        "first data %d to %d cycles after issue (bound 8), %d reroutes counted, %d cycles with three or four issues",
+        "first data %d to %d cycles after issue (bound %d), %d reroutes counted, %d cycles with three or four issues",
         min(latencies),
         worst,
+        bound,
         reroutes,
         three_or_more,
     )
@@ -276,9 +281,8 @@ async def reroute_one_bank(dut):
     assert reroutes >= len(program), f"reroute counter advanced by {reroutes} for {len(program)} rerouted loads"
     assert three_or_more > 0, "no cycle issued on three or more ports"
 
-    # Allow 4 cycles to E2, 2 reroutes ahead in the 3-deep queue and 2 cycles to the data port
-    if worst > 8:
-        harness.env.soft_error(f"a rerouted load returned data {worst} cycles after issue, bound 8")
+    if worst > bound:
+        harness.env.soft_error(f"a rerouted load returned data {worst} cycles after issue, bound {bound}")
     finish(harness, "reroute_one_bank")
 
 
