@@ -626,8 +626,9 @@ module csl_agu
     end
 
 `ifndef SYNTHESIS
-    // Queue never overflows
-    assert property (@(posedge clk_i) disable iff (!rst_ni) total <= wide_count_t'(Depth))
+    // Queue never overflows, even without a pop, because the parts are placed behind the entries
+    // before the shift
+    assert property (@(posedge clk_i) disable iff (!rst_ni) total_in <= wide_count_t'(Depth))
     else $error("reroute queue %0d overflows", b);
 
     // Entries, pushes and the room set aside for open slices fit the queue, so a grant never
