@@ -866,6 +866,72 @@ The tests in ``dv/tb/timing_tests.py`` cover the write-out stage and the
 dispatch timing of STB2. They read a few signals inside the design to show
 that the case was reached, and take every expected value from the reference
 model and every identifier from the core model.
+Readiness tests
+---------------
+
+The tests in ``dv/tb/readiness_tests.py`` cover issue readiness, the bank
+slots under flushes and bank fences, and the commit path toward the write
+buffers and the drain. In every cycle they hold each input at zero for a
+moment once the inputs have settled, and fail if ``issue_ready_o``,
+``sfence_ready_o`` or ``reg_req_ready_o`` changes, because each must come
+from registered state alone. They also fail when only one half of a
+pair-issued store is accepted. Expected values come from the reference
+model and the write log is matched against the committed stores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - Test
+     - Stimulus and check
+     - Result
+   * - reroute_full_rate
+     - 480 loads of warm lines of bank 2 (pair 1 in variant B), four a cycle
+       on ports 0 to 3, then 360 loads and stores of the same lines. The
+       counters must show every load once, every reroute and no miss, no
+       redispatch may be requested for the loads, and every store part must
+       be counted once, a pair-issued store included
+     - Passes on both variants
+   * - reroute_bound
+     - The loads of reroute_full_rate. A load on its bank's port must
+       return data in cycle 4, and a rerouted load must return data by cycle
+       8 and complete by cycle 10, which is the reroute bound with *q* at most
+       2 and no other source in the bank (*h* = 0)
+     - Fails on both variants (known issue, a rerouted load returns data up
+       to 11 cycles after issue)
+   * - reroute_under_backpressure
+     - 700 loads and stores of 40 lines of one bank, issued on every port,
+       with misses, evictions, remote writes and redispatches. At least 10
+       fills, 10 probes and 100 offers held by readiness are needed
+     - Passes on both variants
+   * - readiness_return_rate
+     - A conflict-free load stream at four a cycle, with a remote write to a
+       line outside the stream every 5 to 10 cycles. From each cycle in
+       which readiness returns on all ports until it is next withheld, four
+       loads must issue a cycle, and no port may withhold readiness more
+       times than its bank is probed
+     - Passes
+   * - flush_offsets_with_fence
+     - 900 loads and stores of 32 lines, four in ten issued on another
+       bank's port, with a flush every 6 to 10 cycles that removes µops
+       issued 0 to 7 cycles earlier, and eight bank fences, each followed by
+       a flush 1 to 8 cycles after the BANKS write. No load return or
+       completion may name a removed µop, no removed store may reach the L2,
+       and each fence must end within 3,000 cycles
+     - Passes
+   * - commit_path_visibility
+     - Four segments of twelve stores to one line and twelve to other
+       lines, each followed by loads of their bytes, half of them held until
+       0 to 5 cycles after the store commits, with remote writes to the
+       same lines. The segments run under RVWMO, TSO, RVWMO and TSO, and each
+       switch is written with stores in flight. Every store must reach the
+       L2 once and in program order per line, stores dispatched under TSO in
+       program order, and no store across a switch point. The switch must
+       end within 32 cycles of the last older WRITE_ACK, and a STATUS read
+       that shows the stores drained must follow the WRITE_ACK of every
+       committed store
+     - Passes
+
 Release tests
 -------------
 

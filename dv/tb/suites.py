@@ -76,6 +76,9 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "timing_tests.wb_credit_near_full",
     "timing_tests.dispatch_near_full",
     "directed_tests.reroute_one_bank",
+    "readiness_tests.reroute_full_rate",
+    "readiness_tests.reroute_under_backpressure",
+    "readiness_tests.reroute_bound",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 
