@@ -920,11 +920,11 @@ model and the write log is matched against the committed stores.
        and each fence must end within 3,000 cycles
      - Passes
    * - commit_path_visibility
-     - Four segments of twelve stores to one line and twelve to other
+     - Eight segments of eight stores to one line and eight to other
        lines, each followed by loads of their bytes, half of them held until
        0 to 5 cycles after the store commits, with remote writes to the
-       same lines. The segments run under RVWMO, TSO, RVWMO and TSO, and each
-       switch is written with stores in flight. Every store must reach the
+       same lines. Four switches between RVWMO and TSO are written with
+       stores in flight, and STATUS is read every other cycle. Every store must reach the
        L2 once and in program order per line, stores dispatched under TSO in
        program order, and no store across a switch point. The switch must
        end within 32 cycles of the last older WRITE_ACK, and a STATUS read

@@ -710,17 +710,17 @@ def visibility_segment(rng, lines, many):
     """Back-to-back stores to one line, then to many lines, each followed by loads of their bytes."""
     ops = []
     line = rng.choice(lines)
-    for _ in range(12):
+    for _ in range(8):
         size = rng.choice((1, 2, 4, 8))
         ops.append(MemOp(STORE, line + size * rng.randrange(48 // size), size, rng.getrandbits(8 * size)))
-    for _ in range(8):
+    for _ in range(6):
         ops.append(MemOp(LOAD, line + 8 * rng.randrange(6), 8, is_unsigned=rng.random() < 0.5))
-    targets = rng.sample(many, 12)
+    targets = rng.sample(many, 8)
     for target in targets:
         ops.append(MemOp(STORE, target + 8 * rng.randrange(6), 8, rng.getrandbits(64)))
     for target in targets:
         ops.append(MemOp(LOAD, target + 8 * rng.randrange(6), 8, is_unsigned=rng.random() < 0.5))
-    ops += streams.random_ops(rng, 30, lines + many, full_length=True, store_fraction=0.5, misaligned=0.0, limit=48)
+    ops += streams.random_ops(rng, 16, lines + many, full_length=True, store_fraction=0.5, misaligned=0.0, limit=48)
     return ops
 
 
@@ -775,7 +775,7 @@ async def commit_path_visibility(dut):
     rng = random.Random(seed_for(5))
     lines = streams.line_pool(rng, 6, base=BASE + 0x6_0000, span_pages=2)
     many = streams.line_pool(rng, 24, base=BASE + 0x7_0000, span_pages=4)
-    modes = [False, True, False, True]
+    modes = [False, True, True, False, False, True, True, False]
     program = []
     spans = []
     for index, _ in enumerate(modes):
@@ -813,16 +813,16 @@ async def commit_path_visibility(dut):
             await until(harness, lambda first=first: dispatched(harness.core, first + 8), 4000, "dispatch of the segment")
             harness.log.info("segment %d: switch to %s with the older stores in flight", index, "TSO" if tso else "RVWMO")
             await reconf.switch(tso, reconf.ssbd)
-        await until(harness, lambda: harness.core.retired >= end, 40000, f"retirement of segment {index}")
 
-        # Poll STATUS as the last stores of the segment leave
+        # Poll STATUS as fast as the bus allows until the segment has retired and its stores have drained
+        begun = harness.env.cycle
         while True:
             status = await register(harness, STATUS)
             drained_reads.append((status.issued, status.rdata))
-            if status.rdata & STATUS_DRAINED == STATUS_DRAINED:
+            if harness.core.retired >= end and status.rdata & STATUS_DRAINED == STATUS_DRAINED:
                 break
-            if harness.env.cycle - status.issued > 4000:
-                raise AssertionError("STATUS never showed the stores drained")
+            if harness.env.cycle - begun > 40000:
+                raise AssertionError(f"segment {index} did not retire and drain in 40000 cycles")
         harness.log.info("segment %d retired and drained at cycle %d", index, harness.env.cycle)
     agent.active = False
     await until(harness, lambda: agent.outstanding == 0, 5000, "remote writes")
@@ -852,7 +852,9 @@ async def commit_path_visibility(dut):
         "%d WRITEs, %d stores judged for TSO order, %d switches, %d STATUS reads, %d remote writes",
         len(harness.l2.write_log), checked, len(switches), len(drained_reads), agent.done,
     )
-    if checked < 60 or len(switches) < 3 or agent.done < 10:
+    drained = sum(1 for _, rdata in drained_reads if rdata & STATUS_DRAINED == STATUS_DRAINED)
+    harness.log.info("%d STATUS reads showed every store drained", drained)
+    if checked < 60 or len(switches) < 4 or agent.done < 10 or drained < len(modes):
         failures.append(f"too little was judged ({checked} TSO stores, {len(switches)} switches, {agent.done} remote writes)")
     handshake.check()
     if failures:
