@@ -909,7 +909,8 @@ model and the write log is matched against the committed stores.
        line outside the stream every 5 to 10 cycles. From each cycle in
        which readiness returns on all ports until it is next withheld, four
        loads must issue a cycle, and no port may withhold readiness more
-       times than its bank is probed
+       times than its bank is probed. In variant B both ports of a pair must
+       show the same readiness in every cycle
      - Passes
    * - flush_offsets_with_fence
      - 900 loads and stores of 32 lines, four in ten issued on another

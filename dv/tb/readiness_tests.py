@@ -496,6 +496,13 @@ async def readiness_return_rate(dut):
     if slow:
         failures.append(f"{len(slow)} runs after readiness returned issued fewer than 4 loads a cycle, first at cycle {slow[0][0]}")
 
+    # A probe of a variant B pair takes the same slot of both banks, so both ports of the pair lose it together
+    if VARIANT == "b":
+        split = [cycle for cycle in judged if (handshake.ready[cycle] ^ handshake.ready[cycle] >> 1) & 0x5]
+        harness.log.info("cycles in which the two ports of a pair differ in readiness: %d", len(split))
+        if split:
+            failures.append(f"the ports of a pair differ in readiness in {len(split)} cycles, first {split[:4]}")
+
     # Readiness is withheld only for slots that another source takes, and nothing but the probes takes one here
     extra = [port for port in range(SLICES) if stretches[port] > probed[port]]
     if extra:
