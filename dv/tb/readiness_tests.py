@@ -585,13 +585,16 @@ class FlushInjector:
             words = unpack_array(bus.get("load_data_o"), LOAD_DATA.width, SLICES)
             for port in range(SLICES):
                 data = LOAD_DATA.unpack(words[port])
-                if not (valid >> port) & 1 or data.cancel:
+                if not (valid >> port) & 1:
                     continue
+
+                # A return, cancelled or not, comes no earlier than cycle 4 after the issue of the load it names
                 removed = self.dead_lq.get(data.lq_id)
                 live = core.find_load(data.lq_id)
                 fresh = live is not None and live.issue_cycle is not None and now >= live.issue_cycle + 4
                 if removed is not None and removed < now and not fresh:
-                    self.fail(f"load data on port {port} names lq {data.lq_id:#x}, whose load a flush removed in cycle {removed}")
+                    kind = "cancelled return" if data.cancel else "load data"
+                    self.fail(f"{kind} on port {port} names lq {data.lq_id:#x}, whose load a flush removed in cycle {removed}")
         word = bus.get("complete_o")
         if word:
             loads, others = unpack_complete(word)
