@@ -3,9 +3,10 @@
 module csl_drain_formal
   import csl_pkg::*;
 #(
-    parameter int unsigned Entries = 4,
     parameter bit Tso = 1'b0,
-    parameter bit SameLine = 1'b1
+    parameter bit SameLine = 1'b1,
+    parameter int unsigned LineBits = 1,
+    parameter bit SplitInLine = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,16 +40,7 @@ module csl_drain_formal
   localparam int unsigned Slots = COMMIT_STORES;
   localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES);
   localparam int unsigned WatchW = 3;
-  localparam int unsigned LineVaryW = 1;
-
-  function automatic csl_cfg_t drain_config(int unsigned entries);
-    csl_cfg_t cfg;
-    cfg = CslCfgFormal;
-    cfg.drain_entries = entries;
-    return cfg;
-  endfunction
-
-  localparam csl_cfg_t Cfg = drain_config(Entries);
+  localparam csl_cfg_t Cfg = CslCfgFormal;
 
   // Age of a store against a watched store
   typedef enum logic [1:0] {
@@ -341,14 +333,14 @@ module csl_drain_formal
   assume property (@(posedge clk_i) !started_q || (second_offset_i == second_offset_q));
   assume property (@(posedge clk_i) !SameLine || (second_line_i == first_line_i));
 
-  // Watch bytes of the first granule and use two lines to keep the solver small.
+  // Watch bytes of the first granule and use 2 ** LineBits lines to keep the solver small.
   // Stores still write every granule.
   assume property (@(posedge clk_i) first_offset_i[LINE_OFFSET_W-1:WatchW] == '0);
   assume property (@(posedge clk_i) second_offset_i[LINE_OFFSET_W-1:WatchW] == '0);
   for (genvar s = 0; s < Slots; s++) begin : g_line
-    assume property (@(posedge clk_i) store_i[s].pa[PA_W-1:LINE_OFFSET_W+LineVaryW] == '0);
+    assume property (@(posedge clk_i) store_i[s].pa[PA_W-1:LINE_OFFSET_W+LineBits] == '0);
   end
-  assume property (@(posedge clk_i) query_line_i[LINE_W-1:LineVaryW] == '0);
+  assume property (@(posedge clk_i) query_line_i[LINE_W-1:LineBits] == '0);
 
   // Present stores in program order, slot 0 first, with the SQ ids of STB2. The second
   // part of a split store follows its first part, at the next granule.
@@ -359,6 +351,14 @@ module csl_drain_formal
         (store_i[s].pa[PA_W-1:GranuleShift] == next_granule[s]));
     assume property (@(posedge clk_i) !store_valid_i[s] || !second_part[s] || !first_part_i[s]);
     assume property (@(posedge clk_i) !store_valid_i[s] || !store_i[s].barrier);
+  end
+
+  // Keep both parts of a split store in one line, when asked to
+  if (SplitInLine) begin : g_in_line
+    for (genvar s = 0; s < Slots; s++) begin : g_slot
+      assume property (@(posedge clk_i) !store_valid_i[s] || !first_part_i[s] || second_part[s] ||
+          (store_i[s].pa[LINE_OFFSET_W-1:GranuleShift] != '1));
+    end
   end
 
   // Place a fence barrier only between whole stores
@@ -380,6 +380,11 @@ module csl_drain_formal
 
   // Properties
 `ifdef FORMAL
+`ifdef CHECK_PROGRESS
+  // Take stores or offer a WRITE while the second part of a split store waits
+  p_split_progress :
+  assert property (@(posedge clk_i) !rst_ni || !half_q || store_ready || write_valid);
+`else
   // Carry the watched store in exactly one WRITE
   p_once :
   assert property (@(posedge clk_i) !rst_ni || !(write_first && first_written_q &&
@@ -398,6 +403,7 @@ module csl_drain_formal
   p_landed :
   assert property (@(posedge clk_i) !rst_ni || !acked || ((first_memory_q == first_expect_q) &&
       (second_memory_q == second_expect_q)));
+`endif
 `ifdef CHECK_COVER
   // Reach the second store written after the first, and a younger store landing
   c_pair_written :
@@ -424,6 +430,9 @@ module csl_drain_formal
   p_landed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     acked |-> (first_memory_q == first_expect_q) && (second_memory_q == second_expect_q));
+
+  p_split_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) half_q |-> store_ready || write_valid);
 `endif
 
 endmodule

@@ -7,7 +7,6 @@ module csl_store_path_formal
     parameter bit ResetTso = 1'b0,
     parameter bit SameLine = 1'b1,
     parameter bit Stream = 1'b0,
-    parameter int unsigned DrainEntries = 2,
     localparam int unsigned Lanes = 2,
     localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES),
     localparam int unsigned GranuleW = LINE_OFFSET_W - GranuleShift,
@@ -57,18 +56,6 @@ module csl_store_path_formal
 );
 
   localparam int unsigned Depth = Cfg.stb2_entries;
-
-  // Size the drain apart from the rest. With the two entries of CslCfgFormal it takes stores only
-  // while empty, so the first part of a store split inside one line holds the only entry until
-  // its second part joins, which cannot enter, and nothing behind that store is checked.
-  function automatic csl_cfg_t drain_config(int unsigned entries);
-    csl_cfg_t cfg;
-    cfg = Cfg;
-    cfg.drain_entries = entries;
-    return cfg;
-  endfunction
-
-  localparam csl_cfg_t DrainCfg = drain_config(DrainEntries);
 
   localparam int unsigned Slots = COMMIT_STORES;
   localparam int unsigned TagW = 8;
@@ -210,7 +197,7 @@ module csl_store_path_formal
   );
 
   csl_drain #(
-      .Cfg(DrainCfg)
+      .Cfg(Cfg)
   ) u_drain (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -478,12 +465,19 @@ module csl_store_path_formal
   tag_t first_expect_q;
   tag_t second_expect_q;
 
+  // Note the commit of a store split inside one line, ahead of the first watched store
+  logic [Slots-1:0] split_in_line;
+  logic split_seen_q;
+  logic first_behind_split_q;
+
   always_comb begin
     for (int step = 0; step < Slots; step++) begin
-      commit_fire[step]   = step < int'(commit_count_i);
-      commit_entry[step]  = sq_advance(commit_q, 4'(step)) [SQ_IDX_W-1:0];
-      covers_first[step]  = covers(int'(commit_entry[step]), first_line_i, first_offset_i);
+      commit_fire[step] = step < int'(commit_count_i);
+      commit_entry[step] = sq_advance(commit_q, 4'(step)) [SQ_IDX_W-1:0];
+      covers_first[step] = covers(int'(commit_entry[step]), first_line_i, first_offset_i);
       covers_second[step] = covers(int'(commit_entry[step]), second_line_i, second_offset_i);
+      split_in_line[step] = commit_fire[step] && split_q[commit_entry[step]] &&
+          (part_line_q[commit_entry[step]][0] == part_line_q[commit_entry[step]][1]);
     end
 
     // Take the first watched store, then the second strictly after it
@@ -535,9 +529,19 @@ module csl_store_path_formal
       second_expect_q <= '0;
       first_gone_q <= 1'b0;
       second_seen_q <= 1'b0;
+      split_seen_q <= 1'b0;
+      first_behind_split_q <= 1'b0;
       fenced_q <= 1'b0;
       tso_ordered_q <= 1'b0;
     end else begin
+      if (|split_in_line) begin
+        split_seen_q <= 1'b1;
+      end
+      if (is_first[0]) begin
+        first_behind_split_q <= split_seen_q;
+      end else if (is_first[1]) begin
+        first_behind_split_q <= split_seen_q || split_in_line[0];
+      end
       for (int step = 0; step < Slots; step++) begin
         if (is_first[step]) begin
           first_taken_q <= 1'b1;
@@ -735,11 +739,14 @@ module csl_store_path_formal
   cover property (@(posedge clk_i) rst_ni && write_first && first_taken_q &&
       (write_first_tag == first_tag_q) && (first_tag_q > tag_t'(2)));
 
-`ifdef COVER_SPLIT_JOIN
   // Let the second part of a store split inside one line join its first part in the drain
   c_path_split_joined :
   cover property (@(posedge clk_i) rst_ni && u_drain.joining && u_drain.accept);
-`endif
+
+  // Write a store that was committed behind a store split inside one line
+  c_path_after_split_written :
+  cover property (@(posedge clk_i) rst_ni && write_first && first_taken_q &&
+      (write_first_tag == first_tag_q) && first_behind_split_q);
 `endif
 
 `else

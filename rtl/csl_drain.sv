@@ -570,4 +570,12 @@ module csl_drain
 
 `endif
 
+  // Refuse a drain too small to take a split store. The first part can merge into the head
+  // entry while an older store in slot 0 opens an entry. The head then waits for the second
+  // part, which enters only while Depth - 2 entries are held, so the pressure level must
+  // start a WRITE ahead of it.
+  if (PressureLevel + 2 > Depth) begin : g_depth_check
+    $error("csl_drain: %0d entries cannot take a split store, at least 5 are needed", Depth);
+  end
+
 endmodule

@@ -169,7 +169,7 @@ package csl_pkg;
       window_entries: 4,
       lq_entries: 8,
       mshr_entries: 2,
-      drain_entries: 2,
+      drain_entries: 5,
       wb_entries: 2,
       wb_force_level: 2,
       dtlb_entries: 4,

@@ -78,9 +78,9 @@ module csl_drain_miter
       .held_o          (gate_held)
   );
 
-  // Entries from the head, in order
+  // Entries from the head, in order, for any entry count
   for (genvar i = 0; i < Entries; i++) begin : g_ring
-    assign ring[i] = CountW'(index_t'(index_t'(i) - gold_state.head)) < gold_state.count;
+    assign ring[i] = CountW'((i + Entries - int'(gold_state.head)) % Entries) < gold_state.count;
   end
 
   assign held_differs = gold_held ^ gate_held;
@@ -101,14 +101,12 @@ module csl_drain_miter
   assign outputs_equal = gold_out == gate_out;
   assign state_equal = (gold_state == gate_state) && ((held_differs & gold_state.valid) == '0);
   assign ring_kept = (gold_state.count <= CountW'(Entries)) &&
-      (gold_state.tail == index_t'(gold_state.head + gold_state.count)) && (gold_state.valid == ring);
+      (gold_state.head < index_t'(Entries)) &&
+      (gold_state.tail == index_t'((int'(gold_state.head) + int'(gold_state.count)) % Entries)) &&
+      (gold_state.valid == ring);
 
   always_comb begin
     assert (outputs_equal && state_equal && ring_kept);
-  end
-
-  if ((Entries & (Entries - 1)) != 0) begin : g_size_check
-    $error("the ring invariant needs a power-of-two entry count");
   end
 
 endmodule
