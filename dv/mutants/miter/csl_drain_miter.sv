@@ -97,11 +97,12 @@ module csl_drain_miter
   // Prove the outputs equal with the invariants that make the proof inductive:
   // every register but the held bits equal, the held bits equal on valid
   // entries, and the valid entries a ring from the head, so the head is valid
-  // at every write.
+  // at every write. Every entry index must name an entry, because an index
+  // past the last entry reads an undefined value in each copy.
   assign outputs_equal = gold_out == gate_out;
   assign state_equal = (gold_state == gate_state) && ((held_differs & gold_state.valid) == '0);
   assign ring_kept = (gold_state.count <= CountW'(Entries)) &&
-      (gold_state.head < index_t'(Entries)) &&
+      (gold_state.head < index_t'(Entries)) && (gold_state.recent_index < index_t'(Entries)) &&
       (gold_state.tail == index_t'((int'(gold_state.head) + int'(gold_state.count)) % Entries)) &&
       (gold_state.valid == ring);
 
