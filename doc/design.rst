@@ -956,6 +956,22 @@ first part, and no younger store merges into it.
        holds the same line. Entries are written strictly in allocation
        order, so no store becomes visible before an older one.
 
+The drain takes committed stores only while at most ``drain_entries`` - 2
+entries are held, because both slots may open an entry in one cycle. This
+sets its minimum size of five entries, and ``csl_drain`` refuses a smaller
+``drain_entries`` at elaboration. A first part can merge into the head entry
+in the cycle in which an older store in the other slot opens an entry, and
+the head then waits for the second part, which enters only after a WRITE of
+the head has lowered the count. From five entries on, the pressure level
+(three quarters of the entries, rounded down) is at most ``drain_entries`` -
+2. The head is therefore being written in every cycle that starts with
+``drain_entries`` - 2 entries held, and no first part merges into it then.
+With three or four entries the drain can instead hold ``drain_entries`` - 1
+entries behind a waiting head, and with two a lone first part fills the
+drain. The rule covers stores split inside one line. First parts of stores
+split across a line boundary can keep the head waiting at any size (see
+Store drain on the Formal proofs page).
+
 A barrier is placed by a FENCE, a release, an AMO or a mode switch. A store
 commit can carry one, and the atomics unit and the switch sequence place one
 without a store. A barrier closes every entry held so far and is kept on the

@@ -68,11 +68,11 @@ Configuration
 -------------
 
 The units are elaborated with ``CslCfgFormal``: two banks, a 4-entry STB1,
-an 8-entry STB2, an 8-entry LQ, two MSHRs and two drain entries. The drain
-harness replaces the two drain entries by four, because with two entries the
-drain takes stores only when it is empty, so no store could ever merge into
-an entry written earlier. Every other field stays as in ``CslCfgFormal``
-(``drain_timeout`` = 16).
+an 8-entry STB2, an 8-entry LQ, two MSHRs and five drain entries, with
+``drain_timeout`` = 16. Five entries are the smallest drain that
+``csl_drain`` accepts, because a smaller one can refuse the second part of a
+store split inside one line forever (see Drain on the Design page). Every
+harness, the drain's included, uses ``CslCfgFormal`` as it is.
 
 Results
 -------
@@ -307,8 +307,11 @@ commit and flush), the write buffers' ready, fence barriers and MODE writes,
 and models the L2.
 
 Every store carries a program order tag (1, 2, ... in dispatch order, 0 is
-the initial memory) in each data byte. STB2, the drain and the L2 port never
-read store data, so the tags lose no generality. Two bytes of memory are
+the initial memory) in the low six bits of each data byte, and the upper two
+bits are 0. STB2, the drain and the L2 port never read store data, so the
+tags lose no generality, except that a fault confined to the two upper bits
+of a byte would be missed. ``p_path_tags_fit`` checks that no task
+dispatches enough stores to wrap the tag. Two bytes of memory are
 watched, each in the first granule of line 0 or 1. The first watched store
 is a committed store that covers the first byte, picked at its commit by the
 free input ``pick_first_i``, and the second is picked the same way among the
@@ -399,6 +402,12 @@ The covers show that the properties of ``stream`` are exercised:
    * - ``c_path_behind_written``
      - The L2 accepts the WRITE of the first watched store, which was
        committed behind at least two older stores.
+   * - ``c_path_split_joined``
+     - The second part of a store split inside one line joins its first
+       part in the drain.
+   * - ``c_path_after_split_written``
+     - The L2 accepts the WRITE of the first watched store, which was
+       committed behind a store split inside one line.
 
 The harness attaches at the STB2 commit and write-out interface (the
 ``drain_*``, ``wb_*`` and ``visible_sq_id_o`` ports) and at the L2 request
@@ -410,8 +419,8 @@ Store drain
 -----------
 
 The harness (``formal/csl_drain_formal.sv``, ``formal/drain.sby``) watches
-two bytes of memory and two stores presented to the drain alone, with four
-entries. The bytes are fixed, free inputs. The first watched store is the
+two bytes of memory and two stores presented to the drain alone, with the
+five entries of ``CslCfgFormal``. The bytes are fixed, free inputs. The first watched store is the
 first store that covers the first byte in a cycle where the free input
 ``pick_first_i`` of its slot is asserted, and the second is chosen the same
 way, strictly later in program order. Every store carries in each data byte
@@ -470,10 +479,48 @@ entry for slot 1 under TSO unless the joined entry is the youngest, and
 unit testbench runs the same sequence as ``test_join_switch``.
 
 To keep the solver within its time, the watched bytes lie in the first
-granule of their line and every store and query uses one of two lines. Stores
+granule of their line and every store and query uses one of two lines
+(parameter ``LineBits`` gives the number of line bits that may vary). Stores
 still write any granule. The drain handles every byte position and every
 line alike, so this hides no path of its logic, but a fault that depends on
 the value of a line address bit above bit 6 would be missed.
+
+The ``progress`` tasks check that a split store can always enter the drain:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Rule
+   * - ``p_split_progress``
+     - While the second part of a split store waits in STB2 (the head names
+       the store), the drain takes stores or offers a WRITE. A state that
+       breaks it cannot be left, because the head entry waits for that part
+       and the count can only fall by a WRITE of the head.
+
+Task ``progress_line`` keeps both parts of every split store in one line
+(parameter ``SplitInLine``) and lets stores use eight lines. It passes at 12
+cycles with five entries. With three or four entries (run once on a copy of
+the drain with the elaboration check removed) it fails at step 5: a store
+of line 2 and the first part of a store of line 0 enter together, the first
+part merges into the open head entry of line 0, and with the count above
+``drain_entries`` - 2 the drain refuses the second part. ``abc pdr`` was
+tried on ``progress_line`` to close it for every length and was stopped
+without a result after 400 s.
+
+Task ``progress`` lets split stores cross a line boundary, with four lines,
+and fails at step 6. It is a known failure. In cycle 2 a store of line 2
+opens entry 0 and the first part of store A opens entry 1. In cycle 3 the
+second part of A opens entry 2, and beside it the first part of store B,
+which crosses from line 2 into line 3, merges into entry 0, so the head
+waits for B. In cycle 4 the second part of B opens entry 3 and the first
+part of store C, also in line 2, merges into entry 0 again. The head now
+waits for C with four entries held, and the drain never takes the second
+part of C. Each such pair of crossing stores adds an entry behind the
+waiting head, so the drain deadlocks at every size, and the same task with
+eight entries and eight lines failed at step 8. It needs RVWMO, because
+under TSO a store merges only into the youngest entry.
 
 STB2 load check
 ---------------

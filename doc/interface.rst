@@ -131,7 +131,9 @@ Parameters
    * - ``drain_entries``
      - 8
      - 8
-     - Line entries of the drain
+     - Line entries of the drain, at least 5, because a smaller drain can
+       refuse the second part of a split store forever (see Drain on the
+       Design page)
    * - ``wb_entries``
      - 8
      - 8

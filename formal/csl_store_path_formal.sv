@@ -58,7 +58,10 @@ module csl_store_path_formal
   localparam int unsigned Depth = Cfg.stb2_entries;
 
   localparam int unsigned Slots = COMMIT_STORES;
-  localparam int unsigned TagW = 8;
+  // Program order tags of six bits, in the low bits of every data byte. No task dispatches more
+  // than 62 stores, which p_path_tags_fit checks, and the bits above the tag are left out of the
+  // proofs to keep the data path small.
+  localparam int unsigned TagW = 6;
 
   typedef logic [TagW-1:0] tag_t;
 
@@ -390,7 +393,7 @@ module csl_store_path_formal
       e3[lane].uop.split = split_q[e3_entry_i[lane]];
       e3[lane].uop.part = e3_part_i[lane];
       for (int b = 0; b < GRANULE_BYTES; b++) begin
-        e3[lane].uop.data[b] = tag_q[e3_entry_i[lane]];
+        e3[lane].uop.data[b] = 8'(tag_q[e3_entry_i[lane]]);
       end
       e3[lane].tlb.hit = 1'b1;
       e3[lane].tlb.pa = part_address(e3_line_i[lane], e3_granule_i[lane]);
@@ -593,8 +596,8 @@ module csl_store_path_formal
       l2_req.mask[first_offset_q];
   assign write_second = l2_write && (l2_req.line == line_t'(second_line_q)) &&
       l2_req.mask[second_offset_q];
-  assign write_first_tag = l2_req.data[first_offset_q];
-  assign write_second_tag = l2_req.data[second_offset_q];
+  assign write_first_tag = tag_t'(l2_req.data[first_offset_q]);
+  assign write_second_tag = tag_t'(l2_req.data[second_offset_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -688,13 +691,14 @@ module csl_store_path_formal
   assume property (@(posedge clk_i) !l2_ack_i || (owed_q != 8'd0));
 
   // Narrow the environment for deep streams. The L2 takes every request at once, the write
-  // buffers always have room, and no flush, READ or line query comes. Each is a behaviour that
-  // the contracts allow, and leaving the others out lets the solver reach stores deep in a
-  // stream.
+  // buffers always have room, no flush, READ or line query comes, and a dispatch group holds at
+  // most two stores. Each is a behaviour that the contracts allow, and leaving the others out
+  // lets the solver reach stores deep in a stream.
   if (Stream) begin : g_stream
     assume property (@(posedge clk_i) l2_req_ready_i);
     assume property (@(posedge clk_i) !flush_valid_i);
     assume property (@(posedge clk_i) !read_valid_i && !query_valid_i);
+    assume property (@(posedge clk_i) $countones(dispatch_store_i) <= 2);
     for (genvar bank = 0; bank < SLICES; bank++) begin : g_room
       assume property (@(posedge clk_i) wb_credit_i[bank] == WbCreditW'(Cfg.wb_entries));
     end
@@ -724,6 +728,11 @@ module csl_store_path_formal
   p_path_landed :
   assert property (@(posedge clk_i) !rst_ni || !(acked && (commit_q == visible_sq_id) &&
       !half_q) || ((first_memory_q == first_expect_q) && (second_memory_q == second_expect_q)));
+
+  // Give every dispatched store a tag below the wrap
+  p_path_tags_fit :
+  assert property (@(posedge clk_i) !rst_ni || !dispatch_valid_i || flush_valid_i || (
+      (TagW + 1)'(next_tag_q) + (TagW + 1)'(store_count) < (TagW + 1)'(1 << TagW)));
 
   // Reach the order, landing and switch cases
 `ifdef CHECK_COVER
@@ -771,6 +780,11 @@ module csl_store_path_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     acked && (commit_q == visible_sq_id) && !half_q |->
       (first_memory_q == first_expect_q) && (second_memory_q == second_expect_q));
+
+  p_path_tags_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dispatch_valid_i && !flush_valid_i |->
+      (TagW + 1)'(next_tag_q) + (TagW + 1)'(store_count) < (TagW + 1)'(1 << TagW));
 `endif
 
 endmodule

@@ -575,7 +575,7 @@ module csl_drain
   // part, which enters only while Depth - 2 entries are held, so the pressure level must
   // start a WRITE ahead of it.
   if (PressureLevel + 2 > Depth) begin : g_depth_check
-    $error("csl_drain: %0d entries cannot take a split store, at least 5 are needed", Depth);
+    $fatal(1, "csl_drain: %0d entries cannot take a split store, at least 5 are needed", Depth);
   end
 
 endmodule
