@@ -256,6 +256,27 @@ the same table, and were slower or not better:
      - smtbmc yices
      - stopped in step 10 of 12 after 148 s, when bitwuzla had passed all
        12 steps in 77 s (81 CPU s)
+   * - ``store_path stream``, five drain entries
+     - abc bmc3
+     - stopped in step 13 of 16 after 134 s in that step alone, when
+       bitwuzla had passed all 16 steps in 242 CPU s
+   * - ``store_path stream``, five drain entries
+     - smtbmc boolector
+     - stopped in step 13 of 16 after more than five minutes in that step
+   * - ``store_path stream``, five drain entries
+     - smtbmc bitwuzla without ``--presat``
+     - passed in 229 CPU s, against 231 with it
+   * - ``store_path stream``, five drain entries
+     - smtbmc bitwuzla on a bit-level model (``techmap``, ``opt -fast`` and
+       ``opt_clean`` after ``prep``, which drop the unused data bits)
+     - stopped in step 9 of 16 after 282 s
+   * - ``store_path stream``, five drain entries
+     - smtbmc bitwuzla, with at most one MODE write in a trace
+     - stopped in step 15 of 16 after about five minutes, later than the
+       run with at most two stores per dispatch group had passed
+   * - ``drain progress_line``
+     - abc pdr, to prove it for every length
+     - stopped without a result after 400 s
 
 About 100 CPU s of ``bank_load fresh`` are spent in Yosys reading and
 preparing the bank (mostly ``check`` and ``opt_clean``), before the solver
@@ -276,15 +297,23 @@ the first WRITE reaches the L2 in cycle 11 in every cover trace. The ``line``
 and ``order`` tasks, with every input free, stop at 13 cycles and check the
 first WRITEs after reset. The ``stream`` task reaches further because its
 environment leaves out backpressure, flushes and READs (see Store path).
-In the cover trace of ``c_path_behind_written``, three stores are
-dispatched in cycle 2, the two oldest leave STB2 together in cycle 9, the
-third, which is watched, leaves in cycle 12 once the drain is empty again,
-and the L2 accepts its WRITE in cycle 14. At 16 cycles the ``stream`` task
-therefore checks a store committed behind two older ones through to its
-WRITE, and the landing (``p_path_landed``) of a store that left STB2 in
-slot 1 beside an older one (see Deliberate test bugs). The landing of a
-store behind two older ones was first reached at step 17, by a cover of
-22 cycles that was run once and is not part of the task set, so no task
+In the cover trace of ``c_path_behind_written``, two stores are dispatched
+in cycle 2 and one in cycle 3, the two oldest leave STB2 together in cycle
+9, the third, which is watched, leaves in cycle 10, a fence barrier has the
+drain write its entries, and the L2 accepts the WRITE of the watched store
+in cycle 13. In the cover trace of ``c_path_after_split_written``, a store
+split inside line 0 is dispatched in cycle 2 and committed in cycle 8. Its
+first part enters the drain in cycle 9 and its second part joins it in cycle
+10, the watched store dispatched in cycle 4 enters in cycle 11 beside a
+fence barrier, and the L2 accepts the WRITE of the split store in cycle 13
+and that of the watched store in cycle 14. At 16 cycles the ``stream`` task
+therefore checks a store committed behind two older ones, and one committed
+behind a store split inside one line, through to its WRITE, and the landing
+(``p_path_landed``) of a store that left STB2 in slot 1 beside an older one
+(see Deliberate test bugs). The ``line`` and ``order`` tasks end before any
+WRITE of a store behind a split store. The landing of a store behind two
+older ones was first reached at step 17, with two drain entries, by a cover
+of 22 cycles that was run once and is not part of the task set, so no task
 checks it.
 
 The bounded ``lq replay`` task (11 cycles, smtbmc bitwuzla, 74 CPU s in the
@@ -376,13 +405,16 @@ the solver reaches stores further down a stream of stores:
 * the L2 takes every request in the cycle it is offered
   (``l2_req_ready_i`` high);
 * every write buffer reports its full credit;
-* no flush, READ or line query comes.
+* no flush, READ or line query comes;
+* a dispatch group holds at most two stores.
 
 Each of these is one behaviour that the contracts allow, so the narrower
 environment admits a subset of the traces of the full one. It leaves out
-backpressure from the L2 and the write buffers, and flushes. Dispatch,
-E3, commit, fence barriers, MODE writes, the link and the WRITE_ACKs stay as
-free as in ``order``. ``stream`` starts in RVWMO, so a pair is ordered by a
+backpressure from the L2 and the write buffers, flushes, and dispatch
+groups of three or four stores, which ``line`` and ``order`` keep. E3,
+commit, fence barriers, MODE writes, the link and the WRITE_ACKs stay as
+free as in ``order``. The limit on dispatch groups took the ``stream`` task
+from 231 to 172 CPU s, in two runs at the same load. ``stream`` starts in RVWMO, so a pair is ordered by a
 barrier or by a switch to TSO.
 
 The covers show that the properties of ``stream`` are exercised:
@@ -1142,7 +1174,9 @@ Deliberate test bugs
 Each bug below was applied to a copy of the file, never to the product, to
 show that the check in question can fail. The faults for the simulation
 twins were planted together in one copy of the tree, each behind a plusarg
-of its own, so that one build of the copy served every run.
+of its own, so that one build of the copy served every run. The store path
+and drain runs were made with two drain entries (four in the drain harness)
+and have not been repeated with five.
 
 .. list-table::
    :header-rows: 1
@@ -1368,26 +1402,28 @@ Not proven
 * With every input free, invariant 1 across the whole store path is
   checked for the first WRITEs after reset only (13 cycles, ``line`` and
   ``order``). Deeper stores are checked by ``stream`` at 16 cycles, without
-  L2 or write-buffer backpressure and without flushes. The landing of a
+  L2 or write-buffer backpressure, without flushes and with at most two
+  stores per dispatch group. The landing of a
   store behind two older ones (first reached at step 17 by a cover of
   22 cycles run once) is beyond every task's depth, and global order under
   TSO for stores other than the first few is exercised only by the drain
   harness, at 8 cycles.
-* With the two drain entries of ``CslCfgFormal`` the drain takes stores
-  only while it is empty, and it holds the entry of a first part while the
-  STB2 head still names the store. A store split inside one line sends both
-  parts to one bank, so its parts leave STB2 in different cycles, and the
-  second part cannot enter. The store path tasks therefore never drain past
-  such a store. The cover ``c_path_split_joined`` (the second part joins
-  its first part in the drain, compiled with ``COVER_SPLIT_JOIN``) stayed
-  unreached in 16 cycles of the ``cover`` task with two drain entries,
-  while the other three covers were reached, and it was reached at step 11
-  with three (``-G DrainEntries=3``), where ``c_path_behind_written`` came
-  at step 13. Three entries were not adopted because they made the tasks
-  slower: ``line`` took 161 CPU s against 114 with two, and ``stream`` was
-  stopped in its last step after 335 CPU s against 254 for the whole run
-  with two, which the CPU budget of the formal step cannot take. The drain
-  logic is the same at every size and has eight entries in every shipped
-  configuration.
+* The drain deadlocks at every size on a run of stores split across a line
+  boundary under RVWMO (task ``progress``, a known failure, see Store
+  drain). No store path property checks that stores keep moving, so in a
+  trace where the drain stops, the stores behind it are never written and
+  no store path task reports it.
+* That the second part of a store split inside one line always enters a
+  drain of five entries is checked by ``progress_line`` up to 12 cycles
+  only, and otherwise rests on the argument on the Design page (Drain).
+* A first part can also merge into the head entry while the drain holds
+  255 unacknowledged WRITEs, because the head is then not offered even at
+  the pressure level, and the drain then stops for good. This was found by
+  reading ``csl_drain`` and was not run, since no task reaches 255 WRITEs.
+* The ``stream`` and ``cover`` tasks dispatch at most two stores a cycle.
+  Groups of three and four stores are checked by ``line`` and ``order``
+  only, which end before any WRITE of a store behind a split store.
+* The store path tags use the low six bits of each data byte, so a fault
+  confined to the two upper bits of a byte would be missed.
 * ``lq complete`` reached 9 cycles, and its 10-cycle run ended at its time
   limit, so the task is bounded at 9 cycles.

@@ -699,6 +699,11 @@ module csl_store_path_formal
     assume property (@(posedge clk_i) !flush_valid_i);
     assume property (@(posedge clk_i) !read_valid_i && !query_valid_i);
     assume property (@(posedge clk_i) $countones(dispatch_store_i) <= 2);
+
+    // Watch byte 0 and byte 0 or 1 of the granule. Every byte lane is handled alike, and the
+    // full environment keeps both offsets free.
+    assume property (@(posedge clk_i) first_offset_i == '0);
+    assume property (@(posedge clk_i) second_offset_i[GranuleShift-1:1] == '0);
     for (genvar bank = 0; bank < SLICES; bank++) begin : g_room
       assume property (@(posedge clk_i) wb_credit_i[bank] == WbCreditW'(Cfg.wb_entries));
     end

@@ -14,8 +14,8 @@ cover: vcd off
 timeout 3600
 
 [engines]
-line: abc bmc3
-order: abc bmc3
+line: smtbmc bitwuzla
+order: smtbmc bitwuzla
 stream: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
