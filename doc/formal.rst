@@ -81,7 +81,9 @@ The CPU column gives two figures for each task: its CPU seconds in the
 clean CI run of commit c1b270d (``dv/durations.csv``), and its CPU seconds
 in a run of sby on the same file and task, as ``formal/run_task.py`` starts
 it, on six of the eight cores of a machine shared with other jobs, at a
-load average between 20 and 33. "not run" means that the task did not
+load average between 20 and 33. The store path and drain tasks were run
+again with five drain entries at a load average between 10 and 20 (see
+Drain size below). "not run" means that the task did not
 change and was not run again. Wall-clock times were two to four times the
 CPU times. A bounded check (BMC) proves that no
 trace of at most the stated number of cycles from reset violates the
@@ -100,47 +102,60 @@ cover point within its depth.
      - CPU s, CI run of c1b270d and here
    * - ``store_path line``
      - ``p_path_once``, ``p_path_byte_order``, ``p_path_committed``,
-       ``p_path_pair_order`` (bytes in one line), ``p_path_landed``
-     - BMC, 13 cycles, abc bmc3
+       ``p_path_pair_order`` (bytes in one line), ``p_path_landed``,
+       ``p_path_tags_fit``
+     - BMC, 13 cycles, smtbmc bitwuzla
      - pass
-     - 105 / 114
+     - 105 / 51
    * - ``store_path order``
      - the same, bytes in either line, starting in TSO
-     - BMC, 13 cycles, abc bmc3
+     - BMC, 13 cycles, smtbmc bitwuzla
      - pass
-     - 132 / not run
+     - 132 / 52
    * - ``store_path stream``
      - the same, bytes in either line, starting in RVWMO, in the stream
        environment
      - BMC, 16 cycles, smtbmc bitwuzla
      - pass
-     - 237 / 254
+     - 237 / 117
    * - ``store_path cover``
-     - ``c_path_pair_written``, ``c_path_landed_after_switch``,
-       ``c_path_behind_written``, in the stream environment
+     - ``c_path_split_joined``, ``c_path_behind_written``,
+       ``c_path_pair_written``, ``c_path_landed_after_switch``,
+       ``c_path_after_split_written``, in the stream environment
      - cover, 16 cycles, smtbmc bitwuzla
-     - all three reached (steps 14, 14 and 15)
-     - 137 / not run
+     - all five reached (steps 11, 14, 15, 15 and 15)
+     - 137 / 70
    * - ``drain rvwmo_line``
      - ``p_once``, ``p_byte_order``, ``p_pair_order``, ``p_landed``
      - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 108 / 60 (113 with abc bmc3)
+     - 108 / 24
    * - ``drain rvwmo_fence``
      - the same, ordered by a barrier or TSO
      - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 111 / 58
+     - 111 / 24
    * - ``drain tso``
      - the same, starting in TSO
      - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 105 / 63
+     - 105 / 24
    * - ``drain cover``
      - ``c_pair_written``, ``c_younger_landed``
      - cover, 8 cycles, smtbmc yices
      - both reached (steps 5 and 7)
-     - 54 / 59 with smtbmc bitwuzla, not run with yices
+     - 54 / 25
+   * - ``drain progress_line``
+     - ``p_split_progress``, split stores inside one line, eight lines
+     - BMC, 12 cycles, smtbmc bitwuzla
+     - pass
+     - not in that run / 6
+   * - ``drain progress``
+     - ``p_split_progress``, split stores also across a line boundary,
+       four lines
+     - BMC, 8 cycles, smtbmc bitwuzla
+     - fails at step 6 (known failure, see Store drain)
+     - not in that run / 2
    * - ``check bytes``
      - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
      - k-induction, k = 6, smtbmc bitwuzla
@@ -215,6 +230,70 @@ replay`` task was dropped (see below). Taking the figures measured here for
 the changed tasks and the CI figures for the rest, the 20 tasks add up to
 about 1,470 CPU s. In the clean CI runs of commits 8c4a363 and 530c6ab,
 each on six cores beside a two-core run, they took 1,522 and 1,376 CPU s.
+
+Drain size
+~~~~~~~~~~
+
+The drain of ``CslCfgFormal`` grew from two entries to five, and the drain
+harness, which had used four, now uses the same five. The table gives each
+task at the old and the new size, the two runs of a row side by side, at a
+load average between 10 and 20, with the harness and engine changes listed
+below it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Task
+     - Old size, CPU s
+     - Five entries, CPU s
+   * - ``store_path line``
+     - 63
+     - 51
+   * - ``store_path order``
+     - 61
+     - 52
+   * - ``store_path stream``
+     - 127
+     - 117
+   * - ``store_path cover`` (three covers, then five)
+     - 52
+     - 70
+   * - ``drain rvwmo_line``
+     - 17
+     - 24
+   * - ``drain rvwmo_fence``
+     - 18
+     - 24
+   * - ``drain tso``
+     - 19
+     - 24
+   * - ``drain cover``
+     - 17
+     - 25
+   * - ``drain progress_line`` (new)
+     - none
+     - 6
+   * - Sum
+     - 374
+     - 393
+
+The sum rises by about 5 %. Scaled in that proportion, the CI figures of
+these tasks (989 CPU s in the run of c1b270d) grow by about 50 CPU s, which
+puts the estimate for the formal step at about 1,520 CPU s, at the budget
+of about 1,500. This estimate has not been measured in CI. With five entries
+and the harnesses unchanged, ``line`` took 93 CPU s against 68, ``order``
+84 against 65, ``stream`` 242 against 121 and ``cover`` 116 against 54, in
+runs one after the other rather than side by side. These changes brought the store path back:
+
+* the tags use six bits of each data byte (``stream`` 231 CPU s against
+  242, in runs one after the other);
+* the stream environment dispatches at most two stores a cycle (172
+  against 231, in runs twelve minutes apart);
+* the stream environment watches byte 0 and byte 0 or 1 of the granule
+  (153 against 177, side by side);
+* ``line`` and ``order`` moved from abc bmc3 to smtbmc bitwuzla (47 against
+  61 and 51 against 80, side by side).
 The engines below were also tried, on the tasks of
 the same table, and were slower or not better:
 
@@ -277,14 +356,21 @@ the same table, and were slower or not better:
    * - ``drain progress_line``
      - abc pdr, to prove it for every length
      - stopped without a result after 400 s
+   * - ``drain tso``, five entries
+     - abc bmc3 and smtbmc yices
+     - passed in 48 and 348 CPU s, against 24 with bitwuzla
+   * - ``drain cover``, five entries
+     - smtbmc bitwuzla
+     - passed in 25 CPU s, against 27 with yices, side by side
 
 About 100 CPU s of ``bank_load fresh`` are spent in Yosys reading and
 preparing the bank (mostly ``check`` and ``opt_clean``), before the solver
 starts. ``abc pdr`` was tried earlier on ``store_path line`` and ``lq
 flush`` and was stopped without a result after about two and five minutes.
 
-With every input free, ``store_path line`` took 15 s up to step 11 and
-124 s up to step 12 in abc bmc3, so each further cycle costs several times
+With every input free and two drain entries, ``store_path line`` took 15 s
+up to step 11 and 124 s up to step 12 in abc bmc3, so each further cycle
+costs several times
 the one before. A 14-cycle check of the store path with every input free
 would take several times the whole formal budget, and the tasks stay at
 13 cycles.
