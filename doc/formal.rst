@@ -284,7 +284,8 @@ puts the estimate for the formal step at about 1,520 CPU s, at the budget
 of about 1,500. This estimate has not been measured in CI. With five entries
 and the harnesses unchanged, ``line`` took 93 CPU s against 68, ``order``
 84 against 65, ``stream`` 242 against 121 and ``cover`` 116 against 54, in
-runs one after the other rather than side by side. These changes brought the store path back:
+runs one after the other rather than side by side. These changes brought
+the store path back:
 
 * the tags use six bits of each data byte (``stream`` 231 CPU s against
   242, in runs one after the other);
@@ -294,8 +295,9 @@ runs one after the other rather than side by side. These changes brought the sto
   (153 against 177, side by side);
 * ``line`` and ``order`` moved from abc bmc3 to smtbmc bitwuzla (47 against
   61 and 51 against 80, side by side).
-The engines below were also tried, on the tasks of
-the same table, and were slower or not better:
+
+The engines below were also tried, on the tasks of the Results table, and
+were slower or not better:
 
 .. list-table::
    :header-rows: 1
@@ -492,15 +494,18 @@ the solver reaches stores further down a stream of stores:
   (``l2_req_ready_i`` high);
 * every write buffer reports its full credit;
 * no flush, READ or line query comes;
-* a dispatch group holds at most two stores.
+* a dispatch group holds at most two stores;
+* the first watched byte is byte 0 of its granule and the second is byte 0
+  or 1.
 
 Each of these is one behaviour that the contracts allow, so the narrower
 environment admits a subset of the traces of the full one. It leaves out
-backpressure from the L2 and the write buffers, flushes, and dispatch
-groups of three or four stores, which ``line`` and ``order`` keep. E3,
+backpressure from the L2 and the write buffers, flushes, dispatch groups
+of three or four stores and the other byte lanes, which ``line`` and
+``order`` keep. STB2, the drain and the L2 port handle every byte lane
+alike. E3,
 commit, fence barriers, MODE writes, the link and the WRITE_ACKs stay as
-free as in ``order``. The limit on dispatch groups took the ``stream`` task
-from 231 to 172 CPU s, in two runs at the same load. ``stream`` starts in RVWMO, so a pair is ordered by a
+free as in ``order``. ``stream`` starts in RVWMO, so a pair is ordered by a
 barrier or by a switch to TSO.
 
 The covers show that the properties of ``stream`` are exercised:
@@ -1506,9 +1511,10 @@ Not proven
   255 unacknowledged WRITEs, because the head is then not offered even at
   the pressure level, and the drain then stops for good. This was found by
   reading ``csl_drain`` and was not run, since no task reaches 255 WRITEs.
-* The ``stream`` and ``cover`` tasks dispatch at most two stores a cycle.
-  Groups of three and four stores are checked by ``line`` and ``order``
-  only, which end before any WRITE of a store behind a split store.
+* The ``stream`` and ``cover`` tasks dispatch at most two stores a cycle
+  and watch byte lanes 0 and 1 only. Groups of three and four stores and
+  the other byte lanes are checked by ``line`` and ``order`` only, which end
+  before any WRITE of a store behind a split store.
 * The store path tags use the low six bits of each data byte, so a fault
   confined to the two upper bits of a byte would be missed.
 * ``lq complete`` reached 9 cycles, and its 10-cycle run ended at its time
