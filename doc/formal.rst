@@ -68,11 +68,11 @@ Configuration
 -------------
 
 The units are elaborated with ``CslCfgFormal``: two banks, a 4-entry STB1,
-an 8-entry STB2, an 8-entry LQ, two MSHRs and two drain entries. The drain
-harness replaces the two drain entries by four, because with two entries the
-drain takes stores only when it is empty, so no store could ever merge into
-an entry written earlier. Every other field stays as in ``CslCfgFormal``
-(``drain_timeout`` = 16).
+an 8-entry STB2, an 8-entry LQ, two MSHRs and five drain entries, with
+``drain_timeout`` = 16. Five entries are the smallest drain that
+``csl_drain`` accepts, because a smaller one can refuse the second part of a
+store split inside one line forever (see Drain on the Design page). Every
+harness, the drain's included, uses ``CslCfgFormal`` as it is.
 
 Results
 -------
@@ -81,7 +81,9 @@ The CPU column gives two figures for each task: its CPU seconds in the
 clean CI run of commit c1b270d (``dv/durations.csv``), and its CPU seconds
 in a run of sby on the same file and task, as ``formal/run_task.py`` starts
 it, on six of the eight cores of a machine shared with other jobs, at a
-load average between 20 and 33. "not run" means that the task did not
+load average between 20 and 33. The store path and drain tasks were run
+again with five drain entries at a load average between 10 and 20 (see
+Drain size below). "not run" means that the task did not
 change and was not run again. Wall-clock times were two to four times the
 CPU times. A bounded check (BMC) proves that no
 trace of at most the stated number of cycles from reset violates the
@@ -100,47 +102,60 @@ cover point within its depth.
      - CPU s, CI run of c1b270d and here
    * - ``store_path line``
      - ``p_path_once``, ``p_path_byte_order``, ``p_path_committed``,
-       ``p_path_pair_order`` (bytes in one line), ``p_path_landed``
-     - BMC, 13 cycles, abc bmc3
+       ``p_path_pair_order`` (bytes in one line), ``p_path_landed``,
+       ``p_path_tags_fit``
+     - BMC, 13 cycles, smtbmc bitwuzla
      - pass
-     - 105 / 114
+     - 105 / 51
    * - ``store_path order``
      - the same, bytes in either line, starting in TSO
-     - BMC, 13 cycles, abc bmc3
+     - BMC, 13 cycles, smtbmc bitwuzla
      - pass
-     - 132 / not run
+     - 132 / 52
    * - ``store_path stream``
      - the same, bytes in either line, starting in RVWMO, in the stream
        environment
      - BMC, 16 cycles, smtbmc bitwuzla
      - pass
-     - 237 / 254
+     - 237 / 117
    * - ``store_path cover``
-     - ``c_path_pair_written``, ``c_path_landed_after_switch``,
-       ``c_path_behind_written``, in the stream environment
+     - ``c_path_split_joined``, ``c_path_behind_written``,
+       ``c_path_pair_written``, ``c_path_landed_after_switch``,
+       ``c_path_after_split_written``, in the stream environment
      - cover, 16 cycles, smtbmc bitwuzla
-     - all three reached (steps 14, 14 and 15)
-     - 137 / not run
+     - all five reached (steps 11, 14, 15, 15 and 15)
+     - 137 / 70
    * - ``drain rvwmo_line``
      - ``p_once``, ``p_byte_order``, ``p_pair_order``, ``p_landed``
      - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 108 / 60 (113 with abc bmc3)
+     - 108 / 24
    * - ``drain rvwmo_fence``
      - the same, ordered by a barrier or TSO
      - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 111 / 58
+     - 111 / 24
    * - ``drain tso``
      - the same, starting in TSO
      - BMC, 8 cycles, smtbmc bitwuzla
      - pass
-     - 105 / 63
+     - 105 / 24
    * - ``drain cover``
      - ``c_pair_written``, ``c_younger_landed``
      - cover, 8 cycles, smtbmc yices
      - both reached (steps 5 and 7)
-     - 54 / 59 with smtbmc bitwuzla, not run with yices
+     - 54 / 25
+   * - ``drain progress_line``
+     - ``p_split_progress``, split stores inside one line, eight lines
+     - BMC, 12 cycles, smtbmc bitwuzla
+     - pass
+     - not in that run / 6
+   * - ``drain progress``
+     - ``p_split_progress``, split stores also across a line boundary,
+       four lines
+     - BMC, 8 cycles, smtbmc bitwuzla
+     - fails at step 6 (known failure, see Store drain)
+     - not in that run / 2
    * - ``check bytes``
      - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
      - k-induction, k = 6, smtbmc bitwuzla
@@ -215,8 +230,74 @@ replay`` task was dropped (see below). Taking the figures measured here for
 the changed tasks and the CI figures for the rest, the 20 tasks add up to
 about 1,470 CPU s. In the clean CI runs of commits 8c4a363 and 530c6ab,
 each on six cores beside a two-core run, they took 1,522 and 1,376 CPU s.
-The engines below were also tried, on the tasks of
-the same table, and were slower or not better:
+
+Drain size
+~~~~~~~~~~
+
+The drain of ``CslCfgFormal`` grew from two entries to five, and the drain
+harness, which had used four, now uses the same five. The table gives each
+task at the old and the new size, the two runs of a row side by side, at a
+load average between 10 and 20, with the harness and engine changes listed
+below it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Task
+     - Old size, CPU s
+     - Five entries, CPU s
+   * - ``store_path line``
+     - 63
+     - 51
+   * - ``store_path order``
+     - 61
+     - 52
+   * - ``store_path stream``
+     - 127
+     - 117
+   * - ``store_path cover`` (three covers, then five)
+     - 52
+     - 70
+   * - ``drain rvwmo_line``
+     - 17
+     - 24
+   * - ``drain rvwmo_fence``
+     - 18
+     - 24
+   * - ``drain tso``
+     - 19
+     - 24
+   * - ``drain cover``
+     - 17
+     - 25
+   * - ``drain progress_line`` (new)
+     - none
+     - 6
+   * - Sum
+     - 374
+     - 393
+
+The sum rises by about 5 %. Scaled in that proportion, the CI figures of
+these tasks (989 CPU s in the run of c1b270d) grow by about 50 CPU s, which
+puts the estimate for the formal step at about 1,520 CPU s, at the budget
+of about 1,500. This estimate has not been measured in CI. With five entries
+and the harnesses unchanged, ``line`` took 93 CPU s against 68, ``order``
+84 against 65, ``stream`` 242 against 121 and ``cover`` 116 against 54, in
+runs one after the other rather than side by side. These changes brought
+the store path back:
+
+* the tags use six bits of each data byte (``stream`` 231 CPU s against
+  242, in runs one after the other);
+* the stream environment dispatches at most two stores a cycle (172
+  against 231, in runs twelve minutes apart);
+* the stream environment watches byte 0 and byte 0 or 1 of the granule
+  (153 against 177, side by side);
+* ``line`` and ``order`` moved from abc bmc3 to smtbmc bitwuzla (47 against
+  61 and 51 against 80, side by side).
+
+The engines below were also tried, on the tasks of the Results table, and
+were slower or not better:
 
 .. list-table::
    :header-rows: 1
@@ -256,14 +337,42 @@ the same table, and were slower or not better:
      - smtbmc yices
      - stopped in step 10 of 12 after 148 s, when bitwuzla had passed all
        12 steps in 77 s (81 CPU s)
+   * - ``store_path stream``, five drain entries
+     - abc bmc3
+     - stopped in step 13 of 16 after 134 s in that step alone, when
+       bitwuzla had passed all 16 steps in 242 CPU s
+   * - ``store_path stream``, five drain entries
+     - smtbmc boolector
+     - stopped in step 13 of 16 after more than five minutes in that step
+   * - ``store_path stream``, five drain entries
+     - smtbmc bitwuzla without ``--presat``
+     - passed in 229 CPU s, against 231 with it
+   * - ``store_path stream``, five drain entries
+     - smtbmc bitwuzla on a bit-level model (``techmap``, ``opt -fast`` and
+       ``opt_clean`` after ``prep``, which drop the unused data bits)
+     - stopped in step 9 of 16 after 282 s
+   * - ``store_path stream``, five drain entries
+     - smtbmc bitwuzla, with at most one MODE write in a trace
+     - stopped in step 15 of 16 after about five minutes, later than the
+       run with at most two stores per dispatch group had passed
+   * - ``drain progress_line``
+     - abc pdr, to prove it for every length
+     - stopped without a result after 400 s
+   * - ``drain tso``, five entries
+     - abc bmc3 and smtbmc yices
+     - passed in 48 and 348 CPU s, against 24 with bitwuzla
+   * - ``drain cover``, five entries
+     - smtbmc bitwuzla
+     - passed in 25 CPU s, against 27 with yices, side by side
 
 About 100 CPU s of ``bank_load fresh`` are spent in Yosys reading and
 preparing the bank (mostly ``check`` and ``opt_clean``), before the solver
 starts. ``abc pdr`` was tried earlier on ``store_path line`` and ``lq
 flush`` and was stopped without a result after about two and five minutes.
 
-With every input free, ``store_path line`` took 15 s up to step 11 and
-124 s up to step 12 in abc bmc3, so each further cycle costs several times
+With every input free and two drain entries, ``store_path line`` took 15 s
+up to step 11 and 124 s up to step 12 in abc bmc3, so each further cycle
+costs several times
 the one before. A 14-cycle check of the store path with every input free
 would take several times the whole formal budget, and the tasks stay at
 13 cycles.
@@ -276,15 +385,23 @@ the first WRITE reaches the L2 in cycle 11 in every cover trace. The ``line``
 and ``order`` tasks, with every input free, stop at 13 cycles and check the
 first WRITEs after reset. The ``stream`` task reaches further because its
 environment leaves out backpressure, flushes and READs (see Store path).
-In the cover trace of ``c_path_behind_written``, three stores are
-dispatched in cycle 2, the two oldest leave STB2 together in cycle 9, the
-third, which is watched, leaves in cycle 12 once the drain is empty again,
-and the L2 accepts its WRITE in cycle 14. At 16 cycles the ``stream`` task
-therefore checks a store committed behind two older ones through to its
-WRITE, and the landing (``p_path_landed``) of a store that left STB2 in
-slot 1 beside an older one (see Deliberate test bugs). The landing of a
-store behind two older ones was first reached at step 17, by a cover of
-22 cycles that was run once and is not part of the task set, so no task
+In the cover trace of ``c_path_behind_written``, two stores are dispatched
+in cycle 2 and one in cycle 3, the two oldest leave STB2 together in cycle
+9, the third, which is watched, leaves in cycle 10, a fence barrier has the
+drain write its entries, and the L2 accepts the WRITE of the watched store
+in cycle 13. In the cover trace of ``c_path_after_split_written``, a store
+split inside line 0 is dispatched in cycle 2 and committed in cycle 8. Its
+first part enters the drain in cycle 9 and its second part joins it in cycle
+10, the watched store dispatched in cycle 4 enters in cycle 11 beside a
+fence barrier, and the L2 accepts the WRITE of the split store in cycle 13
+and that of the watched store in cycle 14. At 16 cycles the ``stream`` task
+therefore checks a store committed behind two older ones, and one committed
+behind a store split inside one line, through to its WRITE, and the landing
+(``p_path_landed``) of a store that left STB2 in slot 1 beside an older one
+(see Deliberate test bugs). The ``line`` and ``order`` tasks end before any
+WRITE of a store behind a split store. The landing of a store behind two
+older ones was first reached at step 17, with two drain entries, by a cover
+of 22 cycles that was run once and is not part of the task set, so no task
 checks it.
 
 The bounded ``lq replay`` task (11 cycles, smtbmc bitwuzla, 74 CPU s in the
@@ -307,8 +424,11 @@ commit and flush), the write buffers' ready, fence barriers and MODE writes,
 and models the L2.
 
 Every store carries a program order tag (1, 2, ... in dispatch order, 0 is
-the initial memory) in each data byte. STB2, the drain and the L2 port never
-read store data, so the tags lose no generality. Two bytes of memory are
+the initial memory) in the low six bits of each data byte, and the upper two
+bits are 0. STB2, the drain and the L2 port never read store data, so the
+tags lose no generality, except that a fault confined to the two upper bits
+of a byte would be missed. ``p_path_tags_fit`` checks that no task
+dispatches enough stores to wrap the tag. Two bytes of memory are
 watched, each in the first granule of line 0 or 1. The first watched store
 is a committed store that covers the first byte, picked at its commit by the
 free input ``pick_first_i``, and the second is picked the same way among the
@@ -373,12 +493,18 @@ the solver reaches stores further down a stream of stores:
 * the L2 takes every request in the cycle it is offered
   (``l2_req_ready_i`` high);
 * every write buffer reports its full credit;
-* no flush, READ or line query comes.
+* no flush, READ or line query comes;
+* a dispatch group holds at most two stores;
+* the first watched byte is byte 0 of its granule and the second is byte 0
+  or 1.
 
 Each of these is one behaviour that the contracts allow, so the narrower
 environment admits a subset of the traces of the full one. It leaves out
-backpressure from the L2 and the write buffers, and flushes. Dispatch,
-E3, commit, fence barriers, MODE writes, the link and the WRITE_ACKs stay as
+backpressure from the L2 and the write buffers, flushes, dispatch groups
+of three or four stores and the other byte lanes, which ``line`` and
+``order`` keep. STB2, the drain and the L2 port handle every byte lane
+alike. E3,
+commit, fence barriers, MODE writes, the link and the WRITE_ACKs stay as
 free as in ``order``. ``stream`` starts in RVWMO, so a pair is ordered by a
 barrier or by a switch to TSO.
 
@@ -399,6 +525,12 @@ The covers show that the properties of ``stream`` are exercised:
    * - ``c_path_behind_written``
      - The L2 accepts the WRITE of the first watched store, which was
        committed behind at least two older stores.
+   * - ``c_path_split_joined``
+     - The second part of a store split inside one line joins its first
+       part in the drain.
+   * - ``c_path_after_split_written``
+     - The L2 accepts the WRITE of the first watched store, which was
+       committed behind a store split inside one line.
 
 The harness attaches at the STB2 commit and write-out interface (the
 ``drain_*``, ``wb_*`` and ``visible_sq_id_o`` ports) and at the L2 request
@@ -410,8 +542,8 @@ Store drain
 -----------
 
 The harness (``formal/csl_drain_formal.sv``, ``formal/drain.sby``) watches
-two bytes of memory and two stores presented to the drain alone, with four
-entries. The bytes are fixed, free inputs. The first watched store is the
+two bytes of memory and two stores presented to the drain alone, with the
+five entries of ``CslCfgFormal``. The bytes are fixed, free inputs. The first watched store is the
 first store that covers the first byte in a cycle where the free input
 ``pick_first_i`` of its slot is asserted, and the second is chosen the same
 way, strictly later in program order. Every store carries in each data byte
@@ -470,10 +602,48 @@ entry for slot 1 under TSO unless the joined entry is the youngest, and
 unit testbench runs the same sequence as ``test_join_switch``.
 
 To keep the solver within its time, the watched bytes lie in the first
-granule of their line and every store and query uses one of two lines. Stores
+granule of their line and every store and query uses one of two lines
+(parameter ``LineBits`` gives the number of line bits that may vary). Stores
 still write any granule. The drain handles every byte position and every
 line alike, so this hides no path of its logic, but a fault that depends on
 the value of a line address bit above bit 6 would be missed.
+
+The ``progress`` tasks check that a split store can always enter the drain:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Rule
+   * - ``p_split_progress``
+     - While the second part of a split store waits in STB2 (the head names
+       the store), the drain takes stores or offers a WRITE. A state that
+       breaks it cannot be left, because the head entry waits for that part
+       and the count can only fall by a WRITE of the head.
+
+Task ``progress_line`` keeps both parts of every split store in one line
+(parameter ``SplitInLine``) and lets stores use eight lines. It passes at 12
+cycles with five entries. With three or four entries (run once on a copy of
+the drain with the elaboration check removed) it fails at step 5: a store
+of line 2 and the first part of a store of line 0 enter together, the first
+part merges into the open head entry of line 0, and with the count above
+``drain_entries`` - 2 the drain refuses the second part. ``abc pdr`` was
+tried on ``progress_line`` to close it for every length and was stopped
+without a result after 400 s.
+
+Task ``progress`` lets split stores cross a line boundary, with four lines,
+and fails at step 6. It is a known failure. In cycle 2 a store of line 2
+opens entry 0 and the first part of store A opens entry 1. In cycle 3 the
+second part of A opens entry 2, and beside it the first part of store B,
+which crosses from line 2 into line 3, merges into entry 0, so the head
+waits for B. In cycle 4 the second part of B opens entry 3 and the first
+part of store C, also in line 2, merges into entry 0 again. The head now
+waits for C with four entries held, and the drain never takes the second
+part of C. Each such pair of crossing stores adds an entry behind the
+waiting head, so the drain deadlocks at every size, and the same task with
+eight entries and eight lines failed at step 8. It needs RVWMO, because
+under TSO a store merges only into the youngest entry.
 
 STB2 load check
 ---------------
@@ -1097,7 +1267,9 @@ Deliberate test bugs
 Each bug below was applied to a copy of the file, never to the product, to
 show that the check in question can fail. The faults for the simulation
 twins were planted together in one copy of the tree, each behind a plusarg
-of its own, so that one build of the copy served every run.
+of its own, so that one build of the copy served every run. The store path
+and drain runs were made with two drain entries (four in the drain harness)
+and have not been repeated with five.
 
 .. list-table::
    :header-rows: 1
@@ -1324,26 +1496,29 @@ Not proven
 * With every input free, invariant 1 across the whole store path is
   checked for the first WRITEs after reset only (13 cycles, ``line`` and
   ``order``). Deeper stores are checked by ``stream`` at 16 cycles, without
-  L2 or write-buffer backpressure and without flushes. The landing of a
+  L2 or write-buffer backpressure, without flushes and with at most two
+  stores per dispatch group. The landing of a
   store behind two older ones (first reached at step 17 by a cover of
   22 cycles run once) is beyond every task's depth, and global order under
   TSO for stores other than the first few is exercised only by the drain
   harness, at 8 cycles.
-* With the two drain entries of ``CslCfgFormal`` the drain takes stores
-  only while it is empty, and it holds the entry of a first part while the
-  STB2 head still names the store. A store split inside one line sends both
-  parts to one bank, so its parts leave STB2 in different cycles, and the
-  second part cannot enter. The store path tasks therefore never drain past
-  such a store. The cover ``c_path_split_joined`` (the second part joins
-  its first part in the drain, compiled with ``COVER_SPLIT_JOIN``) stayed
-  unreached in 16 cycles of the ``cover`` task with two drain entries,
-  while the other three covers were reached, and it was reached at step 11
-  with three (``-G DrainEntries=3``), where ``c_path_behind_written`` came
-  at step 13. Three entries were not adopted because they made the tasks
-  slower: ``line`` took 161 CPU s against 114 with two, and ``stream`` was
-  stopped in its last step after 335 CPU s against 254 for the whole run
-  with two, which the CPU budget of the formal step cannot take. The drain
-  logic is the same at every size and has eight entries in every shipped
-  configuration.
+* The drain deadlocks at every size on a run of stores split across a line
+  boundary under RVWMO (task ``progress``, a known failure, see Store
+  drain). No store path property checks that stores keep moving, so in a
+  trace where the drain stops, the stores behind it are never written and
+  no store path task reports it.
+* That the second part of a store split inside one line always enters a
+  drain of five entries is checked by ``progress_line`` up to 12 cycles
+  only, and otherwise rests on the argument on the Design page (Drain).
+* A first part can also merge into the head entry while the drain holds
+  255 unacknowledged WRITEs, because the head is then not offered even at
+  the pressure level, and the drain then stops for good. This was found by
+  reading ``csl_drain`` and was not run, since no task reaches 255 WRITEs.
+* The ``stream`` and ``cover`` tasks dispatch at most two stores a cycle
+  and watch byte lanes 0 and 1 only. Groups of three and four stores and
+  the other byte lanes are checked by ``line`` and ``order`` only, which end
+  before any WRITE of a store behind a split store.
+* The store path tags use the low six bits of each data byte, so a fault
+  confined to the two upper bits of a byte would be missed.
 * ``lq complete`` reached 9 cycles, and its 10-cycle run ended at its time
   limit, so the task is bounded at 9 cycles.

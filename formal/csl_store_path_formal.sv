@@ -7,7 +7,6 @@ module csl_store_path_formal
     parameter bit ResetTso = 1'b0,
     parameter bit SameLine = 1'b1,
     parameter bit Stream = 1'b0,
-    parameter int unsigned DrainEntries = 2,
     localparam int unsigned Lanes = 2,
     localparam int unsigned GranuleShift = $clog2(GRANULE_BYTES),
     localparam int unsigned GranuleW = LINE_OFFSET_W - GranuleShift,
@@ -58,20 +57,11 @@ module csl_store_path_formal
 
   localparam int unsigned Depth = Cfg.stb2_entries;
 
-  // Size the drain apart from the rest. With the two entries of CslCfgFormal it takes stores only
-  // while empty, so the first part of a store split inside one line holds the only entry until
-  // its second part joins, which cannot enter, and nothing behind that store is checked.
-  function automatic csl_cfg_t drain_config(int unsigned entries);
-    csl_cfg_t cfg;
-    cfg = Cfg;
-    cfg.drain_entries = entries;
-    return cfg;
-  endfunction
-
-  localparam csl_cfg_t DrainCfg = drain_config(DrainEntries);
-
   localparam int unsigned Slots = COMMIT_STORES;
-  localparam int unsigned TagW = 8;
+  // Program order tags of six bits, in the low bits of every data byte. No task dispatches more
+  // than 62 stores, which p_path_tags_fit checks, and the bits above the tag are left out of the
+  // proofs to keep the data path small.
+  localparam int unsigned TagW = 6;
 
   typedef logic [TagW-1:0] tag_t;
 
@@ -210,7 +200,7 @@ module csl_store_path_formal
   );
 
   csl_drain #(
-      .Cfg(DrainCfg)
+      .Cfg(Cfg)
   ) u_drain (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -403,7 +393,7 @@ module csl_store_path_formal
       e3[lane].uop.split = split_q[e3_entry_i[lane]];
       e3[lane].uop.part = e3_part_i[lane];
       for (int b = 0; b < GRANULE_BYTES; b++) begin
-        e3[lane].uop.data[b] = tag_q[e3_entry_i[lane]];
+        e3[lane].uop.data[b] = 8'(tag_q[e3_entry_i[lane]]);
       end
       e3[lane].tlb.hit = 1'b1;
       e3[lane].tlb.pa = part_address(e3_line_i[lane], e3_granule_i[lane]);
@@ -478,12 +468,19 @@ module csl_store_path_formal
   tag_t first_expect_q;
   tag_t second_expect_q;
 
+  // Note the commit of a store split inside one line, ahead of the first watched store
+  logic [Slots-1:0] split_in_line;
+  logic split_seen_q;
+  logic first_behind_split_q;
+
   always_comb begin
     for (int step = 0; step < Slots; step++) begin
-      commit_fire[step]   = step < int'(commit_count_i);
-      commit_entry[step]  = sq_advance(commit_q, 4'(step)) [SQ_IDX_W-1:0];
-      covers_first[step]  = covers(int'(commit_entry[step]), first_line_i, first_offset_i);
+      commit_fire[step] = step < int'(commit_count_i);
+      commit_entry[step] = sq_advance(commit_q, 4'(step)) [SQ_IDX_W-1:0];
+      covers_first[step] = covers(int'(commit_entry[step]), first_line_i, first_offset_i);
       covers_second[step] = covers(int'(commit_entry[step]), second_line_i, second_offset_i);
+      split_in_line[step] = commit_fire[step] && split_q[commit_entry[step]] &&
+          (part_line_q[commit_entry[step]][0] == part_line_q[commit_entry[step]][1]);
     end
 
     // Take the first watched store, then the second strictly after it
@@ -535,9 +532,19 @@ module csl_store_path_formal
       second_expect_q <= '0;
       first_gone_q <= 1'b0;
       second_seen_q <= 1'b0;
+      split_seen_q <= 1'b0;
+      first_behind_split_q <= 1'b0;
       fenced_q <= 1'b0;
       tso_ordered_q <= 1'b0;
     end else begin
+      if (|split_in_line) begin
+        split_seen_q <= 1'b1;
+      end
+      if (is_first[0]) begin
+        first_behind_split_q <= split_seen_q;
+      end else if (is_first[1]) begin
+        first_behind_split_q <= split_seen_q || split_in_line[0];
+      end
       for (int step = 0; step < Slots; step++) begin
         if (is_first[step]) begin
           first_taken_q <= 1'b1;
@@ -589,8 +596,8 @@ module csl_store_path_formal
       l2_req.mask[first_offset_q];
   assign write_second = l2_write && (l2_req.line == line_t'(second_line_q)) &&
       l2_req.mask[second_offset_q];
-  assign write_first_tag = l2_req.data[first_offset_q];
-  assign write_second_tag = l2_req.data[second_offset_q];
+  assign write_first_tag = tag_t'(l2_req.data[first_offset_q]);
+  assign write_second_tag = tag_t'(l2_req.data[second_offset_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -684,13 +691,19 @@ module csl_store_path_formal
   assume property (@(posedge clk_i) !l2_ack_i || (owed_q != 8'd0));
 
   // Narrow the environment for deep streams. The L2 takes every request at once, the write
-  // buffers always have room, and no flush, READ or line query comes. Each is a behaviour that
-  // the contracts allow, and leaving the others out lets the solver reach stores deep in a
-  // stream.
+  // buffers always have room, no flush, READ or line query comes, and a dispatch group holds at
+  // most two stores. Each is a behaviour that the contracts allow, and leaving the others out
+  // lets the solver reach stores deep in a stream.
   if (Stream) begin : g_stream
     assume property (@(posedge clk_i) l2_req_ready_i);
     assume property (@(posedge clk_i) !flush_valid_i);
     assume property (@(posedge clk_i) !read_valid_i && !query_valid_i);
+    assume property (@(posedge clk_i) $countones(dispatch_store_i) <= 2);
+
+    // Watch byte 0 and byte 0 or 1 of the granule. Every byte lane is handled alike, and the
+    // full environment keeps both offsets free.
+    assume property (@(posedge clk_i) first_offset_i == '0);
+    assume property (@(posedge clk_i) second_offset_i[GranuleShift-1:1] == '0);
     for (genvar bank = 0; bank < SLICES; bank++) begin : g_room
       assume property (@(posedge clk_i) wb_credit_i[bank] == WbCreditW'(Cfg.wb_entries));
     end
@@ -721,6 +734,11 @@ module csl_store_path_formal
   assert property (@(posedge clk_i) !rst_ni || !(acked && (commit_q == visible_sq_id) &&
       !half_q) || ((first_memory_q == first_expect_q) && (second_memory_q == second_expect_q)));
 
+  // Give every dispatched store a tag below the wrap
+  p_path_tags_fit :
+  assert property (@(posedge clk_i) !rst_ni || !dispatch_valid_i || flush_valid_i || (
+      (TagW + 1)'(next_tag_q) + (TagW + 1)'(store_count) < (TagW + 1)'(1 << TagW)));
+
   // Reach the order, landing and switch cases
 `ifdef CHECK_COVER
   c_path_pair_written :
@@ -735,11 +753,14 @@ module csl_store_path_formal
   cover property (@(posedge clk_i) rst_ni && write_first && first_taken_q &&
       (write_first_tag == first_tag_q) && (first_tag_q > tag_t'(2)));
 
-`ifdef COVER_SPLIT_JOIN
   // Let the second part of a store split inside one line join its first part in the drain
   c_path_split_joined :
   cover property (@(posedge clk_i) rst_ni && u_drain.joining && u_drain.accept);
-`endif
+
+  // Write a store that was committed behind a store split inside one line
+  c_path_after_split_written :
+  cover property (@(posedge clk_i) rst_ni && write_first && first_taken_q &&
+      (write_first_tag == first_tag_q) && first_behind_split_q);
 `endif
 
 `else
@@ -764,6 +785,11 @@ module csl_store_path_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     acked && (commit_q == visible_sq_id) && !half_q |->
       (first_memory_q == first_expect_q) && (second_memory_q == second_expect_q));
+
+  p_path_tags_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dispatch_valid_i && !flush_valid_i |->
+      (TagW + 1)'(next_tag_q) + (TagW + 1)'(store_count) < (TagW + 1)'(1 << TagW));
 `endif
 
 endmodule
