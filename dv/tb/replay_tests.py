@@ -1,0 +1,969 @@
+# Replay, flush and completion tests
+
+import os
+import random
+
+import cocotb
+
+from ..model.refmodel import LOAD, STORE, MemOp
+from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
+from . import streams
+from .core import COMPLETED, DISPATCHED, ISSUED, PENDING, CoreConfig
+from .directed_tests import Trace, gated, line_of
+from .env import Component
+from .l2 import L2Config
+from .reconfig import Reconfigurer, check_write_log
+from .structs import COMMIT, L2_FILL, L2_PROBE, L2_RSP, LOAD_DATA, SLICES, unpack_array, unpack_complete
+from .top_tests import RemoteAgent, cycles, drain, finish, make, start, until, warm
+from .walker import WalkerConfig
+
+SEED = int(os.environ.get("CSL_SEED", "1"))
+VARIANT = os.environ.get("CSL_VARIANT", "a")
+REGION = streams.DATA_BASE + 0xC0_0000
+FLAGS = PTE_R | PTE_W | PTE_A | PTE_D
+TEST_FLUSH = "test"
+
+# Cycles of the replay bound outside n: FILL on the channel to its write, event to E2, E2 to completion
+FILL_TO_WRITE = 3
+EVENT_TO_E2 = 7
+E2_TO_COMPLETE = 4
+# A withdrawn offer idles the port for a cycle and restarts its aging
+WITHDRAWN_OFFER = 5
+
+
+def seed_for(number):
+    return 1000 * SEED + number
+
+
+def bank_line(bank, index, base=REGION):
+    """Line index of one bank (variant A) or pair (variant B), each in a set of its own."""
+    if VARIANT == "b":
+        return base + 0x80 * index + 0x40 * (bank // 2)
+    return base + 0x100 * index + 0x40 * bank
+
+
+def ports_of(bank):
+    """Issue ports that carry the returns of a bank, or of its pair in variant B."""
+    if VARIANT == "b":
+        return (bank & 2, (bank & 2) + 1)
+    return (bank,)
+
+
+def schedule_flush(core, target, cycle):
+    """Ask the core model to flush from target in the cycle given, as the core may for its own reasons."""
+    core.pending_flushes.append((target, False, TEST_FLUSH, cycle))
+
+
+def test_flush_pending(core):
+    return any(entry[2] == TEST_FLUSH for entry in core.pending_flushes)
+
+
+class PortWatch(Component):
+    """Judges every load return and completion against the loads in flight.
+
+    It samples ahead of the core model, so it sees each cycle's flush before
+    it is applied. Outputs of the flush cycle that name removed µops are void.
+    From the next cycle on, a removed load may be named again only by its new
+    dispatch, and no earlier than the cycle-4 return of its new issue.
+    """
+
+    def __init__(self, harness):
+        super().__init__(harness.env)
+        self.harness = harness
+        self.removed_lq = {}
+        self.removed_rob = {}
+        self.failures = []
+        self.stats = {"returns": 0, "completions": 0, "void_returns": 0, "void_completions": 0, "kept_completions": 0}
+        self.flushes = []
+        harness.env.components.insert(0, self)
+        harness.core.listeners.append(self.on_core)
+
+    def fail(self, text):
+        text = f"cycle {self.env.cycle}: {text}"
+        self.failures.append(text)
+        self.harness.log.error(text)
+
+    def on_core(self, event, uop, detail):
+        if event != "flush":
+            return
+        core = self.harness.core
+        index = core.index_of(uop)
+        removed = [each for each in core.window[index:] if each.state != PENDING]
+        now = self.env.cycle
+        for each in removed:
+            self.removed_rob[each.rob_id] = now
+            if each.is_lq:
+                self.removed_lq[each.lq_id] = now
+        self.flushes.append((now, detail, len(removed), sum(1 for each in removed if each.state == ISSUED and each.is_load)))
+
+    def _flushed_now(self, core):
+        if core.flush_now is None or core.flush_index is None:
+            return set()
+        return {id(uop) for uop in core.window[core.flush_index :] if uop.state != PENDING}
+
+    def sample(self):
+        if self.env.in_reset:
+            return
+        core = self.harness.core
+        bus = self.bus
+        now = self.env.cycle
+        flushed = self._flushed_now(core)
+
+        # Judge the returns of this cycle
+        valid = bus.get("load_data_valid_o")
+        if valid:
+            words = unpack_array(bus.get("load_data_o"), LOAD_DATA.width, SLICES)
+            for port in range(SLICES):
+                if not (valid >> port) & 1:
+                    continue
+                data = LOAD_DATA.unpack(words[port])
+                self.stats["returns"] += 1
+                uop = core.find_load(data.lq_id)
+                if uop is not None and id(uop) in flushed:
+                    self.stats["void_returns"] += 1
+                    continue
+                removed = self.removed_lq.get(data.lq_id)
+                if removed is not None:
+                    fresh = uop is not None and uop.issue_cycle is not None and uop.issue_cycle > removed
+                    if not fresh or now < uop.issue_cycle + 4:
+                        kind = "cancelled return" if data.cancel else "return"
+                        self.fail(f"{kind} on port {port} for lq {data.lq_id:#x}, removed by the flush of cycle {removed}")
+                        continue
+                    del self.removed_lq[data.lq_id]
+                if uop is not None and uop.issue_cycle is not None and now < uop.issue_cycle + 4 and uop.state == ISSUED:
+                    self.fail(f"return on port {port} for {uop.describe()} {now - uop.issue_cycle} cycles after its issue")
+
+        # Judge the completions of this cycle
+        word = bus.get("complete_o")
+        if not word:
+            return
+        loads, _ = unpack_complete(word)
+        for slot in loads:
+            if not slot.valid:
+                continue
+            self.stats["completions"] += 1
+            uop = core.find_rob(slot.rob_id)
+            if uop is not None and id(uop) in flushed:
+                self.stats["void_completions"] += 1
+                continue
+            if core.flush_now is not None and uop is not None:
+                self.stats["kept_completions"] += 1
+            removed = self.removed_rob.get(slot.rob_id)
+            if removed is not None and (uop is None or uop.dispatch_cycle is None or uop.dispatch_cycle <= removed):
+                self.fail(f"completion for rob id {slot.rob_id}, removed by the flush of cycle {removed}")
+                continue
+            if uop is not None and uop.is_load and uop.issue_cycle is not None and now < uop.issue_cycle + 6:
+                self.fail(f"completion of {uop.describe()} {now - uop.issue_cycle} cycles after its issue, before its check")
+
+    def judge(self, name):
+        self.harness.log.info(
+            "%s: %d returns and %d load completions seen, %d returns and %d completions voided by a flush in their "
+            "cycle, %d completions kept in a flush cycle, %d flushes",
+            name,
+            self.stats["returns"],
+            self.stats["completions"],
+            self.stats["void_returns"],
+            self.stats["void_completions"],
+            self.stats["kept_completions"],
+            len(self.flushes),
+        )
+        if self.failures:
+            raise AssertionError(f"{len(self.failures)} outputs named removed or unissued loads: " + "; ".join(self.failures[:4]))
+
+
+class ReplayBound:
+    """Holds every load completion to the replay bound from its latest possible event.
+
+    The event is the issue, or the latest FILL, PROBE, walk answer or store
+    commit before the completion. The bound is 3 cycles from a FILL to its
+    write, 7 to E2 and 4 to completion, plus n. n counts two slots a fill or
+    store commit (a forced write-buffer update), one a probe and one for every
+    return on the ports of the load's bank, which covers every older replay
+    and woken load. A flush or a halted load adds five cycles for the offer
+    it may withdraw, and a bank fence adds its cycles and one more.
+    """
+
+    def __init__(self, harness, judged=None, all_ports=False):
+        self.harness = harness
+        self.env = harness.env
+        self.judged = judged or (lambda uop: True)
+        self.all_ports = all_ports
+        self.fills = []
+        self.probes = []
+        self.walks = []
+        self.commits = []
+        self.flushes = []
+        self.halts = []
+        self.fences = []
+        self.beats = {port: [] for port in range(SLICES)}
+        self.over = []
+        self.count = 0
+        self.late = 0
+        self.closest = None
+        harness.env.cycle_hooks.append(self.tick)
+        harness.core.listeners.append(self.on_core)
+
+    def tick(self):
+        bus = self.env.bus
+        now = self.env.cycle
+        if self.env.in_reset:
+            return
+        if bus.get("l2_rsp_valid_i") and bus.get("l2_rsp_ready_o"):
+            op = L2_RSP.unpack(bus.get("l2_rsp_i")).op
+            if op == L2_FILL:
+                self.fills.append(now)
+            elif op == L2_PROBE:
+                self.probes.append(now)
+        if bus.get("ptw_rsp_valid_i"):
+            self.walks.append(now)
+        if COMMIT.unpack(bus.get("commit_i")).stores:
+            self.commits.append(now)
+        valid = bus.get("load_data_valid_o")
+        for port in range(SLICES):
+            if (valid >> port) & 1:
+                self.beats[port].append(now)
+
+    def on_core(self, event, uop, detail):
+        if event == "flush":
+            self.flushes.append(self.env.cycle)
+        elif event == "complete" and uop.exception:
+            self.halts.append(self.env.cycle)
+        elif event == "complete" and uop.is_load and self.judged(uop):
+            self.judge(uop)
+
+    def fence(self, start, end):
+        self.fences.append((start, end))
+
+    @staticmethod
+    def between(cycles, low, high):
+        return sum(1 for cycle in cycles if low < cycle <= high)
+
+    def ports(self, uop):
+        if self.all_ports:
+            return range(SLICES)
+        va = uop.op.va
+        banks = {((va >> 6) & 3), (((va + uop.op.size - 1) >> 6) & 3)}
+        return sorted({port for bank in banks for port in ports_of(bank)})
+
+    def judge(self, uop):
+        now = self.env.cycle
+        events = [cycle for cycle in self.fills + self.probes + self.walks + self.commits if cycle <= now]
+        event = max([uop.issue_cycle] + events)
+        slots = 2 * self.between(self.fills, event, now) + self.between(self.probes, event, now)
+        slots += 2 * self.between(self.commits, event, now)
+        slots += sum(self.between(self.beats[port], event, now) for port in self.ports(uop))
+        slots += WITHDRAWN_OFFER * (self.between(self.flushes, event, now) + self.between(self.halts, event, now))
+        for start, end in self.fences:
+            if end > event and start <= now:
+                slots += min(end, now) - max(start, event) + 1
+        bound = FILL_TO_WRITE + EVENT_TO_E2 + E2_TO_COMPLETE + slots
+        latency = now - event
+        self.count += 1
+        self.late += event > uop.issue_cycle
+        if self.closest is None or bound - latency < self.closest[1] - self.closest[0]:
+            self.closest = (latency, bound)
+        if latency > bound:
+            self.over.append(f"{uop.describe()}: event at cycle {event}, completed at {now}, {latency} cycles against {bound}")
+
+    def report(self, name):
+        closest = self.closest or (0, 0)
+        self.harness.log.info(
+            "%s: %d completions held to the replay bound, %d after an event later than their issue, closest %d cycles against %d",
+            name,
+            self.count,
+            self.late,
+            closest[0],
+            closest[1],
+        )
+        for text in self.over[:5]:
+            self.harness.log.error("over the replay bound: %s", text)
+        if self.over:
+            raise AssertionError(f"{len(self.over)} loads completed past the replay bound: " + "; ".join(self.over[:3]))
+
+
+def oldest_live(core, predicate):
+    for uop in core.window:
+        if uop.state != PENDING and not uop.wrong_path and predicate(uop):
+            return uop
+    return None
+
+
+def force_nfs(seqs):
+    """Port filter that issues the stores named with nfs set on their own bank's port."""
+
+    def choose(core, uop, port):
+        if uop.seq in seqs:
+            uop.nfs = True
+            uop.pair = False
+            if core.config.variant == "b":
+                return port & 2
+        return port
+
+    return choose
+
+
+# Flushes swept over the cycles around the replays of one bank
+
+
+@cocotb.test()
+async def flush_between_pick_and_offer(dut):
+    """Loads of one bank miss and replay, and flushes land at every cycle offset around each fill."""
+    name = "flush_between_pick_and_offer"
+    rng = random.Random(seed_for(1))
+    bank = 1
+    warm_line = bank_line(bank, 63)
+    program = []
+    cold = []
+    rounds = 100
+    for round_index in range(rounds):
+        lines = [bank_line(bank, (3 * round_index + index) % 60, REGION + 0x1_0000 * (1 + round_index)) for index in range(3)]
+        cold += lines
+        words = rng.sample(range(8), 2)
+        for word in words:
+            for line in lines:
+                program.append(MemOp(LOAD, line + 8 * word, 8, is_unsigned=rng.random() < 0.5))
+            program.append(MemOp(LOAD, warm_line + 8 * rng.randrange(8), 8))
+    cold_lines = {line_of(line) for line in cold}
+    harness = make(dut, seed_for(1), [], l2=L2Config(latency=20, request_ready=1.0), core=CoreConfig(mispredict=0.0))
+    watch = PortWatch(harness)
+    await start(dut, harness)
+    await warm(harness, [warm_line])
+
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=0.9, commit_rate=0.9, issue_window=32)
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    bound = ReplayBound(harness)
+
+    # Sweep the flush over 20 offsets around the FILL, which comes 20 cycles after its READ
+    window = list(range(-4, 16))
+    state = {"count": 0, "planned": {}}
+    offsets = []
+
+    def on_l2(event, *args):
+        if event != "read" or args[0] not in cold_lines or test_flush_pending(core):
+            return
+        line = args[0]
+        waiting = [uop for uop in core.window if uop.state == ISSUED and uop.is_load and line_of(uop.op.va) == line]
+        if not waiting:
+            return
+        number = state["count"]
+        state["count"] += 1
+        offset = window[number % len(window)]
+        choice = (number // len(window)) % 3
+        first = waiting[0]
+        if choice == 0:
+            target = first
+        else:
+            later = [uop for uop in core.window[core.index_of(first) + 1 :] if uop.state != PENDING]
+            same = [uop for uop in later if line_of(uop.op.va) == line]
+            target = (same or later or [first])[0] if choice == 1 else (later or [first])[0]
+        due = harness.env.cycle + 20 + offset
+        state["planned"][id(target)] = (line, offset, due)
+        schedule_flush(core, target, due)
+
+    def on_flush(event, uop, detail):
+        if event == "flush" and detail == TEST_FLUSH and id(uop) in state["planned"]:
+            line, offset, due = state["planned"].pop(id(uop))
+            fill = max([entry[0] for entry in trace.of("fill", line)] or [None], key=lambda cycle: cycle or 0)
+            offsets.append((offset, harness.env.cycle - fill if fill is not None else None))
+
+    trace = Trace(harness)
+    harness.l2.listeners.append(on_l2)
+    core.listeners.append(on_flush)
+    harness.log.info("%s: %d loads of bank %d in %d rounds, flushes swept over offsets %d to %d from each FILL", name, len(program), bank, rounds, window[0], window[-1])
+    await until(harness, core.done, 60000, "retirement of the program")
+    await drain(harness)
+
+    # Every offset of the window must have been flushed at with loads of the bank in flight
+    fired = sorted({offset for offset, _ in offsets})
+    seen = sorted({actual for _, actual in offsets if actual is not None})
+    live_removed = sum(1 for _, kind, _, issued in watch.flushes if kind == TEST_FLUSH and issued)
+    harness.log.info("%d flushes fired at planned offsets %s, seen from the last FILL of their line at %s; %d removed issued loads", len(offsets), fired, seen, live_removed)
+    watch.judge(name)
+    bound.report(name)
+    missing = [offset for offset in window if offset not in fired]
+    assert not missing, f"no flush fired at offsets {missing}"
+    assert live_removed >= 2 * len(window), f"only {live_removed} flushes removed issued loads"
+    finish(harness, name)
+
+
+
+# Halted loads and undone events while replays wait
+
+
+@cocotb.test()
+async def halted_replays(dut):
+    """Loads that fault, fail their check or see their line probed while other loads of the bank wait to replay."""
+    name = "halted_replays"
+    rng = random.Random(seed_for(2))
+    bank = 2
+    pages = [0x0040_0000 + 0x2000 * index for index in range(8)]
+    physical = REGION + 0x20_0000
+    tables = PageTables()
+    for index, page in enumerate(pages):
+        tables.map(1, page, physical + 0x1000 * index, PAGE_4K, FLAGS)
+
+    # Lines of the bank in each page, as VA offsets
+    def offset_of(index):
+        return bank_line(bank, index, 0) % 0x1000
+
+    def pa_of(va):
+        page = va & ~0xFFF
+        return physical + 0x1000 * pages.index(page) + (va & 0xFFF)
+
+    program = []
+    used = []
+    splits = []
+    error_vas = []
+    rounds = 24
+    for round_index in range(rounds):
+        page = pages[round_index % len(pages)]
+        lines = [page + offset_of((3 * (round_index // len(pages)) + index) % 16) for index in range(3)]
+        used += lines
+        for line in lines:
+            program.append(MemOp(LOAD, line + 8 * rng.randrange(7), 8, is_unsigned=rng.random() < 0.5))
+
+        # A split load whose second part lies in the unmapped page after the page
+        if round_index % 2 == 0:
+            splits.append(len(program))
+            program.append(MemOp(LOAD, page + 0x1000 - 4, 8))
+
+        # A load of a line whose FILL carries the error flag
+        if round_index % 3 == 1:
+            error_va = page + offset_of(15 - round_index // len(pages))
+            error_vas.append(error_va)
+            program.append(MemOp(LOAD, error_va + 8 * rng.randrange(7), 4))
+
+        # A store with nfs set and a load of its bytes, which fails its check and waits for the store
+        if round_index % 2 == 1:
+            va = lines[rng.randrange(3)] + 8 * rng.randrange(7)
+            program.append(MemOp(STORE, va, 8, rng.getrandbits(64)))
+            program.append(MemOp(LOAD, va + 4 * rng.randrange(2), 4, is_unsigned=rng.random() < 0.5))
+        for line in lines:
+            program.append(MemOp(LOAD, line + 8 * rng.randrange(7), 8))
+    nfs = {seq for seq, op in enumerate(program) if op.is_store}
+    error_lines = sorted({line_of(pa_of(va)) for va in error_vas})
+    harness = make(
+        dut,
+        seed_for(2),
+        program,
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=tables,
+        walker=WalkerConfig(delay=(12, 36), request_ready=1.0),
+        l2=L2Config(latency=20, fill_jitter=6),
+        core=CoreConfig(mispredict=0.0, issue_window=32),
+        error_lines=error_lines,
+    )
+    watch = PortWatch(harness)
+    bound = ReplayBound(harness)
+    trace = Trace(harness)
+    core = harness.core
+    core.port_filter = force_nfs(nfs)
+
+    # Write the last eight bytes of the lines in use from another agent, which the hart never touches
+    remote_lines = sorted({pa_of(line) for line in used if line_of(pa_of(line)) not in error_lines})
+    agent = RemoteAgent(harness, remote_lines, list(range(56, 64)), 0.02)
+
+    # Note the split loads that fault while the READ of their first part is outstanding
+    halted = []
+
+    def on_core(event, uop, detail):
+        if event == "complete" and uop.exception and uop.seq in splits:
+            line = line_of(pa_of(uop.op.va))
+            reads = [entry[0] for entry in trace.of("read", line)]
+            fills = [entry[0] for entry in trace.of("fill", line)]
+            if reads and reads[-1] >= uop.issue_cycle and (not fills or fills[-1] < reads[-1] or fills[-1] >= harness.env.cycle - 12):
+                halted.append(uop.seq)
+
+    core.listeners.append(on_core)
+    harness.log.info(
+        "%s: %d operations, %d split loads into an unmapped page, %d loads of %d error lines, %d stores with nfs set",
+        name, len(program), len(splits), len(error_vas), len(error_lines), len(nfs),
+    )
+    await start(dut, harness)
+    await until(harness, core.done, 60000, "retirement of the program")
+    agent.active = False
+    await drain(harness)
+
+    causes = sorted(set(core.trap_causes))
+    harness.log.info(
+        "%d traps with causes %s, %d split loads faulted near the fill of their first part, %d redispatches with skip_stb1, %d probes, %d remote writes",
+        core.stats["traps"], causes, len(halted), core.stats["redispatch_skip_stb1"], harness.l2.stats["probes"], agent.done,
+    )
+    watch.judge(name)
+    bound.report(name)
+    assert 13 in causes and 5 in causes, f"trap causes {causes}, expected page faults (13) and access faults (5)"
+    assert len(halted) >= 3, f"only {len(halted)} split loads faulted while their first part waited for its line"
+    assert core.stats["redispatch_skip_stb1"] >= 4, "too few loads failed their check behind a store with nfs set"
+    assert harness.l2.stats["probes"] >= 10, "too few probes of the lines in use"
+    finish(harness, name)
+
+
+# Bank fences while loads and stores wait to replay
+
+
+@cocotb.test()
+async def fence_with_waiting_replays(dut):
+    """Bank fences in both directions while stores wait for walks and loads wait for walks and fills."""
+    name = "fence_with_waiting_replays"
+    rng = random.Random(seed_for(3))
+    rounds = 8
+    pages = [0x0060_0000 + 0x1000 * index for index in range(2 * rounds)]
+    physical = REGION + 0x40_0000
+    tables = PageTables()
+    for index, page in enumerate(pages):
+        tables.map(1, page, physical + 0x1000 * index, PAGE_4K, FLAGS)
+    program = []
+    spans = []
+    for round_index in range(rounds):
+        first = len(program)
+        fresh = pages[2 * round_index : 2 * round_index + 2]
+        stored = []
+        for _ in range(6):
+            va = rng.choice(fresh) + 64 * rng.randrange(64) + 8 * rng.randrange(8)
+            stored.append(va)
+            program.append(MemOp(STORE, va, 8, rng.getrandbits(64)))
+        for _ in range(10):
+            va = rng.choice(fresh) + 64 * rng.randrange(64) + 4 * rng.randrange(16)
+            program.append(MemOp(LOAD, va, 4, is_unsigned=rng.random() < 0.5))
+        for va in stored:
+            program.append(MemOp(LOAD, va + 4 * rng.randrange(2), 4))
+        spans.append((first, len(program)))
+    harness = make(
+        dut,
+        seed_for(3),
+        program,
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=tables,
+        walker=WalkerConfig(delay=(30, 60), request_ready=1.0),
+        l2=L2Config(latency=20, fill_jitter=4),
+        core=CoreConfig(mispredict=0.05, dispatch_rate=1.0, issue_rate=0.9),
+    )
+    entries = harness.core.stream
+    harness.core.stream = []
+    watch = PortWatch(harness)
+    bound = ReplayBound(harness, all_ports=True)
+    reconf = Reconfigurer(harness, VARIANT)
+    core = harness.core
+    await start(dut, harness)
+    await reconf.read_state()
+
+    # Fence once stores and loads have waited eight cycles or more since their issue
+    def waiting(kind):
+        now = harness.env.cycle
+        return [uop for uop in core.window if uop.state == ISSUED and uop.kind == kind and now - uop.issue_cycle >= 8]
+
+    seen = {"stores": 0, "loads": 0}
+
+    def trigger():
+        stores, loads = waiting("store"), waiting("load")
+        if stores and loads:
+            seen["stores"] += len(stores)
+            seen["loads"] += len(loads)
+            return True
+        return False
+
+    for first, end in spans:
+        core.stream.extend(entries[first:end])
+        record = await reconf.fence(not reconf.fenced, trigger=trigger)
+        bound.fence(record.accepted, record.done)
+        await until(harness, lambda: core.retired >= end, 20000, "retirement of the round")
+    await drain(harness)
+    failures = check_write_log(harness)
+    if failures:
+        raise AssertionError(f"{len(failures)} write log failures: " + "; ".join(failures[:4]))
+    times = [record.time() for record in reconf.fences]
+    harness.log.info(
+        "%d fences, %d to %d cycles, with %d stores and %d loads waiting at the writes",
+        len(times), min(times), max(times), seen["stores"], seen["loads"],
+    )
+    watch.judge(name)
+    bound.report(name)
+    reconf.finish()
+    late = [time for time in times if time >= 3000]
+    assert not late, f"fences took {late} cycles, limit 3000"
+    assert seen["stores"] >= rounds // 2 and seen["loads"] >= rounds // 2, f"too few replays waiting at the fences: {seen}"
+    finish(harness, name)
+
+
+# A woken load ahead of older replays
+
+
+@cocotb.test()
+async def woken_ahead_of_older_replays(dut):
+    """Loads woken by fills replay ahead of older loads that wait for a free MSHR."""
+    name = "woken_ahead_of_older_replays"
+    bank = 1
+    base = REGION + 0x60_0000
+    owners = [bank_line(bank, index, base) for index in range(16)]
+    refused = [bank_line(bank, 16 + index, base) for index in range(20)]
+    program = [MemOp(LOAD, line, 8) for line in owners]
+    program += [MemOp(LOAD, line, 8) for line in refused]
+    program += [MemOp(LOAD, line + 8, 8) for line in owners]
+    first_refused, first_merged = len(owners), len(owners) + len(refused)
+    owner_lines = [line_of(line) for line in owners]
+    refused_lines = {line_of(line) for line in refused}
+    harness = make(
+        dut,
+        seed_for(4),
+        program,
+        l2=L2Config(latency=20, request_ready=1.0),
+        core=CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, issue_window=48, offset_mode="zero"),
+    )
+    watch = PortWatch(harness)
+    trace = Trace(harness)
+    core = harness.core
+    l2 = harness.l2
+    env = harness.env
+    l2.hold_response = lambda response: response.op == L2_FILL and response.line in owner_lines
+
+    # Issue the owners, then the loads that find every MSHR busy, then the loads that merge into the owners
+    def issued(seqs):
+        return [core._find_seq(seq) for seq in seqs]
+
+    def refused_ready():
+        return len([entry for entry in trace.of("read") if entry[2] in owner_lines]) >= len(owners)
+
+    def merged_ready():
+        uops = issued(range(first_refused, first_merged))
+        return all(uop is not None and uop.issue_cycle is not None and env.cycle >= uop.issue_cycle + 8 for uop in uops)
+
+    rules = {seq: refused_ready for seq in range(first_refused, first_merged)}
+    rules.update({seq: merged_ready for seq in range(first_merged, len(program))})
+    core.issue_filter = gated(rules)
+
+    # Release the held FILLs one every six cycles once the merged loads wait
+    state = {"next": 0, "due": None}
+
+    def release():
+        if state["next"] >= len(owners):
+            return
+        if state["due"] is None:
+            uops = issued(range(first_merged, len(program)))
+            if all(uop is not None and uop.issue_cycle is not None for uop in uops):
+                state["due"] = max(uop.issue_cycle for uop in uops) + 10
+            return
+        if env.cycle >= state["due"]:
+            line = owner_lines[state["next"]]
+            l2.release_responses(lambda response: response.line == line)
+            state["next"] += 1
+            state["due"] = env.cycle + 6
+
+    # Record every return of the bank with the line of its load
+    beats = []
+
+    def record():
+        valid = env.bus.get("load_data_valid_o")
+        if not valid:
+            return
+        words = unpack_array(env.bus.get("load_data_o"), LOAD_DATA.width, SLICES)
+        for port in range(SLICES):
+            if (valid >> port) & 1:
+                data = LOAD_DATA.unpack(words[port])
+                uop = core.find_load(data.lq_id)
+                if uop is not None:
+                    beats.append((env.cycle, port, uop.seq, line_of(uop.op.va), data.cancel))
+
+    env.cycle_hooks += [release, record]
+    await start(dut, harness)
+    await until(harness, core.done, 20000, "retirement of the program")
+    await drain(harness)
+    if harness.l2.stats["reads"] < len(owners) + len(refused):
+        raise AssertionError(f"only {harness.l2.stats['reads']} READs for {len(owners) + len(refused)} lines")
+
+    # A woken load completes within the bound from its FILL, with n counting fills and woken loads only
+    fills = {}
+    for entry in trace.of("fill"):
+        fills.setdefault(entry[2], []).append(entry[0])
+    ports = ports_of(bank)
+
+    def woken(beat):
+        cycle, port, seq, line, cancel = beat
+        return any(cycle - 40 <= fill < cycle for fill in fills.get(line, ()))
+
+    over = []
+    order = []
+    passed_over = []
+    worst = None
+    for index, line in enumerate(owner_lines):
+        fill = fills[line][0]
+        owner = core.retired_loads[index]
+        merged = core.retired_loads[first_merged + index]
+        for uop in (owner, merged):
+            done = uop.complete_cycle
+            other = [b for b in beats if fill < b[0] < done and b[1] in ports and b[2] != uop.seq and woken(b)]
+            slots = 2 * sum(1 for cycles in fills.values() for cycle in cycles if fill < cycle <= done) + len(other)
+            limit = FILL_TO_WRITE + EVENT_TO_E2 + E2_TO_COMPLETE + slots
+            if worst is None or done - fill - limit > worst[0] - worst[1]:
+                worst = (done - fill, limit)
+            if done - fill > limit:
+                over.append(f"{uop.describe()}: FILL at {fill}, completed at {done}, {done - fill} cycles against {limit}")
+
+        # The older of two loads woken by one fill in one bank goes first
+        hit = {uop.seq: [b[0] for b in beats if b[2] == uop.seq and not b[4] and b[0] > fill] for uop in (owner, merged)}
+        if hit[owner.seq] and hit[merged.seq] and hit[owner.seq][0] > hit[merged.seq][0]:
+            order.append(f"line {index}: woken {owner.describe()} returned at {hit[owner.seq][0]}, after the younger {merged.describe()} at {hit[merged.seq][0]}")
+        if hit[merged.seq]:
+            passed_over.append(sum(1 for b in beats if fill + FILL_TO_WRITE < b[0] < hit[merged.seq][0] and b[3] in refused_lines and not woken(b)))
+    harness.log.info(
+        "%s: 16 fills released 6 cycles apart, %d returns of loads refused an MSHR, closest woken completion %d cycles after its FILL against %d, "
+        "older refused replays returned between a fill's write and its merged load's data: %s",
+        name, sum(1 for b in beats if b[3] in refused_lines and b[4]), worst[0], worst[1], passed_over,
+    )
+    watch.judge(name)
+    if order:
+        raise AssertionError(f"{len(order)} woken loads out of age order: " + "; ".join(order[:3]))
+    if over:
+        raise AssertionError(f"{len(over)} woken loads completed past the bound: " + "; ".join(over[:3]))
+    finish(harness, name)
+
+
+# Store replays after a DTLB miss, and loads that forward from them
+
+
+@cocotb.test()
+async def store_replay_forwarding(dut):
+    """Stores that may forward replay after a walk, and loads on every port of their bank or pair forward from them."""
+    name = "store_replay_forwarding"
+    rng = random.Random(seed_for(5))
+    bank = 2
+    ports = ports_of(bank)
+    groups = 8
+    per_group = 6
+    pages = [0x0070_0000 + 0x1000 * index for index in range(groups)]
+    physical = REGION + 0x70_0000
+    tables = PageTables()
+    for index, page in enumerate(pages):
+        tables.map(1, page, physical + 0x1000 * index, PAGE_4K, FLAGS)
+    program = []
+    stores = []
+    nfs = set()
+    for group, page in enumerate(pages):
+        start_of = len(program)
+        for index in range(per_group):
+            va = page + bank_line(bank, (5 * group + index) % 16, 0) % 0x1000 + 8 * rng.randrange(8)
+            if index in (1, 4):
+                nfs.add(len(program))
+            program.append(MemOp(STORE, va, 8, rng.getrandbits(64)))
+        for index in range(per_group):
+            store = program[start_of + index]
+            program.append(MemOp(LOAD, store.va, 8))
+            program.append(MemOp(LOAD, store.va + 4 * rng.randrange(2), 4, is_unsigned=rng.random() < 0.5))
+        stores.append(list(range(start_of, start_of + per_group)))
+    group_of = {}
+    store_of = {}
+    for group, seqs in enumerate(stores):
+        for index, seq in enumerate(seqs):
+            group_of[seq] = group
+            loads = seqs[-1] + 1 + 2 * index
+            for load in (loads, loads + 1):
+                group_of[load] = group
+                store_of[load] = seq
+    harness = make(
+        dut,
+        seed_for(5),
+        program,
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=tables,
+        walker=WalkerConfig(delay=(20, 30), request_ready=1.0),
+        core=CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, issue_window=32, offset_mode="zero"),
+    )
+    watch = PortWatch(harness)
+    core = harness.core
+    env = harness.env
+    walker = harness.walker
+
+    # Send each load to one port of the bank, both ports of the pair in variant B
+    nfs_filter = force_nfs(nfs)
+
+    def port_of(core, uop, port):
+        if uop.op.is_store:
+            return nfs_filter(core, uop, port)
+        return ports[(uop.seq - 1) % len(ports)]
+
+    # Issue a group once the one before has completed, and its loads once every store of the group has completed
+    def allow(core, uop):
+        group = group_of[uop.seq]
+        if uop.op.is_store:
+            return group == 0 or all(core._find_seq(seq).state == COMPLETED for seq in range(stores[group][0]) if core._find_seq(seq) is not None)
+        return all(core._find_seq(seq).state == COMPLETED for seq in stores[group])
+
+    # Hold each store from commit until its loads have completed or been redispatched
+    def hold(core, uop):
+        if not uop.op.is_store:
+            return True
+        loads = [core._find_seq(seq) for seq, store in store_of.items() if store == uop.seq]
+        return all(load is not None and (load.state == COMPLETED or load.redispatches) for load in loads)
+
+    core.port_filter = port_of
+    core.issue_filter = allow
+    core.commit_filter = hold
+
+    # Flush from the fourth store of every other group at a swept offset from its walk's answer
+    flushed = []
+
+    def on_walk(event, request, leaf):
+        page = request.vpn << 12
+        if page not in pages or pages.index(page) % 2 == 0:
+            return
+        group = pages.index(page)
+        target = core._find_seq(stores[group][3])
+        if target is None or target.state == PENDING:
+            return
+        offset = len(flushed) % 8
+        due = walker.pending[-1][0] + offset
+        flushed.append((group, offset, due))
+        schedule_flush(core, target, due)
+
+    walker.listeners.append(on_walk)
+
+    # Hold every store completion after a walk to the store replay bound
+    walks = []
+    events = {"fills": [], "commits": [], "flushes": [], "beats": []}
+    over = []
+    replayed = []
+    pair = VARIANT == "b"
+
+    def tick():
+        bus = env.bus
+        if bus.get("ptw_rsp_valid_i"):
+            walks.append(env.cycle)
+        if bus.get("l2_rsp_valid_i") and bus.get("l2_rsp_ready_o") and L2_RSP.unpack(bus.get("l2_rsp_i")).op in (L2_FILL, L2_PROBE):
+            events["fills"].append(env.cycle)
+        if COMMIT.unpack(bus.get("commit_i")).stores:
+            events["commits"].append(env.cycle)
+        valid = bus.get("load_data_valid_o")
+        events["beats"] += [env.cycle for port in ports if (valid >> port) & 1]
+
+    def on_core(event, uop, detail):
+        if event == "flush":
+            events["flushes"].append(env.cycle)
+        if event != "complete" or not uop.op.is_store or uop.seq is None:
+            return
+        now = env.cycle
+        walk = max([cycle for cycle in walks if cycle <= now], default=None)
+        if walk is None or walk < uop.issue_cycle:
+            return
+        replayed.append(uop.seq)
+        group = stores[group_of[uop.seq]]
+        ahead = sum(1 for seq in group if seq != uop.seq and (other := core._find_seq(seq)) is not None and other.complete_cycle is not None and walk < other.complete_cycle < now)
+
+        def count(name):
+            return sum(1 for cycle in events[name] if walk < cycle <= now)
+
+        slots = 2 * count("fills") + 2 * count("commits") + count("beats") + (6 if pair else 5) * count("flushes")
+        limit = (EVENT_TO_E2 + 1 + 5 * ahead if pair else EVENT_TO_E2 + 4 * ahead) + slots + E2_TO_COMPLETE
+        if now - walk > limit:
+            over.append(f"{uop.describe()}: walk answered at {walk}, completed at {now}, {now - walk} cycles against {limit}")
+
+    env.cycle_hooks.append(tick)
+    core.listeners.append(on_core)
+    harness.log.info("%s: %d groups of %d stores to pages the DTLB has not seen, %d with nfs set, loads on ports %s", name, groups, per_group, len(nfs), list(ports))
+    await start(dut, harness)
+    await until(harness, core.done, 40000, "retirement of the program")
+    await drain(harness)
+
+    # Every load of a store that may forward must take its bytes from STB1 in cycle 4
+    missed = []
+    served = {port: 0 for port in ports}
+    for load, store in store_of.items():
+        if store in nfs:
+            continue
+        uop = core.retired_loads[load]
+        port = uop.issues[-1][1]
+        if uop.redispatches or uop.cycle4 != "data":
+            missed.append(f"{uop.describe()} on port {port}: cycle 4 {uop.cycle4}, {uop.redispatches} redispatches")
+        else:
+            served[port] += 1
+    walked = [group for group, page in enumerate(pages) if any(walk[1] == page >> 12 for walk in walker.walks)]
+    harness.log.info(
+        "%d store completions after a walk, %d flushes at offsets %s from a walk answer, loads served from STB1 in cycle 4 by port %s",
+        len(replayed), len(flushed), sorted({offset for _, offset, _ in flushed}), served,
+    )
+    watch.judge(name)
+    if missed:
+        raise AssertionError(f"{len(missed)} loads missed a replayed store in STB1: " + "; ".join(missed[:4]))
+    if over:
+        raise AssertionError(f"{len(over)} store replays completed past the bound: " + "; ".join(over[:3]))
+    assert len(walked) == groups, f"only groups {walked} walked"
+    assert len(replayed) >= groups * (per_group - 2), f"only {len(replayed)} stores completed after a walk"
+    assert all(served[port] for port in ports), f"some port of the bank served no forward: {served}"
+    finish(harness, name)
+
+
+# Completions under flushes while the LQ ids wrap
+
+
+@cocotb.test()
+async def completion_flush_wrap(dut):
+    """A long load stream wraps the LQ ids while flushes land in the cycles the checks answer."""
+    name = "completion_flush_wrap"
+    rng = random.Random(seed_for(6))
+    warm_lines = [REGION + 0x90_0000 + 64 * index for index in range(24)]
+    cold_base = REGION + 0x98_0000
+    program = []
+    for index in range(1300):
+        draw = rng.random()
+        if draw < 0.08:
+            line = cold_base + 64 * index
+            program.append(MemOp(LOAD, line + 8 * rng.randrange(8), 8))
+        elif draw < 0.2:
+            line = rng.choice(warm_lines)
+            size = rng.choice((4, 8))
+            program.append(MemOp(STORE, line + size * rng.randrange(64 // size), size, rng.getrandbits(8 * size)))
+        else:
+            line = rng.choice(warm_lines)
+            size = rng.choice((1, 2, 4, 8))
+            offset = rng.randrange(64 - size + 1) if rng.random() < 0.15 else size * rng.randrange(64 // size)
+            program.append(MemOp(LOAD, line + offset, size, is_unsigned=rng.random() < 0.5))
+    harness = make(dut, seed_for(6), [], l2=L2Config(latency=20, fill_jitter=4), core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+    await warm(harness, warm_lines)
+    config = CoreConfig(mispredict=0.05, dispatch_rate=1.0, issue_rate=0.9, commit_rate=0.9, issue_window=32)
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    watch = PortWatch(harness)
+    env = harness.env
+
+    # Flush from the load, the µop before it or the one after it, in the cycle its check may answer
+    offsets = (6, 6, 5, 7, 6, 8)
+    plan = {"count": 0}
+    wraps = {"last": None, "count": 0}
+
+    def on_core(event, uop, detail):
+        if event == "issue" and uop.is_load and not test_flush_pending(core) and rng.random() < 0.2:
+            number = plan["count"]
+            plan["count"] += 1
+            index = core.index_of(uop)
+            choice = number % 3
+            neighbour = index - 1 if choice == 1 else index + 1 if choice == 2 else index
+            target = core.window[neighbour] if 0 <= neighbour < len(core.window) and core.window[neighbour].state != PENDING else uop
+            schedule_flush(core, target, env.cycle + offsets[number % len(offsets)])
+        elif event == "complete" and uop.is_load:
+            index = uop.lq_id & 0xFF
+            if wraps["last"] is not None and index < wraps["last"] - 80:
+                wraps["count"] += 1
+            wraps["last"] = index
+
+    core.listeners.append(on_core)
+    harness.log.info("%s: %d operations, flushes after about one load issue in five", name, len(program))
+    await until(harness, core.done, 60000, "retirement of the stream")
+    await drain(harness)
+    tests = sum(1 for _, kind, _, _ in watch.flushes if kind == TEST_FLUSH)
+    harness.log.info("%d flushes of the test, %d LQ id wraps seen in completions, %d loads committed", tests, wraps["count"], core.stats["loads_committed"])
+    watch.judge(name)
+    assert wraps["count"] >= 4, f"the LQ ids wrapped only {wraps['count']} times"
+    assert watch.stats["void_completions"] >= 5, "too few completions met a flush that removed their load"
+    assert watch.stats["kept_completions"] >= 5, "too few completions met a flush that kept their load"
+    finish(harness, name)
+
+
+# Tests of this module, in the order that gives each its simulator seed
+TESTS = [
+    "flush_between_pick_and_offer",
+    "halted_replays",
+    "fence_with_waiting_replays",
+    "woken_ahead_of_older_replays",
+    "store_replay_forwarding",
+    "completion_flush_wrap",
+]
+
+KNOWN_FAILURES = {}
