@@ -921,6 +921,66 @@ the point of the program where the test performs it.
        LQ ids of both parities
      - Passes on both variants
 
+Replay tests
+------------
+
+The tests in ``dv/tb/replay_tests.py`` hold the LQ and STB2 replays and the
+completion path to the Interface and Design pages. A port monitor samples
+ahead of the core model and fails a return or completion that names a load
+removed by an earlier flush, a return before cycle 4 of the load's issue
+and a passed completion before cycle 6. Completions are held to the replay
+bound from the latest FILL, PROBE, walk answer or store commit, with *n*
+counted from the fills, probes, commits and returns on the ports of the
+load's bank, and five cycles added for each flush or halted load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - Test
+     - Stimulus and check
+     - Result
+   * - flush_between_pick_and_offer
+     - 800 loads of one bank, three cold lines a round. A flush lands at
+       every offset from 4 cycles before to 15 after each expected FILL,
+       from the woken load, a younger load of its line or the next µop
+     - Passes on both variants
+   * - halted_replays
+     - Under Sv48, split loads whose first part is unmapped while the
+       second misses, loads of lines whose FILL carries the error flag,
+       stores with ``nfs`` set and loads of their bytes, and remote writes
+       to the lines in use. Causes, ``tval`` and values must match the model
+     - Passes on both variants
+   * - fence_with_waiting_replays
+     - Eight bank fences, each written while stores and loads wait for
+       walks and READs are out. Each fence must end within 3,000 cycles,
+       and the write log and values must match the model
+     - Passes on both variants
+   * - woken_ahead_of_older_replays
+     - Sixteen loads hold every MSHR, twenty loads are refused and wait,
+       and sixteen younger loads merge into the first sixteen. The FILLs
+       come six cycles apart. Each woken load must complete within the
+       bound from its FILL with *n* counting only fills and woken loads,
+       and the older of two loads woken by one fill returns first
+     - Passes on both variants
+   * - store_replay_forwarding
+     - Twelve groups of six stores to pages the DTLB has not seen, two of
+       them with ``nfs`` set, and a flush from the fourth store at a swept
+       offset from the walk answer. Every store completion is held to the
+       store replay bound, and loads on every port of the bank or pair,
+       issued after the stores completed, must take the bytes of a store
+       without ``nfs`` from STB1 in cycle 4
+     - Passes on both variants
+   * - completion_flush_wrap
+     - 1,300 operations that wrap the LQ ids at least four times, with a
+       flush after about one load issue in five, 5 to 8 cycles after the
+       issue, from the load, the µop before it or the one after it
+     - Passes on both variants
+   * - split_fault_tval
+     - Split loads whose second part is unmapped or reads a line whose
+       FILL carries the error flag must report that part's first byte
+     - Fails (known issue)
+
 Atomics, fences and the store/load race
 ---------------------------------------
 

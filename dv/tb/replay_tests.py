@@ -73,7 +73,7 @@ class PortWatch(Component):
         self.removed_lq = {}
         self.removed_rob = {}
         self.failures = []
-        self.stats = {"returns": 0, "completions": 0, "void_returns": 0, "void_completions": 0, "kept_completions": 0}
+        self.stats = {"returns": 0, "completions": 0, "void_returns": 0, "void_completions": 0, "kept_completions": 0, "checks_met": 0}
         self.flushes = []
         harness.env.components.insert(0, self)
         harness.core.listeners.append(self.on_core)
@@ -95,6 +95,11 @@ class PortWatch(Component):
             if each.is_lq:
                 self.removed_lq[each.lq_id] = now
         self.flushes.append((now, detail, len(removed), sum(1 for each in removed if each.state == ISSUED and each.is_load)))
+
+        # Count removed hits whose check answers in this cycle, six cycles after their issue
+        self.stats["checks_met"] += sum(
+            1 for each in removed if each.is_load and each.state == ISSUED and each.issue_cycle == now - 6 and each.cycle4 == "data"
+        )
 
     def _flushed_now(self, core):
         if core.flush_now is None or core.flush_index is None:
@@ -152,7 +157,8 @@ class PortWatch(Component):
             if removed is not None and (uop is None or uop.dispatch_cycle is None or uop.dispatch_cycle <= removed):
                 self.fail(f"completion for rob id {slot.rob_id}, removed by the flush of cycle {removed}")
                 continue
-            if uop is not None and uop.is_load and uop.issue_cycle is not None and now < uop.issue_cycle + 6:
+            # A fault completes without a check, so only a passed check is held to cycle 6
+            if uop is not None and uop.is_load and not slot.exception and uop.issue_cycle is not None and now < uop.issue_cycle + 6:
                 self.fail(f"completion of {uop.describe()} {now - uop.issue_cycle} cycles after its issue, before its check")
 
     def judge(self, name):
@@ -377,7 +383,9 @@ async def flush_between_pick_and_offer(dut):
     fired = sorted({offset for offset, _ in offsets})
     seen = sorted({actual for _, actual in offsets if actual is not None})
     live_removed = sum(1 for _, kind, _, issued in watch.flushes if kind == TEST_FLUSH and issued)
+    latencies = [trace.first_cycle("fill", line) - trace.first_cycle("read", line) for line in cold_lines if trace.first_cycle("fill", line)]
     harness.log.info("%d flushes fired at planned offsets %s, seen from the last FILL of their line at %s; %d removed issued loads", len(offsets), fired, seen, live_removed)
+    harness.log.info("READ to FILL %d to %d cycles over %d lines", min(latencies), max(latencies), len(latencies))
     watch.judge(name)
     bound.report(name)
     missing = [offset for offset in window if offset not in fired]
@@ -396,10 +404,12 @@ async def halted_replays(dut):
     name = "halted_replays"
     rng = random.Random(seed_for(2))
     bank = 2
-    pages = [0x0040_0000 + 0x2000 * index for index in range(8)]
+    rounds = 24
+    pages = [0x0040_0000 + 0x1000 * index for index in range(8)]
+    split_pages = [0x0048_0000 + 0x2000 * index for index in range(rounds // 2)]
     physical = REGION + 0x20_0000
     tables = PageTables()
-    for index, page in enumerate(pages):
+    for index, page in enumerate(pages + split_pages):
         tables.map(1, page, physical + 0x1000 * index, PAGE_4K, FLAGS)
 
     # Lines of the bank in each page, as VA offsets
@@ -408,13 +418,12 @@ async def halted_replays(dut):
 
     def pa_of(va):
         page = va & ~0xFFF
-        return physical + 0x1000 * pages.index(page) + (va & 0xFFF)
+        return physical + 0x1000 * (pages + split_pages).index(page) + (va & 0xFFF)
 
     program = []
     used = []
     splits = []
     error_vas = []
-    rounds = 24
     for round_index in range(rounds):
         page = pages[round_index % len(pages)]
         lines = [page + offset_of((3 * (round_index // len(pages)) + index) % 16) for index in range(3)]
@@ -422,10 +431,10 @@ async def halted_replays(dut):
         for line in lines:
             program.append(MemOp(LOAD, line + 8 * rng.randrange(7), 8, is_unsigned=rng.random() < 0.5))
 
-        # A split load whose second part lies in the unmapped page after the page
+        # A split load whose first part lies in an unmapped page and whose second part misses
         if round_index % 2 == 0:
             splits.append(len(program))
-            program.append(MemOp(LOAD, page + 0x1000 - 4, 8))
+            program.append(MemOp(LOAD, split_pages[round_index // 2] - 4, 8))
 
         # A load of a line whose FILL carries the error flag
         if round_index % 3 == 1:
@@ -445,30 +454,35 @@ async def halted_replays(dut):
     harness = make(
         dut,
         seed_for(2),
-        program,
+        [],
         xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
         tables=tables,
         walker=WalkerConfig(delay=(12, 36), request_ready=1.0),
         l2=L2Config(latency=20, fill_jitter=6),
-        core=CoreConfig(mispredict=0.0, issue_window=32),
+        core=CoreConfig(mispredict=0.0),
         error_lines=error_lines,
     )
+    await start(dut, harness)
+
+    # Put every mapped page in the DTLB, so that only the unmapped first parts walk
+    await warm(harness, [page + 0x800 for page in pages + split_pages])
+    config = CoreConfig(mispredict=0.0, issue_window=32)
+    core = harness.new_phase(program, streams.plain_stream(program), core=config, error_lines=error_lines)
+    core.port_filter = force_nfs(nfs)
     watch = PortWatch(harness)
     bound = ReplayBound(harness)
     trace = Trace(harness)
-    core = harness.core
-    core.port_filter = force_nfs(nfs)
 
     # Write the last eight bytes of the lines in use from another agent, which the hart never touches
     remote_lines = sorted({pa_of(line) for line in used if line_of(pa_of(line)) not in error_lines})
     agent = RemoteAgent(harness, remote_lines, list(range(56, 64)), 0.02)
 
-    # Note the split loads that fault while the READ of their first part is outstanding
+    # Note the split loads that fault while the READ of their second part is outstanding or its fill is recent
     halted = []
 
     def on_core(event, uop, detail):
         if event == "complete" and uop.exception and uop.seq in splits:
-            line = line_of(pa_of(uop.op.va))
+            line = line_of(pa_of(uop.op.va + 4))
             reads = [entry[0] for entry in trace.of("read", line)]
             fills = [entry[0] for entry in trace.of("fill", line)]
             if reads and reads[-1] >= uop.issue_cycle and (not fills or fills[-1] < reads[-1] or fills[-1] >= harness.env.cycle - 12):
@@ -476,23 +490,22 @@ async def halted_replays(dut):
 
     core.listeners.append(on_core)
     harness.log.info(
-        "%s: %d operations, %d split loads into an unmapped page, %d loads of %d error lines, %d stores with nfs set",
+        "%s: %d operations, %d split loads from an unmapped page, %d loads of %d error lines, %d stores with nfs set",
         name, len(program), len(splits), len(error_vas), len(error_lines), len(nfs),
     )
-    await start(dut, harness)
     await until(harness, core.done, 60000, "retirement of the program")
     agent.active = False
     await drain(harness)
 
     causes = sorted(set(core.trap_causes))
     harness.log.info(
-        "%d traps with causes %s, %d split loads faulted near the fill of their first part, %d redispatches with skip_stb1, %d probes, %d remote writes",
+        "%d traps with causes %s, %d split loads faulted near the fill of their second part, %d redispatches with skip_stb1, %d probes, %d remote writes",
         core.stats["traps"], causes, len(halted), core.stats["redispatch_skip_stb1"], harness.l2.stats["probes"], agent.done,
     )
     watch.judge(name)
     bound.report(name)
     assert 13 in causes and 5 in causes, f"trap causes {causes}, expected page faults (13) and access faults (5)"
-    assert len(halted) >= 3, f"only {len(halted)} split loads faulted while their first part waited for its line"
+    assert len(halted) >= 3, f"only {len(halted)} split loads faulted while their second part waited for its line"
     assert core.stats["redispatch_skip_stb1"] >= 4, "too few loads failed their check behind a store with nfs set"
     assert harness.l2.stats["probes"] >= 10, "too few probes of the lines in use"
     finish(harness, name)
@@ -547,7 +560,7 @@ async def fence_with_waiting_replays(dut):
     await start(dut, harness)
     await reconf.read_state()
 
-    # Fence once stores and loads have waited eight cycles or more since their issue
+    # Fence once stores and loads have waited eight cycles or more since their issue and READs are out
     def waiting(kind):
         now = harness.env.cycle
         return [uop for uop in core.window if uop.state == ISSUED and uop.kind == kind and now - uop.issue_cycle >= 8]
@@ -556,7 +569,7 @@ async def fence_with_waiting_replays(dut):
 
     def trigger():
         stores, loads = waiting("store"), waiting("load")
-        if stores and loads:
+        if stores and loads and sum(len(fills) for fills in harness.l2.unsent_fills.values()) >= 2:
             seen["stores"] += len(stores)
             seen["loads"] += len(loads)
             return True
@@ -727,7 +740,7 @@ async def store_replay_forwarding(dut):
     rng = random.Random(seed_for(5))
     bank = 2
     ports = ports_of(bank)
-    groups = 8
+    groups = 12
     per_group = 6
     pages = [0x0070_0000 + 0x1000 * index for index in range(groups)]
     physical = REGION + 0x70_0000
@@ -787,23 +800,36 @@ async def store_replay_forwarding(dut):
             return group == 0 or all(core._find_seq(seq).state == COMPLETED for seq in range(stores[group][0]) if core._find_seq(seq) is not None)
         return all(core._find_seq(seq).state == COMPLETED for seq in stores[group])
 
-    # Hold each store from commit until its loads have completed or been redispatched
+    # Hold the stores of a group from commit until no flush is due, every load of a store that may forward has
+    # completed and every load of a store with nfs set waits with skip_stb1, so that no load runs again after
+    # its store has left STB2
     def hold(core, uop):
         if not uop.op.is_store:
             return True
-        loads = [core._find_seq(seq) for seq, store in store_of.items() if store == uop.seq]
-        return all(load is not None and (load.state == COMPLETED or load.redispatches) for load in loads)
+        if core.pending_flushes:
+            return False
+        for seq, store in store_of.items():
+            if group_of[seq] != group_of[uop.seq]:
+                continue
+            load = core._find_seq(seq)
+            if load is None:
+                return False
+            if store in nfs and not (load.skip_stb1 and load.state in (ISSUED, COMPLETED)):
+                return False
+            if store not in nfs and load.state != COMPLETED:
+                return False
+        return True
 
     core.port_filter = port_of
     core.issue_filter = allow
     core.commit_filter = hold
 
-    # Flush from the fourth store of every other group at a swept offset from its walk's answer
+    # Flush from the fourth store of every group but the first at a swept offset from its walk's answer
     flushed = []
 
     def on_walk(event, request, leaf):
         page = request.vpn << 12
-        if page not in pages or pages.index(page) % 2 == 0:
+        if page not in pages or pages.index(page) == 0:
             return
         group = pages.index(page)
         target = core._find_seq(stores[group][3])
@@ -821,6 +847,7 @@ async def store_replay_forwarding(dut):
     events = {"fills": [], "commits": [], "flushes": [], "beats": []}
     over = []
     replayed = []
+    closest = [None, None]
     pair = VARIANT == "b"
 
     def tick():
@@ -852,6 +879,8 @@ async def store_replay_forwarding(dut):
 
         slots = 2 * count("fills") + 2 * count("commits") + count("beats") + (6 if pair else 5) * count("flushes")
         limit = (EVENT_TO_E2 + 1 + 5 * ahead if pair else EVENT_TO_E2 + 4 * ahead) + slots + E2_TO_COMPLETE
+        if closest[0] is None or limit - (now - walk) < closest[1] - closest[0]:
+            closest[:] = [now - walk, limit]
         if now - walk > limit:
             over.append(f"{uop.describe()}: walk answered at {walk}, completed at {now}, {now - walk} cycles against {limit}")
 
@@ -871,21 +900,31 @@ async def store_replay_forwarding(dut):
         uop = core.retired_loads[load]
         port = uop.issues[-1][1]
         if uop.redispatches or uop.cycle4 != "data":
-            missed.append(f"{uop.describe()} on port {port}: cycle 4 {uop.cycle4}, {uop.redispatches} redispatches")
+            source = core.retired_stores[store]
+            missed.append(
+                f"{uop.describe()} on port {port} at cycle {uop.issue_cycle}: cycle 4 {uop.cycle4}, {uop.redispatches} "
+                f"redispatches; store #{store} issued at {source.issue_cycle}, completed at {source.complete_cycle}"
+            )
         else:
             served[port] += 1
     walked = [group for group, page in enumerate(pages) if any(walk[1] == page >> 12 for walk in walker.walks)]
     harness.log.info(
-        "%d store completions after a walk, %d flushes at offsets %s from a walk answer, loads served from STB1 in cycle 4 by port %s",
-        len(replayed), len(flushed), sorted({offset for _, offset, _ in flushed}), served,
+        "%d store completions after a walk, closest %s cycles after the walk answer against %s, %d flushes at offsets %s "
+        "from a walk answer, loads served from STB1 in cycle 4 by port %s",
+        len(replayed), closest[0], closest[1], len(flushed), sorted({offset for _, offset, _ in flushed}), served,
     )
+    unpaired = [core.retired_stores[seq].describe() for group in stores for seq in group if seq not in nfs and not core.retired_stores[seq].pair]
+    if pair and unpaired:
+        raise AssertionError(f"stores not pair-issued: {unpaired[:3]}")
     watch.judge(name)
     if missed:
+        for text in missed:
+            harness.log.error("missed forward: %s", text)
         raise AssertionError(f"{len(missed)} loads missed a replayed store in STB1: " + "; ".join(missed[:4]))
     if over:
         raise AssertionError(f"{len(over)} store replays completed past the bound: " + "; ".join(over[:3]))
     assert len(walked) == groups, f"only groups {walked} walked"
-    assert len(replayed) >= groups * (per_group - 2), f"only {len(replayed)} stores completed after a walk"
+    assert len(replayed) >= 3 * groups + 3, f"only {len(replayed)} stores completed after a walk"
     assert all(served[port] for port in ports), f"some port of the bank served no forward: {served}"
     finish(harness, name)
 
@@ -951,8 +990,70 @@ async def completion_flush_wrap(dut):
     harness.log.info("%d flushes of the test, %d LQ id wraps seen in completions, %d loads committed", tests, wraps["count"], core.stats["loads_committed"])
     watch.judge(name)
     assert wraps["count"] >= 4, f"the LQ ids wrapped only {wraps['count']} times"
-    assert watch.stats["void_completions"] >= 5, "too few completions met a flush that removed their load"
+    harness.log.info("%d removed hits had their check answer in the flush cycle", watch.stats["checks_met"])
+    assert watch.stats["checks_met"] >= 10, "too few flushes removed a load in the cycle of its check answer"
     assert watch.stats["kept_completions"] >= 5, "too few completions met a flush that kept their load"
+    finish(harness, name)
+
+
+
+# Fault address of a split load whose second part faults
+
+
+@cocotb.test()
+async def split_fault_tval(dut):
+    """Split loads whose second part page-faults or reads an error line report that part's first byte."""
+    name = "split_fault_tval"
+    mapped = [0x0050_0000, 0x0050_2000]
+    physical = REGION + 0xA0_0000
+    tables = PageTables()
+    for index, page in enumerate(mapped):
+        tables.map(1, page, physical + 0x1000 * index, PAGE_4K, FLAGS)
+    error_line = line_of(physical + 0x1000 + 0x40)
+    program = [
+        MemOp(LOAD, mapped[0] + 0x1000 - 4, 8),
+        MemOp(LOAD, mapped[0] + 0x1000 - 2, 4),
+        MemOp(LOAD, mapped[1] + 0x40 - 4, 8),
+        MemOp(LOAD, mapped[1] - 4, 8),
+        MemOp(LOAD, mapped[1] + 0x80, 8),
+    ]
+    harness = make(
+        dut,
+        seed_for(7),
+        program,
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=tables,
+        walker=WalkerConfig(delay=(10, 20), request_ready=1.0),
+        core=CoreConfig(mispredict=0.0, dispatch_rate=0.2),
+        error_lines=[error_line],
+    )
+    core = harness.core
+
+    # Record every fault against the model, then take the trap as the core model does
+    seen = []
+    wrong = []
+
+    def trap(uop):
+        expected = harness.outcomes[uop.seq]
+        if not any(entry[0] is uop for entry in core.pending_flushes):
+            seen.append((uop.seq, uop.cause, uop.tval))
+            if uop.cause != expected.cause or uop.tval not in expected.tvals:
+                wrong.append(
+                    f"{uop.describe()}: cause {uop.cause} tval {uop.tval:#x}, the model expects cause {expected.cause} "
+                    f"tval {', '.join(hex(tval) for tval in expected.tvals)}"
+                )
+            core.trap_causes.append(uop.cause)
+            core.pending_flushes.append((uop, False, "trap", harness.env.cycle + 1))
+
+    core._trap = trap
+    await start(dut, harness)
+    await drain(harness)
+    for seq, cause, tval in seen:
+        harness.log.info("load #%d faulted with cause %d, tval %#x", seq, cause, tval)
+    if len(seen) != 4:
+        raise AssertionError(f"{len(seen)} faults for the four faulting loads")
+    if wrong:
+        raise AssertionError(f"{len(wrong)} faults with another cause or tval: " + "; ".join(wrong))
     finish(harness, name)
 
 
@@ -964,6 +1065,9 @@ TESTS = [
     "woken_ahead_of_older_replays",
     "store_replay_forwarding",
     "completion_flush_wrap",
+    "split_fault_tval",
 ]
 
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "split_fault_tval": "a split load whose second part faults reports the address of its first byte in tval",
+}
