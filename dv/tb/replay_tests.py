@@ -8,13 +8,13 @@ import cocotb
 from ..model.refmodel import LOAD, STORE, MemOp
 from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
 from . import streams
-from .core import COMPLETED, DISPATCHED, ISSUED, PENDING, CoreConfig
+from .core import COMPLETED, ISSUED, PENDING, CoreConfig
 from .directed_tests import Trace, gated, line_of
 from .env import Component
 from .l2 import L2Config
 from .reconfig import Reconfigurer, check_write_log
 from .structs import COMMIT, L2_FILL, L2_PROBE, L2_RSP, LOAD_DATA, SLICES, unpack_array, unpack_complete
-from .top_tests import RemoteAgent, cycles, drain, finish, make, start, until, warm
+from .top_tests import RemoteAgent, drain, finish, make, start, until, warm
 from .walker import WalkerConfig
 
 SEED = int(os.environ.get("CSL_SEED", "1"))
@@ -36,7 +36,7 @@ def seed_for(number):
 
 
 def bank_line(bank, index, base=REGION):
-    """Line index of one bank (variant A) or pair (variant B), each in a set of its own."""
+    """Line address of one bank (variant A) or pair (variant B), each index in a set of its own."""
     if VARIANT == "b":
         return base + 0x80 * index + 0x40 * (bank // 2)
     return base + 0x100 * index + 0x40 * bank
@@ -54,7 +54,7 @@ def schedule_flush(core, target, cycle):
     core.pending_flushes.append((target, False, TEST_FLUSH, cycle))
 
 
-def test_flush_pending(core):
+def flush_pending(core):
     return any(entry[2] == TEST_FLUSH for entry in core.pending_flushes)
 
 
@@ -287,13 +287,6 @@ class ReplayBound:
             raise AssertionError(f"{len(self.over)} loads completed past the replay bound: " + "; ".join(self.over[:3]))
 
 
-def oldest_live(core, predicate):
-    for uop in core.window:
-        if uop.state != PENDING and not uop.wrong_path and predicate(uop):
-            return uop
-    return None
-
-
 def force_nfs(seqs):
     """Port filter that issues the stores named with nfs set on their own bank's port."""
 
@@ -345,7 +338,7 @@ async def flush_between_pick_and_offer(dut):
     offsets = []
 
     def on_l2(event, *args):
-        if event != "read" or args[0] not in cold_lines or test_flush_pending(core):
+        if event != "read" or args[0] not in cold_lines or flush_pending(core):
             return
         line = args[0]
         waiting = [uop for uop in core.window if uop.state == ISSUED and uop.is_load and line_of(uop.op.va) == line]
@@ -712,11 +705,19 @@ async def woken_ahead_of_older_replays(dut):
                 over.append(f"{uop.describe()}: FILL at {fill}, completed at {done}, {done - fill} cycles against {limit}")
 
         # The older of two loads woken by one fill in one bank goes first
-        hit = {uop.seq: [b[0] for b in beats if b[2] == uop.seq and not b[4] and b[0] > fill] for uop in (owner, merged)}
-        if hit[owner.seq] and hit[merged.seq] and hit[owner.seq][0] > hit[merged.seq][0]:
-            order.append(f"line {index}: woken {owner.describe()} returned at {hit[owner.seq][0]}, after the younger {merged.describe()} at {hit[merged.seq][0]}")
+        hit = {uop.seq: [b for b in beats if b[2] == uop.seq and not b[4] and b[0] > fill] for uop in (owner, merged)}
+        if hit[owner.seq] and hit[merged.seq] and hit[owner.seq][0][0] > hit[merged.seq][0][0]:
+            order.append(
+                f"line {index}: woken {owner.describe()} returned at {hit[owner.seq][0][0]}, after the younger "
+                f"{merged.describe()} at {hit[merged.seq][0][0]}"
+            )
+
+        # Count the refused replays that the merged load's bank served after the fill's write and before it
         if hit[merged.seq]:
-            passed_over.append(sum(1 for b in beats if fill + FILL_TO_WRITE < b[0] < hit[merged.seq][0] and b[3] in refused_lines and not woken(b)))
+            cycle, port = hit[merged.seq][0][:2]
+            passed_over.append(
+                sum(1 for b in beats if fill + FILL_TO_WRITE < b[0] < cycle and b[1] == port and b[3] in refused_lines and not woken(b))
+            )
     harness.log.info(
         "%s: 16 fills released 6 cycles apart, %d returns of loads refused an MSHR, closest woken completion %d cycles after its FILL against %d, "
         "older refused replays returned between a fill's write and its merged load's data: %s",
@@ -968,7 +969,7 @@ async def completion_flush_wrap(dut):
     wraps = {"last": None, "count": 0}
 
     def on_core(event, uop, detail):
-        if event == "issue" and uop.is_load and not test_flush_pending(core) and rng.random() < 0.2:
+        if event == "issue" and uop.is_load and not flush_pending(core) and rng.random() < 0.2:
             number = plan["count"]
             plan["count"] += 1
             index = core.index_of(uop)
