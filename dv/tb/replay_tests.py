@@ -328,20 +328,23 @@ async def flush_between_pick_and_offer(dut):
     await start(dut, harness)
     await warm(harness, [warm_line])
 
+    # Add wrong-path blocks whose loads miss in the same bank and leave their LQ entries to other loads
+    wrong_lines = [bank_line(bank, index, REGION + 0x200_0000) for index in range(32)]
+    stream = streams.with_wrong_path(rng, program, 0.05, wrong_lines)
     config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=0.9, commit_rate=0.9, issue_window=32)
-    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    core = harness.new_phase(program, stream, core=config)
     bound = ReplayBound(harness)
 
-    # Sweep the flush over 20 offsets around the FILL, which comes 20 cycles after its READ
-    window = list(range(-4, 16))
+    # Sweep the flush over the 20 cycles after each FILL, from the fill's write through the woken loads' completions
+    window = list(range(1, 21))
     state = {"count": 0, "planned": {}}
     offsets = []
 
     def on_l2(event, *args):
-        if event != "read" or args[0] not in cold_lines or flush_pending(core):
+        if event != "fill" or args[0] not in cold_lines or flush_pending(core):
             return
         line = args[0]
-        waiting = [uop for uop in core.window if uop.state == ISSUED and uop.is_load and line_of(uop.op.va) == line]
+        waiting = [uop for uop in core.window if uop.state == ISSUED and uop.is_load and not uop.wrong_path and line_of(uop.op.va) == line]
         if not waiting:
             return
         number = state["count"]
@@ -352,33 +355,45 @@ async def flush_between_pick_and_offer(dut):
         if choice == 0:
             target = first
         else:
-            later = [uop for uop in core.window[core.index_of(first) + 1 :] if uop.state != PENDING]
+            later = [uop for uop in core.window[core.index_of(first) + 1 :] if uop.state != PENDING and not uop.wrong_path]
             same = [uop for uop in later if line_of(uop.op.va) == line]
             target = (same or later or [first])[0] if choice == 1 else (later or [first])[0]
-        due = harness.env.cycle + 20 + offset
-        state["planned"][id(target)] = (line, offset, due)
-        schedule_flush(core, target, due)
+        state["planned"][id(target)] = (harness.env.cycle, offset)
+        schedule_flush(core, target, harness.env.cycle + offset)
 
     def on_flush(event, uop, detail):
         if event == "flush" and detail == TEST_FLUSH and id(uop) in state["planned"]:
-            line, offset, due = state["planned"].pop(id(uop))
-            fill = max([entry[0] for entry in trace.of("fill", line)] or [None], key=lambda cycle: cycle or 0)
-            offsets.append((offset, harness.env.cycle - fill if fill is not None else None))
+            fill, offset = state["planned"].pop(id(uop))
+            offsets.append((offset, harness.env.cycle - fill))
 
     trace = Trace(harness)
+    stalls = {"run": 0, "longest": 0, "cycles": 0}
+
+    def channel():
+        bus = harness.env.bus
+        if bus.get("l2_rsp_valid_i") and not bus.get("l2_rsp_ready_o"):
+            stalls["run"] += 1
+            stalls["cycles"] += 1
+            stalls["longest"] = max(stalls["longest"], stalls["run"])
+        else:
+            stalls["run"] = 0
+
+    harness.env.cycle_hooks.append(channel)
     harness.l2.listeners.append(on_l2)
     core.listeners.append(on_flush)
-    harness.log.info("%s: %d loads of bank %d in %d rounds, flushes swept over offsets %d to %d from each FILL", name, len(program), bank, rounds, window[0], window[-1])
+    harness.log.info("%s: %d loads of bank %d in %d rounds, flushes swept over offsets %d to %d after a FILL", name, len(program), bank, rounds, window[0], window[-1])
     await until(harness, core.done, 60000, "retirement of the program")
     await drain(harness)
 
     # Every offset of the window must have been flushed at with loads of the bank in flight
-    fired = sorted({offset for offset, _ in offsets})
-    seen = sorted({actual for _, actual in offsets if actual is not None})
+    fired = sorted({actual for _, actual in offsets})
     live_removed = sum(1 for _, kind, _, issued in watch.flushes if kind == TEST_FLUSH and issued)
     latencies = [trace.first_cycle("fill", line) - trace.first_cycle("read", line) for line in cold_lines if trace.first_cycle("fill", line)]
-    harness.log.info("%d flushes fired at planned offsets %s, seen from the last FILL of their line at %s; %d removed issued loads", len(offsets), fired, seen, live_removed)
-    harness.log.info("READ to FILL %d to %d cycles over %d lines", min(latencies), max(latencies), len(latencies))
+    harness.log.info("%d flushes fired at offsets %s from the FILL of their line; %d removed issued loads", len(offsets), fired, live_removed)
+    harness.log.info(
+        "READ to FILL %d to %d cycles over %d lines, responses held on the channel in %d cycles, %d in a row at most",
+        min(latencies), max(latencies), len(latencies), stalls["cycles"], stalls["longest"],
+    )
     watch.judge(name)
     bound.report(name)
     missing = [offset for offset in window if offset not in fired]
@@ -741,9 +756,9 @@ async def store_replay_forwarding(dut):
     rng = random.Random(seed_for(5))
     bank = 2
     ports = ports_of(bank)
-    groups = 12
-    per_group = 6
-    pages = [0x0070_0000 + 0x1000 * index for index in range(groups)]
+    groups = 8
+    per_group = 10
+    pages = [0x0070_0000 + 0x1000 * index for index in range(2 * groups)]
     physical = REGION + 0x70_0000
     tables = PageTables()
     for index, page in enumerate(pages):
@@ -751,11 +766,12 @@ async def store_replay_forwarding(dut):
     program = []
     stores = []
     nfs = set()
-    for group, page in enumerate(pages):
+    for group in range(groups):
         start_of = len(program)
         for index in range(per_group):
+            page = pages[2 * group + index % 2]
             va = page + bank_line(bank, (5 * group + index) % 16, 0) % 0x1000 + 8 * rng.randrange(8)
-            if index in (1, 4):
+            if index in (1, 4, 7):
                 nfs.add(len(program))
             program.append(MemOp(STORE, va, 8, rng.getrandbits(64)))
         for index in range(per_group):
@@ -825,15 +841,15 @@ async def store_replay_forwarding(dut):
     core.issue_filter = allow
     core.commit_filter = hold
 
-    # Flush from the fourth store of every group but the first at a swept offset from its walk's answer
+    # Flush from the eighth store of every group but the first at a swept offset from the answer of its first walk
     flushed = []
 
     def on_walk(event, request, leaf):
         page = request.vpn << 12
-        if page not in pages or pages.index(page) == 0:
+        if page not in pages or pages.index(page) % 2 or pages.index(page) == 0:
             return
-        group = pages.index(page)
-        target = core._find_seq(stores[group][3])
+        group = pages.index(page) // 2
+        target = core._find_seq(stores[group][per_group - 3])
         if target is None or target.state == PENDING:
             return
         offset = len(flushed) % 8
@@ -887,7 +903,7 @@ async def store_replay_forwarding(dut):
 
     env.cycle_hooks.append(tick)
     core.listeners.append(on_core)
-    harness.log.info("%s: %d groups of %d stores to pages the DTLB has not seen, %d with nfs set, loads on ports %s", name, groups, per_group, len(nfs), list(ports))
+    harness.log.info("%s: %d groups of %d stores to two pages the DTLB has not seen, %d with nfs set, loads on ports %s", name, groups, per_group, len(nfs), list(ports))
     await start(dut, harness)
     await until(harness, core.done, 40000, "retirement of the program")
     await drain(harness)
@@ -908,7 +924,7 @@ async def store_replay_forwarding(dut):
             )
         else:
             served[port] += 1
-    walked = [group for group, page in enumerate(pages) if any(walk[1] == page >> 12 for walk in walker.walks)]
+    walked = [group for group in range(groups) if all(any(walk[1] == page >> 12 for walk in walker.walks) for page in pages[2 * group : 2 * group + 2])]
     harness.log.info(
         "%d store completions after a walk, closest %s cycles after the walk answer against %s, %d flushes at offsets %s "
         "from a walk answer, loads served from STB1 in cycle 4 by port %s",
@@ -925,7 +941,7 @@ async def store_replay_forwarding(dut):
     if over:
         raise AssertionError(f"{len(over)} store replays completed past the bound: " + "; ".join(over[:3]))
     assert len(walked) == groups, f"only groups {walked} walked"
-    assert len(replayed) >= 3 * groups + 3, f"only {len(replayed)} stores completed after a walk"
+    assert len(replayed) >= 5 * groups, f"only {len(replayed)} stores completed after a walk"
     assert all(served[port] for port in ports), f"some port of the bank served no forward: {served}"
     finish(harness, name)
 
@@ -958,8 +974,9 @@ async def completion_flush_wrap(dut):
     harness = make(dut, seed_for(6), [], l2=L2Config(latency=20, fill_jitter=4), core=CoreConfig(mispredict=0.0))
     await start(dut, harness)
     await warm(harness, warm_lines)
+    stream = streams.with_wrong_path(rng, program, 0.04, warm_lines + [cold_base + 0x4_0000 + 64 * index for index in range(16)])
     config = CoreConfig(mispredict=0.05, dispatch_rate=1.0, issue_rate=0.9, commit_rate=0.9, issue_window=32)
-    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    core = harness.new_phase(program, stream, core=config)
     watch = PortWatch(harness)
     env = harness.env
 
@@ -969,13 +986,14 @@ async def completion_flush_wrap(dut):
     wraps = {"last": None, "count": 0}
 
     def on_core(event, uop, detail):
-        if event == "issue" and uop.is_load and not flush_pending(core) and rng.random() < 0.2:
+        if event == "issue" and uop.is_load and not uop.wrong_path and not flush_pending(core) and rng.random() < 0.2:
             number = plan["count"]
             plan["count"] += 1
             index = core.index_of(uop)
             choice = number % 3
             neighbour = index - 1 if choice == 1 else index + 1 if choice == 2 else index
-            target = core.window[neighbour] if 0 <= neighbour < len(core.window) and core.window[neighbour].state != PENDING else uop
+            fits = 0 <= neighbour < len(core.window) and core.window[neighbour].state != PENDING and not core.window[neighbour].wrong_path
+            target = core.window[neighbour] if fits else uop
             schedule_flush(core, target, env.cycle + offsets[number % len(offsets)])
         elif event == "complete" and uop.is_load:
             index = uop.lq_id & 0xFF
