@@ -941,9 +941,10 @@ load's bank, and five cycles added for each flush or halted load.
      - Stimulus and check
      - Result
    * - flush_between_pick_and_offer
-     - 800 loads of one bank, three cold lines a round. A flush lands at
-       every offset from 4 cycles before to 15 after each expected FILL,
-       from the woken load, a younger load of its line or the next µop
+     - 800 loads of one bank, three cold lines a round, and wrong-path
+       blocks that miss in the same bank. A flush lands at every offset from
+       1 to 20 cycles after a FILL, from the woken load, a younger load of
+       its line or the next µop
      - Passes on both variants
    * - halted_replays
      - Under Sv48, split loads whose first part is unmapped while the
@@ -964,17 +965,19 @@ load's bank, and five cycles added for each flush or halted load.
        and the older of two loads woken by one fill returns first
      - Passes on both variants
    * - store_replay_forwarding
-     - Twelve groups of six stores to pages the DTLB has not seen, two of
-       them with ``nfs`` set, and a flush from the fourth store at a swept
+     - Eight groups of ten stores to two pages the DTLB has not seen, three
+       of them with ``nfs`` set, and a flush from the eighth store at a swept
        offset from the walk answer. Every store completion is held to the
        store replay bound, and loads on every port of the bank or pair,
        issued after the stores completed, must take the bytes of a store
        without ``nfs`` from STB1 in cycle 4
      - Passes on both variants
    * - completion_flush_wrap
-     - 1,300 operations that wrap the LQ ids at least four times, with a
-       flush after about one load issue in five, 5 to 8 cycles after the
-       issue, from the load, the µop before it or the one after it
+     - 1,300 operations and wrong-path blocks that wrap the LQ ids at least
+       four times, with a flush after about one load issue in five, 5 to 8
+       cycles after the issue, from the load, the µop before it or the one
+       after it. At least ten flushes must remove a hit in the cycle of its
+       check answer, and at least five must meet a completion they keep
      - Passes on both variants
    * - split_fault_tval
      - Split loads whose second part is unmapped or reads a line whose
