@@ -958,9 +958,9 @@ load's bank, and five cycles added for each flush or halted load.
        and the write log and values must match the model
      - Passes on both variants
    * - woken_ahead_of_older_replays
-     - Sixteen loads hold every MSHR, twenty loads are refused and wait,
-       and sixteen younger loads merge into the first sixteen. The FILLs
-       come six cycles apart. Each woken load must complete within the
+     - After 140 retired loads, so that the LQ ids wrap, sixteen loads hold
+       every MSHR, twenty loads are refused and wait, and sixteen younger
+       loads merge into the first sixteen. The FILLs come six cycles apart. Each woken load must complete within the
        bound from its FILL with *n* counting only fills and woken loads,
        and the older of two loads woken by one fill returns first
      - Passes on both variants

@@ -22,6 +22,7 @@ VARIANT = os.environ.get("CSL_VARIANT", "a")
 REGION = streams.DATA_BASE + 0xC0_0000
 FLAGS = PTE_R | PTE_W | PTE_A | PTE_D
 TEST_FLUSH = "test"
+LQ_ENTRIES = 160
 
 # Cycles of the replay bound outside n: FILL on the channel to its write, event to E2, E2 to completion
 FILL_TO_WRITE = 3
@@ -623,16 +624,18 @@ async def woken_ahead_of_older_replays(dut):
     first_refused, first_merged = len(owners), len(owners) + len(refused)
     owner_lines = [line_of(line) for line in owners]
     refused_lines = {line_of(line) for line in refused}
-    harness = make(
-        dut,
-        seed_for(4),
-        program,
-        l2=L2Config(latency=20, request_ready=1.0),
-        core=CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, issue_window=48, offset_mode="zero"),
-    )
+    harness = make(dut, seed_for(4), [], l2=L2Config(latency=20, request_ready=1.0), core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+
+    # Retire 140 loads first, so that the LQ ids of the loads below wrap in their middle
+    filler_line = bank_line(bank, 63, base)
+    await warm(harness, [filler_line])
+    filler = [MemOp(LOAD, filler_line + 8 * (index % 8), 8) for index in range(LQ_ENTRIES - 20)]
+    await until(harness, harness.new_phase(filler, streams.plain_stream(filler)).done, 20000, "retirement of the filler loads")
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, issue_window=48, offset_mode="zero")
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
     watch = PortWatch(harness)
     trace = Trace(harness)
-    core = harness.core
     l2 = harness.l2
     env = harness.env
     l2.hold_response = lambda response: response.op == L2_FILL and response.line in owner_lines
@@ -685,7 +688,6 @@ async def woken_ahead_of_older_replays(dut):
                     beats.append((env.cycle, port, uop.seq, line_of(uop.op.va), data.cancel))
 
     env.cycle_hooks += [release, record]
-    await start(dut, harness)
     await until(harness, core.done, 20000, "retirement of the program")
     await drain(harness)
     if harness.l2.stats["reads"] < len(owners) + len(refused):
@@ -733,6 +735,11 @@ async def woken_ahead_of_older_replays(dut):
             passed_over.append(
                 sum(1 for b in beats if fill + FILL_TO_WRITE < b[0] < cycle and b[1] == port and b[3] in refused_lines and not woken(b))
             )
+    # The LQ ids of the scenario must wrap, so that the age order above is taken across the wrap
+    ids = [core.retired_loads[seq].lq_id for seq in range(len(program))]
+    if len({lq_id >> 8 for lq_id in ids}) != 2:
+        raise AssertionError(f"the LQ ids {ids[0]:#x} to {ids[-1]:#x} do not wrap")
+    harness.log.info("LQ ids %#x to %#x", ids[0], ids[-1])
     harness.log.info(
         "%s: 16 fills released 6 cycles apart, %d returns of loads refused an MSHR, closest woken completion %d cycles after its FILL against %d, "
         "older refused replays returned between a fill's write and its merged load's data: %s",
