@@ -974,7 +974,7 @@ load's bank, and five cycles added for each flush or halted load.
      - Passes on both variants
    * - completion_flush_wrap
      - 1,300 operations and wrong-path blocks that wrap the LQ ids at least
-       four times, with a flush after about one load issue in five, 5 to 8
+       four times, with loads that take an access fault, and a flush after about one load issue in five, 5 to 8
        cycles after the issue, from the load, the µop before it or the one
        after it. At least ten flushes must remove a hit in the cycle of its
        check answer, and at least five must meet a completion they keep

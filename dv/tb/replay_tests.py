@@ -969,6 +969,9 @@ async def completion_flush_wrap(dut):
         if draw < 0.08:
             line = cold_base + 64 * index
             program.append(MemOp(LOAD, line + 8 * rng.randrange(8), 8))
+        elif draw < 0.095:
+            # A load with VA[63:56] set takes an access fault and completes from its LQ entry
+            program.append(MemOp(LOAD, 1 << 60 | rng.choice(warm_lines) + 8 * rng.randrange(8), 8))
         elif draw < 0.2:
             line = rng.choice(warm_lines)
             size = rng.choice((4, 8))
@@ -1013,9 +1016,13 @@ async def completion_flush_wrap(dut):
     await until(harness, core.done, 60000, "retirement of the stream")
     await drain(harness)
     tests = sum(1 for _, kind, _, _ in watch.flushes if kind == TEST_FLUSH)
-    harness.log.info("%d flushes of the test, %d LQ id wraps seen in completions, %d loads committed", tests, wraps["count"], core.stats["loads_committed"])
+    harness.log.info(
+        "%d flushes of the test, %d LQ id wraps seen in completions, %d loads committed, %d traps",
+        tests, wraps["count"], core.stats["loads_committed"], core.stats["traps"],
+    )
     watch.judge(name)
     assert wraps["count"] >= 4, f"the LQ ids wrapped only {wraps['count']} times"
+    assert core.stats["traps"] >= 5, f"only {core.stats['traps']} loads faulted"
     harness.log.info("%d removed hits had their check answer in the flush cycle", watch.stats["checks_met"])
     assert watch.stats["checks_met"] >= 10, "too few flushes removed a load in the cycle of its check answer"
     assert watch.stats["kept_completions"] >= 5, "too few completions met a flush that kept their load"
