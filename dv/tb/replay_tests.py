@@ -97,9 +97,12 @@ class PortWatch(Component):
                 self.removed_lq[each.lq_id] = now
         self.flushes.append((now, detail, len(removed), sum(1 for each in removed if each.state == ISSUED and each.is_load)))
 
-        # Count removed hits whose check answers in this cycle, six cycles after their issue
+        # Count removed hits whose check answers in this cycle, six cycles after their issue, whether or not
+        # their void completion is shown
         self.stats["checks_met"] += sum(
-            1 for each in removed if each.is_load and each.state == ISSUED and each.issue_cycle == now - 6 and each.cycle4 == "data"
+            1
+            for each in removed
+            if each.is_load and each.issue_cycle == now - 6 and each.cycle4 == "data" and (each.state == ISSUED or each.complete_cycle == now)
         )
 
     def _flushed_now(self, core):
