@@ -927,8 +927,10 @@ Replay tests
 The tests in ``dv/tb/replay_tests.py`` hold the LQ and STB2 replays and the
 completion path to the Interface and Design pages. A port monitor samples
 ahead of the core model and fails a return or completion that names a load
-removed by an earlier flush, a return before cycle 4 of the load's issue
-and a passed completion before cycle 6. Completions are held to the replay
+removed by an earlier flush, a return before cycle 4 of the load's issue or
+after the load's completion, and a passed completion before cycle 6. In
+variant B it also fails a replay return of a load that was not rerouted on
+any port but the one that its pair and LQ index parity give. Completions are held to the replay
 bound from the latest FILL, PROBE, walk answer or store commit, with *n*
 counted from the fills, probes, commits and returns on the ports of the
 load's bank, and five cycles added for each flush or halted load.
@@ -967,8 +969,10 @@ load's bank, and five cycles added for each flush or halted load.
    * - store_replay_forwarding
      - Eight groups of ten stores to two pages the DTLB has not seen, three
        of them with ``nfs`` set, and a flush from the eighth store at a swept
-       offset from the walk answer. Every store completion is held to the
-       store replay bound, and loads on every port of the bank or pair,
+       offset from the walk answer. Stores of another bank put the SQ id
+       wrap inside two of the groups. Every store completion is held to the
+       store replay bound, the stores that waited for one walk must complete
+       oldest first in each bank, and loads on every port of the bank or pair,
        issued after the stores completed, must take the bytes of a store
        without ``nfs`` from STB1 in cycle 4
      - Passes on both variants

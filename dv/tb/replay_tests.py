@@ -13,7 +13,7 @@ from .directed_tests import Trace, gated, line_of
 from .env import Component
 from .l2 import L2Config
 from .reconfig import Reconfigurer, check_write_log
-from .structs import COMMIT, L2_FILL, L2_PROBE, L2_RSP, LOAD_DATA, SLICES, unpack_array, unpack_complete
+from .structs import COMMIT, L2_FILL, L2_PROBE, L2_RSP, LOAD_DATA, PTW_RSP, SLICES, unpack_array, unpack_complete
 from .top_tests import RemoteAgent, drain, finish, make, start, until, warm
 from .walker import WalkerConfig
 
@@ -23,6 +23,7 @@ REGION = streams.DATA_BASE + 0xC0_0000
 FLAGS = PTE_R | PTE_W | PTE_A | PTE_D
 TEST_FLUSH = "test"
 LQ_ENTRIES = 160
+SQ_ENTRIES = 112
 
 # Cycles of the replay bound outside n: FILL on the channel to its write, event to E2, E2 to completion
 FILL_TO_WRITE = 3
@@ -65,12 +66,15 @@ class PortWatch(Component):
     It samples ahead of the core model, so it sees each cycle's flush before
     it is applied. Outputs of the flush cycle that name removed µops are void.
     From the next cycle on, a removed load may be named again only by its new
-    dispatch, and no earlier than the cycle-4 return of its new issue.
+    dispatch, and no earlier than the cycle-4 return of its new issue. A load
+    that has completed takes no further return, as load data after completion
+    is a stale output.
     """
 
-    def __init__(self, harness):
+    def __init__(self, harness, pair_spread=True):
         super().__init__(harness.env)
         self.harness = harness
+        self.pair_spread = pair_spread and VARIANT == "b"
         self.removed_lq = {}
         self.removed_rob = {}
         self.failures = []
@@ -141,6 +145,25 @@ class PortWatch(Component):
                     del self.removed_lq[data.lq_id]
                 if uop is not None and uop.issue_cycle is not None and now < uop.issue_cycle + 4 and uop.state == ISSUED:
                     self.fail(f"return on port {port} for {uop.describe()} {now - uop.issue_cycle} cycles after its issue")
+
+                # In variant B a replay of a load that was not rerouted returns on the bank of its pair given by the
+                # parity of its LQ index
+                if self.pair_spread and uop is not None and uop.state == ISSUED and uop.is_load and uop.issues:
+                    va, size = uop.op.va, uop.op.size
+                    pair = (va >> 6) & 1
+                    own = uop.issues[-1][1] >> 1 == pair and va >> 3 == (va + size - 1) >> 3
+                    if own and not (now == uop.issue_cycle + 4 and port == uop.port) and port != 2 * pair + (data.lq_id & 0xFF) % 2:
+                        self.fail(f"replay return on port {port} for {uop.describe()}, whose pair and LQ index parity give port {2 * pair + (data.lq_id & 0xFF) % 2}")
+
+                # A completed load takes no further return, so a halted load is not replayed. A load that faulted
+                # may still see cancelled returns of parts already in the pipeline, by cycle 10 of its issue
+                # (cycle 4 behind two reroutes and four lost slots) or 4 cycles after a replay granted at the fault.
+                late = uop is not None and uop.state == COMPLETED and uop.complete_cycle < now
+                in_flight = now <= max(uop.issue_cycle + 10, uop.complete_cycle + 4) if late else False
+                if late and not (uop.exception and data.cancel and in_flight):
+                    kind = "cancelled return" if data.cancel else "return"
+                    after = "its fault" if uop.exception else "its completion"
+                    self.fail(f"{kind} on port {port} for {uop.describe()} {now - uop.complete_cycle} cycles after {after}")
 
         # Judge the completions of this cycle
         word = bus.get("complete_o")
@@ -565,7 +588,7 @@ async def fence_with_waiting_replays(dut):
     )
     entries = harness.core.stream
     harness.core.stream = []
-    watch = PortWatch(harness)
+    watch = PortWatch(harness, pair_spread=False)
     bound = ReplayBound(harness, all_ports=True)
     reconf = Reconfigurer(harness, VARIANT)
     core = harness.core
@@ -773,10 +796,17 @@ async def store_replay_forwarding(dut):
     tables = PageTables()
     for index, page in enumerate(pages):
         tables.map(1, page, physical + 0x1000 * index, PAGE_4K, FLAGS)
+    filler_page = 0x006F_0000
+    tables.map(1, filler_page, physical - 0x1000, PAGE_4K, FLAGS)
+
+    # Put stores of another bank ahead of the first and the fifth group, so that the SQ ids wrap inside them
+    fillers = {0: SQ_ENTRIES - 4, groups // 2: SQ_ENTRIES - 4 * per_group}
     program = []
     stores = []
     nfs = set()
     for group in range(groups):
+        for index in range(fillers.get(group, 0)):
+            program.append(MemOp(STORE, bank_line(0, index % 16, filler_page), 8, rng.getrandbits(64)))
         start_of = len(program)
         for index in range(per_group):
             page = pages[2 * group + index % 2]
@@ -801,14 +831,17 @@ async def store_replay_forwarding(dut):
     harness = make(
         dut,
         seed_for(5),
-        program,
+        [],
         xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
         tables=tables,
         walker=WalkerConfig(delay=(20, 30), request_ready=1.0),
-        core=CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, issue_window=32, offset_mode="zero"),
+        core=CoreConfig(mispredict=0.0),
     )
+    await start(dut, harness)
+    await warm(harness, [filler_page + 0x800])
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, issue_window=32, offset_mode="zero")
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
     watch = PortWatch(harness)
-    core = harness.core
     env = harness.env
     walker = harness.walker
 
@@ -822,7 +855,9 @@ async def store_replay_forwarding(dut):
 
     # Issue a group once the one before has completed, and its loads once every store of the group has completed
     def allow(core, uop):
-        group = group_of[uop.seq]
+        group = group_of.get(uop.seq)
+        if group is None:
+            return True
         if uop.op.is_store:
             return group == 0 or all(core._find_seq(seq).state == COMPLETED for seq in range(stores[group][0]) if core._find_seq(seq) is not None)
         return all(core._find_seq(seq).state == COMPLETED for seq in stores[group])
@@ -831,7 +866,7 @@ async def store_replay_forwarding(dut):
     # completed and every load of a store with nfs set waits with skip_stb1, so that no load runs again after
     # its store has left STB2
     def hold(core, uop):
-        if not uop.op.is_store:
+        if not uop.op.is_store or uop.seq not in group_of:
             return True
         if core.pending_flushes:
             return False
@@ -855,6 +890,7 @@ async def store_replay_forwarding(dut):
     flushed = []
 
     def on_walk(event, request, leaf):
+        walk_pages[request.id] = request.vpn << 12
         page = request.vpn << 12
         if page not in pages or pages.index(page) % 2 or pages.index(page) == 0:
             return
@@ -871,6 +907,8 @@ async def store_replay_forwarding(dut):
 
     # Hold every store completion after a walk to the store replay bound
     walks = []
+    walk_pages = {}
+    answers = []
     events = {"fills": [], "commits": [], "flushes": [], "beats": []}
     over = []
     replayed = []
@@ -881,6 +919,7 @@ async def store_replay_forwarding(dut):
         bus = env.bus
         if bus.get("ptw_rsp_valid_i"):
             walks.append(env.cycle)
+            answers.append((env.cycle, walk_pages.get(PTW_RSP.unpack(bus.get("ptw_rsp_i")).id)))
         if bus.get("l2_rsp_valid_i") and bus.get("l2_rsp_ready_o") and L2_RSP.unpack(bus.get("l2_rsp_i")).op in (L2_FILL, L2_PROBE):
             events["fills"].append(env.cycle)
         if COMMIT.unpack(bus.get("commit_i")).stores:
@@ -891,7 +930,7 @@ async def store_replay_forwarding(dut):
     def on_core(event, uop, detail):
         if event == "flush":
             events["flushes"].append(env.cycle)
-        if event != "complete" or not uop.op.is_store or uop.seq is None:
+        if event != "complete" or not uop.op.is_store or uop.seq not in group_of:
             return
         now = env.cycle
         walk = max([cycle for cycle in walks if cycle <= now], default=None)
@@ -914,7 +953,6 @@ async def store_replay_forwarding(dut):
     env.cycle_hooks.append(tick)
     core.listeners.append(on_core)
     harness.log.info("%s: %d groups of %d stores to two pages the DTLB has not seen, %d with nfs set, loads on ports %s", name, groups, per_group, len(nfs), list(ports))
-    await start(dut, harness)
     await until(harness, core.done, 40000, "retirement of the program")
     await drain(harness)
 
@@ -934,6 +972,28 @@ async def store_replay_forwarding(dut):
             )
         else:
             served[port] += 1
+    # Stores that waited for one walk and replay through one bank complete oldest first
+    inversions = []
+    straddled = 0
+    for group, seqs in enumerate(stores):
+        straddled += len({core.retired_stores[seq].sq_id >> 7 for seq in seqs}) == 2
+    for answer, page in answers:
+        waited = {}
+        for seqs in stores:
+            for seq in seqs:
+                uop = core.retired_stores[seq]
+                if uop.op.va & ~0xFFF != page or not uop.issue_cycle < answer - 1 < answer < uop.complete_cycle:
+                    continue
+                upper = pair and seq in nfs and uop.sq_id % 2
+                waited.setdefault(upper, []).append(uop)
+        for members in waited.values():
+            done = [uop.complete_cycle for uop in members]
+            if done != sorted(done) or len(set(done)) != len(done):
+                inversions.append(", ".join(f"sq {uop.sq_id:#x} at {uop.complete_cycle}" for uop in members))
+    harness.log.info("%d groups straddle an SQ id wrap, %d walk answers checked for replay order", straddled, len(answers))
+    if inversions:
+        raise AssertionError(f"{len(inversions)} store replay runs out of age order: " + "; ".join(inversions[:2]))
+    assert straddled >= 2, f"only {straddled} groups straddle an SQ id wrap"
     walked = [group for group in range(groups) if all(any(walk[1] == page >> 12 for walk in walker.walks) for page in pages[2 * group : 2 * group + 2])]
     harness.log.info(
         "%d store completions after a walk, closest %s cycles after the walk answer against %s, %d flushes at offsets %s "
