@@ -930,10 +930,11 @@ ahead of the core model and fails a return or completion that names a load
 removed by an earlier flush, a return before cycle 4 of the load's issue or
 after the load's completion, and a passed completion before cycle 6. In
 variant B it also fails a replay return of a load that was not rerouted on
-any port but the one that its pair and LQ index parity give. Completions are held to the replay
-bound from the latest FILL, PROBE, walk answer or store commit, with *n*
-counted from the fills, probes, commits and returns on the ports of the
-load's bank, and five cycles added for each flush or halted load.
+any port but the one that its pair and LQ index parity give. Completions
+are held to the replay bound from the latest FILL, PROBE, walk answer or
+store commit, with *n* counted from the fills, probes, commits and returns
+on the ports of the load's bank, and five cycles added for each flush or
+halted load.
 
 .. list-table::
    :header-rows: 1
@@ -962,9 +963,10 @@ load's bank, and five cycles added for each flush or halted load.
    * - woken_ahead_of_older_replays
      - After 140 retired loads, so that the LQ ids wrap, sixteen loads hold
        every MSHR, twenty loads are refused and wait, and sixteen younger
-       loads merge into the first sixteen. The FILLs come six cycles apart. Each woken load must complete within the
-       bound from its FILL with *n* counting only fills and woken loads,
-       and the older of two loads woken by one fill returns first
+       loads merge into the first sixteen. The FILLs come six cycles apart.
+       Each woken load must complete within the bound from its FILL with
+       *n* counting only fills and woken loads, and the older of two loads
+       woken by one fill returns first
      - Passes on both variants
    * - store_replay_forwarding
      - Eight groups of ten stores to two pages the DTLB has not seen, three
@@ -978,9 +980,9 @@ load's bank, and five cycles added for each flush or halted load.
      - Passes on both variants
    * - completion_flush_wrap
      - 1,300 operations and wrong-path blocks that wrap the LQ ids at least
-       four times, with loads that take an access fault, and a flush after about one load issue in five, 5 to 8
-       cycles after the issue, from the load, the µop before it or the one
-       after it. At least ten flushes must remove a hit in the cycle of its
+       four times, with loads that take an access fault, and a flush after
+       about one load issue in five, 5 to 8 cycles after the issue, from the
+       load, the µop before it or the one after it. At least ten flushes must remove a hit in the cycle of its
        check answer, and at least five must meet a completion they keep
      - Passes on both variants
    * - split_fault_tval
