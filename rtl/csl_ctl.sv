@@ -29,20 +29,20 @@ module csl_ctl
     input  logic   drain_switch_acked_i,
 
     // Bank map and the fence sequence, with a copy of the map for each reader
-    output csl_bank_map_e              bank_map_o,
-    output csl_bank_map_e              bank_map_agu_o,
-    output csl_bank_map_e [SLICES-1:0] bank_map_bank_o,
-    output csl_bank_map_e              bank_map_stb2_o,
-    output csl_bank_map_e              bank_map_lq_o,
-    output csl_bank_map_e              bank_map_mshr_o,
-    output csl_bank_map_e              bank_map_l2_port_o,
-    output csl_bank_map_e              bank_map_amo_o,
-    output csl_bank_map_e              bank_map_pred_o,
-    output logic                       fence_active_o,
-    output logic                       fence_freeze_o,
-    output logic                       fence_clear_o,
-    input  logic                       fence_quiet_i,
-    input  logic                       fence_idle_i,
+    output csl_bank_map_e bank_map_o,
+    output csl_bank_map_e bank_map_agu_o,
+    output csl_bank_map_e bank_map_request_o,
+    output csl_bank_map_e bank_map_stb2_o,
+    output csl_bank_map_e bank_map_lq_o,
+    output csl_bank_map_e bank_map_mshr_o,
+    output csl_bank_map_e bank_map_l2_port_o,
+    output csl_bank_map_e bank_map_amo_o,
+    output csl_bank_map_e bank_map_pred_o,
+    output logic          fence_active_o,
+    output logic          fence_freeze_o,
+    output logic          fence_clear_o,
+    input  logic          fence_quiet_i,
+    input  logic          fence_idle_i,
 
     // Status
     input logic link_up_i,
@@ -316,8 +316,9 @@ module csl_ctl
   // Load the copies at the same edge as the map in force, from the same
   // registered request. A copy taken from the master a cycle later would let
   // the address unit plan reroute-queue room under the old map when issue
-  // reopens. The attribute stops synthesis from merging the copies.
-  localparam int unsigned MapCopies = SLICES + 7;
+  // reopens. The attribute stops synthesis from merging the copies. Each bank
+  // holds its own copy and loads it from the request in the clear cycle.
+  localparam int unsigned MapCopies = 7;
 
   csl_bank_map_e [MapCopies-1:0] map_copy;
 
@@ -335,14 +336,14 @@ module csl_ctl
     assign map_copy[c] = copy_q;
   end
 
-  assign bank_map_bank_o    = map_copy[SLICES-1:0];
-  assign bank_map_agu_o     = map_copy[SLICES];
-  assign bank_map_stb2_o    = map_copy[SLICES+1];
-  assign bank_map_lq_o      = map_copy[SLICES+2];
-  assign bank_map_mshr_o    = map_copy[SLICES+3];
-  assign bank_map_l2_port_o = map_copy[SLICES+4];
-  assign bank_map_amo_o     = map_copy[SLICES+5];
-  assign bank_map_pred_o    = map_copy[SLICES+6];
+  assign bank_map_request_o = banks_request_q;
+  assign bank_map_agu_o     = map_copy[0];
+  assign bank_map_stb2_o    = map_copy[1];
+  assign bank_map_lq_o      = map_copy[2];
+  assign bank_map_mshr_o    = map_copy[3];
+  assign bank_map_l2_port_o = map_copy[4];
+  assign bank_map_amo_o     = map_copy[5];
+  assign bank_map_pred_o    = map_copy[6];
   assign fence_active_o     = fence_q != FENCE_IDLE;
   assign fence_freeze_o     = (fence_q == FENCE_FREEZE) || (fence_q == FENCE_CLEAR);
   assign fence_clear_o      = fence_q == FENCE_CLEAR;

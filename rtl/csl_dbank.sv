@@ -2,6 +2,7 @@
 
 module csl_dbank
   import csl_pkg::*;
+  import csl_dbank_pkg::*;
 #(
     parameter csl_cfg_t Cfg = CslCfgDefault,
     parameter int unsigned Bank = 0,
@@ -58,7 +59,7 @@ module csl_dbank
     input logic          flush_valid_i,
     input csl_flush_t    flush_i,
     input logic          stb1_purge_i,
-    input csl_bank_map_e bank_map_i,
+    input csl_bank_map_e map_request_i,
 
     // Bank fence
     input  logic fence_freeze_i,
@@ -77,27 +78,8 @@ module csl_dbank
   localparam int unsigned HalfBit = LINE_OFFSET_W - 1;
   localparam int unsigned TagLsb = PAGE_OFFSET_W - LINE_OFFSET_W;
 
-  typedef enum logic [2:0] {
-    OP_IDLE       = 3'd0,
-    OP_UOP        = 3'd1,
-    OP_FILL_READ  = 3'd2,
-    OP_FILL_WRITE = 3'd3,
-    OP_PROBE      = 3'd4,
-    OP_WB_READ    = 3'd5,
-    OP_WB_WRITE   = 3'd6,
-    OP_WB_LOOK    = 3'd7
-  } slot_op_e;
-
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SET_W-1:0] set_t;
-
-  // µops removed by a flush
-  function automatic logic flushed(uop_kind_e kind, lq_id_t lq_id, sq_id_t sq_id);
-    if (kind == UOP_STORE) begin
-      return !sq_entry_older(sq_id, flush_i.sq_id);
-    end
-    return !lq_entry_older(lq_id, flush_i.lq_id);
-  endfunction
 
   // Align and extend a load from its granule
   function automatic logic [XLEN-1:0] align_load(logic [GRANULE_BYTES-1:0][7:0] granule,
@@ -116,30 +98,25 @@ module csl_dbank
     return value;
   endfunction
 
-  // Address banks of the map in force
-  int unsigned map_count;
+  // Keep the bank's own copy of the bank map. It loads at the end of the clear cycle from the
+  // registered BANKS request, at the same edge as the map in force, so the slot path starts at
+  // a flop of this bank.
+  csl_bank_map_e map_q;
+  int unsigned   map_count;
 
-  assign map_count = map_banks(Cfg, bank_map_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_q <= MAP_FULL;
+    end else if (fence_clear_i) begin
+      map_q <= map_request_i;
+    end
+  end
 
-  // Arbiter
+  assign map_count = map_banks(Cfg, map_q);
+
+  // Slot
   logic running;
-  logic write_slot;
-  logic fill_request;
-  logic probe_request;
-  logic probe_held;
-  logic probe_first;
-  logic probe_fill_line;
-  line_t guard_line_q;
-  logic wake_request;
-  logic lq_request;
-  logic grant_e1;
-  logic grant_fill;
-  logic grant_wake;
-  logic grant_probe;
   logic grant_wb;
-  logic grant_reroute;
-  logic grant_lq;
-  logic grant_sq;
 
   // Write buffer
   logic [Entries-1:0] wb_busy;
@@ -205,142 +182,65 @@ module csl_dbank
   logic [GRANULE_BYTES-1:0] stb1_take;
   logic all_stb1;
 
-  // Arbitrate the slot
-  assign write_slot = (e2_op_q == OP_FILL_READ) || (e2_op_q == OP_WB_READ);
-  assign fill_request = fill_valid_i && !probe_first && (e2_op_q != OP_FILL_READ) &&
-      (e2_op_q != OP_FILL_WRITE);
-
-  // Let a PROBE of the line under another alias go ahead of the FILL. The L2 sends that PROBE
-  // first, and a write-buffer update released by the fill would otherwise write the old copy.
-  assign probe_first = probe_valid_i && (probe_i.line == fill_i.line) && (set_of_line(
-      probe_i.line, probe_i.alias_bits, map_count
-  ) != fill_i.set);
-
-  // Name a probe of the line written by the last fill, for the arbiter's probe hold
-  assign probe_fill_line = (e2_op_q == OP_FILL_WRITE) ? (probe_i.line == fill_i.line) :
-      (probe_i.line == guard_line_q);
-  assign probe_request = probe_valid_i && !probe_held;
-  assign wake_request = lq_replay_valid_i && lq_replay_wake_i;
-  assign lq_request = lq_replay_valid_i && !lq_replay_wake_i;
-
-  csl_dbank_arb u_arb (
+  // Arbitrate the slot and choose the next E2 operation
+  csl_dbank_slot #(
+      .Cfg(Cfg)
+  ) u_slot (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .write_slot_i      (write_slot),
-      .e1_valid_i        (e1_valid_i),
-      .fill_valid_i      (fill_request),
-      .wake_valid_i      (wake_request),
-      .probe_valid_i     (probe_valid_i),
-      .wb_valid_i        (job_valid && !fence_freeze_i),
-      .wb_two_slot_i     (!job_look),
-      .wb_forced_i       (wb_forced),
-      .reroute_valid_i   (reroute_valid_i),
-      .lq_valid_i        (lq_request),
-      .sq_valid_i        (sq_replay_valid_i),
-      .fill_write_i      (e2_op_q == OP_FILL_WRITE),
-      .probe_fill_line_i (probe_fill_line),
-      .probe_held_o      (probe_held),
-      .wake_hidden_i     (lq_replay_wake_i && !lq_replay_valid_i),
-      .fence_clear_i     (fence_clear_i),
-      .running_o         (running),
       .slot_allow_o      (slot_allow_o),
-      .grant_e1_o        (grant_e1),
-      .grant_fill_o      (grant_fill),
-      .grant_wake_o      (grant_wake),
-      .grant_probe_o     (grant_probe),
-      .grant_wb_o        (grant_wb),
-      .grant_reroute_o   (grant_reroute),
-      .grant_lq_o        (grant_lq),
-      .grant_sq_o        (grant_sq),
-      .partner_fill_ok_i (!pair_active_i || pair_i.fill_ok),
-      .partner_probe_ok_i(!pair_active_i || pair_i.probe_ok),
+      .e1_valid_i        (e1_valid_i),
+      .e1_uop_i          (e1_uop_i),
+      .reroute_valid_i   (reroute_valid_i),
+      .reroute_uop_i     (reroute_uop_i),
+      .reroute_pop_o     (reroute_pop_o),
+      .lq_replay_valid_i (lq_replay_valid_i),
+      .lq_replay_uop_i   (lq_replay_uop_i),
+      .lq_replay_wake_i  (lq_replay_wake_i),
+      .lq_replay_ready_o (lq_replay_ready_o),
+      .sq_replay_valid_i (sq_replay_valid_i),
+      .sq_replay_uop_i   (sq_replay_uop_i),
+      .sq_replay_ready_o (sq_replay_ready_o),
+      .fill_valid_i      (fill_valid_i),
+      .fill_line_i       (fill_i.line),
+      .fill_set_i        (fill_i.set),
+      .probe_valid_i     (probe_valid_i),
+      .probe_i           (probe_i),
+      .probe_ready_o     (probe_ready_o),
+      .job_valid_i       (job_valid),
+      .job_look_i        (job_look),
+      .job_forced_i      (wb_forced),
+      .job_idx_i         (job_idx),
+      .job_set_i         (job_set),
+      .job_tag_i         (job_tag),
+      .job_grant_o       (grant_wb),
+      .bank_map_i        (map_q),
+      .flush_valid_i     (flush_valid_i),
+      .flush_i           (flush_i),
+      .fence_freeze_i    (fence_freeze_i),
+      .fence_clear_i     (fence_clear_i),
+      .pair_active_i     (pair_active_i),
+      .partner_fill_ok_i (pair_i.fill_ok),
+      .partner_probe_ok_i(pair_i.probe_ok),
       .partner_sq_ok_i   (pair_i.sq_ok),
-      .pair_hold_i       (pair_active_i && (fill_request || probe_request)),
-      .sq_pair_i         (pair_active_i && !sq_replay_uop_i.nfs),
       .fill_ok_o         (fill_ok),
       .probe_ok_o        (probe_ok),
-      .sq_ok_o           (sq_ok)
+      .sq_ok_o           (sq_ok),
+      .e2_op_i           (e2_op_q),
+      .e2_set_i          (e2_set_q),
+      .e2_tag_i          (e2_tag_q),
+      .e2_idx_i          (e2_idx_q),
+      .e2_uop_i          (e2_uop_q),
+      .next_op_o         (e2_op_d),
+      .next_set_o        (e2_set_d),
+      .next_tag_o        (e2_tag_d),
+      .next_idx_o        (e2_idx_d),
+      .next_uop_o        (e2_uop_d),
+      .running_o         (running)
   );
-
-  assign reroute_pop_o = grant_reroute;
-  assign lq_replay_ready_o = grant_wake || grant_lq;
-  assign sq_replay_ready_o = grant_sq;
-  assign probe_ready_o = grant_probe;
 
   // Hand the fill over in its write slot
   assign fill_ready_o = e2_op_q == OP_FILL_WRITE;
-
-  // Flush each slot source before the grant selects one. The age compare then
-  // runs beside the arbiter instead of after it, because the grant arrives
-  // late and a short flush path puts hold buffers in front of e2_op_q.
-  logic e1_flushed;
-  logic reroute_flushed;
-  logic lq_replay_flushed;
-  logic sq_replay_flushed;
-
-  always_comb begin
-    e1_flushed = flushed(e1_uop_i.kind, e1_uop_i.lq_id, e1_uop_i.sq_id);
-    reroute_flushed = flushed(reroute_uop_i.kind, reroute_uop_i.lq_id, reroute_uop_i.sq_id);
-    lq_replay_flushed = flushed(lq_replay_uop_i.kind, lq_replay_uop_i.lq_id, lq_replay_uop_i.sq_id);
-    sq_replay_flushed = flushed(sq_replay_uop_i.kind, sq_replay_uop_i.lq_id, sq_replay_uop_i.sq_id);
-  end
-
-  // Load the winner into E2
-  always_comb begin
-    csl_uop_t uop;
-    logic take_uop;
-    logic uop_flushed;
-    e2_op_d = OP_IDLE;
-    e2_set_d = e2_set_q;
-    e2_tag_d = e2_tag_q;
-    e2_idx_d = e2_idx_q;
-    e2_uop_d = e2_uop_q;
-    take_uop = 1'b1;
-    uop = e1_uop_i;
-    uop_flushed = e1_flushed;
-    unique case (1'b1)
-      grant_reroute: begin
-        uop = reroute_uop_i;
-        uop_flushed = reroute_flushed;
-      end
-      grant_wake, grant_lq: begin
-        uop = lq_replay_uop_i;
-        uop_flushed = lq_replay_flushed;
-      end
-      grant_sq: begin
-        uop = sq_replay_uop_i;
-        uop_flushed = sq_replay_flushed;
-      end
-      grant_e1: begin
-        uop = e1_uop_i;
-        uop_flushed = e1_flushed;
-      end
-      default: take_uop = 1'b0;
-    endcase
-
-    if (e2_op_q == OP_FILL_READ) begin
-      e2_op_d = OP_FILL_WRITE;
-    end else if (e2_op_q == OP_WB_READ) begin
-      e2_op_d = OP_WB_WRITE;
-    end else if (take_uop) begin
-      e2_uop_d = uop;
-      e2_set_d = set_of(uop.va, map_count);
-      e2_op_d  = (flush_valid_i && uop_flushed) ? OP_IDLE : OP_UOP;
-    end else if (grant_fill) begin
-      e2_op_d  = OP_FILL_READ;
-      e2_set_d = fill_i.set;
-      e2_tag_d = fill_i.line[LINE_W-1:TagLsb];
-    end else if (grant_probe) begin
-      e2_op_d  = OP_PROBE;
-      e2_set_d = set_of_line(probe_i.line, probe_i.alias_bits, map_count);
-      e2_tag_d = probe_i.line[LINE_W-1:TagLsb];
-    end else if (grant_wb) begin
-      e2_op_d  = job_look ? OP_WB_LOOK : OP_WB_READ;
-      e2_set_d = job_set;
-      e2_tag_d = job_tag;
-      e2_idx_d = job_idx;
-    end
-  end
 
   // Translate loads and stores in E2
   assign e2_valid_o = (e2_op_q == OP_UOP) && (e2_uop_q.kind != UOP_RETURN);
@@ -369,7 +269,7 @@ module csl_dbank
   ) u_wb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .bank_map_i       (bank_map_i),
+      .bank_map_i       (map_q),
       .drop_i           (fence_clear_i),
       .enable_i         (running),
       .store_valid_i    (wb_valid_i),
@@ -455,8 +355,8 @@ module csl_dbank
 
   // Write stores into STB1 at the end of E2 and search it for loads
   assign stb1_alloc = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_STORE) && !e2_uop_q.nfs &&
-      !(flush_valid_i && flushed(
-      e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
+      !(flush_valid_i && uop_removed(
+      flush_i, e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
   ));
   assign stb1_search = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_LOAD) && !e2_uop_q.skip_stb1;
 
@@ -527,15 +427,15 @@ module csl_dbank
       probe_done_q <= 1'b0;
     end else begin
       e2_op_q <= e2_op_d;
-      if ((e2_op_q == OP_UOP) && (flush_valid_i && flushed(
-              e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
+      if ((e2_op_q == OP_UOP) && (flush_valid_i && uop_removed(
+              flush_i, e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
           ))) begin
         e3_op_q <= OP_IDLE;
       end else begin
         e3_op_q <= e2_op_q;
       end
-      e4_valid_q <= e3_uop_valid && !(flush_valid_i && flushed(
-          e3_uop_q.kind, e3_uop_q.lq_id, e3_uop_q.sq_id
+      e4_valid_q <= e3_uop_valid && !(flush_valid_i && uop_removed(
+          flush_i, e3_uop_q.kind, e3_uop_q.lq_id, e3_uop_q.sq_id
       ));
       fill_done_q <= e2_op_q == OP_FILL_WRITE;
       probe_done_q <= e3_op_q == OP_PROBE;
@@ -544,9 +444,6 @@ module csl_dbank
 
   always_ff @(posedge clk_i) begin
     e2_set_q <= e2_set_d;
-    if (e2_op_q == OP_FILL_WRITE) begin
-      guard_line_q <= fill_i.line;
-    end
     e2_tag_q <= e2_tag_d;
     e2_idx_q <= e2_idx_d;
     e2_uop_q <= e2_uop_d;
@@ -612,7 +509,7 @@ module csl_dbank
   else $error("fill withdrawn or changed before ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ready_o |-> fill_valid_i)
   else $error("fill ready without a fill");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_fill |-> fill_set_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e2_op_d == OP_FILL_READ |-> fill_set_ok)
   else $error("fill set does not match its line");
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ready_o |=> fill_done_o)
   else $error("fill done missing after the write");
@@ -648,8 +545,8 @@ module csl_dbank
 
   // Every µop in E2 reaches E3 unless flushed
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      e2_op_q == OP_UOP && !(flush_valid_i && flushed(
-      e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
+      e2_op_q == OP_UOP && !(flush_valid_i && uop_removed(
+      flush_i, e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
   )) |=> e3_o.valid)
   else $error("µop lost between E2 and E3");
 

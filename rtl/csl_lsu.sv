@@ -271,7 +271,7 @@ module csl_lsu
   logic ev_redispatch;
   csl_bank_map_e bank_map;
   csl_bank_map_e bank_map_agu;
-  csl_bank_map_e [Banks-1:0] bank_map_bank;
+  csl_bank_map_e bank_map_request;
   csl_bank_map_e bank_map_stb2;
   csl_bank_map_e bank_map_lq;
   csl_bank_map_e bank_map_mshr;
@@ -437,7 +437,7 @@ module csl_lsu
         .flush_valid_i    (flush_valid_i),
         .flush_i          (flush_i),
         .stb1_purge_i     (fence_clear),
-        .bank_map_i       (bank_map_bank[bank]),
+        .map_request_i    (bank_map_request),
         .pair_active_i    (pair_active),
         .pair_i           (pair_event[bank^1]),
         .pair_o           (pair_event[bank]),
@@ -908,7 +908,7 @@ module csl_lsu
       .drain_switch_acked_i(drain_switch_acked),
       .bank_map_o          (bank_map),
       .bank_map_agu_o      (bank_map_agu),
-      .bank_map_bank_o     (bank_map_bank),
+      .bank_map_request_o  (bank_map_request),
       .bank_map_stb2_o     (bank_map_stb2),
       .bank_map_lq_o       (bank_map_lq),
       .bank_map_mshr_o     (bank_map_mshr),
@@ -952,6 +952,10 @@ module csl_lsu
         e2_uop[bank].va, map_banks(Cfg, bank_map)
     ) == SLICE_W'(bank))
     else $error("bank %0d took a µop of another bank", bank);
+
+    // Keep each bank's copy of the map equal to the map in force
+    assert property (@(posedge clk_i) disable iff (!rst_ni) g_bank[bank].u_dbank.map_q == bank_map)
+    else $error("bank %0d map copy differs from the map in force", bank);
   end
 
   logic reset_active;
@@ -1111,8 +1115,8 @@ module csl_lsu
       logic pair_higher;
       logic [3:0] pair_lost_q;
       assign pair_offer = pair_active && sq_replay_valid[Upper] && sq_replay_uop[Upper].pair_copy;
-      assign pair_higher = g_bank[Lower].u_dbank.u_arb.replay_higher ||
-          g_bank[Upper].u_dbank.u_arb.replay_higher;
+      assign pair_higher = g_bank[Lower].u_dbank.u_slot.u_arb.replay_higher ||
+          g_bank[Upper].u_dbank.u_slot.u_arb.replay_higher;
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           pair_lost_q <= '0;

@@ -2,10 +2,12 @@ rtl/csl_pkg.sv
 rtl/csl_ram_sp.sv
 rtl/csl_agu.sv
 rtl/csl_dtlb.sv
+rtl/csl_dbank_pkg.sv
 rtl/csl_dbank_arb.sv
 rtl/csl_dbank_wb.sv
 rtl/csl_dbank_array.sv
 rtl/csl_stb1.sv
+rtl/csl_dbank_slot.sv
 rtl/csl_dbank.sv
 rtl/csl_mshr.sv
 rtl/csl_l2_port.sv
