@@ -145,9 +145,6 @@ module csl_dbank_wb
   logic [Entries-1:0] valid_kept;
   logic [CountW-1:0] occupancy;
   logic [Entries-1:0] candidate;
-  logic [Entries-1:0] purge_candidate;
-  logic [Entries-1:0] job_pick;
-  logic job_purge;
 
   // Decode the store into line mask and data
   assign store_line = store_i.pa[PA_W-1:LINE_OFFSET_W];
@@ -228,11 +225,25 @@ module csl_dbank_wb
     end
   end
 
-  // Select the next update job round robin, alias purges first
-  assign candidate = valid_q & (~wait_q | purge_q) & ~busy_i & ~stale_q;
-  assign purge_candidate = candidate & purge_q;
-  assign job_pick = (|purge_candidate) ? purge_candidate : candidate;
-  always_comb begin
+  // Entries whose bytes the READ of this cycle drops
+  logic [Entries-1:0] sent_hit;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_sent_hit
+    assign sent_hit[i] = sent_own && valid_q[i] && (line_q[i] == read_sent_line_i);
+  end
+
+  // Pick the next update job round robin, alias purges first, once from the
+  // entries left after the pointer and once as if the offered job were taken
+  // in this cycle, so that the grant only selects between the two.
+  typedef struct packed {
+    logic             valid;
+    logic [IdxW-1:0]  idx;
+    logic             look;
+    logic [SET_W-1:0] set;
+    logic [TAG_W-1:0] tag;
+  } job_t;
+
+  function automatic logic [IdxW-1:0] round_robin(logic [Entries-1:0] pool, logic [IdxW-1:0] start);
     logic upper_found;
     logic [IdxW-1:0] lowest;
     logic [IdxW-1:0] upper;
@@ -240,26 +251,70 @@ module csl_dbank_wb
     lowest = '0;
     upper = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (job_pick[i]) begin
+      if (pool[i]) begin
         lowest = IdxW'(i);
-        if (IdxW'(i) >= next_q) begin
+        if (IdxW'(i) >= start) begin
           upper = IdxW'(i);
           upper_found = 1'b1;
         end
       end
     end
-    job_idx_o = upper_found ? upper : lowest;
+    return upper_found ? upper : lowest;
+  endfunction
+
+  job_t job_q;
+  job_t job_kept;
+  job_t job_after;
+  logic [IdxW-1:0] after_start;
+  logic [1:0][Entries-1:0] pools;
+  logic [1:0][IdxW-1:0] starts;
+  job_t [1:0] jobs;
+
+  assign candidate = valid_q & (~wait_q | purge_q) & ~busy_i & ~stale_q;
+  assign after_start = (job_q.idx == IdxW'(Entries - 1)) ? '0 : job_q.idx + IdxW'(1);
+  assign pools[0] = candidate;
+  assign starts[0] = next_q;
+  assign pools[1] = candidate & ~(Entries'(1) << job_q.idx);
+  assign starts[1] = after_start;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [Entries-1:0] purges;
+      logic purge;
+      purges = pools[k] & purge_q;
+      jobs[k].idx = round_robin((|purges) ? purges : pools[k], starts[k]);
+      purge = purge_q[jobs[k].idx];
+      jobs[k].look = purge || (phase_q[jobs[k].idx] != '0);
+      jobs[k].set = purge ? set_of_line(
+          line_q[jobs[k].idx], purge_alias_q[jobs[k].idx] ^ purge_phase_q[jobs[k].idx], map_count) :
+          set_of_line(line_q[jobs[k].idx], alias_q[jobs[k].idx] ^ phase_q[jobs[k].idx], map_count);
+      jobs[k].tag = line_q[jobs[k].idx][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
+      // A READ that drops the entry's bytes in this cycle turns it into a purge
+      jobs[k].valid = (|pools[k]) && !sent_hit[jobs[k].idx];
+    end
   end
 
-  assign job_valid_o = |candidate;
-  assign job_purge = purge_q[job_idx_o];
-  assign job_look_o = job_purge || (phase_q[job_idx_o] != '0);
-  assign job_set_o = job_purge ? set_of_line(
-      line_q[job_idx_o], purge_alias_q[job_idx_o] ^ purge_phase_q[job_idx_o], map_count
-  ) : set_of_line(
-      line_q[job_idx_o], alias_q[job_idx_o] ^ phase_q[job_idx_o], map_count
-  );
-  assign job_tag_o = line_q[job_idx_o][LINE_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
+  assign job_kept  = jobs[0];
+  assign job_after = jobs[1];
+
+  // Offer the job from a register, so that the busy decode and the pick stay off the grant. A
+  // job granted in the same cycle as a READ of its line is marked stale below, and its write
+  // and lookup then do nothing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else if (drop_i) begin
+      job_q <= '0;
+    end else begin
+      job_q <= job_grant_i ? job_after : job_kept;
+    end
+  end
+
+  assign job_valid_o = job_q.valid;
+  assign job_idx_o   = job_q.idx;
+  assign job_look_o  = job_q.look;
+  assign job_set_o   = job_q.set;
+  assign job_tag_o   = job_q.tag;
 
   // Force updates at the configured occupancy
   always_comb begin
@@ -353,7 +408,7 @@ module csl_dbank_wb
       // Drop the bytes that the READ already carries to the L2. The entry stays, without bytes,
       // to invalidate a copy under another alias, which the dropped bytes can no longer update.
       // A job of the entry already under way is ignored.
-      if (sent_own && valid_q[i] && (line_q[i] == read_sent_line_i)) begin
+      if (sent_hit[i]) begin
         valid_d[i] = 1'b1;
         wait_d[i] = 1'b1;
         phase_d[i] = '0;
