@@ -220,6 +220,16 @@ run ended would have no bound of its own. The replay bound counts the slots
 of store replays instead, which costs a load one slot for each store replay
 that takes its turn and leaves throughput and the issue latency unchanged.
 
+Each bank keeps its own copy of the bank map in a register, loaded at the
+end of the clear cycle of a fence from the registered BANKS request that
+``csl_ctl`` sends (``bank_map_request``), at the same edge as the map in
+force (see Bank fences). The arbiter, the set and alias of E2 and the write
+buffer read only this copy, so the map enters the slot path from a flop of
+the bank. Each slot source is compared with the flush beside the arbiter,
+and the grant only selects the result of the source it picks. A µop that
+the flush of its slot cycle removes therefore still takes the slot and
+enters E2 as an idle slot.
+
 A fill reads the tag row in its first slot and writes the tag row and the
 whole victim line in its second. A write-buffer update reads in its first
 slot and writes the merged data in its second, because the macros have no
@@ -725,6 +735,17 @@ Committed stores to one line merge into one entry. An entry updates the
 array by read-modify-write in idle slots, or with priority once six entries
 wait. On its read it confirms the tag, and it drops itself when the line has
 gone.
+
+The write buffer picks its next update at the end of each cycle, from its
+registered state and the entries that E2 and E3 hold, and offers it to the
+arbiter from a register in the next cycle. The busy entries and the
+round-robin pick therefore stay off the slot grant. When the offered update
+is granted, the register takes the pick made without that entry instead,
+so updates still follow one another without a gap. A pick whose entry loses
+its bytes to a READ in the same cycle is not offered. An update that is
+granted in the cycle in which a READ drops the bytes of its entry is marked
+stale, and its write and lookup then do nothing. An entry can therefore be
+updated from the cycle after it becomes ready for an update.
 
 Loads merge write-buffer bytes over the array, and the write buffer is
 searched by PA. A load that hits its line under any alias therefore sees

@@ -254,9 +254,11 @@ Bank map and fences
 
 ``csl_ctl`` drives ``bank_map`` from a register, ``MAP_FULL`` after reset,
 and gives each mapping unit its own copy (``bank_map_agu_o``,
-``bank_map_bank_o[b]``, ``bank_map_stb2_o``, ``bank_map_lq_o``,
-``bank_map_mshr_o``, ``bank_map_l2_port_o``, ``bank_map_amo_o`` and
-``bank_map_pred_o``), loaded at the same edge. Every unit that maps an
+``bank_map_stb2_o``, ``bank_map_lq_o``, ``bank_map_mshr_o``,
+``bank_map_l2_port_o``, ``bank_map_amo_o`` and ``bank_map_pred_o``), loaded
+at the same edge. Each bank holds its copy itself and loads it in the clear
+cycle from the registered request (``bank_map_request_o``, taken as
+``map_request_i``). Every unit that maps an
 address to a bank, set or alias takes its copy as ``bank_map_i`` and passes ``map_banks(Cfg, bank_map_i)`` to the functions of
 ``csl_pkg``, never ``Cfg.banks``. The value changes only at the end of the
 clear cycle of a fence, so a unit may compute a bank, set or alias in one
