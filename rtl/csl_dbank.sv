@@ -160,6 +160,7 @@ module csl_dbank
   logic probe_done_q;
 
   // Arrays
+  logic fill_error_q;
   tag_t compare_tag;
   logic tag_hit;
   logic [WAY_W-1:0] hit_way;
@@ -323,7 +324,7 @@ module csl_dbank
       .wb_mask_i    (rmw_mask),
       .wb_data_i    (rmw_data),
       .fill_write_i (e2_op_q == OP_FILL_WRITE),
-      .fill_error_i (fill_i.error),
+      .fill_error_i (fill_error_q),
       .fill_tag_i   (e2_tag_q),
       .fill_data_i  (fill_i.data),
       .e3_set_i     (e3_set_q),
@@ -416,6 +417,16 @@ module csl_dbank
   assign e3_o.way = hit_way;
   assign e3_o.fwd.stb1 = stb1_take;
   assign e3_o.fwd.sq_id = stb1_fwd.sq_id;
+
+  // Take the fill's error flag from the cycle of its read. The fill is held unchanged until its
+  // write slot, and the flag then reaches the valid bits from a flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_error_q <= 1'b0;
+    end else begin
+      fill_error_q <= fill_i.error;
+    end
+  end
 
   // Advance the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -111,16 +111,23 @@ module csl_dbank_array
   end
   assign tag_hit_o = |tag_match;
 
-  // Choose the fill victim, a present copy first, then an invalid way
+  // Choose the fill victim, a present copy first, then an invalid way. The fill's own compare
+  // takes the registered line tag of its read, so the translation of a µop never reaches the
+  // replacement update of the fill write.
+  logic [WAYS-1:0] fill_match;
+
   always_comb begin
     victim = plru_victim(plru_q[e3_set_i]);
     for (int w = WAYS - 1; w >= 0; w--) begin
+      fill_match[w] = valid_q[e3_set_i][w] && (tag_rdata[w] == fill_tag_i);
       if (!valid_q[e3_set_i][w]) begin
         victim = WAY_W'(w);
       end
     end
-    if (tag_hit_o) begin
-      victim = hit_way_o;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (fill_match[w]) begin
+        victim = WAY_W'(w);
+      end
     end
   end
 
@@ -206,14 +213,34 @@ module csl_dbank_array
   assign granule_o = data_rdata[hit_way_o][granule_i[GranuleW-1]][granule_i[GranuleW-2:0]*
       GRANULE_BYTES+:GRANULE_BYTES];
 
+  // Apply the pseudo-LRU touch of a load hit one cycle after E3, so that the tag compare does
+  // not reach the replacement state of every set. Both banks of a pair exchange the registered
+  // touch, so they still apply the same touches in the same cycle.
+  logic touch_q;
+  logic [SET_W-1:0] touch_set_q;
+  logic [WAY_W-1:0] touch_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_q <= 1'b0;
+    end else begin
+      touch_q <= touch_i && tag_hit_o && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    touch_set_q <= e3_set_i;
+    touch_way_q <= hit_way_o;
+  end
+
   // Share replacement events with the partner bank. The slot flags come from the arbiter.
   assign pair_o.fill_ok = 1'b0;
   assign pair_o.probe_ok = 1'b0;
   assign pair_o.sq_ok = 1'b0;
   assign pair_o.victim = victim;
-  assign pair_o.touch = touch_i && tag_hit_o;
-  assign pair_o.touch_set = e3_set_i;
-  assign pair_o.touch_way = hit_way_o;
+  assign pair_o.touch = touch_q;
+  assign pair_o.touch_set = touch_set_q;
+  assign pair_o.touch_way = touch_way_q;
   assign pair_o.inval = tag_hit_o && (probe_i || look_ok_i);
   assign pair_o.inval_set = e3_set_i;
   assign pair_o.inval_way = hit_way_o;
@@ -228,9 +255,10 @@ module csl_dbank_array
     partner_inval = pair_active_i && pair_i.inval;
     valid_d = valid_q;
     plru_d = plru_q;
+    // E3 holds the fill's read of the same set, whose state the victim came from
     if (fill_install) begin
-      valid_d[set_i][fill_way] = 1'b1;
-      plru_d[set_i] = plru_touch(plru_q[set_i], fill_way);
+      valid_d[e3_set_i][fill_way] = 1'b1;
+      plru_d[e3_set_i] = plru_touch(plru_q[e3_set_i], fill_way);
     end
     if (Upper && partner_touch) begin
       plru_d[pair_i.touch_set] = plru_touch(plru_d[pair_i.touch_set], pair_i.touch_way);
@@ -272,6 +300,10 @@ module csl_dbank_array
     end
   end
 
+  // The fill's write slot follows its read of the same set in E3
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_write_i |-> e3_set_i == set_i)
+  else $error("fill write without its read in E3");
+
   // One operation a slot reaches the macros
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {load_read_i, tag_read_i, wb_read_i, wb_write_i, fill_write_i}
@@ -282,13 +314,14 @@ module csl_dbank_array
   assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> $onehot(tag_match))
   else $error("write-buffer update hit more than one way");
 
-  // Pair state: the partner's victim matches, and no event meets a fill write
+  // Pair state: the partner's victim matches, and no invalidation meets a fill write. A
+  // registered touch can meet it, and both banks then apply the fill before the touches.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pair_active_i && fill_install |-> victim == pair_i.victim)
   else $error("pair banks chose different victims");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pair_active_i && fill_write_i |-> !pair_i.touch && !pair_i.inval)
-  else $error("partner event in a fill write slot");
+      pair_active_i && fill_write_i |-> !pair_i.inval)
+  else $error("partner invalidation in a fill write slot");
 `endif
 
 endmodule
