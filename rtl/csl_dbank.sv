@@ -254,15 +254,29 @@ module csl_dbank
   assign rmw_valid = e2_op_q == OP_WB_WRITE;
   assign look_valid = e3_op_q == OP_WB_LOOK;
 
-  always_comb begin
-    wb_busy = '0;
-    if (e2_op_q inside {OP_WB_READ, OP_WB_WRITE, OP_WB_LOOK}) begin
-      wb_busy[e2_idx_q] = 1'b1;
-    end
-    if (e3_op_q inside {OP_WB_READ, OP_WB_WRITE, OP_WB_LOOK}) begin
-      wb_busy[e3_idx_q] = 1'b1;
+  // Keep the entries that E2 and E3 hold as one-hot registers. The E2 index
+  // also selects the bytes of the write half, and its fan-out stays off the
+  // write buffer's job pick.
+  logic [Entries-1:0] e2_busy_q;
+  logic [Entries-1:0] e3_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_busy_q <= '0;
+      e3_busy_q <= '0;
+    end else begin
+      if (e2_op_q == OP_WB_READ) begin
+        e2_busy_q <= e2_busy_q;
+      end else if (grant_wb) begin
+        e2_busy_q <= Entries'(1) << job_idx;
+      end else begin
+        e2_busy_q <= '0;
+      end
+      e3_busy_q <= e2_busy_q;
     end
   end
+
+  assign wb_busy = e2_busy_q | e3_busy_q;
 
   csl_dbank_wb #(
       .Cfg (Cfg),
@@ -567,6 +581,20 @@ module csl_dbank
   else $error("STB1 bytes for a µop that is not a translated load");
   assert property (@(posedge clk_i) disable iff (!rst_ni) e3_o.hit && !tag_hit |-> all_stb1)
   else $error("hit without the line and without every byte from STB1");
+
+  // The busy entries are those of the write-buffer operations in E2 and E3
+  logic [Entries-1:0] busy_decoded;
+  always_comb begin
+    busy_decoded = '0;
+    if (e2_op_q inside {OP_WB_READ, OP_WB_WRITE, OP_WB_LOOK}) begin
+      busy_decoded[e2_idx_q] = 1'b1;
+    end
+    if (e3_op_q inside {OP_WB_READ, OP_WB_WRITE, OP_WB_LOOK}) begin
+      busy_decoded[e3_idx_q] = 1'b1;
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_busy == busy_decoded)
+  else $error("write-buffer busy entries differ from the stages");
 
   // Clear the lines only with the stages empty
   assert property (@(posedge clk_i) disable iff (!rst_ni) fence_clear_i |-> idle_o)
