@@ -233,6 +233,24 @@ module csl_dbank_array
     touch_way_q <= hit_way_o;
   end
 
+  // Touch the way a fill wrote one cycle later too, ahead of the load touches of that cycle
+  logic fill_touch_q;
+  logic [SET_W-1:0] fill_set_q;
+  logic [WAY_W-1:0] fill_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_touch_q <= 1'b0;
+    end else begin
+      fill_touch_q <= fill_install && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_set_q <= set_i;
+    fill_way_q <= fill_way;
+  end
+
   // Share replacement events with the partner bank. The slot flags come from the arbiter.
   assign pair_o.fill_ok = 1'b0;
   assign pair_o.probe_ok = 1'b0;
@@ -255,10 +273,11 @@ module csl_dbank_array
     partner_inval = pair_active_i && pair_i.inval;
     valid_d = valid_q;
     plru_d = plru_q;
-    // E3 holds the fill's read of the same set, whose state the victim came from
     if (fill_install) begin
-      valid_d[e3_set_i][fill_way] = 1'b1;
-      plru_d[e3_set_i] = plru_touch(plru_q[e3_set_i], fill_way);
+      valid_d[set_i][fill_way] = 1'b1;
+    end
+    if (fill_touch_q) begin
+      plru_d[fill_set_q] = plru_touch(plru_q[fill_set_q], fill_way_q);
     end
     if (Upper && partner_touch) begin
       plru_d[pair_i.touch_set] = plru_touch(plru_d[pair_i.touch_set], pair_i.touch_way);
