@@ -297,24 +297,37 @@ module csl_dbank_wb
   assign job_kept  = jobs[0];
   assign job_after = jobs[1];
 
-  // Offer the job from a register, so that the busy decode and the pick stay off the grant. A
-  // job granted in the same cycle as a READ of its line is marked stale below, and its write
-  // and lookup then do nothing.
+  // Offer the job from registers, so that the busy decode and the pick stay off the grant. Both
+  // picks are registered and the registered grant chooses one, which keeps the late grant off
+  // the wide job registers. A job granted in the same cycle as a READ of its line is marked
+  // stale below, and its write and lookup then do nothing.
+  job_t kept_q;
+  job_t after_q;
+  logic granted_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q <= '0;
+      kept_q <= '0;
+      after_q <= '0;
+      granted_q <= 1'b0;
     end else if (drop_i) begin
-      job_q <= '0;
+      kept_q <= '0;
+      after_q <= '0;
+      granted_q <= 1'b0;
     end else begin
-      job_q <= job_grant_i ? job_after : job_kept;
+      kept_q <= job_kept;
+      after_q <= job_after;
+      granted_q <= job_grant_i;
     end
   end
 
+  assign job_q = granted_q ? after_q : kept_q;
+
   assign job_valid_o = job_q.valid;
-  assign job_idx_o   = job_q.idx;
-  assign job_look_o  = job_q.look;
-  assign job_set_o   = job_q.set;
-  assign job_tag_o   = job_q.tag;
+  assign job_idx_o = job_q.idx;
+  assign job_look_o = job_q.look;
+  assign job_set_o = job_q.set;
+  assign job_tag_o = job_q.tag;
 
   // Force updates at the configured occupancy
   always_comb begin
