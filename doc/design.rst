@@ -1258,14 +1258,16 @@ Bank fences
 
 ``csl_ctl`` holds the bank map in force (``bank_map``, a ``csl_bank_map_e``)
 in a register and sends a copy of it to every unit that maps an address to a
-bank, a set or an alias: the address unit, each bank with its write buffer,
-the MSHRs, the LQ entries, STB2 and its replay picker, the atomics unit, the
-L2 port and the predictors. Each copy is a register of its own, loaded at the
-same edge as the master from the registered BANKS request, so that the fan-out
-of one register does not lie on the replay pick. A copy taken from the master
-would be a cycle late when issue reopens, and the address unit would then
-plan reroute-queue room under the old map. ``csl_ctl`` asserts that every
-copy equals the master outside a fence. ``map_banks`` in ``csl_pkg`` turns
+bank, a set or an alias: the address unit, the MSHRs, the LQ entries, STB2
+and its replay picker, the atomics unit, the L2 port and the predictors. Each
+bank keeps its own copy instead, loaded from the registered BANKS request
+(``bank_map_request_o``) in the clear cycle. Each copy is a register of its
+own, loaded at the same edge as the master, so that the fan-out of one
+register does not lie on the replay pick or the slot path. A copy taken from
+the master would be a cycle late when issue reopens, and the address unit
+would then plan reroute-queue room under the old map. ``csl_ctl`` asserts
+that every copy it sends equals the master outside a fence, and ``csl_lsu``
+asserts the same of every bank's copy in every cycle. ``map_banks`` in ``csl_pkg`` turns
 the map into the bank count that ``bank_of``, ``set_of``, ``set_of_line`` and
 ``alias_of`` take. The map changes only in the clear cycle of a fence,
 when nothing that was computed under the old map is in flight.

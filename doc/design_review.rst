@@ -7,7 +7,11 @@ faults they showed. Rows 12 to 17 come from a second review of the fixed
 plan, which worked cases across virtual aliases, replicated banks, probes,
 mode switches, SFENCE.VMA and atomics. Rows 18 to 22 come from a review of
 the pipelining that the 400 MHz clock needs. Row 23 is a later change to the
-architecture, with the failing case that led to it. Every fix is part of the
+architecture, with the failing case that led to it. Rows 24 to 29 come from
+a review of the second round of pipelining for 400 MHz (the LQ and STB2
+replay picks, the address slices' readiness, the LQ completion and the bank
+slot path), made on the written changes before their RTL. Row 30 was found
+by a directed test written from the Interface and Design pages. Every fix is part of the
 Design and Interface pages.
 
 Tests named below are directed top-level tests in ``dv/tb`` and unit tests
@@ -343,3 +347,88 @@ row whose feature is not in this release says so.
      - ``pair_replays`` in ``dv/tb/pair_tests.py``, with
        ``fences_with_aliases`` and ``alias_probe`` on variant B
      - run: all three pass on variant B
+   * - 24
+     - With readiness taken from registers, the E1 capture enable of a
+       slice is its readiness and free E1, while the port also needs the
+       bank's slot promise and no fence hold. During a fence hold a µop that
+       the core still holds as not transferred would be captured in every
+       cycle, E1 would never empty, and the µop would execute twice.
+     - Data corruption, hang
+     - E1 takes its valid bit from the port transfer alone, and only the
+       data registers load on readiness and free E1, so a held µop never
+       executes. The Slice pipeline section says so.
+     - ``reroute_after_fence`` and ``fence_time`` on both variants, the
+       readiness tests of ``dv/tb/readiness_tests.py``, and the agu unit
+       testbench
+     - run: all pass on both variants
+   * - 25
+     - Readiness that sets aside one entry per open slice that can reroute
+       into a queue needs 3 + 3 entries at an empty queue of variant A, so a
+       3-deep queue halves issue on a conflict-free stream.
+     - Lost figure
+     - ``reroute_depth`` is 6 in variant A and stays 3 in variant B, where a
+       slice reaches one queue. The Interface configuration table and the
+       reroute bound state the depth.
+     - ``sustained_loads`` (4.000 loads a cycle), ``reroute_one_bank`` and
+       ``reroute_full_rate``
+     - run: all pass on both variants
+   * - 26
+     - A split load's return was not checked against the replay bank of
+       its entry when offered. After a fence back to the full map in
+       variant B, the old and the new bank of a pair could both offer and
+       grant the same return, which gives two returns of one load.
+     - Data corruption
+     - A return asks only when its entry's registered replay bank equals
+       the bank, in the pick and in the offer cycle.
+     - ``fence_with_waiting_replays`` in ``dv/tb/replay_tests.py``, and the
+       replay assertions of ``csl_lq_replay``
+     - run: passes on both variants; a copy without the check fails an
+       LQ replay assertion
+   * - 27
+     - The LQ replay offer and the bank slot both looked at the flush of
+       the offer's cycle, which put ``flush_i`` on the bank's grant path
+       twice.
+     - Cost only
+     - The LQ no longer withdraws an offer that the flush of its cycle
+       removes. The bank's kill bit turns such a grant into an idle E2
+       slot, and the removal of the entry wins over its grant.
+     - ``flush_between_pick_and_offer`` in ``dv/tb/replay_tests.py``
+     - run: passes on both variants, and fails on a copy that lets a
+       flushed offer move its entry on
+   * - 28
+     - A registered write-buffer job was checked against a READ drop or a
+       merging store only in the cycle it was picked, not in the cycle of
+       its grant.
+     - Data corruption if a granted update retired its entry
+     - The granted job's entry is marked stale by the existing rule when a
+       READ drop meets it in the grant cycle, so its write and lookup do
+       nothing, and a store that merges during the read slot is written in
+       the write slot.
+     - ``dv/unit/dbank`` and the ``bank_load`` proofs
+     - not run: no test drives a READ drop into the pick or the grant
+       cycle of a job (listed)
+   * - 29
+     - A drain that found a pending second part by comparing with the STB2
+       head of the previous cycle would let a split store's entry be
+       written between its parts when an older store left in the same
+       cycle as the first part.
+     - Data corruption
+     - That change was not made. No path of the commit path misses in the
+       whole-block runs, so the drain still compares with the head of its
+       own cycle.
+     - not applicable
+     - not built
+   * - 30
+     - Between two reroutes granted by a bank, the readiness of the bank's
+       own slice opened again, and each µop it took was promised the next
+       slot, so a reroute behind others waited one slot per reroute ahead
+       of it, past the reroute bound.
+     - Lost figure
+     - A slice stays closed while its own reroute queue holds an entry or
+       takes a push.
+     - ``reroute_bound`` in ``dv/tb/readiness_tests.py``, which checks
+       every rerouted load of a four-a-cycle stream into one bank against
+       4 + *q* cycles to E2 with *q* up to the queue depth less one
+     - run: passes on both variants (first data at most 10 cycles after
+       issue on A against 11, and 6 on B against 8); it failed before the
+       change, with up to 15 and 9 cycles

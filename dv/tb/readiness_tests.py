@@ -20,8 +20,8 @@ SEED = int(os.environ.get("CSL_SEED", "1"))
 VARIANT = os.environ.get("CSL_VARIANT", "a")
 BASE = streams.DATA_BASE + 0xC0_0000
 
-# Reroute queue entries per slice (reroute_depth)
-REROUTE_DEPTH = 3
+# Reroute queue entries per slice (reroute_depth of the variant)
+REROUTE_DEPTH = 6 if VARIANT == "a" else 3
 FENCE_BOUND = 3000
 FLUSH_OFFSETS = 8
 STATUS_DRAINED = (1 << 3) | (1 << 4)
@@ -884,6 +884,4 @@ TESTS = [
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "reroute_bound": "the bank's own port is made ready while older reroutes wait, so a reroute reaches E2 up to 3 cycles past 4 + q",
-}
+KNOWN_FAILURES = {}

@@ -478,11 +478,6 @@ their test module, `formal/run_task.py` or the mutant table.
   `p_sq_run_lost`). The STB2 side of the store bound, from the end of a
   walk to the offer, is checked by the STB2 unit testbench and not proven,
   and `release_tests.alias_progress` does not count store replays in *n*.
-- `readiness_tests.reroute_bound` fails on both variants. When every port
-  issues loads of one bank, the bank's own port is made ready again while
-  rerouted loads still wait in the bank's queue, so such a load reaches E2
-  up to three cycles after the reroute bound of the Design page (4 + *q*,
-  with no other source in the bank).
 - `release_tests.alias_progress` checks each completion against a bound
   taken from the latest event the load could have waited for, which is
   weaker than the design's bound. If the core never issues an older load of
