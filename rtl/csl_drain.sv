@@ -91,6 +91,7 @@ module csl_drain
   logic head_waits;
   logic join_blocks_tso;
   logic [Slots-1:0] recent_slot;
+  logic [Slots-1:0] line_end;
 
   // Store decode
   line_t [Slots-1:0] store_line;
@@ -110,6 +111,7 @@ module csl_drain
   // Write side
   logic write_fire;
   logic write_want;
+  logic head_due;
   logic timeout;
   logic barrier_pending;
   logic outstanding_full;
@@ -119,11 +121,12 @@ module csl_drain
   for (genvar s = 0; s < Slots; s++) begin : g_decode
     assign store_line[s] = store_i[s].pa[PA_W-1:LINE_OFFSET_W];
     assign store_granule[s] = store_i[s].pa[LINE_OFFSET_W-1:$clog2(GRANULE_BYTES)];
+    assign line_end[s] = &store_granule[s];
 
     // Find the open entry of the line
     for (genvar i = 0; i < Depth; i++) begin : g_match
       assign open_match[s][i] = valid_q[i] && !closed_q[i] && (line_q[i] == store_line[s]) &&
-          !(write_valid_o && (index_t'(i) == head_q));
+          !(head_due && (index_t'(i) == head_q));
     end
   end
 
@@ -219,8 +222,12 @@ module csl_drain
   assign outstanding_full = &outstanding_q;
   assign write_want = (count_q == count_t'(Depth)) || (count_q >= count_t'(PressureLevel)) ||
       barrier_pending || query_hit_o || timeout;
-  assign write_valid_o = (count_q != '0) && !head_waits &&
-      (lock_q || (write_want && !outstanding_full));
+
+  // Close the head to new stores once its WRITE is due, even while 255 WRITEs wait for their
+  // acknowledgements. A first part merged into it then would leave the head waiting with the
+  // drain too full to take the second part.
+  assign head_due = (count_q != '0) && (lock_q || write_want);
+  assign write_valid_o = head_due && !head_waits && (lock_q || !outstanding_full);
   assign write_fire = write_valid_o && write_ready_i;
 
   always_comb begin
@@ -363,7 +370,9 @@ module csl_drain
     end
   end
 
-  // Remember the entry of the youngest store taken
+  // Remember the entry of the youngest store taken, unless the store ends its line. A second
+  // part after a store that ends its line lies in the next line and is written on its own, so
+  // the entry need not wait for it.
   assign recent_slot[1] = write_slot[1];
   assign recent_slot[0] = write_slot[0] && !write_slot[1];
 
@@ -373,7 +382,7 @@ module csl_drain
       recent_index_q <= '0;
       recent_sq_id_q <= '0;
     end else if (|recent_slot) begin
-      recent_valid_q <= 1'b1;
+      recent_valid_q <= recent_slot[1] ? !line_end[1] : !line_end[0];
       recent_index_q <= recent_slot[1] ? target[1] : target[0];
       recent_sq_id_q <= recent_slot[1] ? store_i[1].sq_id : store_i[0].sq_id;
     end else if (!part_pending) begin
@@ -505,6 +514,15 @@ module csl_drain
   assert property (@(posedge clk_i) disable iff (reset_active)
     (write_slot[0] && !allocate[0] && write_valid_o) |-> target[0] != head_q);
 
+  a_merge_not_due :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    (write_slot[0] && !allocate[0] && !joining && head_due) |-> target[0] != head_q);
+
+  // A head that waits for a part leaves room for it
+  a_waiting_head_room :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    head_waits |-> count_q <= count_t'(Depth - 2));
+
   a_held_writes :
   assert property (@(posedge clk_i) disable iff (reset_active) held_writes_q <= outstanding_q);
 
@@ -573,7 +591,7 @@ module csl_drain
   // Refuse a drain too small to take a split store. The first part can merge into the head
   // entry while an older store in slot 0 opens an entry. The head then waits for the second
   // part, which enters only while Depth - 2 entries are held, so the pressure level must
-  // start a WRITE ahead of it.
+  // close the head ahead of it.
   if (PressureLevel + 2 > Depth) begin : g_depth_check
     $fatal(1, "csl_drain: %0d entries cannot take a split store, at least 5 are needed", Depth);
   end

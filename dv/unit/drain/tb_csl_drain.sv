@@ -148,9 +148,16 @@ module tb_csl_drain;
     int target = -1;
     int first_open = sending ? 1 : 0;
     int first_entry = -1;
+    bit line_end = s.pa[LINE_OFFSET_W-1:3] == 3'd7;
+    bit line_start = s.pa[LINE_OFFSET_W-1:3] == 3'd0;
+
+    // Count a second part in the next line, which joins nothing
+    if (second && line_start) begin
+      splits_seen++;
+    end
 
     // Join the first part when the second lies in the same line
-    if (second) begin
+    if (second && !line_start) begin
       foreach (model[i]) begin
         if (model[i].waiting) begin
           first_entry = i;
@@ -163,7 +170,7 @@ module tb_csl_drain;
       splits_seen++;
     end
 
-    if (second && model[first_entry].line == line) begin
+    if (second && !line_start && model[first_entry].line == line) begin
       target = first_entry;
     end else if (no_merge) begin
       target = -1;
@@ -199,7 +206,7 @@ module tb_csl_drain;
       merges_seen++;
     end
     apply_bytes(model[target].data, model[target].mask, s);
-    if (first) begin
+    if (first && !line_end) begin
       model[target].waiting = 1'b1;
     end
     if (s.barrier) begin
@@ -271,6 +278,7 @@ module tb_csl_drain;
     bit hit_expected;
     bit fire;
     bit timed_out;
+    bit head_closed;
     cycle++;
 
     if (!rst_n) begin
@@ -317,6 +325,15 @@ module tb_csl_drain;
         end
         if (trigger) begin
           split_waits_seen++;
+        end
+        trigger = 1'b0;
+      end
+
+      // The head takes no store once its WRITE is due, also while no WRITE can be offered
+      head_closed = trigger || held_last;
+      if (outstanding >= 255) begin
+        if (write_valid && !held_last) begin
+          fail("WRITE offered with 255 WRITEs unacknowledged");
         end
         trigger = 1'b0;
       end
@@ -372,7 +389,7 @@ module tb_csl_drain;
             int target;
             target = model_store(
               store[s],
-              write_valid,
+              head_closed,
               switch_barrier && (s == 0 || !store_valid[0]),
               store_first[s],
               store_second[s]
@@ -539,6 +556,9 @@ module tb_csl_drain;
 
   task automatic expect_sent(line_t lines[$], string what);
     if (sent_lines.size() != lines.size()) begin
+      foreach (sent_lines[i]) begin
+        $display("  WRITE %0d to line %h", i, sent_lines[i]);
+      end
       fail($sformatf("%s: %0d WRITEs, expected %0d", what, sent_lines.size(), lines.size()));
     end
     foreach (lines[i]) begin
@@ -926,6 +946,140 @@ module tb_csl_drain;
     tso <= 1'b0;
   endtask
 
+  // Build a store that crosses from a line into the next one, first and second part
+  function automatic void make_crossing(line_t line, output csl_store_commit_t first,
+                                        output csl_store_commit_t second);
+    first = make_store(line, 7, 8'hc0, {$urandom, $urandom}, 1'b0);
+    second = first;
+    second.pa = {line + line_t'(1), 3'd0, 3'b000};
+    second.mask = 8'h03;
+    second.data = {$urandom, $urandom};
+  endfunction
+
+  // Directed: a run of line-crossing split stores whose first parts reach the head entry
+  task automatic test_crossing_run();
+    line_t x = 50'h7a0;
+    line_t w = 50'h7f0;
+    line_t expected[$];
+    csl_store_commit_t first;
+    csl_store_commit_t second;
+    csl_store_commit_t next_first;
+    csl_store_commit_t next_second;
+
+    for (int mode = 0; mode < 2; mode++) begin
+      string name;
+      name = (mode == 1) ? "TSO" : "RVWMO";
+      $display("test crossing_run: %s, five entries, then crossing stores from line X", name);
+      tso <= 1'(mode);
+      ready_percent = 100;
+      ack_enable = 1'b1;
+      sent_lines.delete();
+      sent_masks.delete();
+
+      // Fill five entries below the pressure level, X at the head
+      push_one(make_store(x, 0, 8'hff, {$urandom, $urandom}, 1'b0));
+      for (int i = 1; i < PressureEntries - 1; i++) begin
+        push_one(make_store(x + line_t'(16 * i), 0, 8'hff, {$urandom, $urandom}, 1'b0));
+      end
+
+      // Send an older store of a new line beside the first part, then pairs of parts
+      make_crossing(x, first, second);
+      push(make_store(w, 1, 8'hff, {$urandom, $urandom}, 1'b0), 1'b1, first, 1'b1, 2'b10, 2'b00);
+      for (int i = 0; i < 6; i++) begin
+        make_crossing(x, next_first, next_second);
+        push(second, 1'b1, next_first, 1'b1, 2'b10, 2'b01);
+        second = next_second;
+      end
+      push(second, 1'b1, '0, 1'b0, 2'b00, 2'b01);
+      drain_all(400);
+
+      // Expect X, the older lines and W, then the parts. Under RVWMO they merge into one entry
+      // of each line, and under TSO every part but the first opens an entry.
+      expected = '{x};
+      for (int i = 1; i < PressureEntries - 1; i++) begin
+        expected.push_back(x + line_t'(16 * i));
+      end
+      expected.push_back(w);
+      if (mode == 0) begin
+        expected.push_back(x + line_t'(1));
+        expected.push_back(x);
+      end else begin
+        expected.push_back(x);
+        for (int i = 0; i < 6; i++) begin
+          expected.push_back(x + line_t'(1));
+          expected.push_back(x);
+        end
+        expected.push_back(x + line_t'(1));
+      end
+      expect_sent(expected, {name, " crossing run"});
+    end
+    tso <= 1'b0;
+  endtask
+
+  // Directed: a first part meets a head that is due while 255 WRITEs are unacknowledged
+  task automatic test_outstanding_full();
+    line_t base = 50'h3000;
+    line_t head_line;
+    int line_count = 0;
+    int waited = 0;
+    csl_store_commit_t first;
+    csl_store_commit_t second;
+
+    $display("test outstanding_full: 255 WRITEs unacknowledged, split store into the head line");
+    tso <= 1'b0;
+    ready_percent = 100;
+    ack_enable = 1'b0;
+    sent_lines.delete();
+    sent_masks.delete();
+
+    // Send single stores until 255 WRITEs wait and the pressure level is reached
+    while (outstanding < 255 || model.size() < PressureEntries) begin
+      push_one(make_store(base + line_t'(line_count), 0, 8'hff, {$urandom, $urandom}, 1'b0));
+      line_count++;
+      if (line_count > 400) begin
+        fail("255 unacknowledged WRITEs never reached");
+      end
+    end
+    wait_cycles(2);
+    if (write_valid || model.size() != PressureEntries || outstanding != 255) begin
+      fail($sformatf(
+           "setup: %0d entries, %0d WRITEs unacknowledged, write_valid_o %b",
+           model.size(),
+           outstanding,
+           write_valid
+           ));
+    end
+
+    // Send an older store of a new line beside a split store of the head line
+    head_line = model[0].line;
+    first = make_store(head_line, 2, 8'hf0, 64'h44332211_00000000, 1'b0);
+    second = first;
+    second.pa = {head_line, 3'd3, 3'b000};
+    second.mask = 8'h0f;
+    second.data = 64'h88776655;
+    push(make_store(base + line_t'(line_count), 0, 8'hff, {$urandom, $urandom}, 1'b0), 1'b1, first,
+         1'b1, 2'b10, 2'b00);
+    wait_cycles(2);
+    if (store_ready) begin
+      fail("store_ready_o high with eight entries");
+    end
+
+    // Return the acknowledgements and send the second part
+    ack_enable = 1'b1;
+    push(second, 1'b1, '0, 1'b0, 2'b00, 2'b01);
+    while (!(model.size() == 0 && outstanding == 0)) begin
+      @(negedge clk);
+      if (++waited > 600) begin
+        fail("drain did not empty after the acknowledgements");
+      end
+    end
+    if (sent_lines[sent_lines.size()-1] != head_line ||
+        sent_masks[sent_masks.size()-1] != 64'h0000_0000_0ff0_0000) begin
+      fail("split store not written whole in the last WRITE");
+    end
+    $display("  %0d WRITEs, the split store last", sent_lines.size());
+  endtask
+
   // Random traffic on a small set of lines, with split stores whose second part comes later
   task automatic random_phase(string name, int cycles, int store_percent, int barrier_percent,
                               int tso_mode, int ready_pct, int lines);
@@ -1060,6 +1214,8 @@ module tb_csl_drain;
     test_backpressure();
     test_split();
     test_join_switch();
+    test_crossing_run();
+    test_outstanding_full();
     check_memory("directed");
 
     switch_percent = 2;
