@@ -1072,20 +1072,25 @@ cycles. Two entries of one line are always written in allocation order, and
 an entry that is being written takes no more stores.
 
 The two parts of a split store that share a bank leave STB2 in different
-cycles, because a bank write buffer takes one store a cycle. The drain
-keeps the entry that took the first part from the L2 while ``visible_sq_id``
-still names the store, since the STB2 head moves on only when the last part
-has left. A second part in the same line always joins that entry, even when
-a barrier has been placed in between, so the store leaves in one WRITE in
-both modes. A younger store of the same line in the other slot of that cycle
-follows the part into the entry, but under TSO only when the entry is the
-youngest. The first part may have merged under RVWMO into an entry ahead of
-an entry that holds an older store of another line, and the younger store
-then opens a new entry to avoid passing that store. A second part in the
-next line follows the ordinary rules for its own line. Barriers from the atomics unit come only after the whole store has
-left STB2, but a mode switch whose point lies before the store can place
-its barrier between the parts. The barrier then closes the entry of the
-first part, and no younger store merges into it.
+cycles, because a bank write buffer takes one store a cycle. When the first
+part lies inside its line (its granule is not the last one), the drain
+keeps the entry that took it from the L2 while ``visible_sq_id`` still
+names the store, since the STB2 head moves on only when the last part has
+left. The second part then always joins that entry, even when a barrier has
+been placed in between, so the store leaves in one WRITE in both modes. A
+younger store of the same line in the other slot of that cycle follows the
+part into the entry, but under TSO only when the entry is the youngest. The
+first part may have merged under RVWMO into an entry ahead of an entry that
+holds an older store of another line, and the younger store then opens a
+new entry to avoid passing that store. A first part in the last granule of
+its line has its second part in the next line. That part never joins, and
+the store is written in two WRITEs in any case, so the entry of the first
+part is written under the ordinary rules without waiting for it. The second
+part follows the ordinary rules for its own line. Barriers from the atomics
+unit come only after the whole store has left STB2, but a mode switch whose
+point lies before the store can place its barrier between the parts. The
+barrier then closes the entry of the first part, and no younger store
+merges into it.
 
 .. list-table::
    :header-rows: 1
@@ -1102,21 +1107,30 @@ first part, and no younger store merges into it.
        holds the same line. Entries are written strictly in allocation
        order, so no store becomes visible before an older one.
 
+In both modes the head entry takes no new store once a WRITE of it is due
+(the drain is full or at the pressure level, a barrier or a line query
+calls for it, the timeout has run out, or the WRITE is on offer and not yet
+taken). This holds even while 255 WRITEs are unacknowledged and the WRITE
+cannot be offered. The only stores that still enter the head then are the
+second part it waits for and a store of its line that follows that part.
+
 The drain takes committed stores only while at most ``drain_entries`` - 2
 entries are held, because both slots may open an entry in one cycle. This
 sets its minimum size of five entries, and ``csl_drain`` refuses a smaller
-``drain_entries`` at elaboration. A first part can merge into the head entry
-in the cycle in which an older store in the other slot opens an entry, and
-the head then waits for the second part, which enters only after a WRITE of
-the head has lowered the count. From five entries on, the pressure level
-(three quarters of the entries, rounded down) is at most ``drain_entries`` -
-2. The head is therefore being written in every cycle that starts with
-``drain_entries`` - 2 entries held, and no first part merges into it then.
-With three or four entries the drain can instead hold ``drain_entries`` - 1
+``drain_entries`` at elaboration. A waiting head always leaves room for the
+part it waits for, and ``csl_drain`` asserts this. A first part merges into
+the head entry only while no WRITE of the head is due, so below the
+pressure level, and at most one older store in the other slot opens an
+entry in that cycle. From five entries on, the pressure level (three
+quarters of the entries, rounded down) is at most ``drain_entries`` - 2, so
+the second part is taken. A first part that merged into an entry behind the
+head found at most ``drain_entries`` - 2 entries held and added at most
+one, and one that opened an entry is the youngest. No other store enters
+while the part is owed, so once the older entries have been written and its
+entry is the head, at most ``drain_entries`` - 2 entries are held. With
+three or four entries the drain can instead hold ``drain_entries`` - 1
 entries behind a waiting head, and with two a lone first part fills the
-drain. The rule covers stores split inside one line. First parts of stores
-split across a line boundary can keep the head waiting at any size (see
-Store drain on the Formal proofs page).
+drain.
 
 A barrier is placed by a FENCE, a release, an AMO or a mode switch. A store
 commit can carry one, and the atomics unit and the switch sequence place one

@@ -154,7 +154,7 @@ cover point within its depth.
      - ``p_split_progress``, split stores also across a line boundary,
        four lines
      - BMC, 8 cycles, smtbmc bitwuzla
-     - fails at step 6 (known failure, see Store drain)
+     - pass
      - not in that run / 2
    * - ``check bytes``
      - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
@@ -633,17 +633,22 @@ tried on ``progress_line`` to close it for every length and was stopped
 without a result after 400 s.
 
 Task ``progress`` lets split stores cross a line boundary, with four lines,
-and fails at step 6. It is a known failure. In cycle 2 a store of line 2
-opens entry 0 and the first part of store A opens entry 1. In cycle 3 the
-second part of A opens entry 2, and beside it the first part of store B,
-which crosses from line 2 into line 3, merges into entry 0, so the head
-waits for B. In cycle 4 the second part of B opens entry 3 and the first
-part of store C, also in line 2, merges into entry 0 again. The head now
-waits for C with four entries held, and the drain never takes the second
-part of C. Each such pair of crossing stores adds an entry behind the
-waiting head, so the drain deadlocks at every size, and the same task with
-eight entries and eight lines failed at step 8. It needs RVWMO, because
-under TSO a store merges only into the youngest entry.
+and passes at 8 cycles. An earlier version of the drain failed it at step
+6, because its head entry also waited for the second part of a store that
+crosses into the next line. In cycle 2 a store of line 2 opened entry 0
+and the first part of store A opened entry 1. In cycle 3 the second part of
+A opened entry 2, and beside it the first part of store B, which crosses
+from line 2 into line 3, merged into entry 0, so the head waited for B. In
+cycle 4 the second part of B opened entry 3 and the first part of store C,
+also in line 2, merged into entry 0 again. The head then waited for C with
+four entries held, and the drain never took the second part of C. The same
+task with eight entries and eight lines failed at step 8. The drain now
+holds the head only for a first part that is not in the last granule of
+its line, and closes the head to new stores once its WRITE is due, also
+while 255 WRITEs are unacknowledged (see Drain on the Design page). The
+drain unit testbench runs a run of such stores as ``test_crossing_run`` and
+the case of 255 unacknowledged WRITEs as ``test_outstanding_full``. Both
+failed on the earlier drain.
 
 STB2 load check
 ---------------
@@ -1502,18 +1507,17 @@ Not proven
   22 cycles run once) is beyond every task's depth, and global order under
   TSO for stores other than the first few is exercised only by the drain
   harness, at 8 cycles.
-* The drain deadlocks at every size on a run of stores split across a line
-  boundary under RVWMO (task ``progress``, a known failure, see Store
-  drain). No store path property checks that stores keep moving, so in a
-  trace where the drain stops, the stores behind it are never written and
+* That the second part of a split store always enters a drain of five
+  entries is checked by ``progress_line`` up to 12 cycles and by
+  ``progress`` up to 8 cycles only, and otherwise rests on the argument on
+  the Design page (Drain) and the assertion ``a_waiting_head_room`` in
+  simulation. No store path property checks that stores keep moving, so in
+  a trace where the drain stops, the stores behind it are never written and
   no store path task reports it.
-* That the second part of a store split inside one line always enters a
-  drain of five entries is checked by ``progress_line`` up to 12 cycles
-  only, and otherwise rests on the argument on the Design page (Drain).
-* A first part can also merge into the head entry while the drain holds
-  255 unacknowledged WRITEs, because the head is then not offered even at
-  the pressure level, and the drain then stops for good. This was found by
-  reading ``csl_drain`` and was not run, since no task reaches 255 WRITEs.
+* ``p_split_progress`` does not allow for an L2 that holds back its
+  acknowledgements, and no task reaches 255 unacknowledged WRITEs. The head
+  rule at 255 WRITEs is checked by the drain unit testbench only
+  (``test_outstanding_full``).
 * The ``stream`` and ``cover`` tasks dispatch at most two stores a cycle
   and watch byte lanes 0 and 1 only. Groups of three and four stores and
   the other byte lanes are checked by ``line`` and ``order`` only, which end

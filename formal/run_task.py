@@ -18,12 +18,7 @@ PREPARE_SECONDS = 300
 
 # Tasks that do not pass yet, with the reason. make formal leaves them out and the pytest
 # case expects them to fail.
-KNOWN_FAILURES = {
-    "drain-progress": "p_split_progress fails at step 6: under RVWMO the first parts of "
-                      "line-crossing split stores merge into the head entry, which waits for "
-                      "each second part, while the second parts fill the drain, so the last "
-                      "second part cannot enter (the Formal proofs page, Store drain)",
-}
+KNOWN_FAILURES = {}
 
 
 def tasks(sby):
