@@ -153,9 +153,9 @@ cover point within its depth.
    * - ``drain progress``
      - ``p_split_progress``, split stores also across a line boundary,
        four lines
-     - BMC, 8 cycles, smtbmc bitwuzla
+     - BMC, 16 cycles, smtbmc bitwuzla
      - pass
-     - not in that run / 2
+     - not in that run / 11
    * - ``check bytes``
      - ``p_check_pass``, ``p_check_fail``, ``p_check_wait``
      - k-induction, k = 6, smtbmc bitwuzla
@@ -633,7 +633,7 @@ tried on ``progress_line`` to close it for every length and was stopped
 without a result after 400 s.
 
 Task ``progress`` lets split stores cross a line boundary, with four lines,
-and passes at 8 cycles. An earlier version of the drain failed it at step
+and passes at 16 cycles. An earlier version of the drain failed it at step
 6, because its head entry also waited for the second part of a store that
 crosses into the next line. In cycle 2 a store of line 2 opened entry 0
 and the first part of store A opened entry 1. In cycle 3 the second part of
@@ -648,7 +648,9 @@ its line, and closes the head to new stores once its WRITE is due, also
 while 255 WRITEs are unacknowledged (see Drain on the Design page). The
 drain unit testbench runs a run of such stores as ``test_crossing_run`` and
 the case of 255 unacknowledged WRITEs as ``test_outstanding_full``. Both
-failed on the earlier drain.
+failed on the earlier drain. With eight entries and eight lines (run once
+on a copy of the configuration, not a task) the task passes at 10 cycles,
+where the earlier drain still failed at step 8.
 
 STB2 load check
 ---------------
@@ -1509,7 +1511,7 @@ Not proven
   harness, at 8 cycles.
 * That the second part of a split store always enters a drain of five
   entries is checked by ``progress_line`` up to 12 cycles and by
-  ``progress`` up to 8 cycles only, and otherwise rests on the argument on
+  ``progress`` up to 16 cycles only, and otherwise rests on the argument on
   the Design page (Drain) and the assertion ``a_waiting_head_room`` in
   simulation. No store path property checks that stores keep moving, so in
   a trace where the drain stops, the stores behind it are never written and

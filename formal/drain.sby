@@ -10,7 +10,7 @@ progress_line
 mode bmc
 cover: mode cover
 depth 8
-progress: depth 8
+progress: depth 16
 progress_line: depth 12
 timeout 3600
 
