@@ -63,7 +63,6 @@ module csl_stb2
   localparam int unsigned Depth = Cfg.stb2_entries;
   localparam int unsigned Parts = 2;
   localparam int unsigned Banks = SLICES;
-  localparam int unsigned FindW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned GranuleLsb = $clog2(GRANULE_BYTES);
   localparam int unsigned CountW = SQ_ID_W + 1;
   localparam int unsigned WindowSlots = 2 * COMMIT_STORES;
@@ -231,6 +230,7 @@ module csl_stb2
   // Flush
 
   logic [Depth-1:0] commit_mark;
+  logic [Depth-1:0] flush_beyond;
   logic [Depth-1:0] removed;
 
   always_comb begin
@@ -242,13 +242,16 @@ module csl_stb2
     end
   end
 
-  // Remove the uncommitted entries from the flush point on
+  // Compare every entry with the flush point under its own wrap bit
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      removed[entry] = flush_valid_i && valid_q[entry] && !committed_q[entry] &&
-          !commit_mark[entry] && !entry_older(wrap_q[entry], SQ_IDX_W'(entry), flush_i.sq_id);
+      flush_beyond[entry] = flush_valid_i &&
+          !entry_older(wrap_q[entry], SQ_IDX_W'(entry), flush_i.sq_id);
     end
   end
+
+  // Remove the uncommitted entries from the flush point on
+  assign removed = flush_beyond & valid_q & ~committed_q & ~commit_mark;
 
   // Drop a registered allocation that the flush removes
   logic [DISPATCH_WIDTH-1:0] alloc_take;
@@ -264,7 +267,7 @@ module csl_stb2
   // Completion
   logic [Depth-1:0] direct_entry;
   logic pending_take;
-  logic [FindW-1:0] pending_pick;
+  logic [Depth-1:0] pending_pick;
   logic [Banks-1:0] store_split;
   sq_id_t [Banks-1:0] store_sq_id;
   va_t part_va[Depth][Parts];
@@ -291,6 +294,7 @@ module csl_stb2
       .resolved_i      (resolved_q),
       .head_index_i    (head_q[SQ_IDX_W-1:0]),
       .head_above_i    (head_above_q),
+      .flush_beyond_i  (flush_beyond),
       .rob_i           (rob_q),
       .exc_i           (exc_q),
       .exc_part_i      (exc_part_q),
@@ -330,8 +334,6 @@ module csl_stb2
   // decides, which keeps the commit count off this path.
   always_comb begin
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      logic killed;
-      killed = flush_valid_i && !entry_older(wrap_q[entry], SQ_IDX_W'(entry), flush_i.sq_id);
       for (int unsigned part = 0; part < Parts; part++) begin
         logic start;
         start = valid_q[entry] && (state_q[entry][part] == PART_WALK) && walk_done_valid_i &&
@@ -342,8 +344,8 @@ module csl_stb2
             start = 1'b1;
           end
         end
-        replay_due_d[entry*Parts+part] = (replay_due_q[entry*Parts+part] || start) && !killed &&
-            !replay_sent[entry*Parts+part];
+        replay_due_d[entry*Parts+part] = (replay_due_q[entry*Parts+part] || start) &&
+            !flush_beyond[entry] && !replay_sent[entry*Parts+part];
       end
     end
   end
@@ -517,17 +519,23 @@ module csl_stb2
 
   // Entry state
 
+  // Set up every registered allocation, and validate only those that the flush
+  // keeps. A dropped allocation leaves idle part states in an entry that stays
+  // invalid, which keeps the flush compare off the part states.
   logic [Depth-1:0] alloc;
+  logic [Depth-1:0] alloc_kept;
   logic [Depth-1:0] alloc_wrap;
 
   always_comb begin
     alloc = '0;
+    alloc_kept = '0;
     alloc_wrap = '0;
     for (int unsigned slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      if (alloc_take[slot]) begin
+      if (alloc_slot_q[slot]) begin
         alloc[alloc_sq_id_q[slot][SQ_IDX_W-1:0]] = 1'b1;
         alloc_wrap[alloc_sq_id_q[slot][SQ_IDX_W-1:0]] = alloc_sq_id_q[slot][SQ_ID_W-1];
       end
+      if (alloc_take[slot]) alloc_kept[alloc_sq_id_q[slot][SQ_IDX_W-1:0]] = 1'b1;
     end
   end
 
@@ -553,7 +561,7 @@ module csl_stb2
 
       // Allocate at dispatch
       if (alloc[entry]) begin
-        valid_d[entry] = 1'b1;
+        valid_d[entry] = alloc_kept[entry];
         committed_d[entry] = 1'b0;
         wrap_d[entry] = alloc_wrap[entry];
         split_d[entry] = 1'b0;
@@ -586,6 +594,11 @@ module csl_stb2
         for (int unsigned bank = 0; bank < Banks; bank++) begin
           if (store_valid[bank] && (store_index[bank] == SQ_IDX_W'(entry))) begin
             split_d[entry] = e3_i[bank].uop.split;
+
+            // Load the walk id whatever the outcome. It is read only in the
+            // walk state, and an E3 write finds its part idle or sent.
+            walk_d[entry][store_part[bank]] = e3_i[bank].tlb.walk_id;
+
             if (store_fault[bank]) begin
               state_d[entry][store_part[bank]] = PART_DONE;
               fault_now[store_part[bank]] = 1'b1;
@@ -598,7 +611,6 @@ module csl_stb2
               state_d[entry][store_part[bank]] = PART_REPLAY;
             end else if (store_miss[bank]) begin
               state_d[entry][store_part[bank]] = PART_WALK;
-              walk_d[entry][store_part[bank]]  = e3_i[bank].tlb.walk_id;
             end else begin
               state_d[entry][store_part[bank]] = PART_DONE;
               known_d[entry][store_part[bank]] = 1'b1;
@@ -645,7 +657,7 @@ module csl_stb2
     end
 
     // Take the picked pending completion
-    if (pending_take) pending_d[pending_pick] = 1'b0;
+    if (pending_take) pending_d = pending_d & ~pending_pick;
 
     // Mark parts handed to a replay slot
     for (int unsigned entry = 0; entry < Depth; entry++) begin

@@ -23,19 +23,20 @@ module csl_stb2_complete
     input logic    [   Depth-1:0] valid_i,
     input logic    [   Depth-1:0] wrap_i,
     input logic    [   Depth-1:0] pending_i,
-    input logic    [   Parts-1:0] resolved_i  [Depth],
+    input logic    [   Parts-1:0] resolved_i    [Depth],
     input logic    [SQ_IDX_W-1:0] head_index_i,
     input logic    [   Depth-1:0] head_above_i,
-    input rob_id_t                rob_i       [Depth],
+    input logic    [   Depth-1:0] flush_beyond_i,
+    input rob_id_t                rob_i         [Depth],
     input logic    [   Depth-1:0] exc_i,
     input logic    [   Depth-1:0] exc_part_i,
-    input logic    [ CAUSE_W-1:0] cause_i     [Depth],
-    input va_t                    va_i        [Depth][Parts],
+    input logic    [ CAUSE_W-1:0] cause_i       [Depth],
+    input va_t                    va_i          [Depth][Parts],
 
     // Completions that an E3 slot carries, and the pending one taken
     output logic [Depth-1:0] direct_entry_o,
     output logic             pending_take_o,
-    output logic [FindW-1:0] pending_pick_o,
+    output logic [Depth-1:0] pending_pick_o,
 
     input logic   flush_valid_i,
     input sq_id_t flush_sq_id_i,
@@ -77,6 +78,7 @@ module csl_stb2_complete
 
   // Send stores resolved by a failed walk through a free slot, oldest first
   logic pending_found;
+  logic [FindW-1:0] pending_index;
 
   csl_stb2_find #(
       .Width   (Depth),
@@ -87,8 +89,18 @@ module csl_stb2_complete
       .start_i(FindW'(head_index_i)),
       .above_i(head_above_i),
       .found_o(pending_found),
-      .index_o(pending_pick_o)
+      .pick_o (pending_pick_o),
+      .index_o(pending_index)
   );
+
+  // Judge the flush and the wrap bit of the pick through its one-hot vector.
+  // The flush comes late, and a read through the encoded index followed by an
+  // id compare does not fit behind the find.
+  logic pending_flushed;
+  logic pending_wrap;
+
+  assign pending_flushed = |(pending_pick_o & flush_beyond_i);
+  assign pending_wrap = |(pending_pick_o & wrap_i);
 
   logic   [Banks-1:0] complete_valid_q;
   sq_id_t [Banks-1:0] complete_id_q;
@@ -97,7 +109,7 @@ module csl_stb2_complete
 
   always_comb begin
     sq_id_t pending_id;
-    pending_id = {wrap_i[pending_pick_o], SQ_IDX_W'(pending_pick_o)};
+    pending_id = {pending_wrap, SQ_IDX_W'(pending_index)};
     pending_take_o = 1'b0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       complete_valid_d[bank] = direct[bank] && !flushed(store_sq_id_i[bank]);
@@ -106,7 +118,7 @@ module csl_stb2_complete
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (!direct[bank] && pending_found && !pending_take_o) begin
         pending_take_o = 1'b1;
-        complete_valid_d[bank] = !flushed(pending_id);
+        complete_valid_d[bank] = !pending_flushed;
         complete_id_d[bank] = pending_id;
       end
     end
@@ -169,6 +181,12 @@ module csl_stb2_complete
   // Assertions
 
 `ifndef SYNTHESIS
+  sq_id_t pending_id_check;
+  logic   pending_flushed_check;
+
+  assign pending_id_check = {wrap_i[pending_index], SQ_IDX_W'(pending_index)};
+  assign pending_flushed_check = flush_valid_i && !sq_entry_older(pending_id_check, flush_sq_id_i);
+
   // A completion names a live entry
   for (genvar bank = 0; bank < Banks; bank++) begin : g_assert
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -178,6 +196,12 @@ module csl_stb2_complete
 
   // At most one pending completion a cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_take_o |-> pending_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pending_pick_o));
+
+  // The one-hot judgement of the pick agrees with its identifier
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_found |-> (pending_pick_o[pending_index] && (pending_wrap == wrap_i[pending_index]) &&
+      (pending_flushed == pending_flushed_check)));
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module csl_stb2_find #(
     input  logic [IndexW-1:0] start_i,
     input  logic [ Width-1:0] above_i,
     output logic              found_o,
+    output logic [ Width-1:0] pick_o,
     output logic [IndexW-1:0] index_o
 );
 
@@ -67,6 +68,7 @@ module csl_stb2_find #(
     end
   end
 
+  assign pick_o  = pick;
   assign index_o = encode(pick);
 
 endmodule

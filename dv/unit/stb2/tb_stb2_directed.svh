@@ -316,6 +316,74 @@ task automatic d_flush_wrap();
   $display("%s: directed flush across the wrap at %0d passed", Name, wrap_seq);
 endtask
 
+// Two stores on both sides of the SQ id wrap end their walks with a fault in
+// consecutive cycles, and a flush from the younger one comes in the cycle in
+// which its completion is picked. The older store at the last index lies
+// before the flush point although its index is higher, so it must complete,
+// and the younger one must never complete.
+task automatic d_flush_pending_pick();
+  va_t base;
+  int wrap_seq;
+  int first;
+  int flush_cycle;
+  rob_id_t removed_rob;
+
+  base = 64'h0000_0010_0000_0300;
+  wrap_seq = ((tail_seq + 10 + Depth - 1) / Depth) * Depth;
+  d_advance_to(wrap_seq - 1);
+  d_dispatch('{MEM_STORE, MEM_STORE}, '{SIZE_B, SIZE_B}, first);
+  if (first != wrap_seq - 1) $fatal(1, "%s: directed pending pick starts at %0d", Name, first);
+  d_shape(first, base, SIZE_B);
+  d_shape(first + 1, base + 64'h40, SIZE_B);
+  if (bank_of_va(stores[first].va[0]) == bank_of_va(stores[first+1].va[0])) begin
+    $fatal(1, "%s: directed pending pick needs two banks", Name);
+  end
+
+  // Miss in the DTLB on two walks in one cycle
+  begin_cycle();
+  for (int seq = first; seq < first + 2; seq++) begin
+    stores[seq].issued[0] = 1'b1;
+    put_store(bank_of_va(stores[seq].va[0]), stores[seq], 0, 1, seq - first, '0);
+  end
+  end_cycle();
+  idle_cycles(1);
+
+  // End both walks with a page fault, one cycle apart
+  for (int walk = 0; walk < 2; walk++) begin
+    begin_cycle();
+    walk_done_valid = 1'b1;
+    walk_done_id = walk_id_t'(walk);
+    walk_done_fault = 1'b1;
+    end_cycle();
+  end
+
+  // Flush from the younger store while its completion is picked
+  removed_rob = stores[first+1].rob_id;
+  begin_cycle();
+  flush_valid = 1'b1;
+  flush.sq_id = model.id_of(first + 1);
+  flush.lq_id = flush_lq_id();
+  end_cycle();
+  flush_cycle = now;
+
+  // Watch the completion slots for a while
+  while (now < flush_cycle + 12) begin
+    begin_cycle();
+    for (int slot = 0; slot < SLICES; slot++) begin
+      if (complete[slot].valid && complete[slot].rob_id == removed_rob) begin
+        $fatal(1, "%s: directed pending pick: the flushed store completes in cycle %0d", Name, now);
+      end
+    end
+    end_cycle();
+  end
+  if (!stores[first].completed || !stores[first].exception) begin
+    $fatal(1, "%s: directed pending pick: the older store has not completed with its fault", Name);
+  end
+  d_empty_queue();
+  $display("%s: directed flush of a picked completion across the wrap at %0d passed", Name,
+           wrap_seq);
+endtask
+
 // A group that does not fit is refused whole and taken once room is made
 task automatic d_full_refuses_group();
   int seq;
@@ -510,6 +578,7 @@ task automatic directed();
   d_high_pa_window();
   d_stb1_overwritten();
   d_flush_wrap();
+  d_flush_pending_pick();
   d_full_refuses_group();
   d_ssbd_hold();
   d_sc_alone();
