@@ -522,7 +522,10 @@ Stores
 A store gets its SQ id at dispatch, and STB2 writes its entry in the next
 cycle from registered dispatch slots, so that the entry decode does not
 follow the dispatch port. A flush in that cycle drops the allocations it
-removes. When the store executes, E3 writes its PA, byte mask and data into
+removes by leaving their valid bits clear. Their part states are set idle
+all the same, because every reader checks the valid bit, and the flush then
+stays off the part states. A flush that removes a valid entry leaves its part
+states as they are for the same reason. When the store executes, E3 writes its PA, byte mask and data into
 STB2 and the store completes three cycles later. A store
 that misses the DTLB waits in STB2 for its walk and replays from there. A
 split store writes both parts into its entry and completes when both are
@@ -1042,6 +1045,16 @@ translated. It reads the entry in the first of those cycles, compares the
 flush with the registered SQ id in each of them, and drives ``complete_o``
 from a register. Faults complete the µop at once with the
 cause of its kind.
+
+A store whose last part is resolved by a failed walk has no E3 slot to carry
+its completion. It is marked pending, and in the next cycle an oldest-first
+pick over the pending entries, taken from the registered head mask, sends one
+of them through a slot that no E3 completion holds. It then follows the same
+three registers, so it shows on ``complete_o`` four cycles after the walk
+ended at the earliest. The flush of the pick cycle is applied through a bit of each entry
+that compares the entry with the flush point under the entry's own wrap bit,
+and the one-hot pick selects that bit and the wrap bit. No encoded index or
+identifier compare then lies between the pick and the slot register.
 
 The LQ applies a flush in its own cycle, as every other unit does, because
 the core may dispatch the flushed load again in the next cycle and needs the
