@@ -474,8 +474,20 @@ module csl_stb2
     end else begin
       head_part_d = head_part_q;
     end
+  end
 
-    commit_d = sq_add(commit_q, 3'(commit_stores_i));
+  // Form the commit point for each commit count from the register, so that
+  // the late count from the commit port only selects one
+  sq_id_t [COMMIT_STORES:0] commit_step;
+
+  always_comb begin
+    for (int unsigned step = 0; step <= COMMIT_STORES; step++) begin
+      commit_step[step] = sq_add(commit_q, 3'(step));
+    end
+    commit_d = commit_step[0];
+    for (int unsigned step = 1; step <= COMMIT_STORES; step++) begin
+      if (32'(commit_stores_i) == step) commit_d = commit_step[step];
+    end
   end
 
   // Keep the entries at and above the head index as a mask, so that the

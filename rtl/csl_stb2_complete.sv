@@ -113,13 +113,15 @@ module csl_stb2_complete
     pending_take_o = 1'b0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       complete_valid_d[bank] = direct[bank] && !flushed(store_sq_id_i[bank]);
-      complete_id_d[bank] = store_sq_id_i[bank];
+      complete_id_d[bank] = direct[bank] ? store_sq_id_i[bank] : pending_id;
     end
+
+    // Give the pending pick the first slot without a direct completion. Its id
+    // is already in every such slot, so the id stays off this chain.
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (!direct[bank] && pending_found && !pending_take_o) begin
         pending_take_o = 1'b1;
         complete_valid_d[bank] = !pending_flushed;
-        complete_id_d[bank] = pending_id;
       end
     end
   end
