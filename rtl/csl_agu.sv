@@ -155,8 +155,8 @@ module csl_agu
   logic [SLICES-1:0] issue_pair;
   logic [SLICES-1:0] issue_copy;
   logic [SLICES-1:0] issue_drop;
-  logic [SLICES-1:0][NextOffsetW-1:0] next_offset_q;
-  logic [SLICES-1:0] next_carry_q;
+  logic [SLICES-1:0][XLEN-1:0] e1_va_q;
+  logic [SLICES-1:0][XLEN-1:GranuleOffsetW] e1_next_va_q;
 
   // Second part, formed beside the first
   csl_uop_t [SLICES-1:0] second_uop_q;
@@ -172,10 +172,6 @@ module csl_agu
   slice_t [SLICES-1:0] second_target_q;
 
   // Slice decode
-  logic [SLICES-1:0][XLEN-1:0] sum;
-  logic [SLICES-1:0][OffsetW-1:0] next_low;
-  logic [SLICES-1:0][HighW-1:0] next_high;
-  logic [SLICES-1:0][LowW-1:0] low_sum;
   logic [SLICES-1:0] abk_match;
   logic [SLICES-1:0] needs_split;
   logic [SLICES-1:0] nfs_store;
@@ -218,41 +214,25 @@ module csl_agu
     logic [LaneW-1:0] lane_mask;
     logic [LaneW-1:0][7:0] lane_data;
     logic [GranuleOffsetW-1:0] granule_offset;
-    logic [XLEN-1:0] next_va;
     logic [LowW-1:0] issue_low;
     logic [GranuleOffsetW:0] issue_end;
     logic [1:0] issue_next_bits;
     logic issue_nfs;
+    logic [NextOffsetW-1:0] issue_offset;
     logic [NextOffsetW-1:0] issue_next_offset;
+    logic [OffsetW:0] issue_page;
     logic [OffsetW:0] issue_next_page;
+    logic [HighW-1:0] issue_page_up;
+    logic [HighW-1:0] issue_page_down;
+    logic [HighW-1:0] issue_high;
+    logic [HighW-1:0] issue_next_high;
 
-    // Add base and offset for the first part, and offset plus a granule for the
-    // second part beside it. The second part is registered and leaves from the
-    // register in the next cycle, which keeps the add off its queue write.
-    assign sum[s] = e1_issue_q[s].base + {{(XLEN - OffsetW) {e1_issue_q[s].offset[OffsetW-1]}},
-                                          e1_issue_q[s].offset};
-
-    // Form the second part's page from the base page, one above or one below,
-    // chosen by the sign of the offset and by the carry out of the page
-    // offset, which is found at issue. The increment and decrement start
-    // from registers, so no 64-bit carry chain ends at the second part.
-    assign next_low[s] = e1_issue_q[s].base[OffsetW-1:0] + next_offset_q[s][OffsetW-1:0];
-    always_comb begin
-      unique case ({
-        next_carry_q[s], next_offset_q[s][NextOffsetW-1]
-      })
-        2'b10:   next_high[s] = e1_issue_q[s].base[XLEN-1:OffsetW] + 1'b1;
-        2'b01:   next_high[s] = e1_issue_q[s].base[XLEN-1:OffsetW] - 1'b1;
-        default: next_high[s] = e1_issue_q[s].base[XLEN-1:OffsetW];
-      endcase
-    end
-    assign low_sum[s] = e1_issue_q[s].base[LowW-1:0] + e1_issue_q[s].offset[LowW-1:0];
     assign abk_match[s] = second_q[s] ? second_match_q[s] : e1_match_q[s];
 
     // Take the split and the banks from the decode made at issue. The map
     // cannot change between issue and E1, because a fence waits for idle
     // slices before it changes the map.
-    assign granule_offset = low_sum[s][GranuleOffsetW-1:0];
+    assign granule_offset = e1_va_q[s][GranuleOffsetW-1:0];
     assign needs_split[s] = !second_q[s] && e1_split_q[s];
     assign nfs_store[s] = e1_issue_q[s].is_store && e1_issue_q[s].nfs;
     assign part_target[s] = second_q[s] ? second_target_q[s] : e1_target_q[s];
@@ -263,7 +243,6 @@ module csl_agu
     assign lane_mask = {{GRANULE_BYTES{1'b0}}, size_mask(e1_issue_q[s].size)} << granule_offset;
     assign lane_data = e1_issue_q[s].is_store ? {{XLEN{1'b0}}, e1_issue_q[s].store_data} <<
         {granule_offset, 3'b000} : '0;
-    assign next_va = {next_high[s], next_low[s][OffsetW-1:GranuleOffsetW], GranuleOffsetW'(0)};
 
     always_comb begin
       first_uop[s] = '0;
@@ -277,13 +256,14 @@ module csl_agu
       first_uop[s].pair_copy = copy_q[s];
       next_uop[s] = first_uop[s];
 
-      first_uop[s].va = sum[s];
+      first_uop[s].va = e1_va_q[s];
       first_uop[s].mask = lane_mask[GRANULE_BYTES-1:0];
       first_uop[s].data = lane_data[GRANULE_BYTES-1:0];
       first_uop[s].split = needs_split[s];
-      first_uop[s].agu_fault = !((&sum[s][XLEN-1:CanonicalLsb]) || !(|sum[s][XLEN-1:CanonicalLsb]));
+      first_uop[s].agu_fault = !((&e1_va_q[s][XLEN-1:CanonicalLsb]) ||
+                                 !(|e1_va_q[s][XLEN-1:CanonicalLsb]));
 
-      next_uop[s].va = next_va;
+      next_uop[s].va = {e1_next_va_q[s], GranuleOffsetW'(0)};
       next_uop[s].mask = lane_mask[LaneW-1:GRANULE_BYTES];
       next_uop[s].data = lane_data[LaneW-1:GRANULE_BYTES];
       next_uop[s].split = 1'b1;
@@ -330,11 +310,34 @@ module csl_agu
         ((GranuleOffsetW + 1)'(1) << issue_i[s].size);
     assign issue_split[s] = issue_end > (GranuleOffsetW + 1)'(GRANULE_BYTES);
 
-    // Find at issue whether the second part's address carries out of the page offset
-    assign issue_next_offset = {issue_i[s].offset[OffsetW-1], issue_i[s].offset} +
-        NextOffsetW'(GRANULE_BYTES);
+    // Form both parts' addresses at issue. Each page is the base page, the one
+    // above or the one below, chosen by the part's carry out of the page
+    // offset and the sign of its offset. The step is a select, not a 64-bit
+    // add, so it fits behind the issue port and E1 starts from a finished VA.
+    assign issue_offset = {issue_i[s].offset[OffsetW-1], issue_i[s].offset};
+    assign issue_next_offset = issue_offset + NextOffsetW'(GRANULE_BYTES);
+    assign issue_page = {1'b0, issue_i[s].base[OffsetW-1:0]} + {1'b0, issue_offset[OffsetW-1:0]};
     assign issue_next_page = {1'b0, issue_i[s].base[OffsetW-1:0]} +
         {1'b0, issue_next_offset[OffsetW-1:0]};
+    assign issue_page_up = issue_i[s].base[XLEN-1:OffsetW] + 1'b1;
+    assign issue_page_down = issue_i[s].base[XLEN-1:OffsetW] - 1'b1;
+
+    always_comb begin
+      unique case ({
+        issue_page[OffsetW], issue_offset[NextOffsetW-1]
+      })
+        2'b10:   issue_high = issue_page_up;
+        2'b01:   issue_high = issue_page_down;
+        default: issue_high = issue_i[s].base[XLEN-1:OffsetW];
+      endcase
+      unique case ({
+        issue_next_page[OffsetW], issue_next_offset[NextOffsetW-1]
+      })
+        2'b10:   issue_next_high = issue_page_up;
+        2'b01:   issue_next_high = issue_page_down;
+        default: issue_next_high = issue_i[s].base[XLEN-1:OffsetW];
+      endcase
+    end
     assign issue_next_bits = issue_low[BankLsb+1:BankLsb] +
         2'(issue_low[BankLsb-1:GranuleOffsetW] == '1);
     assign issue_target[s] = issue_nfs ? Slice : target_of(
@@ -394,8 +397,8 @@ module csl_agu
       if (open[s]) begin
         e1_issue_q[s] <= issue_i[s];
         copy_q[s] <= issue_copy[s];
-        next_offset_q[s] <= issue_next_offset;
-        next_carry_q[s] <= issue_next_page[OffsetW];
+        e1_va_q[s] <= {issue_high, issue_page[OffsetW-1:0]};
+        e1_next_va_q[s] <= {issue_next_high, issue_next_page[OffsetW-1:GranuleOffsetW]};
         e1_match_q[s] <= bank_matches(
             issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, narrow
         );
