@@ -147,8 +147,6 @@ module csl_pred
   retire_t [TrainPorts-1:0] retire_late_q;
   logic [COMMIT_STORES-1:0] nfs_train_late_q;
   logic [COMMIT_STORES-1:0] needed_late_q;
-  logic [COMMIT_STORES-1:0] set_train_late_q;
-  key_t [COMMIT_STORES-1:0] load_key_late_q;
   logic [COMMIT_STORES-1:0] commit_late_q;
   sq_id_t [COMMIT_STORES-1:0] commit_sq_id_late_q;
   logic flush_late_q;
@@ -194,10 +192,11 @@ module csl_pred
     end
   end
 
-  // Register the group for the table lookups of the next cycle. Every table
-  // update is delayed by one cycle as well, so the lookup sees the tables as
-  // they stood at the start of the dispatch cycle. This keeps the table
-  // index and read off the dispatch port.
+  // Register the group for the table lookups of the next cycle. The updates
+  // of these tables are delayed by one cycle as well, so the lookup sees them
+  // as they stood at the start of the dispatch cycle. This keeps the table
+  // index and read off the dispatch port. Only the set table is read in the
+  // dispatch cycle (see the store-set predictor below).
   logic group_fire_q;
   logic [DISPATCH_WIDTH-1:0] group_load_q;
   logic [DISPATCH_WIDTH-1:0] group_store_q;
@@ -305,20 +304,21 @@ module csl_pred
       .train_needed_i(needed_late_q)
   );
 
-  // Store-set predictor
+  // Store-set predictor. Its set table is read in the dispatch cycle and
+  // trained without the extra delay, which takes that read off the output.
   logic [DISPATCH_WIDTH-1:0][SetIndexW-1:0] set_read_key;
   sq_id_t [DISPATCH_WIDTH-1:0] slot_sq_id;
   logic [COMMIT_STORES-1:0][SetIndexW-1:0] set_load_key;
   logic [COMMIT_STORES-1:0][SetIndexW-1:0] set_store_key;
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_set_read
-    assign set_read_key[k] = group_trace_q[k].key[SetIndexW-1:0];
+    assign set_read_key[k] = slot_key[k][SetIndexW-1:0];
     assign slot_sq_id[k]   = group_sq_id_q[k];
   end
 
   for (genvar c = 0; c < COMMIT_STORES; c++) begin : g_set_train
-    assign set_load_key[c]  = load_key_late_q[c][SetIndexW-1:0];
-    assign set_store_key[c] = retire_late_q[COMMIT_LOADS+c].note.key[SetIndexW-1:0];
+    assign set_load_key[c]  = load_key_q[c][SetIndexW-1:0];
+    assign set_store_key[c] = retire_q[COMMIT_LOADS+c].note.key[SetIndexW-1:0];
   end
 
   csl_pred_ssp #(
@@ -326,10 +326,10 @@ module csl_pred
   ) u_ssp (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .lookup_key_i     (set_read_key),
       .dispatch_valid_i (group_fire_q),
       .slot_load_i      (group_load_q),
       .slot_store_i     (group_store_q),
-      .slot_key_i       (set_read_key),
       .slot_sq_id_i     (slot_sq_id),
       .wait_valid_o     (slot_wait),
       .wait_sq_id_o     (slot_wait_sq_id),
@@ -337,7 +337,7 @@ module csl_pred
       .commit_sq_id_i   (commit_sq_id_late_q),
       .flush_valid_i    (flush_late_q),
       .flush_sq_id_i    (flush_sq_id_late_q),
-      .train_valid_i    (set_train_late_q),
+      .train_valid_i    (set_train_q),
       .train_load_key_i (set_load_key),
       .train_store_key_i(set_store_key)
   );
@@ -620,8 +620,6 @@ module csl_pred
       retire_late_q <= '0;
       nfs_train_late_q <= '0;
       needed_late_q <= '0;
-      set_train_late_q <= '0;
-      load_key_late_q <= '0;
       commit_late_q <= '0;
       commit_sq_id_late_q <= '0;
       flush_late_q <= 1'b0;
@@ -630,8 +628,6 @@ module csl_pred
       retire_late_q <= retire_q;
       nfs_train_late_q <= nfs_train_q;
       needed_late_q <= needed_q;
-      set_train_late_q <= set_train_q;
-      load_key_late_q <= load_key_q;
       commit_late_q <= retire_store;
       commit_sq_id_late_q <= retire_sq_id;
       flush_late_q <= flush_valid_i;

@@ -11,14 +11,16 @@ module csl_pred_ssp
     input logic clk_i,
     input logic rst_ni,
 
-    // Dispatch group, one lookup a slot
-    input  logic                                    dispatch_valid_i,
-    input  logic   [DISPATCH_WIDTH-1:0]             slot_load_i,
-    input  logic   [DISPATCH_WIDTH-1:0]             slot_store_i,
-    input  logic   [DISPATCH_WIDTH-1:0][IndexW-1:0] slot_key_i,
-    input  sq_id_t [DISPATCH_WIDTH-1:0]             slot_sq_id_i,
-    output logic   [DISPATCH_WIDTH-1:0]             wait_valid_o,
-    output sq_id_t [DISPATCH_WIDTH-1:0]             wait_sq_id_o,
+    // Keys of the group offered in this cycle
+    input logic [DISPATCH_WIDTH-1:0][IndexW-1:0] lookup_key_i,
+
+    // Dispatch group of the cycle before, one lookup a slot
+    input  logic                        dispatch_valid_i,
+    input  logic   [DISPATCH_WIDTH-1:0] slot_load_i,
+    input  logic   [DISPATCH_WIDTH-1:0] slot_store_i,
+    input  sq_id_t [DISPATCH_WIDTH-1:0] slot_sq_id_i,
+    output logic   [DISPATCH_WIDTH-1:0] wait_valid_o,
+    output sq_id_t [DISPATCH_WIDTH-1:0] wait_sq_id_o,
 
     // Stores leaving the window of last fetched stores
     input logic   [COMMIT_STORES-1:0] commit_valid_i,
@@ -54,23 +56,33 @@ module csl_pred_ssp
   lfst_t [Sets-1:0] lfst_d;
 
   ssit_t [DISPATCH_WIDTH-1:0] slot_ssit;
+  ssit_t [DISPATCH_WIDTH-1:0] slot_ssit_q;
   logic [TrainWrites-1:0] write_valid;
   logic [TrainWrites-1:0][IndexW-1:0] write_key;
   ssit_t [TrainWrites-1:0] write_value;
 
-  // Look up the set of every slot
-  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_slot
-    assign slot_ssit[k] = ssit[slot_key_i[k]];
+  // Read the sets in the dispatch cycle and the LFST in the next one. The
+  // set table is trained a cycle earlier than the LFST to match, so both
+  // reads see the tables as they stood at the start of the dispatch cycle.
+  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_lookup
+    assign slot_ssit[k] = ssit[lookup_key_i[k]];
+  end
 
+  always_ff @(posedge clk_i) begin
+    slot_ssit_q <= slot_ssit;
+  end
+
+  for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_slot
     // Wait for the youngest older store of the set, in the group first
     always_comb begin
       wait_valid_o[k] = 1'b0;
       wait_sq_id_o[k] = '0;
-      if (slot_load_i[k] && slot_ssit[k].valid) begin
-        wait_valid_o[k] = lfst[slot_ssit[k].set].valid;
-        wait_sq_id_o[k] = lfst[slot_ssit[k].set].sq_id;
+      if (slot_load_i[k] && slot_ssit_q[k].valid) begin
+        wait_valid_o[k] = lfst[slot_ssit_q[k].set].valid;
+        wait_sq_id_o[k] = lfst[slot_ssit_q[k].set].sq_id;
         for (int j = 0; j < k; j++) begin
-          if (slot_store_i[j] && slot_ssit[j].valid && (slot_ssit[j].set == slot_ssit[k].set)) begin
+          if (slot_store_i[j] && slot_ssit_q[j].valid &&
+              (slot_ssit_q[j].set == slot_ssit_q[k].set)) begin
             wait_valid_o[k] = 1'b1;
             wait_sq_id_o[k] = slot_sq_id_i[j];
           end
@@ -139,8 +151,8 @@ module csl_pred_ssp
       end
     end
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-      if (dispatch_valid_i && slot_store_i[k] && slot_ssit[k].valid) begin
-        lfst_d[slot_ssit[k].set] = '{valid: 1'b1, sq_id: slot_sq_id_i[k]};
+      if (dispatch_valid_i && slot_store_i[k] && slot_ssit_q[k].valid) begin
+        lfst_d[slot_ssit_q[k].set] = '{valid: 1'b1, sq_id: slot_sq_id_i[k]};
       end
     end
   end
