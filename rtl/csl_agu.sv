@@ -40,6 +40,8 @@ module csl_agu
   localparam int unsigned NextOffsetW = OffsetW + 1;
   localparam int unsigned HighW = XLEN - OffsetW;
   localparam int unsigned LowW = 8;
+  localparam int unsigned StepW = 8;
+  localparam int unsigned StepBytes = (HighW + StepW - 1) / StepW;
   localparam int unsigned BankLsb = LINE_OFFSET_W;
   localparam int unsigned GranuleOffsetW = 3;
   localparam int unsigned CanonicalLsb = 47;
@@ -108,6 +110,36 @@ module csl_agu
     return ok6 & ok7;
   endfunction
 
+  // Step a page number by one, up or down, as a carry select over bytes. The
+  // flags of the bytes (all ones, all zeros) are registered at issue, so the
+  // carry into a byte is a short AND of flops and no carry can ripple through
+  // the whole page, however synthesis builds the byte adders.
+  function automatic logic [HighW-1:0] page_select(
+      logic [HighW-1:0] page, logic [StepBytes-1:0] ones, logic [StepBytes-1:0] zeros, logic up,
+      logic down);
+    logic [StepBytes*StepW-1:0] padded;
+    logic [HighW-1:0] selected;
+    logic [StepW-1:0] part;
+    logic [StepW-1:0] moved;
+    logic carry_up;
+    logic carry_down;
+    padded = (StepBytes * StepW)'(page);
+    carry_up = up;
+    carry_down = down;
+    for (int i = 0; i < StepBytes; i++) begin
+      part  = padded[i*StepW+:StepW];
+      moved = carry_up ? part + 1'b1 : carry_down ? part - 1'b1 : part;
+      for (int b = 0; b < StepW; b++) begin
+        if (i * StepW + b < HighW) begin
+          selected[i*StepW+b] = moved[b];
+        end
+      end
+      carry_up   = carry_up & ones[i];
+      carry_down = carry_down & zeros[i];
+    end
+    return selected;
+  endfunction
+
   function automatic logic [GRANULE_BYTES-1:0] size_mask(mem_size_e size);
     logic [GRANULE_BYTES-1:0] mask;
     unique case (size)
@@ -155,8 +187,12 @@ module csl_agu
   logic [SLICES-1:0] issue_pair;
   logic [SLICES-1:0] issue_copy;
   logic [SLICES-1:0] issue_drop;
-  logic [SLICES-1:0][XLEN-1:0] e1_va_q;
-  logic [SLICES-1:0][XLEN-1:GranuleOffsetW] e1_next_va_q;
+  logic [SLICES-1:0][OffsetW-1:0] e1_low_q;
+  logic [SLICES-1:0][OffsetW-1:GranuleOffsetW] e1_next_low_q;
+  logic [SLICES-1:0][1:0] e1_step_q;
+  logic [SLICES-1:0][1:0] e1_next_step_q;
+  logic [SLICES-1:0][StepBytes-1:0] e1_ones_q;
+  logic [SLICES-1:0][StepBytes-1:0] e1_zeros_q;
 
   // Second part, formed beside the first
   csl_uop_t [SLICES-1:0] second_uop_q;
@@ -222,17 +258,42 @@ module csl_agu
     logic [NextOffsetW-1:0] issue_next_offset;
     logic [OffsetW:0] issue_page;
     logic [OffsetW:0] issue_next_page;
-    logic [HighW-1:0] issue_page_up;
-    logic [HighW-1:0] issue_page_down;
-    logic [HighW-1:0] issue_high;
-    logic [HighW-1:0] issue_next_high;
+    logic [StepBytes*StepW-1:0] issue_high;
+    logic [StepBytes-1:0] issue_ones;
+    logic [StepBytes-1:0] issue_zeros;
+    logic [XLEN-1:0] va;
+    logic [XLEN-1:0] next_va;
 
     assign abk_match[s] = second_q[s] ? second_match_q[s] : e1_match_q[s];
 
     // Take the split and the banks from the decode made at issue. The map
     // cannot change between issue and E1, because a fence waits for idle
     // slices before it changes the map.
-    assign granule_offset = e1_va_q[s][GranuleOffsetW-1:0];
+    assign granule_offset = e1_low_q[s][GranuleOffsetW-1:0];
+
+    // Select each part's page from the base page and the flags and low sums
+    // found at issue
+    assign va = {
+      page_select(
+          e1_issue_q[s].base[XLEN-1:OffsetW],
+          e1_ones_q[s],
+          e1_zeros_q[s],
+          e1_step_q[s][1],
+          e1_step_q[s][0]
+      ),
+      e1_low_q[s]
+    };
+    assign next_va = {
+      page_select(
+          e1_issue_q[s].base[XLEN-1:OffsetW],
+          e1_ones_q[s],
+          e1_zeros_q[s],
+          e1_next_step_q[s][1],
+          e1_next_step_q[s][0]
+      ),
+      e1_next_low_q[s],
+      GranuleOffsetW'(0)
+    };
     assign needs_split[s] = !second_q[s] && e1_split_q[s];
     assign nfs_store[s] = e1_issue_q[s].is_store && e1_issue_q[s].nfs;
     assign part_target[s] = second_q[s] ? second_target_q[s] : e1_target_q[s];
@@ -256,14 +317,13 @@ module csl_agu
       first_uop[s].pair_copy = copy_q[s];
       next_uop[s] = first_uop[s];
 
-      first_uop[s].va = e1_va_q[s];
+      first_uop[s].va = va;
       first_uop[s].mask = lane_mask[GRANULE_BYTES-1:0];
       first_uop[s].data = lane_data[GRANULE_BYTES-1:0];
       first_uop[s].split = needs_split[s];
-      first_uop[s].agu_fault = !((&e1_va_q[s][XLEN-1:CanonicalLsb]) ||
-                                 !(|e1_va_q[s][XLEN-1:CanonicalLsb]));
+      first_uop[s].agu_fault = !((&va[XLEN-1:CanonicalLsb]) || !(|va[XLEN-1:CanonicalLsb]));
 
-      next_uop[s].va = {e1_next_va_q[s], GranuleOffsetW'(0)};
+      next_uop[s].va = next_va;
       next_uop[s].mask = lane_mask[LaneW-1:GRANULE_BYTES];
       next_uop[s].data = lane_data[LaneW-1:GRANULE_BYTES];
       next_uop[s].split = 1'b1;
@@ -310,33 +370,19 @@ module csl_agu
         ((GranuleOffsetW + 1)'(1) << issue_i[s].size);
     assign issue_split[s] = issue_end > (GranuleOffsetW + 1)'(GRANULE_BYTES);
 
-    // Form both parts' addresses at issue. Each page is the base page, the one
-    // above or the one below, chosen by the part's carry out of the page
-    // offset and the sign of its offset. The step is a select, not a 64-bit
-    // add, so it fits behind the issue port and E1 starts from a finished VA.
+    // Add the page offsets of both parts at issue, and flag the bytes of the
+    // base page that a step up or down carries through. Each page is the base
+    // page, the one above or the one below, chosen by the part's carry out of
+    // the page offset and the sign of its offset, so E1 needs no 64-bit add.
     assign issue_offset = {issue_i[s].offset[OffsetW-1], issue_i[s].offset};
     assign issue_next_offset = issue_offset + NextOffsetW'(GRANULE_BYTES);
     assign issue_page = {1'b0, issue_i[s].base[OffsetW-1:0]} + {1'b0, issue_offset[OffsetW-1:0]};
     assign issue_next_page = {1'b0, issue_i[s].base[OffsetW-1:0]} +
         {1'b0, issue_next_offset[OffsetW-1:0]};
-    assign issue_page_up = issue_i[s].base[XLEN-1:OffsetW] + 1'b1;
-    assign issue_page_down = issue_i[s].base[XLEN-1:OffsetW] - 1'b1;
-
-    always_comb begin
-      unique case ({
-        issue_page[OffsetW], issue_offset[NextOffsetW-1]
-      })
-        2'b10:   issue_high = issue_page_up;
-        2'b01:   issue_high = issue_page_down;
-        default: issue_high = issue_i[s].base[XLEN-1:OffsetW];
-      endcase
-      unique case ({
-        issue_next_page[OffsetW], issue_next_offset[NextOffsetW-1]
-      })
-        2'b10:   issue_next_high = issue_page_up;
-        2'b01:   issue_next_high = issue_page_down;
-        default: issue_next_high = issue_i[s].base[XLEN-1:OffsetW];
-      endcase
+    assign issue_high = (StepBytes * StepW)'(issue_i[s].base[XLEN-1:OffsetW]);
+    for (genvar i = 0; i < StepBytes; i++) begin : g_flag
+      assign issue_ones[i]  = &issue_high[i*StepW+:StepW];
+      assign issue_zeros[i] = !(|issue_high[i*StepW+:StepW]);
     end
     assign issue_next_bits = issue_low[BankLsb+1:BankLsb] +
         2'(issue_low[BankLsb-1:GranuleOffsetW] == '1);
@@ -397,8 +443,18 @@ module csl_agu
       if (open[s]) begin
         e1_issue_q[s] <= issue_i[s];
         copy_q[s] <= issue_copy[s];
-        e1_va_q[s] <= {issue_high, issue_page[OffsetW-1:0]};
-        e1_next_va_q[s] <= {issue_next_high, issue_next_page[OffsetW-1:GranuleOffsetW]};
+        e1_low_q[s] <= issue_page[OffsetW-1:0];
+        e1_next_low_q[s] <= issue_next_page[OffsetW-1:GranuleOffsetW];
+        e1_step_q[s] <= {
+          issue_page[OffsetW] && !issue_offset[NextOffsetW-1],
+          !issue_page[OffsetW] && issue_offset[NextOffsetW-1]
+        };
+        e1_next_step_q[s] <= {
+          issue_next_page[OffsetW] && !issue_next_offset[NextOffsetW-1],
+          !issue_next_page[OffsetW] && issue_next_offset[NextOffsetW-1]
+        };
+        e1_ones_q[s] <= issue_ones;
+        e1_zeros_q[s] <= issue_zeros;
         e1_match_q[s] <= bank_matches(
             issue_i[s].base[LowW-1:0], issue_i[s].offset[LowW-1:0], Slice, narrow
         );
