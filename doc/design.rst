@@ -129,12 +129,13 @@ Slice pipeline
      - Work
    * - I
      - 0
-     - The issue port accepts the µop into the slice's E1 register.
+     - The issue port accepts the µop into the slice's E1 register. The page
+       offsets of both parts are added on the way in (see below), and the
+       predicted bank is checked beside them with the carry-free A+B=K test,
+       using a short carry chain from bits [5:0] for the carry into bit 6.
    * - E1
      - 1
-     - 64-bit add of base and offset. The predicted bank is checked beside
-       the add with the carry-free A+B=K test, using a short carry chain from
-       bits [5:0] for the carry into bit 6. The access is split at the 8-byte
+     - The page of each part is selected, the access is split at the 8-byte
        granule boundary and the canonical-address check is made. Parts for
        another bank go to that bank's reroute queue. Each bank arbitrates its
        slot for E2.
@@ -158,6 +159,16 @@ Slice pipeline
 A load accepted in cycle 0 that hits its predicted bank returns its data in
 cycle 4. Stores use the same stages for translation and complete one cycle
 after E3.
+
+The VA is not added in one piece. The low 12 bits of each part are added at
+issue (base and offset for the first part, base and offset plus 8 for the
+second) and registered with the carry out and the sign of the part's offset.
+A carry with a non-negative offset takes the page above the base page, no
+carry with a negative offset the page below, and any other case the base
+page. The step up or down is made in E1 byte by byte, with the carry into
+each byte taken from flags registered at issue (each byte of the base page
+all ones, or all zeros), so no carry runs through the whole page number in
+either cycle.
 
 Bank slots
 ----------
@@ -246,11 +257,8 @@ holds ``reroute_depth`` parts, 6 in variant A and 3 in variant B. The check
 and the split decode are made from the low address bits in the issue cycle
 and registered with the µop, so E1 takes its queue choice from registers.
 The second part of a split access is formed in the first part's E1 cycle
-and registered. Its page is the page of the base register, the one above or
-the one below, chosen by the sign of the offset and by the carry out of the
-page offset, which is found at issue, so no 64-bit add ends at the second
-part's register. It leaves from that register in the next cycle, to its bank
-or its reroute queue. The core is not involved. A store with ``nfs`` set
+(see Slice pipeline) and registered. It leaves from that register in the next cycle, to its bank or its
+reroute queue. The core is not involved. A store with ``nfs`` set
 stays on the slice where it was issued, because it needs only the DTLB in
 E2.
 
@@ -339,7 +347,8 @@ Predictors
 
 ``csl_pred`` registers the table keys, kinds and identifiers of every slot
 of an accepted group, looks up three predictors in the next cycle and drives
-``predict_o`` from that lookup. It keeps a record for every LQ and SQ id,
+``predict_o`` from that lookup. The store-set id of each slot is the one
+exception, because it is read in the dispatch cycle and registered. It keeps a record for every LQ and SQ id,
 filled at dispatch and while the µop executes, and trains the predictors
 from that record when the µop retires. The votes of a record are written
 with the lookup, one cycle after the rest. Every table is a flop array that is reset, so a given µop stream
@@ -496,15 +505,23 @@ they were updated at the end of cycle *c* + 1, so a group dispatched in
 cycle *c* + 2 or later sees them. The LFST clears by commit and flush behave
 as if they happened at the end of cycle *c*.
 
-Because the tables are read one cycle after dispatch, every table update
-lands one cycle later than stated above: the training ports at the end of
-cycle *c* + 2, the LFST writes of a group at the end of the cycle after its
-dispatch, and the LFST clears at the end of cycle *c* + 1. The lookup for a
-group dispatched in cycle *t* therefore sees the tables exactly as they
-stood at the start of cycle *t*. This keeps the table index and read off
-the dispatch port. The path history is not a table and is still shifted at
-dispatch. A µop that retires in the cycle after its dispatch, which the core
-never does, takes its votes straight from the lookup.
+The merge of a store that commits in cycle *c* reads the SSIT as it stands
+at the start of cycle *c* + 1, so it sees the merges of the stores committed
+up to cycle *c* − 1.
+
+The bank counters, the non-forwarding counters and the LFST are read one
+cycle after dispatch, so their updates land one cycle later than stated
+above: the training ports at the end of cycle *c* + 2, the LFST writes of a
+group at the end of the cycle after its dispatch, and the LFST clears at the
+end of cycle *c* + 1. This keeps their index and read off the dispatch port.
+The SSIT is read in the dispatch cycle and registered, because its set then
+selects the LFST entry, and a second table read after it would not fit
+before ``predict_o``. Its merges therefore land at the end of cycle *c* + 1,
+as stated. The lookup for a group dispatched in cycle *t* sees every table
+exactly as it stood at the start of cycle *t*. The path history is not a
+table and is still shifted at dispatch. A µop that retires in the cycle
+after its dispatch, which the core never does, takes its votes straight from
+the lookup.
 
 The ordering reports are registered before they mark the store records, so
 that the LQ search does not run into the record write. A store that commits
