@@ -257,10 +257,10 @@ holds ``reroute_depth`` parts, 6 in variant A and 3 in variant B. The check
 and the split decode are made from the low address bits in the issue cycle
 and registered with the µop, so E1 takes its queue choice from registers.
 The second part of a split access is formed in the first part's E1 cycle
-(see Slice pipeline) and registered. It leaves from that register in the next cycle, to its bank or its
-reroute queue. The core is not involved. A store with ``nfs`` set
-stays on the slice where it was issued, because it needs only the DTLB in
-E2.
+(see Slice pipeline) and registered. It leaves from that register in the
+next cycle, to its bank or its reroute queue. The core is not involved. A
+store with ``nfs`` set stays on the slice where it was issued, because it
+needs only the DTLB in E2.
 
 Issue readiness
 ~~~~~~~~~~~~~~~
@@ -348,12 +348,13 @@ Predictors
 ``csl_pred`` registers the table keys, kinds and identifiers of every slot
 of an accepted group, looks up three predictors in the next cycle and drives
 ``predict_o`` from that lookup. The store-set id of each slot is the one
-exception, because it is read in the dispatch cycle and registered. It keeps a record for every LQ and SQ id,
-filled at dispatch and while the µop executes, and trains the predictors
-from that record when the µop retires. The votes of a record are written
-with the lookup, one cycle after the rest. Every table is a flop array that is reset, so a given µop stream
-always gets the same predictions. The predictions are hints, and nothing
-else in the LSU reads them.
+exception, because it is read in the dispatch cycle and registered. It keeps
+a record for every LQ and SQ id, filled at dispatch and while the µop
+executes, and trains the predictors from that record when the µop retires.
+The votes of a record are written with the lookup, one cycle after the rest.
+Every table is a flop array that is reset, so a given µop stream always gets
+the same predictions. The predictions are hints, and nothing else in the LSU
+reads them.
 
 With ``CslCfgA`` the tables and records hold about 36,000 flops, most of
 them in the bank counters (12,288) and the SSIT (8,192). Each update port
