@@ -116,6 +116,8 @@ module tb_csl_agu;
   int nfs_percent = 10;
   bit generate_on = 1'b1;
   bit aligned_only = 1'b0;
+  int page_carry_percent = 0;
+  int page_steps = 0;
   longint backpressure = 0;
   bit check_on = 1'b1;
   int pair_percent = 0;
@@ -275,7 +277,19 @@ module tb_csl_agu;
       else va[7:6] = 2'(slice);
     end
     if (slice_bank[slice] >= 0) va[7:6] = 2'(slice_bank[slice]);
+
+    // Clear or fill the low bytes of the page number, so a part that leaves
+    // the base page carries through several bytes of it
+    if (page_carry_percent > 0 && $urandom_range(99) < page_carry_percent) begin
+      int   bytes;
+      logic fill;
+      bytes = $urandom_range(6, 1);
+      fill  = 1'($urandom_range(1));
+      for (int b = 12; b < 12 + 8 * bytes; b++) va[b] = fill;
+      if ($urandom_range(1)) va[11:3] = fill ? '0 : '1;
+    end
     op.issue.base = va - {{52{op.issue.offset[11]}}, op.issue.offset};
+    if (op.issue.base[63:12] != va[63:12]) page_steps++;
     op.issue.pred_bank = 2'(slice);
     op.slice = slice;
     return op;
@@ -837,6 +851,15 @@ module tb_csl_agu;
     run_cycles(10000);
     flush_percent = 0;
     drain("mixed random");
+
+    // Page steps that carry through several bytes of the page number
+    page_carry_percent = 100;
+    page_steps = 0;
+    run_cycles(4000);
+    drain("page carry");
+    $display("page carry: %0d first parts left the base page", page_steps);
+    if (page_steps == 0) $fatal(1, "no page step was made");
+    page_carry_percent = 0;
 
     if (accepted == 0 || delivered == 0 || rerouted == 0 || split_count == 0 || flushes == 0) begin
       $fatal(1, "a test phase exercised nothing");
