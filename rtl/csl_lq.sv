@@ -174,6 +174,8 @@ module csl_lq
   csl_complete_slot_t [SLICES-1:0] fast_info;
   lq_id_t [SLICES-1:0] fast_lq_id;
   logic [Entries-1:0] fast_sent;
+  logic [SLICES-1:0] check_fail_valid;
+  csl_redispatch_t [SLICES-1:0] check_fail;
 
   // Replay grants
   logic [SLICES-1:0] grant_fire;
@@ -461,6 +463,7 @@ module csl_lq
         .rst_ni           (rst_ni),
         .expect_i         (expect_check[b]),
         .lq_id_i          (e3_q[b].uop.lq_id),
+        .sq_id_i          (e3_q[b].uop.sq_id),
         .part_i           (e3_q[b].uop.part),
         .split_i          (e3_q[b].uop.split),
         .flush_valid_i    (flush_valid_i),
@@ -477,7 +480,9 @@ module csl_lq
         .fast_armed_o     (fast_armed[b]),
         .fast_valid_o     (fast_valid[b]),
         .fast_o           (fast_info[b]),
-        .fast_lq_id_o     (fast_lq_id[b])
+        .fast_lq_id_o     (fast_lq_id[b]),
+        .fail_valid_o     (check_fail_valid[b]),
+        .fail_o           (check_fail[b])
     );
   end
 
@@ -616,21 +621,25 @@ module csl_lq
   csl_lq_redispatch #(
       .Entries(Entries)
   ) u_redispatch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cause_i       (cause_eligible),
-      .info_i        (redispatch_info),
-      .head_i        (head),
-      .commit_loads_i(commit_loads_i),
-      .flushed_i     (flushed),
-      .flush_valid_i (flush_valid_i),
-      .flush_lq_id_i (flush_i.lq_id),
-      .valid_o       (redispatch_valid_o),
-      .ready_i       (redispatch_ready_i),
-      .redispatch_o  (redispatch_o),
-      .take_o        (redispatch_take),
-      .take_grant_o  (redispatch_grant),
-      .take_id_o     (redispatch_take_id)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cause_i          (cause_eligible),
+      .info_i           (redispatch_info),
+      .fail_valid_i     (check_fail_valid),
+      .fail_i           (check_fail),
+      .head_i           (head),
+      .commit_loads_i   (commit_loads_i),
+      .flushed_i        (flushed),
+      .flush_valid_i    (flush_valid_i),
+      .flush_lq_id_i    (flush_i.lq_id),
+      .last_sent_valid_i(last_sent_valid_q),
+      .last_sent_i      (last_sent_q),
+      .valid_o          (redispatch_valid_o),
+      .ready_i          (redispatch_ready_i),
+      .redispatch_o     (redispatch_o),
+      .take_o           (redispatch_take),
+      .take_grant_o     (redispatch_grant),
+      .take_id_o        (redispatch_take_id)
   );
 
   // Track the last request until its flush
@@ -729,12 +738,25 @@ module csl_lq
     assert property (@(posedge clk_i) disable iff (!rst_ni) busy_cycles_q[i] <= ($clog2(
         ReplayBound + 2
     ))'(ReplayBound));
+
+    // An entry taken for a request is the last request from the next cycle,
+    // so the failed answer that sets its cause in the same cycle is dropped
+    a_taken_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        redispatch_grant[i] |=> last_sent_valid_q && (last_sent_q == $past(
+        entry_id[i]
+    )));
   end
 
   // Check results agree with the parts that wait for them
   for (genvar b = 0; b < SLICES; b++) begin : g_answer_check
     a_release_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni) expect_check[b] |-> release_valid_i[b]);
+
+    // A failing load is named with the boundary that its entry holds
+    a_fail_boundary :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        check_fail_valid[b] |-> check_fail[b].sq_id == entry_sq_id[check[b].index]);
 
     // Only a load without skip_stb1 fails its check
     a_skip_never_fails :

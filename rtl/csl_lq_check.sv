@@ -15,6 +15,7 @@ module csl_lq_check
     // Load part that waits for its check, from cycle 4
     input logic   expect_i,
     input lq_id_t lq_id_i,
+    input sq_id_t sq_id_i,
     input logic   part_i,
     input logic   split_i,
 
@@ -38,15 +39,20 @@ module csl_lq_check
     output logic               fast_armed_o,
     output logic               fast_valid_o,
     output csl_complete_slot_t fast_o,
-    output lq_id_t             fast_lq_id_o
+    output lq_id_t             fast_lq_id_o,
+
+    // Load whose check failed in C4, for the redispatch merge
+    output logic            fail_valid_o,
+    output csl_redispatch_t fail_o
 );
 
   logic [1:0] follow_valid_q;
   lq_id_t [1:0] follow_id_q;
+  sq_id_t [1:0] follow_sq_id_q;
   logic [1:0] follow_part_q;
   logic [1:0] follow_split_q;
   logic fast_armed_q;
-  rob_id_t fast_rob_id_q;
+  rob_id_t rob_id_q;
   logic [LQ_IDX_W-1:0] early_index;
   logic early_kept;
   logic early_live;
@@ -70,9 +76,11 @@ module csl_lq_check
 
   always_ff @(posedge clk_i) begin
     follow_id_q[0] <= lq_id_i;
+    follow_sq_id_q[0] <= sq_id_i;
     follow_part_q[0] <= part_i;
     follow_split_q[0] <= split_i;
     follow_id_q[1] <= follow_id_q[0];
+    follow_sq_id_q[1] <= follow_sq_id_q[0];
     follow_part_q[1] <= follow_part_q[0];
     follow_split_q[1] <= follow_split_q[0];
   end
@@ -95,13 +103,14 @@ module csl_lq_check
   end
 
   always_ff @(posedge clk_i) begin
-    fast_rob_id_q <= rob_id_i[early_index];
+    rob_id_q <= rob_id_i[early_index];
   end
 
   assign index = follow_id_q[1][LQ_IDX_W-1:0];
   // A flush in this cycle removes the entry whatever the check does to it, so
-  // it stays off this decision. The entries match the answer themselves, and
-  // this view feeds only the assertions.
+  // it stays off this decision. The entries match the answer themselves. This
+  // view comes from registers and names a failing load to the redispatch
+  // merge, which keeps the answer off the 160-entry pick.
   assign live = follow_valid_q[1] && check_rsp_valid_i && valid_i[index] &&
       (wrap_i[index] == follow_id_q[1][LQ_ID_W-1]) && !halted_i[index] &&
       checking_i[index][follow_part_q[1]];
@@ -134,10 +143,21 @@ module csl_lq_check
   always_comb begin
     fast_o = '0;
     fast_o.valid = 1'b1;
-    fast_o.rob_id = fast_rob_id_q;
+    fast_o.rob_id = rob_id_q;
   end
 
   assign fast_lq_id_o = follow_id_q[1];
+
+  // Name a failing load for redispatch with skip_stb1 set
+  assign fail_valid_o = live && !check_rsp_i.pass && !check_rsp_i.wait_store;
+
+  always_comb begin
+    fail_o = '0;
+    fail_o.rob_id = rob_id_q;
+    fail_o.lq_id = follow_id_q[1];
+    fail_o.sq_id = follow_sq_id_q[1];
+    fail_o.skip_stb1 = 1'b1;
+  end
 
   // Assertions
 
@@ -157,7 +177,11 @@ module csl_lq_check
 
   a_fast_rob_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fast_armed_q |-> fast_rob_id_q == rob_id_i[index]);
+      fast_armed_q || fail_valid_o |-> rob_id_q == rob_id_i[index]);
+
+  a_fail_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_valid_o == (check_o.valid && check_o.fail));
 
   a_fast_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

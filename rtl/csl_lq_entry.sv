@@ -129,7 +129,6 @@ module csl_lq_entry
   logic remove;
   logic [SLICES-1:0] result_hit;
   logic [SLICES-1:0] check_hit;
-  logic fail_now;
   sq_id_t sq_id_now;
   logic new_exception;
   logic [CAUSE_W-1:0] new_cause;
@@ -162,7 +161,6 @@ module csl_lq_entry
 
   // Slice results and check results for this entry, and the store boundary
   always_comb begin
-    fail_now  = 1'b0;
     sq_id_now = sq_id_q;
     for (int b = 0; b < SLICES; b++) begin
       result_hit[b] = result_i[b].valid && (result_i[b].index == EntryIndex);
@@ -174,7 +172,6 @@ module csl_lq_entry
       check_hit[b] = check_i[b].answer && (check_i[b].index == EntryIndex) &&
           (check_i[b].wrap == wrap_q) && valid_q && !halted_q &&
           (state_q[check_i[b].part] == PART_CHECK);
-      fail_now = fail_now || (check_hit[b] && check_i[b].fail);
     end
   end
 
@@ -458,20 +455,21 @@ module csl_lq_entry
   assign completion_o.tval = exception_q ? addr_q : '0;
   assign completion_o.value = '0;
 
-  // A squash or a failed check of this cycle counts at once. A store ordering
-  // violation found in cycle 4 counts from cycle 5 and reaches the port in
-  // cycle 6, when the store completes, to keep the ordering search off the
-  // redispatch pick. Causes younger than the last request wait for its flush.
-  // The flush of this cycle is applied after the pick, to keep it off the
-  // search.
-  assign cause_eligible_o = valid_q && (cause_q || squash_i || fail_now) &&
+  // A squash of this cycle counts at once. A store ordering violation found in
+  // cycle 4 counts from cycle 5 and reaches the port in cycle 6, when the
+  // store completes, to keep the ordering search off the redispatch pick. A
+  // failed check of this cycle joins after the pick, in the redispatch unit,
+  // and counts here from the next cycle. Causes younger than the last request
+  // wait for its flush. The flush of this cycle is applied after the pick, to
+  // keep it off the search.
+  assign cause_eligible_o = valid_q && (cause_q || squash_i) &&
       !(last_sent_valid_i && !lq_entry_older(
       id, last_sent_i
   ));
   assign redispatch_o.rob_id = rob_id_q;
   assign redispatch_o.lq_id = id;
   assign redispatch_o.sq_id = sq_id_now;
-  assign redispatch_o.skip_stb1 = skip_cause_q || fail_now;
+  assign redispatch_o.skip_stb1 = skip_cause_q;
 
   assign addr_o = addr_q;
   assign carry_o = carry_q;

@@ -9,11 +9,15 @@ module csl_lq_redispatch
     input  logic                           rst_ni,
     input  logic            [ Entries-1:0] cause_i,
     input  csl_redispatch_t [ Entries-1:0] info_i,
+    input  logic            [  SLICES-1:0] fail_valid_i,
+    input  csl_redispatch_t [  SLICES-1:0] fail_i,
     input  logic            [LQ_IDX_W-1:0] head_i,
     input  logic            [         2:0] commit_loads_i,
     input  logic            [ Entries-1:0] flushed_i,
     input  logic                           flush_valid_i,
     input  lq_id_t                         flush_lq_id_i,
+    input  logic                           last_sent_valid_i,
+    input  lq_id_t                         last_sent_i,
     output logic                           valid_o,
     input  logic                           ready_i,
     output csl_redispatch_t                redispatch_o,
@@ -28,10 +32,23 @@ module csl_lq_redispatch
   logic            [COMMIT_LOADS-1:0][Entries-1:0] near;
   logic            [     Entries-1:0]              near_any;
   logic            [COMMIT_LOADS-1:0]              near_cause;
+  logic            [     Entries-1:0]              retire_now;
+  logic            [     Entries-1:0]              eligible;
   logic                                            far_cause;
   logic            [     Entries-1:0]              far_grant;
   csl_redispatch_t                                 pick;
-  logic                                            pick_flushed;
+  logic            [     Entries-1:0]              from_head;
+  logic            [      SLICES-1:0]              candidate;
+  logic            [      SLICES-1:0]              removed;
+  logic            [      SLICES-1:0]              older_cause;
+  logic            [      SLICES-1:0]              beaten;
+  logic            [      SLICES-1:0]              win;
+  logic            [      SLICES-1:0][Entries-1:0] fail_onehot;
+  logic                                            fail_taken;
+  csl_redispatch_t                                 fail_pick;
+  logic            [     Entries-1:0]              fail_grant;
+  logic                                            survivor;
+  csl_redispatch_t                                 request;
   logic                                            dropped;
   logic                                            valid_q;
   csl_redispatch_t                                 redispatch_q;
@@ -53,9 +70,15 @@ module csl_lq_redispatch
   end
 
   always_comb begin
-    near_any = '0;
-    for (int k = 0; k < COMMIT_LOADS; k++) near_any = near_any | near[k];
+    near_any   = '0;
+    retire_now = '0;
+    for (int k = 0; k < COMMIT_LOADS; k++) begin
+      near_any = near_any | near[k];
+      if (3'(k) < commit_loads_i) retire_now = retire_now | near[k];
+    end
   end
+
+  assign eligible = cause_i & ~retire_now;
 
   // Pick the oldest cause beyond the entries that can retire now. The retire
   // count then only chooses among the four oldest entries, which keeps
@@ -90,14 +113,72 @@ module csl_lq_redispatch
     end
   end
 
-  // Drop the pick when the flush of this cycle removes it. The flush removes
-  // every entry younger than its point, so no other cause is left either.
-  assign pick_flushed = |(grant & flushed_i);
+  // Failed checks of this cycle join after the pick. Everything but the
+  // answer itself comes from registers, so the check result only passes the
+  // few gates of the win and the take.
+  for (genvar i = 0; i < Entries; i++) begin : g_from_head
+    assign from_head[i] = LQ_IDX_W'(i) >= head_i;
+  end
+
+  for (genvar b = 0; b < SLICES; b++) begin : g_fail
+    logic [LQ_IDX_W-1:0] index;
+    logic [ Entries-1:0] older;
+
+    assign index = fail_i[b].lq_id[LQ_IDX_W-1:0];
+
+    // Drop a load not older than the last request, as the entries do
+    assign candidate[b] = fail_valid_i[b] && !(last_sent_valid_i && !lq_entry_older(
+        fail_i[b].lq_id, last_sent_i
+    ));
+    assign removed[b] = flush_valid_i && !lq_entry_older(fail_i[b].lq_id, flush_lq_id_i);
+
+    // Find the eligible causes older than the failing load
+    for (genvar i = 0; i < Entries; i++) begin : g_older
+      logic below;
+      assign below = LQ_IDX_W'(i) < index;
+      assign older[i] = (index >= head_i) ? (from_head[i] && below) : (from_head[i] || below);
+      assign fail_onehot[b][i] = LQ_IDX_W'(i) == index;
+    end
+
+    assign older_cause[b] = |(eligible & older);
+
+    // Lose to an older failing load, or to a lower slice with the same load
+    always_comb begin
+      beaten[b] = 1'b0;
+      for (int c = 0; c < SLICES; c++) begin
+        if (c != b && candidate[c] && (lq_entry_older(
+                fail_i[c].lq_id, fail_i[b].lq_id
+            ) || ((c < b) && (fail_i[c].lq_id == fail_i[b].lq_id)))) begin
+          beaten[b] = 1'b1;
+        end
+      end
+    end
+
+    assign win[b] = candidate[b] && !older_cause[b] && !beaten[b];
+  end
+
+  assign fail_taken = |win;
+
+  always_comb begin
+    fail_pick  = '0;
+    fail_grant = '0;
+    for (int b = 0; b < SLICES; b++) begin
+      fail_pick  = fail_pick | (fail_i[b] & {$bits(csl_redispatch_t) {win[b]}});
+      fail_grant = fail_grant | (fail_onehot[b] & {Entries{win[b]}});
+    end
+  end
+
+  assign request = fail_taken ? fail_pick : pick;
+
+  // Take a request when any cause outlives the flush of this cycle. The flush
+  // removes every entry from its point on, so the oldest cause survives
+  // exactly when one does. This keeps the flush off the grant.
+  assign survivor = |(eligible & ~flushed_i) || |(candidate & ~removed);
 
   // Load a new request once the register is free
-  assign take_o = any_cause && !pick_flushed && (!valid_q || ready_i || dropped);
-  assign take_grant_o = grant & {Entries{take_o}};
-  assign take_id_o = pick.lq_id;
+  assign take_o = survivor && (!valid_q || ready_i || dropped);
+  assign take_grant_o = (fail_taken ? fail_grant : grant) & {Entries{take_o}};
+  assign take_id_o = request.lq_id;
 
   // Drop a held request that a flush removes
   assign dropped = valid_q && flush_valid_i && !lq_entry_older(redispatch_q.lq_id, flush_lq_id_i);
@@ -114,13 +195,16 @@ module csl_lq_redispatch
 
   always_ff @(posedge clk_i) begin
     if (take_o) begin
-      redispatch_q <= pick;
+      redispatch_q <= request;
     end
   end
 
   assign valid_o = valid_q;
   assign redispatch_o = redispatch_q;
 
+  // Assertions
+
+`ifndef SYNTHESIS
   // Hold a request until it is accepted or removed
   a_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -130,5 +214,29 @@ module csl_lq_redispatch
 
   a_one_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_grant_o));
+
+  a_take_named :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_o |-> fail_taken || any_cause);
+
+  a_one_win :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win));
+
+  // Take nothing that the flush of this cycle removes
+  a_take_survives :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_o |-> !(flush_valid_i && !lq_entry_older(
+      request.lq_id, flush_lq_id_i
+  )));
+
+  // A failed check is named only when no eligible cause is older
+  a_fail_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_taken && any_cause |-> !lq_entry_older(
+      pick.lq_id, fail_pick.lq_id
+  ));
+
+  a_fail_skip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_taken |-> fail_pick.skip_stb1);
+`endif
 
 endmodule
