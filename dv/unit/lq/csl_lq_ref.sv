@@ -75,7 +75,12 @@ module csl_lq_ref
     output int unsigned wraps_o,
     output int unsigned squashes_o,
     output int unsigned squashes_retired_o,
-    output int unsigned squash_halted_o
+    output int unsigned squash_halted_o,
+    output int unsigned fail_flushed_o,
+    output int unsigned fail_pair_o,
+    output int unsigned fail_behind_cause_o,
+    output int unsigned fail_ahead_cause_o,
+    output int unsigned fail_squash_o
 );
 
   localparam int N = Cfg.lq_entries;
@@ -360,6 +365,11 @@ module csl_lq_ref
     squashes_o = 0;
     squashes_retired_o = 0;
     squash_halted_o = 0;
+    fail_flushed_o = 0;
+    fail_pair_o = 0;
+    fail_behind_cause_o = 0;
+    fail_ahead_cause_o = 0;
+    fail_squash_o = 0;
     cycle = 0;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = '1;
     reset_model();
@@ -642,7 +652,10 @@ module csl_lq_ref
       // A pass completes the load even when the flush of this cycle removes it,
       // because the completion slots never look at that flush
       if (check_rsp_i[b].pass && !m_split[i]) fast_due[i] = 1;
-      if (flushed(f_id[b][1])) continue;
+      if (flushed(f_id[b][1])) begin
+        if (!check_rsp_i[b].pass && !check_rsp_i[b].wait_store) fail_flushed_o++;
+        continue;
+      end
       check_hit[i][p]  = 1;
       check_bank[i][p] = b;
     end
@@ -996,6 +1009,42 @@ module csl_lq_ref
       end
       m_state[i][p] = next;
       if (!e.uop.split) m_state[i][1] = S_DONE;
+    end
+
+    // Count the meetings of failed checks with each other and with the causes
+    // already held or formed by a squash in this cycle
+    begin
+      int failing, oldest_fail;
+      bit cause_before, cause_after, squash_other;
+      failing = 0;
+      oldest_fail = -1;
+      for (int i = 0; i < N; i++) begin
+        bit fails;
+        fails = 0;
+        for (int p = 0; p < 2; p++) begin
+          if (check_hit[i][p] && !check_rsp_i[check_bank[i][p]].pass &&
+              !check_rsp_i[check_bank[i][p]].wait_store)
+            fails = 1;
+        end
+        if (!fails) continue;
+        failing++;
+        if (oldest_fail < 0 || precedes(id_of(i), id_of(oldest_fail))) oldest_fail = i;
+      end
+      cause_before = 0;
+      cause_after  = 0;
+      squash_other = 0;
+      if (oldest_fail >= 0) begin
+        for (int i = 0; i < N; i++) begin
+          if (i == oldest_fail || !(has_cause(i) || squash_now[i])) continue;
+          if (precedes(id_of(i), id_of(oldest_fail))) cause_before = 1;
+          else cause_after = 1;
+          if (squash_now[i]) squash_other = 1;
+        end
+      end
+      if (failing > 1) fail_pair_o++;
+      if (cause_before) fail_behind_cause_o++;
+      if (cause_after) fail_ahead_cause_o++;
+      if (squash_other) fail_squash_o++;
     end
 
     // Apply the check results, both parts of a split load in one cycle too

@@ -109,6 +109,11 @@ module csl_lq_tb;
   int unsigned                             squashes_retired;
   int unsigned                             squash_halted;
   int unsigned                             failed_behind;
+  int unsigned                             fail_flushed;
+  int unsigned                             fail_pair;
+  int unsigned                             fail_behind_cause;
+  int unsigned                             fail_ahead_cause;
+  int unsigned                             fail_squash;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -221,7 +226,12 @@ module csl_lq_tb;
       .wraps_o              (wraps),
       .squashes_o           (squashes),
       .squashes_retired_o   (squashes_retired),
-      .squash_halted_o      (squash_halted)
+      .squash_halted_o      (squash_halted),
+      .fail_flushed_o       (fail_flushed),
+      .fail_pair_o          (fail_pair),
+      .fail_behind_cause_o  (fail_behind_cause),
+      .fail_ahead_cause_o   (fail_ahead_cause),
+      .fail_squash_o        (fail_squash)
   );
 
   initial clk = 1'b0;
@@ -1094,6 +1104,8 @@ module csl_lq_tb;
     int unsigned mark;
     int unsigned mark2;
     int unsigned mark3;
+    int unsigned mark4;
+    int unsigned mark5;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("length=%d", length_percent)) length_percent = DefaultLength;
     void'($urandom(seed));
@@ -1317,6 +1329,27 @@ module csl_lq_tb;
     run_phase("failed checks behind a held request", MinPhase);
     require("failed checks older than the held request", mark, failed_behind);
     drain("failed checks behind a held request");
+
+    // Failed checks that meet each other, the flush of their cycle, older and
+    // younger causes, and probe squashes
+    set_defaults();
+    p_check_fail = 30;
+    p_flush = 4;
+    p_probe = 20;
+    p_hold = 5;
+    address_lines = 1;
+    mark = fail_flushed;
+    mark2 = fail_pair;
+    mark3 = fail_behind_cause;
+    mark4 = fail_ahead_cause;
+    mark5 = fail_squash;
+    run_phase("failed checks among other causes", 4000);
+    require("failed checks removed by the flush of their cycle", mark, fail_flushed);
+    require("cycles with failed checks of two loads", mark2, fail_pair);
+    require("failed checks behind an older cause", mark3, fail_behind_cause);
+    require("failed checks ahead of a younger cause", mark4, fail_ahead_cause);
+    require("failed checks beside a probe squash of another load", mark5, fail_squash);
+    drain("failed checks among other causes");
 
     $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
              completions, returns, replays, violations, redispatches);
