@@ -756,7 +756,9 @@ slice and cycle in each stage:
      - 6
      - Pass decision. A load that passes completes in this cycle. The LQ
        loads the request of a load that fails into its redispatch
-       register, which presents it in cycle 7.
+       register, which presents it in cycle 7 (see Ordering). A register
+       that still holds an unaccepted request in this cycle takes it
+       after that request leaves.
 
 The compares in C1 see STB2 as it stood when the load was in E2, so stores
 that leave, commit or are flushed while the load is in C2 to C4 do not
@@ -1172,9 +1174,23 @@ invalidates it, so the store is never lost from the cache. The bank asserts
 that a fill is written only while no other alias set holds its line.
 
 Several redispatch causes may arise in one cycle. The LQ sends the oldest to
-the core. It picks the oldest cause without looking at the flush of the same
-cycle and takes nothing when that flush removes the pick, because the flush
-then removes every younger cause as well.
+the core. The redispatch pick searches the entries for the oldest cause they
+hold, the probe squashes of the cycle included. Checks that fail in cycle 6
+are not in this search, because their answer arrives from STB2 too late for
+a search over 160 entries. They join after the pick instead. Each check
+follower names its load from registers, and the LQ finds for each slice,
+also from registers, whether an older cause is held and whether an older
+load fails on another slice. A failing load that is not older than the last
+request is left out, as the entries leave out their own causes. The answer
+then only chooses between the pick and the oldest failing load. When both
+parts of a split load fail in one cycle, the lower slice names it. A failing
+load also sets its own cause, so a failure that loses is picked in a later
+cycle.
+
+Neither the pick nor the failing loads look at the flush of the same cycle.
+The LQ takes a request when any cause or failing load outlives that flush.
+The flush removes every load from its point on, so the oldest one survives
+exactly when any does, and the flush stays off the pick.
 
 The probe search runs in two steps in ``csl_lq_snoop``. The probe's slot is
 cycle *p*, and the bank signals the probe done in cycle *p* + 2. A load in
