@@ -756,9 +756,9 @@ slice and cycle in each stage:
      - 6
      - Pass decision. A load that passes completes in this cycle. The LQ
        loads the request of a load that fails into its redispatch
-       register, which presents it in cycle 7 (see Ordering). A register
-       that still holds an unaccepted request in this cycle takes it
-       after that request leaves.
+       register, which presents it in cycle 7 (see Ordering). While the
+       register holds an unaccepted request for a younger load, the
+       failing load is requested once that request has been accepted.
 
 The compares in C1 see STB2 as it stood when the load was in E2, so stores
 that leave, commit or are flushed while the load is in C2 to C4 do not
