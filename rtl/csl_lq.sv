@@ -193,7 +193,9 @@ module csl_lq
   logic redispatch_take;
   logic [Entries-1:0] redispatch_grant;
   lq_id_t redispatch_take_id;
+  logic redispatch_void;
   logic last_sent_valid_q;
+  logic last_sent_live;
   lq_id_t last_sent_q;
   logic ev_order_violation_q;
 
@@ -418,7 +420,7 @@ module csl_lq
         .squash_i            (squash[i]),
         .take_i              (redispatch_grant[i]),
         .completion_sent_i   (completion_sent[i]),
-        .last_sent_valid_i   (last_sent_valid_q),
+        .last_sent_valid_i   (last_sent_live),
         .last_sent_i         (last_sent_q),
         .valid_o             (entry_valid[i]),
         .id_o                (entry_id[i]),
@@ -629,14 +631,14 @@ module csl_lq
       .fail_i           (check_fail),
       .head_i           (head),
       .commit_loads_i   (commit_loads_i),
-      .flushed_i        (flushed),
       .flush_valid_i    (flush_valid_i),
       .flush_lq_id_i    (flush_i.lq_id),
-      .last_sent_valid_i(last_sent_valid_q),
+      .last_sent_valid_i(last_sent_live),
       .last_sent_i      (last_sent_q),
       .valid_o          (redispatch_valid_o),
       .ready_i          (redispatch_ready_i),
       .redispatch_o     (redispatch_o),
+      .void_o           (redispatch_void),
       .take_o           (redispatch_take),
       .take_grant_o     (redispatch_grant),
       .take_id_o        (redispatch_take_id)
@@ -652,12 +654,15 @@ module csl_lq
       if (redispatch_take) begin
         last_sent_valid_q <= 1'b1;
         last_sent_q <= redispatch_take_id;
-      end else if (flushes(last_sent_q, flush_valid_i, flush_i.lq_id)) begin
+      end else if (redispatch_void || flushes(last_sent_q, flush_valid_i, flush_i.lq_id)) begin
         last_sent_valid_q <= 1'b0;
       end
       ev_order_violation_q <= any_violation;
     end
   end
+
+  // A request voided by the flush of its take cycle drops its filter at once
+  assign last_sent_live = last_sent_valid_q && !redispatch_void;
 
   assign ev_order_violation_o = ev_order_violation_q;
   assign ev_redispatch_o = redispatch_valid_o && redispatch_ready_i;

@@ -13,7 +13,6 @@ module csl_lq_redispatch
     input  csl_redispatch_t [  SLICES-1:0] fail_i,
     input  logic            [LQ_IDX_W-1:0] head_i,
     input  logic            [         2:0] commit_loads_i,
-    input  logic            [ Entries-1:0] flushed_i,
     input  logic                           flush_valid_i,
     input  lq_id_t                         flush_lq_id_i,
     input  logic                           last_sent_valid_i,
@@ -21,6 +20,7 @@ module csl_lq_redispatch
     output logic                           valid_o,
     input  logic                           ready_i,
     output csl_redispatch_t                redispatch_o,
+    output logic                           void_o,
     output logic                           take_o,
     output logic            [ Entries-1:0] take_grant_o,
     output lq_id_t                         take_id_o
@@ -39,7 +39,6 @@ module csl_lq_redispatch
   csl_redispatch_t                                 pick;
   logic            [     Entries-1:0]              from_head;
   logic            [      SLICES-1:0]              candidate;
-  logic            [      SLICES-1:0]              removed;
   logic            [      SLICES-1:0]              older_cause;
   logic            [      SLICES-1:0]              beaten;
   logic            [      SLICES-1:0]              win;
@@ -47,10 +46,12 @@ module csl_lq_redispatch
   logic                                            fail_taken;
   csl_redispatch_t                                 fail_pick;
   logic            [     Entries-1:0]              fail_grant;
-  logic                                            survivor;
   csl_redispatch_t                                 request;
   logic                                            dropped;
   logic                                            valid_q;
+  logic                                            took_q;
+  logic                                            flush_valid_q;
+  lq_id_t                                          flush_lq_id_q;
   csl_redispatch_t                                 redispatch_q;
 
   // Mark the entries that commit_i.loads can retire in this cycle, from the
@@ -130,7 +131,6 @@ module csl_lq_redispatch
     assign candidate[b] = fail_valid_i[b] && !(last_sent_valid_i && !lq_entry_older(
         fail_i[b].lq_id, last_sent_i
     ));
-    assign removed[b] = flush_valid_i && !lq_entry_older(fail_i[b].lq_id, flush_lq_id_i);
 
     // Find the eligible causes older than the failing load
     for (genvar i = 0; i < Entries; i++) begin : g_older
@@ -170,13 +170,11 @@ module csl_lq_redispatch
 
   assign request = fail_taken ? fail_pick : pick;
 
-  // Take a request when any cause outlives the flush of this cycle. The flush
-  // removes every entry from its point on, so the oldest cause survives
-  // exactly when one does. This keeps the flush off the grant.
-  assign survivor = |(eligible & ~flushed_i) || |(candidate & ~removed);
-
-  // Load a new request once the register is free
-  assign take_o = survivor && (!valid_q || ready_i || dropped);
+  // Load a new request once the register is free. The flush of this cycle is
+  // left out, to keep it off the pick and the 160 take grants. A request that
+  // it removes is voided in the next cycle instead, from registers, and a
+  // grant to an entry that it removes has no effect.
+  assign take_o = (any_cause || |candidate) && (!valid_q || void_o || ready_i || dropped);
   assign take_grant_o = (fail_taken ? fail_grant : grant) & {Entries{take_o}};
   assign take_id_o = request.lq_id;
 
@@ -188,10 +186,27 @@ module csl_lq_redispatch
       valid_q <= 1'b0;
     end else if (take_o) begin
       valid_q <= 1'b1;
-    end else if (ready_i || dropped) begin
+    end else if (ready_i || dropped || void_o) begin
       valid_q <= 1'b0;
     end
   end
+
+  // Keep the flush of the take cycle for the void
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      took_q <= 1'b0;
+      flush_valid_q <= 1'b0;
+    end else begin
+      took_q <= take_o;
+      flush_valid_q <= flush_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flush_lq_id_q <= flush_lq_id_i;
+  end
+
+  assign void_o = took_q && flush_valid_q && !lq_entry_older(redispatch_q.lq_id, flush_lq_id_q);
 
   always_ff @(posedge clk_i) begin
     if (take_o) begin
@@ -199,7 +214,7 @@ module csl_lq_redispatch
     end
   end
 
-  assign valid_o = valid_q;
+  assign valid_o = valid_q && !void_o;
   assign redispatch_o = redispatch_q;
 
   // Assertions
@@ -221,12 +236,12 @@ module csl_lq_redispatch
   a_one_win :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win));
 
-  // Take nothing that the flush of this cycle removes
-  a_take_survives :
+  // Never present a request that the flush of its take cycle removed
+  a_void_removed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_o |-> !(flush_valid_i && !lq_entry_older(
+      take_o && flush_valid_i && !lq_entry_older(
       request.lq_id, flush_lq_id_i
-  )));
+  ) |=> !valid_o);
 
   // A failed check is named only when no eligible cause is older
   a_fail_oldest :
