@@ -1187,10 +1187,12 @@ parts of a split load fail in one cycle, the lower slice names it. A failing
 load also sets its own cause, so a failure that loses is picked in a later
 cycle.
 
-Neither the pick nor the failing loads look at the flush of the same cycle.
-The LQ takes a request when any cause or failing load outlives that flush.
-The flush removes every load from its point on, so the oldest one survives
-exactly when any does, and the flush stays off the pick.
+Neither the pick nor the take looks at the flush of the same cycle. When
+that flush removes the request just taken, it also removes every younger
+cause, and no older one exists. The LQ keeps the flush point in a register
+and voids the request in the next cycle, so ``redispatch_valid_o`` stays low
+and the register is free again. The entry grant of a voided take has no
+effect, because the flush removes the entry.
 
 The probe search runs in two steps in ``csl_lq_snoop``. The probe's slot is
 cycle *p*, and the bank signals the probe done in cycle *p* + 2. A load in
