@@ -80,7 +80,8 @@ module csl_lq_ref
     output int unsigned fail_pair_o,
     output int unsigned fail_behind_cause_o,
     output int unsigned fail_ahead_cause_o,
-    output int unsigned fail_squash_o
+    output int unsigned fail_squash_o,
+    output int unsigned causes_flushed_o
 );
 
   localparam int N = Cfg.lq_entries;
@@ -370,6 +371,7 @@ module csl_lq_ref
     fail_behind_cause_o = 0;
     fail_ahead_cause_o = 0;
     fail_squash_o = 0;
+    causes_flushed_o = 0;
     cycle = 0;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = '1;
     reset_model();
@@ -1040,6 +1042,18 @@ module csl_lq_ref
           else cause_after = 1;
           if (squash_now[i]) squash_other = 1;
         end
+      end
+      // Every cause of the cycle removed by its flush, which voids the take
+      if (flush_valid_i) begin
+        bit removed, kept;
+        removed = 0;
+        kept = 0;
+        for (int i = 0; i < N; i++) begin
+          if (!(has_cause(i) || squash_now[i])) continue;
+          if (flushed(id_of(i))) removed = 1;
+          else kept = 1;
+        end
+        if (removed && !kept) causes_flushed_o++;
       end
       if (failing > 1) fail_pair_o++;
       if (cause_before) fail_behind_cause_o++;

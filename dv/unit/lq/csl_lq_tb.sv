@@ -114,6 +114,7 @@ module csl_lq_tb;
   int unsigned                             fail_behind_cause;
   int unsigned                             fail_ahead_cause;
   int unsigned                             fail_squash;
+  int unsigned                             causes_flushed;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -231,7 +232,8 @@ module csl_lq_tb;
       .fail_pair_o          (fail_pair),
       .fail_behind_cause_o  (fail_behind_cause),
       .fail_ahead_cause_o   (fail_ahead_cause),
-      .fail_squash_o        (fail_squash)
+      .fail_squash_o        (fail_squash),
+      .causes_flushed_o     (causes_flushed)
   );
 
   initial clk = 1'b0;
@@ -1106,6 +1108,7 @@ module csl_lq_tb;
     int unsigned mark3;
     int unsigned mark4;
     int unsigned mark5;
+    int unsigned mark6;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("length=%d", length_percent)) length_percent = DefaultLength;
     void'($urandom(seed));
@@ -1343,12 +1346,14 @@ module csl_lq_tb;
     mark3 = fail_behind_cause;
     mark4 = fail_ahead_cause;
     mark5 = fail_squash;
+    mark6 = causes_flushed;
     run_phase("failed checks among other causes", 4000);
     require("failed checks removed by the flush of their cycle", mark, fail_flushed);
     require("cycles with failed checks of two loads", mark2, fail_pair);
     require("failed checks behind an older cause", mark3, fail_behind_cause);
     require("failed checks ahead of a younger cause", mark4, fail_ahead_cause);
     require("failed checks beside a probe squash of another load", mark5, fail_squash);
+    require("cycles whose flush removes every cause", mark6, causes_flushed);
     drain("failed checks among other causes");
 
     $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
