@@ -250,6 +250,13 @@ module csl_lq_redispatch
       pick.lq_id, fail_pick.lq_id
   ));
 
+  // Name only loads older than the last request until its flush
+  a_older_than_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_o && last_sent_valid_i |-> lq_entry_older(
+      request.lq_id, last_sent_i
+  ));
+
   a_fail_skip :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fail_taken |-> fail_pick.skip_stb1);
 `endif

@@ -81,7 +81,8 @@ module csl_lq_ref
     output int unsigned fail_behind_cause_o,
     output int unsigned fail_ahead_cause_o,
     output int unsigned fail_squash_o,
-    output int unsigned causes_flushed_o
+    output int unsigned causes_flushed_o,
+    output int unsigned fail_both_parts_o
 );
 
   localparam int N = Cfg.lq_entries;
@@ -372,6 +373,7 @@ module csl_lq_ref
     fail_ahead_cause_o = 0;
     fail_squash_o = 0;
     causes_flushed_o = 0;
+    fail_both_parts_o = 0;
     cycle = 0;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = '1;
     reset_model();
@@ -1021,14 +1023,15 @@ module csl_lq_ref
       failing = 0;
       oldest_fail = -1;
       for (int i = 0; i < N; i++) begin
-        bit fails;
+        int fails;
         fails = 0;
         for (int p = 0; p < 2; p++) begin
           if (check_hit[i][p] && !check_rsp_i[check_bank[i][p]].pass &&
               !check_rsp_i[check_bank[i][p]].wait_store)
-            fails = 1;
+            fails++;
         end
-        if (!fails) continue;
+        if (fails == 0) continue;
+        if (fails == 2) fail_both_parts_o++;
         failing++;
         if (oldest_fail < 0 || precedes(id_of(i), id_of(oldest_fail))) oldest_fail = i;
       end

@@ -115,6 +115,7 @@ module csl_lq_tb;
   int unsigned                             fail_ahead_cause;
   int unsigned                             fail_squash;
   int unsigned                             causes_flushed;
+  int unsigned                             fail_both_parts;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -233,7 +234,8 @@ module csl_lq_tb;
       .fail_behind_cause_o  (fail_behind_cause),
       .fail_ahead_cause_o   (fail_ahead_cause),
       .fail_squash_o        (fail_squash),
-      .causes_flushed_o     (causes_flushed)
+      .causes_flushed_o     (causes_flushed),
+      .fail_both_parts_o    (fail_both_parts)
   );
 
   initial clk = 1'b0;
@@ -1109,6 +1111,7 @@ module csl_lq_tb;
     int unsigned mark4;
     int unsigned mark5;
     int unsigned mark6;
+    int unsigned mark7;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("length=%d", length_percent)) length_percent = DefaultLength;
     void'($urandom(seed));
@@ -1337,6 +1340,7 @@ module csl_lq_tb;
     // younger causes, and probe squashes
     set_defaults();
     p_check_fail = 30;
+    p_misaligned = 60;
     p_flush = 4;
     p_probe = 20;
     p_hold = 5;
@@ -1347,6 +1351,7 @@ module csl_lq_tb;
     mark4 = fail_ahead_cause;
     mark5 = fail_squash;
     mark6 = causes_flushed;
+    mark7 = fail_both_parts;
     run_phase("failed checks among other causes", 4000);
     require("failed checks removed by the flush of their cycle", mark, fail_flushed);
     require("cycles with failed checks of two loads", mark2, fail_pair);
@@ -1354,6 +1359,7 @@ module csl_lq_tb;
     require("failed checks ahead of a younger cause", mark4, fail_ahead_cause);
     require("failed checks beside a probe squash of another load", mark5, fail_squash);
     require("cycles whose flush removes every cause", mark6, causes_flushed);
+    require("split loads that fail on both parts in one cycle", mark7, fail_both_parts);
     drain("failed checks among other causes");
 
     $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
