@@ -1179,8 +1179,8 @@ hold, the probe squashes of the cycle included. Checks that fail in cycle 6
 are not in this search, because their answer arrives from STB2 too late for
 a search over 160 entries. They join after the pick instead. Each check
 follower names its load from registers, and the LQ finds for each slice,
-also from registers, whether an older cause is held and whether an older
-load fails on another slice. A failing load that is not older than the last
+also from registers, whether an older cause is held and which other slices
+carry older loads. A failing load that is not older than the last
 request is left out, as the entries leave out their own causes. The answer
 then only chooses between the pick and the oldest failing load. When both
 parts of a split load fail in one cycle, the lower slice names it. A failing

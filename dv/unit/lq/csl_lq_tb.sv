@@ -1351,7 +1351,6 @@ module csl_lq_tb;
     mark4 = fail_ahead_cause;
     mark5 = fail_squash;
     mark6 = causes_flushed;
-    mark7 = fail_both_parts;
     run_phase("failed checks among other causes", 4000);
     require("failed checks removed by the flush of their cycle", mark, fail_flushed);
     require("cycles with failed checks of two loads", mark2, fail_pair);
@@ -1359,8 +1358,17 @@ module csl_lq_tb;
     require("failed checks ahead of a younger cause", mark4, fail_ahead_cause);
     require("failed checks beside a probe squash of another load", mark5, fail_squash);
     require("cycles whose flush removes every cause", mark6, causes_flushed);
-    require("split loads that fail on both parts in one cycle", mark7, fail_both_parts);
     drain("failed checks among other causes");
+
+    // Split loads whose two parts fail in one cycle on two slices
+    set_defaults();
+    p_check_fail = 80;
+    p_misaligned = 90;
+    p_flush = 0;
+    mark7 = fail_both_parts;
+    run_phase("split loads failing on both parts", 20000);
+    require("split loads that fail on both parts in one cycle", mark7, fail_both_parts);
+    drain("split loads failing on both parts");
 
     $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
              completions, returns, replays, violations, redispatches);
