@@ -9,14 +9,18 @@ module csl_lq_redispatch
     input  logic                           rst_ni,
     input  logic            [ Entries-1:0] cause_i,
     input  csl_redispatch_t [ Entries-1:0] info_i,
+    input  logic            [  SLICES-1:0] fail_valid_i,
+    input  csl_redispatch_t [  SLICES-1:0] fail_i,
     input  logic            [LQ_IDX_W-1:0] head_i,
     input  logic            [         2:0] commit_loads_i,
-    input  logic            [ Entries-1:0] flushed_i,
     input  logic                           flush_valid_i,
     input  lq_id_t                         flush_lq_id_i,
+    input  logic                           last_sent_valid_i,
+    input  lq_id_t                         last_sent_i,
     output logic                           valid_o,
     input  logic                           ready_i,
     output csl_redispatch_t                redispatch_o,
+    output logic                           void_o,
     output logic                           take_o,
     output logic            [ Entries-1:0] take_grant_o,
     output lq_id_t                         take_id_o
@@ -28,12 +32,26 @@ module csl_lq_redispatch
   logic            [COMMIT_LOADS-1:0][Entries-1:0] near;
   logic            [     Entries-1:0]              near_any;
   logic            [COMMIT_LOADS-1:0]              near_cause;
+  logic            [     Entries-1:0]              retire_now;
+  logic            [     Entries-1:0]              eligible;
   logic                                            far_cause;
   logic            [     Entries-1:0]              far_grant;
   csl_redispatch_t                                 pick;
-  logic                                            pick_flushed;
+  logic            [     Entries-1:0]              from_head;
+  logic            [      SLICES-1:0]              candidate;
+  logic            [      SLICES-1:0]              older_cause;
+  logic            [      SLICES-1:0]              beaten;
+  logic            [      SLICES-1:0]              win;
+  logic            [      SLICES-1:0][Entries-1:0] fail_onehot;
+  logic                                            fail_taken;
+  csl_redispatch_t                                 fail_pick;
+  logic            [     Entries-1:0]              fail_grant;
+  csl_redispatch_t                                 request;
   logic                                            dropped;
   logic                                            valid_q;
+  logic                                            took_q;
+  logic                                            flush_valid_q;
+  lq_id_t                                          flush_lq_id_q;
   csl_redispatch_t                                 redispatch_q;
 
   // Mark the entries that commit_i.loads can retire in this cycle, from the
@@ -53,9 +71,15 @@ module csl_lq_redispatch
   end
 
   always_comb begin
-    near_any = '0;
-    for (int k = 0; k < COMMIT_LOADS; k++) near_any = near_any | near[k];
+    near_any   = '0;
+    retire_now = '0;
+    for (int k = 0; k < COMMIT_LOADS; k++) begin
+      near_any = near_any | near[k];
+      if (3'(k) < commit_loads_i) retire_now = retire_now | near[k];
+    end
   end
+
+  assign eligible = cause_i & ~retire_now;
 
   // Pick the oldest cause beyond the entries that can retire now. The retire
   // count then only chooses among the four oldest entries, which keeps
@@ -90,14 +114,69 @@ module csl_lq_redispatch
     end
   end
 
-  // Drop the pick when the flush of this cycle removes it. The flush removes
-  // every entry younger than its point, so no other cause is left either.
-  assign pick_flushed = |(grant & flushed_i);
+  // Failed checks of this cycle join after the pick. Everything but the
+  // answer itself comes from registers, so the check result only passes the
+  // few gates of the win and the take.
+  for (genvar i = 0; i < Entries; i++) begin : g_from_head
+    assign from_head[i] = LQ_IDX_W'(i) >= head_i;
+  end
 
-  // Load a new request once the register is free
-  assign take_o = any_cause && !pick_flushed && (!valid_q || ready_i || dropped);
-  assign take_grant_o = grant & {Entries{take_o}};
-  assign take_id_o = pick.lq_id;
+  for (genvar b = 0; b < SLICES; b++) begin : g_fail
+    logic [LQ_IDX_W-1:0] index;
+    logic [ Entries-1:0] older;
+
+    assign index = fail_i[b].lq_id[LQ_IDX_W-1:0];
+
+    // Drop a load not older than the last request, as the entries do
+    assign candidate[b] = fail_valid_i[b] && !(last_sent_valid_i && !lq_entry_older(
+        fail_i[b].lq_id, last_sent_i
+    ));
+
+    // Find the eligible causes older than the failing load
+    for (genvar i = 0; i < Entries; i++) begin : g_older
+      logic below;
+      assign below = LQ_IDX_W'(i) < index;
+      assign older[i] = (index >= head_i) ? (from_head[i] && below) : (from_head[i] || below);
+      assign fail_onehot[b][i] = LQ_IDX_W'(i) == index;
+    end
+
+    assign older_cause[b] = |(eligible & older);
+
+    // Lose to an older failing load, or to a lower slice with the same load
+    always_comb begin
+      beaten[b] = 1'b0;
+      for (int c = 0; c < SLICES; c++) begin
+        if (c != b && candidate[c] && (lq_entry_older(
+                fail_i[c].lq_id, fail_i[b].lq_id
+            ) || ((c < b) && (fail_i[c].lq_id == fail_i[b].lq_id)))) begin
+          beaten[b] = 1'b1;
+        end
+      end
+    end
+
+    assign win[b] = candidate[b] && !older_cause[b] && !beaten[b];
+  end
+
+  assign fail_taken = |win;
+
+  always_comb begin
+    fail_pick  = '0;
+    fail_grant = '0;
+    for (int b = 0; b < SLICES; b++) begin
+      fail_pick  = fail_pick | (fail_i[b] & {$bits(csl_redispatch_t) {win[b]}});
+      fail_grant = fail_grant | (fail_onehot[b] & {Entries{win[b]}});
+    end
+  end
+
+  assign request = fail_taken ? fail_pick : pick;
+
+  // Load a new request once the register is free. The flush of this cycle is
+  // left out, to keep it off the pick and the 160 take grants. A request that
+  // it removes is voided in the next cycle instead, from registers, and a
+  // grant to an entry that it removes has no effect.
+  assign take_o = (any_cause || |candidate) && (!valid_q || void_o || ready_i || dropped);
+  assign take_grant_o = (fail_taken ? fail_grant : grant) & {Entries{take_o}};
+  assign take_id_o = request.lq_id;
 
   // Drop a held request that a flush removes
   assign dropped = valid_q && flush_valid_i && !lq_entry_older(redispatch_q.lq_id, flush_lq_id_i);
@@ -107,20 +186,40 @@ module csl_lq_redispatch
       valid_q <= 1'b0;
     end else if (take_o) begin
       valid_q <= 1'b1;
-    end else if (ready_i || dropped) begin
+    end else if (ready_i || dropped || void_o) begin
       valid_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take_o) begin
-      redispatch_q <= pick;
+  // Keep the flush of the take cycle for the void
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      took_q <= 1'b0;
+      flush_valid_q <= 1'b0;
+    end else begin
+      took_q <= take_o;
+      flush_valid_q <= flush_valid_i;
     end
   end
 
-  assign valid_o = valid_q;
+  always_ff @(posedge clk_i) begin
+    flush_lq_id_q <= flush_lq_id_i;
+  end
+
+  assign void_o = took_q && flush_valid_q && !lq_entry_older(redispatch_q.lq_id, flush_lq_id_q);
+
+  always_ff @(posedge clk_i) begin
+    if (take_o) begin
+      redispatch_q <= request;
+    end
+  end
+
+  assign valid_o = valid_q && !void_o;
   assign redispatch_o = redispatch_q;
 
+  // Assertions
+
+`ifndef SYNTHESIS
   // Hold a request until it is accepted or removed
   a_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -130,5 +229,36 @@ module csl_lq_redispatch
 
   a_one_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_grant_o));
+
+  a_take_named :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_o |-> fail_taken || any_cause);
+
+  a_one_win :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win));
+
+  // Never present a request that the flush of its take cycle removed
+  a_void_removed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_o && flush_valid_i && !lq_entry_older(
+      request.lq_id, flush_lq_id_i
+  ) |=> !valid_o);
+
+  // A failed check is named only when no eligible cause is older
+  a_fail_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_taken && any_cause |-> !lq_entry_older(
+      pick.lq_id, fail_pick.lq_id
+  ));
+
+  // Name only loads older than the last request until its flush
+  a_older_than_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_o && last_sent_valid_i |-> lq_entry_older(
+      request.lq_id, last_sent_i
+  ));
+
+  a_fail_skip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_taken |-> fail_pick.skip_stb1);
+`endif
 
 endmodule
