@@ -1884,10 +1884,13 @@ surviving. You can run a few rows outside pytest with::
 
    python3 dv/mutants/mutants.py run 79 80 --jobs 2
 
-Rows 79 to 85 carry the faults of rows 24, 25, 27, 33, 54, 73 and 51 again,
-whose lines were rewritten by later design changes. Each fault sits on the
-line that does the job of its first line today, with the same operator on
-the same logic. The rows were committed before they were run.
+Rows 80 to 83 and 85 to 90 carry the faults of rows 25, 27, 33, 54, 51,
+12, 19, 72, 24 and 73 again, whose lines were rewritten by later design
+changes. Each fault sits on the line that does the job of its first line
+today, with the same operator on the same logic where that logic is still
+there. Rows 79 and 84 first carried the faults of rows 24 and 73 and left
+the table when the completion path was rewritten, so rows 89 and 90 carry
+them now. The rows were committed before they were run.
 
 .. list-table::
    :header-rows: 1
@@ -1898,12 +1901,6 @@ the same logic. The rows were committed before they were run.
      - Line today
      - Fault
      - Caught on seed 1 by
-   * - 79
-     - 24
-     - ``fast_valid_o`` of ``csl_lq_check``, the completion of a part whose
-       check response is valid and passes
-     - ``&&`` to ``||``
-     - LQ model (a completion matches no entry)
    * - 80
      - 25
      - ``all_stb1`` of ``csl_dbank``, which lets a load hit without its line
@@ -1927,12 +1924,6 @@ the same logic. The rows were committed before they were run.
      - ``flushed_o`` of ``csl_lq_alloc``, the flush removal of an entry
      - ``&&`` to ``||``
      - Assertion ``a_flushed_matches`` of ``csl_lq``
-   * - 84
-     - 73
-     - ``group_flushed`` of ``csl_lq_complete``, the flush removal of a
-       placed completion
-     - ``&&`` to ``||``
-     - LQ model (the replay bound)
    * - 85
      - 51
      - The pick of the lowest group in ``csl_lq_order``, which with the
@@ -1941,6 +1932,37 @@ the same logic. The rows were committed before they were run.
      - Loop bound ``g < Groups`` to ``g < Groups - 1``, which leaves out the
        highest group as the first fault left out the highest entry
      - Ordering testbench (store named the wrong load)
+   * - 86
+     - 12
+     - The queue-room grant of a waiting second part in ``csl_agu``, now
+       taken when fewer parts rank ahead of it than its queue has room
+     - ``<`` to ``<=``, one grant past the room as the first fault granted
+       with no room
+     - Assertion of ``csl_agu`` (reroute queue overflows)
+   * - 87
+     - 19
+     - The mark of a part sent by the two-stage replay pick in
+       ``csl_stb2``
+     - Invert condition
+     - STB2 directed case (the older store of a pending pick never completes)
+   * - 88
+     - 72
+     - The part bit of the replay pick in ``csl_stb2_replay``, taken from
+       the pick among groups
+     - ``index[0]`` to ``index[1]``
+     - STB2 model (a replayed part that is not due)
+   * - 89
+     - 24
+     - ``fast_valid_o`` of ``csl_lq_check``, the completion of an armed
+       load whose check response is valid and passes
+     - ``&&`` to ``||``
+     - Assertion of ``csl_lq_complete`` on the completion slots
+   * - 90
+     - 73
+     - ``group_kept`` of ``csl_lq_complete``, the registered group pick
+       of a pending completion that the flush of its cycle removes
+     - ``&&`` to ``||``
+     - Assertion of ``csl_lq_complete`` on the completion slots
 
 Two of these lines moved with their job. The write-out stage took the check
 window from ``csl_stb2`` into ``csl_stb2_out``, and the probe search now
