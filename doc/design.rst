@@ -896,7 +896,11 @@ and wake bits. The µop is read from the offered entry in the offer cycle,
 and the second part's address is formed there by flipping the bits of the
 carry. An offer that the flush of its own cycle removes is not withdrawn.
 The bank turns its grant into an idle slot, and the removal of the entry
-wins over the grant. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
+wins over the grant. The grant reaches the entries late, because the bank
+arbiter sees the issued µop, which the flush of the same cycle can kill. An
+entry therefore applies a grant as the last term of the next state of the
+granted part, after the wake-ups, the E3 results and the check answers. A
+granted part is ready, so none of these names it in the same cycle. Stores that missed the DTLB replay from STB2 through rank 8, or rank 5
 once aged.
 
 The STB2 replay picker of a bank takes two cycles, because a search of 224
@@ -1019,7 +1023,16 @@ an entry whose part is in its check has not completed and cannot retire, a
 whole load has no other part that could halt it, and the ROB id is written
 only at allocation.
 
-Split loads and faults complete from their LQ entry. The entries form four
+Split loads and faults complete from their LQ entry. ``tval`` is the first
+byte of the faulted part: the load's own address for part 0, and for part 1
+the start of the next 8-byte granule, which the entry forms from its address
+and carry run. When both parts of a split load fault, part 0 is reported.
+Part 0 wins within one cycle, and a fault of part 1 that comes first is held
+until part 0 has read the bank (its check is then the only thing left) or
+has faulted itself. While the fault is held, part 1 is parked idle and the
+entry counts as faulted for probes, and part 0 replays as usual.
+
+The entries that complete from their entry form four
 groups (entry *i* in group *i* mod 4), and each group picks its lowest
 pending entry a cycle ahead and registers the pick with the entry's
 completion. The pick leaves out the entry that the register sends in the
@@ -1146,7 +1159,11 @@ at the end of cycle *c* + 1, and the cause joins the redispatch pick in cycle
 store completes, and the search stays off the pick. The choice of the one load that the predictor's
 report names is split over two cycles, because a priority pick over 160
 entries does not fit behind the search. Each group of 16 entries registers
-its lowest hit, and the lowest group is taken in cycle *c* + 2.
+its lowest hit, and the lowest group is taken in cycle *c* + 2. Hits of
+loads that the flush of cycle *c* + 1 removes are left out. The search
+forms this removal mark itself from ``flush_i.lq_id``, the entry's wrap bit
+and its index, which is a constant for each entry, because the LQ's
+distance compare from the head is too long to sit in front of the pick.
 
 An L2 probe takes a bank slot, invalidates the line in the set of its alias
 and searches the LQ for loads of the line. The search covers every load that

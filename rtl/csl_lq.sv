@@ -318,6 +318,8 @@ module csl_lq
       if (is_return) begin
         result[b].complete = 1'b1;
       end else if (fault) begin
+        // Park a faulted part idle, so that it never shows as performed
+        result[b].state = PART_IDLE;
         result[b].exception = 1'b1;
         result[b].cause = e3.tlb.fault ? e3.tlb.cause : CauseLoadPage;
       end else if (!e3.tlb.hit) begin
@@ -325,6 +327,7 @@ module csl_lq
           result[b].state = PART_WAIT_WALK;
           result[b].tag   = TagW'(e3.tlb.walk_id);
         end else if (walk_fault || walk_access) begin
+          result[b].state = PART_IDLE;
           result[b].exception = 1'b1;
           result[b].cause = walk_access ? CauseLoadAccess : CauseLoadPage;
         end else begin
@@ -421,6 +424,7 @@ module csl_lq
         .valid_o             (entry_valid[i]),
         .id_o                (entry_id[i]),
         .halted_o            (entry_halted[i]),
+        .faulted_o           (entry_faulted[i]),
         .completed_o         (entry_completed[i]),
         .busy_o              (entry_busy[i]),
         .ready_o             (part_ready[i]),
@@ -447,9 +451,8 @@ module csl_lq
         .bank_map_i          (bank_map_i)
     );
 
-    assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];
+    assign entry_wrap[i]   = entry_id[i][LQ_ID_W-1];
     assign entry_rob_id[i] = completion_info[i].rob_id;
-    assign entry_faulted[i] = completion_info[i].exception;
   end
 
   // Follow each checked part to its result in cycle 6
@@ -558,7 +561,8 @@ module csl_lq
       .mask_i       (part_mask),
       .load_valid_i (perform_valid),
       .load_i       (perform),
-      .flushed_i    (flushed),
+      .flush_valid_i(flush_valid_i),
+      .flush_lq_id_i(flush_i.lq_id),
       .violation_o  (violation),
       .any_o        (any_violation),
       .found_o      (order_valid_o),

@@ -49,6 +49,7 @@ module csl_lq_entry
     output logic                                           valid_o,
     output lq_id_t                                         id_o,
     output logic                                           halted_o,
+    output logic                                           faulted_o,
     output logic                                           completed_o,
     output logic                                           busy_o,
     output logic               [LQ_PARTS-1:0]              ready_o,
@@ -107,6 +108,8 @@ module csl_lq_entry
   logic cause_d;
   logic skip_cause_q;
   logic skip_cause_d;
+  logic deferred_q;
+  logic deferred_d;
 
   rob_id_t rob_id_q;
   mem_size_e size_q;
@@ -133,6 +136,17 @@ module csl_lq_entry
   sq_id_t sq_id_now;
   logic new_exception;
   logic [CAUSE_W-1:0] new_cause;
+  logic new_part;
+  logic [LQ_PARTS-1:0] part_fault;
+  logic [LQ_PARTS-1:0][CAUSE_W-1:0] part_cause;
+  logic take_fault;
+  logic first_settled;
+  logic second_faulted;
+  logic [LQ_PARTS-1:0] granted;
+  logic return_granted;
+  part_state_e [LQ_PARTS-1:0] state_next;
+  logic [LQ_PARTS-1:0] woken_next;
+  logic return_sent_next;
   logic [LQ_PARTS-1:0] waiting;
   lq_id_t id;
 
@@ -178,23 +192,68 @@ module csl_lq_entry
     end
   end
 
-  // Next state
+  // Decode the replay grants of this cycle
+  always_comb begin
+    granted = '0;
+    return_granted = 1'b0;
+    for (int b = 0; b < SLICES; b++) begin
+      if (grant_i[b] && grant_return_i[b]) begin
+        return_granted = 1'b1;
+      end
+      if (grant_i[b] && !grant_return_i[b]) begin
+        granted[grant_part_i[b]] = 1'b1;
+      end
+    end
+  end
+
+  assign first_settled = state_q[0] inside {PART_DONE, PART_CHECK};
+
+  // Collect the faults of each part, part 0 winning when both fault
+  always_comb begin
+    part_fault = '0;
+    part_cause = '0;
+    for (int p = 0; p < LQ_PARTS; p++) begin
+      if (valid_q && !halted_q && (state_q[p] == PART_WAIT_WALK) && walk_done_valid_i &&
+          (walk_done_id_i == tag_q[p][WALK_ID_W-1:0]) && (walk_done_fault_i || walk_done_access_i)) begin
+        part_fault[p] = 1'b1;
+        part_cause[p] = walk_done_access_i ? CauseLoadAccess : CauseLoadPage;
+      end
+      for (int k = 0; k < SLICES; k++) begin
+        if (valid_q && !halted_q && (state_q[p] == PART_WAIT_FILL) && wake_valid_i[k] &&
+            (wake_i[k].mshr_id == tag_q[p][MSHR_ID_W-1:0]) && wake_i[k].error) begin
+          part_fault[p] = 1'b1;
+          part_cause[p] = CauseLoadAccess;
+        end
+      end
+    end
+    for (int b = 0; b < SLICES; b++) begin
+      if (result_hit[b] && !result_i[b].is_return && result_i[b].exception) begin
+        part_fault[result_i[b].part] = 1'b1;
+        part_cause[result_i[b].part] = result_i[b].cause;
+      end
+    end
+  end
+
+  assign new_exception = |part_fault;
+  assign new_part = !part_fault[0];
+  assign new_cause = part_fault[0] ? part_cause[0] : part_cause[1];
+
+  // Next state before the grants
   always_comb begin
     valid_d = valid_q;
     wrap_d = wrap_q;
     load_op_d = load_op_q;
-    state_d = state_q;
-    woken_d = woken_q;
+    state_next = state_q;
+    woken_next = woken_q;
     split_d = split_q;
-    return_sent_d = return_sent_q;
+    return_sent_next = return_sent_q;
     pending_d = pending_q;
     completed_d = completed_q;
     exception_d = exception_q;
     halted_d = halted_q;
     cause_d = cause_q;
     skip_cause_d = skip_cause_q;
-    new_exception = 1'b0;
-    new_cause = '0;
+    deferred_d = deferred_q;
 
     // Wake waiting parts of a live entry
     for (int p = 0; p < LQ_PARTS; p++) begin
@@ -202,52 +261,32 @@ module csl_lq_entry
         PART_WAIT_FILL: begin
           for (int k = 0; k < SLICES; k++) begin
             if (wake_valid_i[k] && (wake_i[k].mshr_id == tag_q[p][MSHR_ID_W-1:0])) begin
-              if (wake_i[k].error) begin
-                new_cause = new_exception ? new_cause : CauseLoadAccess;
-                new_exception = 1'b1;
-              end else begin
-                state_d[p] = PART_READY;
-                woken_d[p] = 1'b1;
+              if (!wake_i[k].error) begin
+                state_next[p] = PART_READY;
+                woken_next[p] = 1'b1;
               end
             end
           end
         end
         PART_WAIT_MSHR: begin
           if (mshr_freed_i) begin
-            state_d[p] = PART_READY;
+            state_next[p] = PART_READY;
           end
         end
         PART_WAIT_WALK: begin
           if (walk_done_valid_i && (walk_done_id_i == tag_q[p][WALK_ID_W-1:0])) begin
-            if (walk_done_fault_i || walk_done_access_i) begin
-              if (!new_exception) begin
-                new_cause = walk_done_access_i ? CauseLoadAccess : CauseLoadPage;
-              end
-              new_exception = 1'b1;
-            end else begin
-              state_d[p] = PART_READY;
+            if (!walk_done_fault_i && !walk_done_access_i) begin
+              state_next[p] = PART_READY;
             end
           end
         end
         PART_WAIT_STORE: begin
           if (sq_older(tag_q[p], visible_sq_id_i)) begin
-            state_d[p] = PART_READY;
+            state_next[p] = PART_READY;
           end
         end
         default: ;
       endcase
-    end
-
-    // Take replay grants
-    for (int b = 0; b < SLICES; b++) begin
-      if (grant_i[b]) begin
-        if (grant_return_i[b]) begin
-          return_sent_d = 1'b1;
-        end else begin
-          state_d[grant_part_i[b]] = PART_PIPE;
-          woken_d[grant_part_i[b]] = 1'b0;
-        end
-      end
     end
 
     // Apply slice results
@@ -257,14 +296,10 @@ module csl_lq_entry
           pending_d = 1'b1;
         end
         if (!result_i[b].is_return) begin
-          state_d[result_i[b].part] = result_i[b].state;
+          state_next[result_i[b].part] = result_i[b].state;
           split_d = result_i[b].split;
           if (!result_i[b].split) begin
-            state_d[1] = PART_DONE;
-          end
-          if (result_i[b].exception && !new_exception) begin
-            new_exception = 1'b1;
-            new_cause = result_i[b].cause;
+            state_next[1] = PART_DONE;
           end
         end
       end
@@ -273,7 +308,7 @@ module csl_lq_entry
     // Apply check results
     for (int b = 0; b < SLICES; b++) begin
       if (check_hit[b]) begin
-        state_d[check_i[b].part] = check_i[b].state;
+        state_next[check_i[b].part] = check_i[b].state;
         if (check_i[b].fail) begin
           cause_d = 1'b1;
           skip_cause_d = 1'b1;
@@ -282,11 +317,23 @@ module csl_lq_entry
       end
     end
 
-    // Complete with the first fault
-    if (new_exception && !halted_q) begin
+    // Park a held second part, from the registers a cycle after its fault.
+    // Its walk or fill cannot signal again in between.
+    if (deferred_q) begin
+      state_next[1] = PART_IDLE;
+    end
+
+    // Complete with the first fault. A fault of the second part waits until
+    // the first part has read the bank or faulted itself, because the fault
+    // of the first part is the one reported when both fault. The faulted
+    // second part is parked idle, where no wake-up or grant can reach it.
+    if (new_exception && !halted_q && new_part && !first_settled) begin
+      deferred_d = 1'b1;
+    end else if ((new_exception || (deferred_q && first_settled)) && !halted_q) begin
       exception_d = 1'b1;
       halted_d = 1'b1;
       pending_d = 1'b1;
+      deferred_d = 1'b0;
     end
 
     // Store-load ordering and probe squash causes
@@ -313,10 +360,11 @@ module csl_lq_entry
     end
 
     if (remove) begin
-      valid_d   = 1'b0;
+      valid_d = 1'b0;
       pending_d = 1'b0;
-      cause_d   = 1'b0;
-      halted_d  = 1'b0;
+      cause_d = 1'b0;
+      halted_d = 1'b0;
+      deferred_d = 1'b0;
     end
 
     // Allocate, AMO entries are completed by the atomics unit
@@ -324,17 +372,31 @@ module csl_lq_entry
       valid_d = 1'b1;
       wrap_d = slot_id_i[alloc_slot][LQ_ID_W-1];
       load_op_d = dispatch_i.slot[alloc_slot].op != MEM_AMO;
-      state_d = {LQ_PARTS{PART_IDLE}};
-      woken_d = '0;
+      state_next = {LQ_PARTS{PART_IDLE}};
+      woken_next = '0;
       split_d = 1'b0;
-      return_sent_d = 1'b0;
+      return_sent_next = 1'b0;
       pending_d = 1'b0;
       completed_d = dispatch_i.slot[alloc_slot].op == MEM_AMO;
       exception_d = 1'b0;
       halted_d = 1'b0;
       cause_d = 1'b0;
       skip_cause_d = 1'b0;
+      deferred_d = 1'b0;
     end
+  end
+
+  assign take_fault = new_exception && !halted_q;
+
+  // Apply the grants last. The grant comes late through the bank arbiter,
+  // which also sees the flush, so nothing else may follow it. A granted part
+  // is ready, so no other event of this cycle names it.
+  always_comb begin
+    for (int p = 0; p < LQ_PARTS; p++) begin
+      state_d[p] = granted[p] ? PART_PIPE : state_next[p];
+      woken_d[p] = !granted[p] && woken_next[p];
+    end
+    return_sent_d = return_granted || return_sent_next;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,6 +414,7 @@ module csl_lq_entry
       halted_q <= 1'b0;
       cause_q <= 1'b0;
       skip_cause_q <= 1'b0;
+      deferred_q <= 1'b0;
       taken_q <= 1'b0;
     end else begin
       valid_q <= valid_d;
@@ -367,6 +430,7 @@ module csl_lq_entry
       halted_q <= halted_d;
       cause_q <= cause_d;
       skip_cause_q <= skip_cause_d;
+      deferred_q <= deferred_d;
       taken_q <= take_i;
     end
   end
@@ -395,12 +459,18 @@ module csl_lq_entry
         tag_q[check_i[b].part] <= check_i[b].tag;
       end
     end
-    if (new_exception && !halted_q) begin
+    if (take_fault) begin
       exc_cause_q <= new_cause;
     end
     addr_q  <= addr_d;
     carry_q <= carry_d;
   end
+
+  // Replace the address with the first byte of part 1 when the load
+  // completes with the fault of that part, which keeps the carry flip off the
+  // completion pick. Part 0 has settled, so the address and carry run already
+  // stand, and the halted entry never replays.
+  assign second_faulted = valid_q && !halted_q && first_settled && (part_fault[1] || deferred_q);
 
   // Take the address and its carry run from either part
   always_comb begin
@@ -411,6 +481,9 @@ module csl_lq_entry
         addr_d  = result_i[b].addr;
         carry_d = result_i[b].carry;
       end
+    end
+    if (second_faulted) begin
+      addr_d = {carry_flip(addr_q[XLEN-1:3], carry_q), 3'b000};
     end
   end
 
@@ -428,6 +501,7 @@ module csl_lq_entry
   assign valid_o = valid_q;
   assign id_o = id;
   assign halted_o = halted_q;
+  assign faulted_o = exception_q || deferred_q;
   assign completed_o = completed_q;
 
   for (genvar p = 0; p < LQ_PARTS; p++) begin : g_part
@@ -501,6 +575,19 @@ module csl_lq_entry
 
   a_grant_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |grant_i |-> valid_q && !halted_q);
+
+  // Nothing but the grant moves a granted part
+  for (genvar p = 0; p < LQ_PARTS; p++) begin : g_grant_check
+    a_granted_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        granted[p] |-> (state_q[p] == PART_READY) && (state_next[p] == PART_READY));
+  end
+
+  // A held fault of the second part leaves the first part running
+  a_deferred_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && deferred_q |-> split_q && !exception_q &&
+      (state_q[1] inside {PART_IDLE, PART_WAIT_WALK, PART_WAIT_FILL}));
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid_q);

@@ -15,7 +15,8 @@ module csl_lq_order
     input  logic              [Entries-1:0][1:0][GRANULE_BYTES-1:0] mask_i,
     input  logic              [ SLICES-1:0]                         load_valid_i,
     input  csl_check_req_t    [ SLICES-1:0]                         load_i,
-    input  logic              [Entries-1:0]                         flushed_i,
+    input  logic                                                    flush_valid_i,
+    input  lq_id_t                                                  flush_lq_id_i,
     output logic              [Entries-1:0]                         violation_o,
     output logic                                                    any_o,
     output logic              [ SLICES-1:0]                         found_o,
@@ -29,8 +30,9 @@ module csl_lq_order
 
   typedef logic [OffsetW-1:0] offset_t;
 
-  logic [SLICES-1:0][ SLICES-1:0] load_match;
+  logic [SLICES-1:0][SLICES-1:0] load_match;
   logic [SLICES-1:0][Entries-1:0] store_hit;
+  logic [Entries-1:0] removed;
 
   // Search performed parts of younger entries
   for (genvar i = 0; i < Entries; i++) begin : g_entry
@@ -82,6 +84,18 @@ module csl_lq_order
 
   assign any_o = |violation_o;
 
+  // Mark the entries that the flush of this cycle removes. The index of an
+  // entry is a constant, so each mark is a compare of the flush index with a
+  // constant and the wrap bits, which is shorter than the LQ's distance from
+  // the head and keeps the pick below within the cycle.
+  for (genvar i = 0; i < Entries; i++) begin : g_removed
+    logic at_or_above;
+
+    assign at_or_above = LQ_IDX_W'(i) >= flush_lq_id_i[LQ_IDX_W-1:0];
+    assign removed[i] = flush_valid_i &&
+        ((wrap_i[i] == flush_lq_id_i[LQ_ID_W-1]) ? at_or_above : !at_or_above);
+  end
+
   // Name one load found by each store, the lowest index winning. The pick is
   // split at groups of 16 entries, so the report leaves one cycle after the
   // search.
@@ -101,7 +115,7 @@ module csl_lq_order
 
       for (genvar k = 0; k < GroupSize; k++) begin : g_member
         if (g * GroupSize + k < Entries) begin : g_live
-          assign hit[k]  = store_hit[s][g*GroupSize+k] && !flushed_i[g*GroupSize+k];
+          assign hit[k]  = store_hit[s][g*GroupSize+k] && !removed[g*GroupSize+k];
           assign wrap[k] = wrap_i[g*GroupSize+k];
         end else begin : g_pad
           assign hit[k]  = 1'b0;

@@ -71,6 +71,7 @@ module csl_lq_ref
     output int unsigned replays_o,
     output int unsigned same_cycle_o,
     output int unsigned exceptions_o,
+    output int unsigned split_faults_o,
     output int unsigned flushes_o,
     output int unsigned wraps_o,
     output int unsigned squashes_o,
@@ -117,6 +118,8 @@ module csl_lq_ref
   bit                     m_completed   [     N];
   bit                     m_exc         [     N];
   logic            [ 4:0] m_cause       [     N];
+  bit                     m_exc_part    [     N];
+  bit                     m_held        [     N];
   bit                     m_halted      [     N];
   bit                     m_tso         [     N];
   bit                     m_known       [     N] [2];
@@ -355,6 +358,7 @@ module csl_lq_ref
     replays_o = 0;
     same_cycle_o = 0;
     exceptions_o = 0;
+    split_faults_o = 0;
     flushes_o = 0;
     wraps_o = 0;
     squashes_o = 0;
@@ -487,6 +491,8 @@ module csl_lq_ref
     bit start_halted[N];
     bit new_exc[N];
     logic [4:0] new_cause[N];
+    bit new_part[N];
+    bit start_settled[N];
     bit check_hit[N][2];
     bit fast_due[N];
     int check_bank[N][2];
@@ -666,14 +672,20 @@ module csl_lq_ref
         if (complete_i[k].exception !== m_exc[i_hit])
           fail($sformatf("completion exception of entry %0d", i_hit));
         if (m_exc[i_hit]) exceptions_o++;
-        if (m_exc[i_hit] && (complete_i[k].cause !== m_cause[i_hit] || complete_i[k].tval !== m_addr[i_hit]))
+        if (m_exc[i_hit] && (complete_i[k].cause !== m_cause[i_hit] ||
+                             complete_i[k].tval !== part_va(
+                i_hit, m_exc_part[i_hit]
+            )))
           fail($sformatf(
                "completion cause %0d tval %h, expected %0d %h",
                complete_i[k].cause,
                complete_i[k].tval,
                m_cause[i_hit],
-               m_addr[i_hit]
+               part_va(
+                   i_hit, m_exc_part[i_hit]
+               )
                ));
+        if (m_exc[i_hit] && m_exc_part[i_hit]) split_faults_o++;
         if (!m_exc[i_hit] && !fast_due[i_hit] &&
             !(m_state[i_hit][0] == S_DONE && m_state[i_hit][1] == S_DONE))
           fail("completion before the check");
@@ -770,6 +782,8 @@ module csl_lq_ref
       start_halted[i] = m_halted[i];
       new_exc[i] = 0;
       new_cause[i] = '0;
+      new_part[i] = 0;
+      start_settled[i] = m_state[i][0] inside {S_DONE, S_CHECK};
       new_viol[i] = 0;
     end
 
@@ -836,7 +850,10 @@ module csl_lq_ref
             for (int k = 0; k < SLICES; k++) begin
               if (wake_valid_i[k] && int'(wake_i[k].mshr_id) == m_tag[i][p]) begin
                 if (wake_i[k].error) begin
-                  if (!new_exc[i]) new_cause[i] = CauseLoadAccess;
+                  if (!new_exc[i] || (new_part[i] && p == 0)) begin
+                    new_cause[i] = CauseLoadAccess;
+                    new_part[i]  = 1'(p);
+                  end
                   new_exc[i] = 1;
                   m_fault[i][p] = 1;
                 end else begin
@@ -850,8 +867,10 @@ module csl_lq_ref
           S_WALK: begin
             if (walk_done_valid_i && int'(walk_done_id_i) == m_tag[i][p]) begin
               if (walk_done_fault_i || walk_done_access_i) begin
-                if (!new_exc[i])
+                if (!new_exc[i] || (new_part[i] && p == 0)) begin
                   new_cause[i] = walk_done_access_i ? CauseLoadAccess : CauseLoadPage;
+                  new_part[i]  = 1'(p);
+                end
                 new_exc[i] = 1;
                 m_fault[i][p] = 1;
               end else begin
@@ -963,7 +982,10 @@ module csl_lq_ref
       walk_access = r_walk_seen[b] ? r_walk_access[b] : walk_done_access_i;
       next = S_DONE;
       if (fault) begin
-        if (!new_exc[i]) new_cause[i] = e.tlb.fault ? e.tlb.cause : CauseLoadPage;
+        if (!new_exc[i] || (new_part[i] && p == 0)) begin
+          new_cause[i] = e.tlb.fault ? e.tlb.cause : CauseLoadPage;
+          new_part[i]  = 1'(p);
+        end
         new_exc[i] = 1;
         m_fault[i][p] = 1;
       end else if (!e.tlb.hit) begin
@@ -971,7 +993,10 @@ module csl_lq_ref
           next = S_WALK;
           m_tag[i][p] = int'(e.tlb.walk_id);
         end else if (walk_fault || walk_access) begin
-          if (!new_exc[i]) new_cause[i] = walk_access ? CauseLoadAccess : CauseLoadPage;
+          if (!new_exc[i] || (new_part[i] && p == 0)) begin
+            new_cause[i] = walk_access ? CauseLoadAccess : CauseLoadPage;
+            new_part[i]  = 1'(p);
+          end
           new_exc[i] = 1;
           m_fault[i][p] = 1;
         end else begin
@@ -1023,11 +1048,22 @@ module csl_lq_ref
       end
     end
 
-    // First fault completes the load
+    // First fault completes the load. When the second part faults first, the
+    // first part may still fault and is then the one reported, so the fault
+    // is held until the first part has read the bank.
     for (int i = 0; i < N; i++) begin
-      if (new_exc[i] && !start_halted[i]) begin
-        m_exc[i] = 1;
+      if (new_exc[i] && !start_halted[i] && new_part[i] && !start_settled[i]) begin
+        m_held[i] = 1;
         m_cause[i] = new_cause[i];
+        m_exc_part[i] = 1;
+        m_state[i][1] = S_IDLE;
+      end else if ((new_exc[i] || (m_held[i] && start_settled[i])) && !start_halted[i]) begin
+        if (new_exc[i]) begin
+          m_cause[i] = new_cause[i];
+          m_exc_part[i] = new_part[i];
+        end
+        m_held[i] = 0;
+        m_exc[i] = 1;
         m_halted[i] = 1;
         begin
           if (m_completed[i]) fail($sformatf("entry %0d completes twice", i));
@@ -1107,6 +1143,8 @@ module csl_lq_ref
           m_pending[i] = 0;
           m_completed[i] = m_amo[i];
           m_exc[i] = 0;
+          m_exc_part[i] = 0;
+          m_held[i] = 0;
           m_halted[i] = 0;
           m_viol[i] = 0;
           m_viol_next[i] = 0;

@@ -103,6 +103,7 @@ module csl_lq_tb;
   int unsigned                             replays;
   int unsigned                             same_cycle;
   int unsigned                             exceptions;
+  int unsigned                             split_faults;
   int unsigned                             flushes;
   int unsigned                             wraps;
   int unsigned                             squashes;
@@ -217,6 +218,7 @@ module csl_lq_tb;
       .replays_o            (replays),
       .same_cycle_o         (same_cycle),
       .exceptions_o         (exceptions),
+      .split_faults_o       (split_faults),
       .flushes_o            (flushes),
       .wraps_o              (wraps),
       .squashes_o           (squashes),
@@ -1148,6 +1150,19 @@ module csl_lq_tb;
     run_phase("misses and walks", 8000);
     require("faulting completions", mark, exceptions);
     drain("misses and walks");
+
+    // Split loads whose second part faults, alone or with the first
+    set_defaults();
+    p_misaligned = 100;
+    p_tlb_miss = 25;
+    p_cache_miss = 50;
+    p_fill_error = 5;
+    p_walk_error = 20;
+    p_tlb_fault = 5;
+    mark = split_faults;
+    run_phase("split loads with faults", 4000);
+    require("second-part faults", mark, split_faults);
+    drain("split loads with faults");
 
     // Full queue with slow grants
     set_defaults();

@@ -19,7 +19,8 @@ module tb_csl_lq_order;
   logic [Entries-1:0][1:0][GRANULE_BYTES-1:0] mask;
   logic [SLICES-1:0] load_valid;
   csl_check_req_t [SLICES-1:0] load;
-  logic [Entries-1:0] flushed;
+  logic flush_valid;
+  lq_id_t flush_lq_id;
   logic [Entries-1:0] violation;
   logic any;
   logic [SLICES-1:0] found;
@@ -45,7 +46,8 @@ module tb_csl_lq_order;
       .mask_i       (mask),
       .load_valid_i (load_valid),
       .load_i       (load),
-      .flushed_i    (flushed),
+      .flush_valid_i(flush_valid),
+      .flush_lq_id_i(flush_lq_id),
       .violation_o  (violation),
       .any_o        (any),
       .found_o      (found),
@@ -109,7 +111,7 @@ module tb_csl_lq_order;
         end
         if (hit) begin
           expect_violation[i] = 1'b1;
-          if (flushed[i]) begin
+          if (flush_valid && younger_or_same(id, flush_lq_id)) begin
             flushed_hits++;
           end else begin
             if (!expect_found[s]) expect_id[s] = id;
@@ -146,7 +148,8 @@ module tb_csl_lq_order;
     mask = '0;
     load_valid = '0;
     load = '0;
-    flushed = '0;
+    flush_valid = 1'b0;
+    flush_lq_id = '0;
   endtask
 
   initial begin
@@ -218,9 +221,12 @@ module tb_csl_lq_order;
         load[l].granule = granule_pool[$urandom_range(0, Granules-1)];
         load[l].mask = 8'($urandom);
       end
-      // Remove some entries by a flush in a quarter of the runs
+      // Flush from a random point of the queue in a quarter of the runs
       if (run % 4 == 3) begin
-        for (int i = 0; i < Entries; i++) flushed[i] = $urandom_range(0, 9) == 0;
+        int unsigned point;
+        point = $urandom_range(0, Entries - 1);
+        flush_valid = 1'b1;
+        flush_lq_id = {wrap[point], LQ_IDX_W'(point)};
       end
       check($sformatf("random run %0d", run));
     end
