@@ -1056,7 +1056,7 @@ halted load.
    * - split_fault_tval
      - Split loads whose second part is unmapped or reads a line whose
        FILL carries the error flag must report that part's first byte
-     - Fails (known issue)
+     - Passes on both variants
 
 Atomics, fences and the store/load race
 ---------------------------------------

@@ -1164,6 +1164,4 @@ TESTS = [
     "split_fault_tval",
 ]
 
-KNOWN_FAILURES = {
-    "split_fault_tval": "a split load whose second part faults reports the address of its first byte in tval",
-}
+KNOWN_FAILURES = {}
