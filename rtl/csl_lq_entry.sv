@@ -372,10 +372,7 @@ module csl_lq_entry
       valid_d = 1'b1;
       wrap_d = slot_id_i[alloc_slot][LQ_ID_W-1];
       load_op_d = dispatch_i.slot[alloc_slot].op != MEM_AMO;
-      state_next = {LQ_PARTS{PART_IDLE}};
-      woken_next = '0;
       split_d = 1'b0;
-      return_sent_next = 1'b0;
       pending_d = 1'b0;
       completed_d = dispatch_i.slot[alloc_slot].op == MEM_AMO;
       exception_d = 1'b0;
@@ -390,13 +387,15 @@ module csl_lq_entry
 
   // Apply the grants last. The grant comes late through the bank arbiter,
   // which also sees the flush, so nothing else may follow it. A granted part
-  // is ready, so no other event of this cycle names it.
+  // is ready, so no other event of this cycle names it. A free entry is held
+  // idle instead of being set at allocation, which keeps the dispatch decode
+  // off these registers too.
   always_comb begin
     for (int p = 0; p < LQ_PARTS; p++) begin
-      state_d[p] = granted[p] ? PART_PIPE : state_next[p];
-      woken_d[p] = !granted[p] && woken_next[p];
+      state_d[p] = !valid_q ? PART_IDLE : granted[p] ? PART_PIPE : state_next[p];
+      woken_d[p] = valid_q && !granted[p] && woken_next[p];
     end
-    return_sent_d = return_granted || return_sent_next;
+    return_sent_d = valid_q && (return_granted || return_sent_next);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
