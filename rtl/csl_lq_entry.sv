@@ -255,16 +255,19 @@ module csl_lq_entry
     skip_cause_d = skip_cause_q;
     deferred_d = deferred_q;
 
-    // Wake waiting parts of a live entry
+    // Wake waiting parts of a live entry, and park a part that faults idle,
+    // where it never shows as performed and nothing wakes it again
     for (int p = 0; p < LQ_PARTS; p++) begin
       unique case (valid_q && !halted_q ? state_q[p] : PART_IDLE)
         PART_WAIT_FILL: begin
+          if (part_fault[p]) begin
+            state_next[p] = PART_IDLE;
+          end
           for (int k = 0; k < SLICES; k++) begin
-            if (wake_valid_i[k] && (wake_i[k].mshr_id == tag_q[p][MSHR_ID_W-1:0])) begin
-              if (!wake_i[k].error) begin
-                state_next[p] = PART_READY;
-                woken_next[p] = 1'b1;
-              end
+            if (wake_valid_i[k] && (wake_i[k].mshr_id == tag_q[p][MSHR_ID_W-1:0]) &&
+                !wake_i[k].error) begin
+              state_next[p] = PART_READY;
+              woken_next[p] = 1'b1;
             end
           end
         end
@@ -275,9 +278,7 @@ module csl_lq_entry
         end
         PART_WAIT_WALK: begin
           if (walk_done_valid_i && (walk_done_id_i == tag_q[p][WALK_ID_W-1:0])) begin
-            if (!walk_done_fault_i && !walk_done_access_i) begin
-              state_next[p] = PART_READY;
-            end
+            state_next[p] = (walk_done_fault_i || walk_done_access_i) ? PART_IDLE : PART_READY;
           end
         end
         PART_WAIT_STORE: begin
@@ -317,16 +318,9 @@ module csl_lq_entry
       end
     end
 
-    // Park a held second part, from the registers a cycle after its fault.
-    // Its walk or fill cannot signal again in between.
-    if (deferred_q) begin
-      state_next[1] = PART_IDLE;
-    end
-
     // Complete with the first fault. A fault of the second part waits until
     // the first part has read the bank or faulted itself, because the fault
-    // of the first part is the one reported when both fault. The faulted
-    // second part is parked idle, where no wake-up or grant can reach it.
+    // of the first part is the one reported when both fault.
     if (new_exception && !halted_q && new_part && !first_settled) begin
       deferred_d = 1'b1;
     end else if ((new_exception || (deferred_q && first_settled)) && !halted_q) begin
@@ -585,8 +579,7 @@ module csl_lq_entry
   // A held fault of the second part leaves the first part running
   a_deferred_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q && deferred_q |-> split_q && !exception_q &&
-      (state_q[1] inside {PART_IDLE, PART_WAIT_WALK, PART_WAIT_FILL}));
+      valid_q && deferred_q |-> split_q && !exception_q && (state_q[1] == PART_IDLE));
 
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid_q);
