@@ -1027,9 +1027,9 @@ Split loads and faults complete from their LQ entry. ``tval`` is the first
 byte of the faulted part: the load's own address for part 0, and for part 1
 the start of the next 8-byte granule, which the entry forms from its address
 and carry run. When both parts of a split load fault, part 0 is reported.
-Part 0 wins within one cycle, and a fault of part 1 that comes first is held
-until part 0 has read the bank (its check is then the only thing left) or
-has faulted itself. While the fault is held, part 1 is parked idle and the
+Part 0 wins within one cycle, and a fault of part 1 is held for at least
+one cycle, and until part 0 has read the bank (its check is then the only
+thing left) or has faulted itself. While the fault is held, part 1 is parked idle and the
 entry counts as faulted for probes, and part 0 replays as usual.
 
 The entries that complete from their entry form four

@@ -127,6 +127,7 @@ module csl_lq
   logic [Entries-1:0][Parts-1:0] part_checking;
   logic [Entries-1:0][Parts-1:0][SLICE_W-1:0] part_bank;
   logic [Entries-1:0][Parts-1:0] performed;
+  logic [Entries-1:0][Parts-1:0] snoop_performed;
   logic [Entries-1:0][Parts-1:0][PA_W-1:3] part_granule;
   logic [Entries-1:0][Parts-1:0][GRANULE_BYTES-1:0] part_mask;
   logic [Entries-1:0] return_ready;
@@ -570,7 +571,12 @@ module csl_lq
       .found_sq_id_o(order_sq_id_o)
   );
 
-  // Probe search
+  // Probe search. A load with a faulted part returns no value, so it is no
+  // candidate, also while the fault of its second part is held.
+  for (genvar i = 0; i < Entries; i++) begin : g_snoop_performed
+    assign snoop_performed[i] = entry_faulted[i] ? '0 : performed[i];
+  end
+
   csl_lq_snoop #(
       .Cfg(Cfg)
   ) u_snoop (
@@ -593,7 +599,7 @@ module csl_lq
       .halted_i       (entry_halted),
       .faulted_i      (entry_faulted),
       .done_i         (part_done),
-      .performed_i    (performed),
+      .performed_i    (snoop_performed),
       .granule_i      (part_granule),
       .flushed_i      (flushed),
       .retire_i       (retiring),

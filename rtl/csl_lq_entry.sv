@@ -318,10 +318,11 @@ module csl_lq_entry
       end
     end
 
-    // Complete with the first fault. A fault of the second part waits until
-    // the first part has read the bank or faulted itself, because the fault
-    // of the first part is the one reported when both fault.
-    if (new_exception && !halted_q && new_part && !first_settled) begin
+    // Complete with the first fault. A fault of the second part is held at
+    // least a cycle, and until the first part has read the bank or faulted
+    // itself, because the fault of the first part is the one reported when
+    // both fault. The cycle keeps the E3 result off the address register.
+    if (new_exception && !halted_q && new_part) begin
       deferred_d = 1'b1;
     end else if ((new_exception || (deferred_q && first_settled)) && !halted_q) begin
       exception_d = 1'b1;
@@ -463,7 +464,7 @@ module csl_lq_entry
   // completes with the fault of that part, which keeps the carry flip off the
   // completion pick. Part 0 has settled, so the address and carry run already
   // stand, and the halted entry never replays.
-  assign second_faulted = valid_q && !halted_q && first_settled && (part_fault[1] || deferred_q);
+  assign second_faulted = valid_q && !halted_q && first_settled && deferred_q;
 
   // Take the address and its carry run from either part
   always_comb begin

@@ -1050,9 +1050,9 @@ module csl_lq_ref
 
     // First fault completes the load. When the second part faults first, the
     // first part may still fault and is then the one reported, so the fault
-    // is held until the first part has read the bank.
+    // is held for at least a cycle and until the first part has read the bank.
     for (int i = 0; i < N; i++) begin
-      if (new_exc[i] && !start_halted[i] && new_part[i] && !start_settled[i]) begin
+      if (new_exc[i] && !start_halted[i] && new_part[i]) begin
         m_held[i] = 1;
         m_cause[i] = new_cause[i];
         m_exc_part[i] = 1;
