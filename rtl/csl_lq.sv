@@ -127,6 +127,7 @@ module csl_lq
   logic [Entries-1:0][Parts-1:0] part_checking;
   logic [Entries-1:0][Parts-1:0][SLICE_W-1:0] part_bank;
   logic [Entries-1:0][Parts-1:0] performed;
+  logic [Entries-1:0][Parts-1:0] snoop_performed;
   logic [Entries-1:0][Parts-1:0][PA_W-1:3] part_granule;
   logic [Entries-1:0][Parts-1:0][GRANULE_BYTES-1:0] part_mask;
   logic [Entries-1:0] return_ready;
@@ -322,6 +323,8 @@ module csl_lq
       if (is_return) begin
         result[b].complete = 1'b1;
       end else if (fault) begin
+        // Park a faulted part idle, so that it never shows as performed
+        result[b].state = PART_IDLE;
         result[b].exception = 1'b1;
         result[b].cause = e3.tlb.fault ? e3.tlb.cause : CauseLoadPage;
       end else if (!e3.tlb.hit) begin
@@ -329,6 +332,7 @@ module csl_lq
           result[b].state = PART_WAIT_WALK;
           result[b].tag   = TagW'(e3.tlb.walk_id);
         end else if (walk_fault || walk_access) begin
+          result[b].state = PART_IDLE;
           result[b].exception = 1'b1;
           result[b].cause = walk_access ? CauseLoadAccess : CauseLoadPage;
         end else begin
@@ -425,6 +429,7 @@ module csl_lq
         .valid_o             (entry_valid[i]),
         .id_o                (entry_id[i]),
         .halted_o            (entry_halted[i]),
+        .faulted_o           (entry_faulted[i]),
         .completed_o         (entry_completed[i]),
         .busy_o              (entry_busy[i]),
         .ready_o             (part_ready[i]),
@@ -451,9 +456,8 @@ module csl_lq
         .bank_map_i          (bank_map_i)
     );
 
-    assign entry_wrap[i] = entry_id[i][LQ_ID_W-1];
+    assign entry_wrap[i]   = entry_id[i][LQ_ID_W-1];
     assign entry_rob_id[i] = completion_info[i].rob_id;
-    assign entry_faulted[i] = completion_info[i].exception;
   end
 
   // Follow each checked part to its result in cycle 6
@@ -565,7 +569,8 @@ module csl_lq
       .mask_i       (part_mask),
       .load_valid_i (perform_valid),
       .load_i       (perform),
-      .flushed_i    (flushed),
+      .flush_valid_i(flush_valid_i),
+      .flush_lq_id_i(flush_i.lq_id),
       .violation_o  (violation),
       .any_o        (any_violation),
       .found_o      (order_valid_o),
@@ -573,7 +578,12 @@ module csl_lq
       .found_sq_id_o(order_sq_id_o)
   );
 
-  // Probe search
+  // Probe search. A load with a faulted part returns no value, so it is no
+  // candidate, also while the fault of its second part is held.
+  for (genvar i = 0; i < Entries; i++) begin : g_snoop_performed
+    assign snoop_performed[i] = entry_faulted[i] ? '0 : performed[i];
+  end
+
   csl_lq_snoop #(
       .Cfg(Cfg)
   ) u_snoop (
@@ -596,7 +606,7 @@ module csl_lq
       .halted_i       (entry_halted),
       .faulted_i      (entry_faulted),
       .done_i         (part_done),
-      .performed_i    (performed),
+      .performed_i    (snoop_performed),
       .granule_i      (part_granule),
       .flushed_i      (flushed),
       .retire_i       (retiring),
