@@ -11,7 +11,10 @@ architecture, with the failing case that led to it. Rows 24 to 29 come from
 a review of the second round of pipelining for 400 MHz (the LQ and STB2
 replay picks, the address slices' readiness, the LQ completion and the bank
 slot path), made on the written changes before their RTL. Row 30 was found
-by a directed test written from the Interface and Design pages. Every fix is part of the
+by a directed test written from the Interface and Design pages. Rows 31 to
+37 come from a review of the third round (the flush paths of the LQ, its
+failed-check redispatch, and the drain's progress with split stores), made
+in the same way. Every fix is part of the
 Design and Interface pages.
 
 Tests named below are directed top-level tests in ``dv/tb`` and unit tests
@@ -432,3 +435,74 @@ row whose feature is not in this release says so.
      - run: passes on both variants (first data at most 10 cycles after
        issue on A against 11, and 6 on B against 8); it failed before the
        change, with up to 15 and 9 cycles
+   * - 31
+     - A split load crosses a page. Part 0 misses the DTLB and waits for a
+       walk, and part 1 takes a page fault. The entry completed with part
+       1's cause and tval, although part 0's walk may fault too and the
+       Interface page reports the first part when both fault.
+     - Data corruption (wrong cause and tval)
+     - A part-1 fault is held until part 0 has read the bank or faulted,
+       and a later part-0 fault replaces it. The tval of a part-1 fault is
+       the first byte of the next granule.
+     - ``split_fault_tval`` in ``dv/tb/replay_tests.py`` and the split-load
+       fault phase of the LQ unit testbench
+     - run: both pass (the top-level test failed before, with the load's
+       own address as tval)
+   * - 32
+     - A flush and the take of an older redispatch request meet in one
+       cycle. The flush cleared the record of the last request, so a load
+       younger than the taken one could be requested while the core still
+       owed the flush of the taken one.
+     - Data corruption
+     - A take wins over the flush's clear of the record, and a taken
+       request that the flush removes is voided in the next cycle.
+     - The failed-check phase of the LQ unit testbench (flushes that remove
+       every cause), and ``redispatch_after_flush``
+     - run: both pass
+   * - 33
+     - The redispatch take and the check for an older cause were formed
+       from registers, so the probe squash of the same cycle was missing. A
+       squash alone gave no take, and a squash of an older load lost to a
+       failed check of a younger one.
+     - Data corruption
+     - Both take the entries' eligible causes including the squash of the
+       cycle.
+     - The LQ unit testbench (failures beside a squash) and the litmus
+       tests
+     - run: pass
+   * - 34
+     - The failing slices that could win and the ones the take counted were
+       different sets (a split load failing on one part and passing on the
+       other, a failure younger than the last request), so a take could
+       name no winner and present an empty request.
+     - Data corruption
+     - One candidate set is used for the tie-break and the take, and
+       assertions require that every take names its load.
+     - The LQ unit testbench phase of split loads failing on both parts
+     - run: passes; a copy that breaks the tie-break fails it
+   * - 35
+     - A store taken in the last granule of its line did not reload the
+       drain's record of the last first part, so a reused SQ id could make
+       the head wait for a part that never comes, with the drain full.
+     - Hang
+     - Every take reloads the record, and a take in the last granule
+       clears it.
+     - The drain unit testbench (``test_crossing_run``) and the formal task
+       ``drain progress``
+     - run: both pass
+   * - 36
+     - A rule that no store merges into the head once its WRITE is due, if
+       it also stopped the second part that the head waits for, would write
+       a split store inside one line in two WRITEs.
+     - Data corruption
+     - The awaited second part still joins a due head. Any other store
+       opens an entry, and an assertion checks it.
+     - The drain unit testbench and the ``store_path`` tasks
+     - run: pass
+   * - 37
+     - The drain text still described the rules before the fix.
+     - Cost only
+     - The Drain section of the Design page and the Store drain section of
+       the Formal proofs page were rewritten.
+     - not applicable
+     - done
