@@ -327,14 +327,6 @@ data registers load whenever the slice is ready and E1 will be free, without
 waiting for the handshake, and only ``e1_valid_q`` records that a µop was
 accepted.
 
-A slice also stays closed while the reroute queue of its own bank holds an
-entry or takes a push in that cycle. A µop that it accepted would be
-promised the bank's slot ahead of the waiting reroutes, one promise between
-each two of them, and a reroute behind others would miss the bound below.
-The slice opens again one cycle after its queue has emptied, so the only
-promise a reroute can lose a slot to is that of a µop accepted in the cycle
-in which the reroute itself was issued.
-
 Queue room is planned with a registered copy of the bank map, which keeps
 the map input off the room count. In the first cycle under a new map the
 copy still holds the old one, so no slice is made ready for the cycle after.

@@ -427,14 +427,18 @@ row whose feature is not in this release says so.
        slot, so a reroute behind others waited one slot per reroute ahead
        of it, past the reroute bound.
      - Lost figure
-     - A slice stays closed while its own reroute queue holds an entry or
-       takes a push.
+     - Tried: a slice stays closed while its own reroute queue holds an
+       entry or takes a push. Taken out again (see the status).
      - ``reroute_bound`` in ``dv/tb/readiness_tests.py``, which checks
        every rerouted load of a four-a-cycle stream into one bank against
        4 + *q* cycles to E2 with *q* up to the queue depth less one
-     - run: passes on both variants (first data at most 10 cycles after
-       issue on A against 11, and 6 on B against 8); it failed before the
-       change, with up to 15 and 9 cycles
+     - open: the test fails on both variants (first data up to 15 cycles
+       after issue on A against 11, and 9 on B against 8) and is a known
+       failure. The fix above met the bound in that test, but a slice kept
+       closed by a queue that other slices keep filling starved its own
+       port (``reroute_under_backpressure`` on A and ``fence_time`` on B
+       stopped), so it was taken out again. A fair rule, or a bound that
+       counts the slots of the bank's own port, is still to be chosen
    * - 31
      - A split load crosses a page. Part 0 misses the DTLB and waits for a
        walk, and part 1 takes a page fault. The entry completed with part

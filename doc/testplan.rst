@@ -899,8 +899,8 @@ model and the write log is matched against the committed stores.
        6 + *d* - 1 and complete by cycle 8 + *d* - 1, which is the reroute
        bound with *q* at most *d* - 1 for a queue of depth *d* (6 in variant
        A, 3 in B) and no other source in the bank (*h* = 0)
-     - Passes on both variants (first data at most 10 cycles after issue on
-       A and 6 on B)
+     - Fails on both variants (known issue, a rerouted load returns data up
+       to 15 cycles after issue on A and 9 on B)
    * - reroute_under_backpressure
      - 700 loads and stores of 40 lines of one bank, issued on every port,
        with misses, evictions, remote writes and redispatches. At least 10

@@ -543,7 +543,6 @@ module csl_agu
   // The order is worked out for every rotation and the registered one is taken last, which keeps
   // the rotation select out of the chain.
   logic [SLICES-1:0][SLICES-1:0] ready_rotation;
-  logic [SLICES-1:0] home_busy;
 
   always_comb begin
     wide_count_t [SLICES-1:0] room_left;
@@ -577,15 +576,7 @@ module csl_agu
     end
   end
 
-  // Keep a slice closed while reroutes wait for its bank or enter its queue. A µop it accepted
-  // would be promised a slot ahead of them, one promise per reroute, past the reroute bound.
-  always_comb begin
-    for (int b = 0; b < SLICES; b++) begin
-      home_busy[b] = (count_q[b] != '0) || (push_count[b] != '0);
-    end
-  end
-
-  assign ready_d = (narrow == plan_narrow_q) ? (ready_rotation[rotate_q] & ~home_busy) : '0;
+  assign ready_d = (narrow == plan_narrow_q) ? ready_rotation[rotate_q] : '0;
 
   // Readiness comes from registers, and only the slot promise and the hold gate it
   assign issue_ready_o = open & slot_allow_i & {SLICES{!issue_hold_i}};

@@ -884,4 +884,6 @@ TESTS = [
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "reroute_bound": "the bank's own port is made ready between two reroutes, so a reroute behind others reaches E2 up to one slot per reroute ahead past 4 + q",
+}

@@ -84,9 +84,10 @@ Viñals, Llabería), sections 2.3 and 5.
 - The bank, store-set and non-forwarding store predictors on `predict_o`,
   trained at retire. The skewed bank predictor indexes its tables with the
   PC and a path history of PC bits in dispatch order.
-- Four address slices with a 64-bit add, the carry-free A+B=K bank check,
-  3-deep reroute queues, registered issue readiness and the split of
-  accesses that cross an aligned 8-byte granule.
+- Four address slices with the address add split across the issue
+  register, the carry-free A+B=K bank check, reroute queues of 6 entries
+  in variant A and 3 in variant B, issue readiness taken from registers
+  only, and the split of accesses that cross an aligned 8-byte granule.
 - A 64-entry fully associative Sv48 DTLB with four lookups a cycle, 4 KiB,
   2 MiB and 1 GiB pages, ASIDs, SFENCE.VMA and a walker port.
 - 16 MSHRs with secondary-miss merge, fill staging and wake-up of waiting
@@ -97,9 +98,10 @@ Viñals, Llabería), sections 2.3 and 5.
   eight 64-bit event counters (`include/csl_regs.h`).
 
 Layout runs unit by unit (`make pnr`, see Layout below). This release is not
-release 1.0: 400 MHz is not shown for the whole block, and the layouts of
-csl_dbank miss setup at the slow corner (variant A) and hold at the fast
-corner (variant B) (see Known issues).
+release 1.0: the whole block still has endpoints below zero at 400 MHz on
+both variants, the units were not laid out again after the timing changes,
+and the last layouts of csl_dbank missed setup at the slow corner (variant
+A) and hold at the fast corner (variant B) (see Known issues).
 
 ## Building and testing
 
@@ -156,7 +158,7 @@ names, and ends with the number of rows killed, proved, waived and
 surviving. A proof row names eqy or a SymbiYosys miter of the original
 and the mutated unit (`dv/mutants/miter/`), and it counts only when its log
 ends in a full pass. The Mutant table section of
-the test plan gives the table's rules and the seven rows that carry the
+the test plan gives the table's rules and the rows that carry the
 faults of rewritten lines again. `make formal` runs every SymbiYosys task
 under `formal/`, each as its own job, and fails on anything but a pass (see
 `doc/formal.rst`). It leaves out the tasks listed in `KNOWN_FAILURES` of
@@ -283,8 +285,8 @@ commit 8c4a363, whose figures were not copied here.
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
 | Line coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 99.5% (3,680 of 3,698 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 98.5% (1,422 of 1,444 arms) | `make coverage` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,699,329 cells (202,421 registers), area 284,635 µm², clock missed by 300 ps by the layout estimate and by 670 ps at the worst endpoint (commit 785b146) | `make synth SYNTH_VARIANT=b` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 1,897,978 cells (211,161 registers), area 307,101 µm², clock missed by 460 ps by the layout estimate and by 605 ps at the worst endpoint (commit 785b146); the second run, on commit 81bfee6, missed by 457 ps and 903 ps | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,824,255 cells (206,174 registers), area 298,967 µm², the layout estimate met with 1 ps to spare, 310 endpoints below zero, worst -99.3 ps, total -11.4 ns (commit a65c37a; see Known issues) | `make synth SYNTH_VARIANT=b` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,018,332 cells (217,611 registers), area 321,503 µm², the layout estimate met with 5 ps to spare, 66 endpoints below zero, worst -72.9 ps, total -2.5 ns (commit a65c37a; see Known issues) | `make synth` |
 
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
@@ -386,53 +388,61 @@ is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
 their test module, `formal/run_task.py` or the mutant table.
 
-- 400 MHz is missed. The fourth whole-block run of variant A (`make
-  synth`, commit 42d78d1) gives 1,879,083 cells with 211,212 registers and
-  an area of 305,602 µm², a miss of 122 ps by the layout estimate, -518 ps
-  at the worst endpoint and a total negative slack of -1,106 ns (the third
-  run, of commit 785b146, gave -460 ps by the estimate, -605 ps and
-  -2,017 ns). Its worst endpoints are the predictor's input registers of
-  the LQ ordering reports (`order_lq_id_q`), reached from `flush_i`, the
-  MSHR's `miss_rsp_q` and the LQ's `e3_q` through the LQ ordering search,
-  and its latest paths by the estimate run from the LQ check follower
-  (`follow_id_q`, -122 ps) and the LQ entry wrap bits (-118 ps) into
-  `complete_o`. Because the worst path misses, synthesis relaxes its aim
-  for the whole clock, so other paths can miss by as much until the worst
-  are mended. The last whole-block run of variant B (`make synth
-  SYNTH_VARIANT=b`, commit 785b146) missed by 300 ps by the estimate and
-  670 ps at the worst endpoint (STB2 `head_q` into the drain's `data_q`).
+- 400 MHz is missed at a few endpoints of the whole block on both
+  variants, although the layout estimate meets the clock on both. `make
+  synth` and `make synth SYNTH_VARIANT=b` of the final commit leave these
+  endpoints below zero (grouped by `tools/endpoints.py`):
 
-  After that run the LQ, STB2, the address slices and the bank were changed
-  for timing. The LQ reports a store's ordering search over two cycles
-  (the lowest hit of each group of 16 entries is registered), takes
-  store-ordering causes into the redispatch pick a cycle later, maps replay
-  banks with a registered copy of the bank map, and matches check answers
-  against each entry's own state. STB2 picks each replay under both bank
-  maps, keeps the pick in the offer register, starts its oldest-first finds
-  from a registered head mask, forms the flush tail for each clamp point
-  and reads the write-out parts a cycle ahead into offer registers. The
-  address slices decode the bank of an issued µop at issue, take flushed
-  reroute-queue entries out a cycle later, form each queue with and without
-  a pop and check the second part's address after its register. The unit
-  runs (`make synth SYNTH_TOP=...`, variant A unless named, with the unit's
-  ports carrying 30% budgets) give:
+  | Variant | Ending unit | Starting unit | Endpoints | Worst (ps) | Worst path |
+  |---|---|---|---|---|---|
+  | A | csl_mshr | csl_amo | 52 | -72.9 | the atomics head record's blocked line through the MSHR's READ selection into `select_line_q` |
+  | A | csl_lq | port | 12 | -61.6 | `l2_req_ready_i` through the probe acknowledgement into the probe search's registered prefix vectors (`older_line_q`) |
+  | A | csl_lq | csl_lq | 2 | -44.0 | an entry's `halted_q` through the replay pick into `offer_part_q` |
+  | B | csl_lq | csl_lq | 286 | -99.3 | the LQ's E3 results through the entry write into `granule_q` |
+  | B | csl_pred | port | 5 | -6.2 | `dispatch_i` into the path history (`lq_trace`) |
+  | B | csl_mshr | csl_amo | 19 | -1.0 | the same MSHR selection as on A |
 
-  | Unit | Worst endpoint before (ps) | Worst endpoint after (ps) | Layout estimate after (ps) | Worst path after |
-  |---|---|---|---|---|
-  | csl_lq | -1,365 (estimate -1,117, `e3_q` into `order_lq_id_o`) | -324 | +20 | the replay pick, from the registered bank map copy into the offer registers |
-  | csl_stb2 | -316 (`bank_map_i` into the replay offer) | -30 | not recorded | the replay pick, from `valid_q` through the 224-part find into the part states |
-  | csl_stb2, B | not run | -248 | not recorded | the same replay pick |
-  | csl_agu | -178 (`issue_hold_i` into `ready_q`) | -155 | not recorded | the issue port's address bits through the bank decode and the queue count into `ready_q` |
-  | csl_pred | +26 | +81 | not recorded | met, with the ordering reports registered at its input |
-  | csl_ctl | -66 | +639 | not recorded | met, with the counter carry registered |
+  Two rounds of redesign moved work across registers in the LQ replay
+  pick (one-hot offer register, µop read in the offer cycle, replay banks
+  and the second granule's carry kept in each entry), the STB2 replay pick
+  (two cycles, oldest waiting part of each group registered, which adds one
+  cycle to a store replay), the issue readiness of the address slices
+  (registers only, with room set aside for the slices that may accept a µop
+  unseen, 6-entry queues in variant A), the LQ completion (decided a cycle
+  earlier from the check follower), the LQ failed-check redispatch, the
+  LQ entry state update (the replay grant applied last), the bank slot
+  path (each bank's own map copy, a registered write-buffer job), the STB2
+  completion pick and flush, the DTLB's translation settings (registered,
+  see the Interface page), the address add and the store-set table read.
+  The whole block went from 2,941 endpoints below zero, -364 ps and a
+  122 ps miss by the estimate (A) and 2,700 endpoints and -438 ps (B) to
+  the table above. The paths left are the third set that the runs showed,
+  each new one appearing as the worse ones were removed, and synthesis
+  moves the same paths by up to 150 ps from one run to the next.
+- Parts of the timing changes were made after their review: the final
+  form of the address add (byte carry flags registered at issue), the STB2
+  commit point and pending completion id, the bank's delayed replacement
+  touch and registered fill error flag, the registered pick of the LQ's
+  entry completions, and the voiding of a redispatch request that the
+  flush of its take cycle removes. Their tests pass, but no reviewer
+  worked cases through them. The LQ grew by about 7% in cells with the
+  per-entry tval of a split load's second part.
+- Deliberately wrong copies of each timing change were run against the
+  directed tests of `dv/tb/replay_tests.py` and `dv/tb/readiness_tests.py`
+  and the unit testbenches. Most are caught by a check at the ports. A
+  READ drop in the pick or grant cycle of a write-buffer job and a dropped
+  pair replacement touch at a fill write were caught by no test, and some
+  copies (a hidden offer after a fence, a woken load not outranking the
+  offer, an armed completion ignoring the flush) were caught only by the
+  design's own assertions.
+- A load held behind an unaccepted redispatch request is not put ahead of
+  it when it is older, so a failed check is presented from cycle 7 only
+  while the request register is free (as the Design page states).
+- When part 0 of a split load reads a line whose FILL carries `error` and
+  part 1 takes a page fault, the LQ reports part 0, as the Interface page
+  asks, while the LQ unit testbench's model would report part 1. No test
+  reaches that case.
 
-  The same paths move by up to 150 ps from one run to the next, as
-  synthesis trades spare time for area. The replay picks of the LQ and
-  STB2, each a wide pick with its payload in one cycle, and the readiness
-  of the address slices remain the limits. STB2 grew by about a fifth in
-  cells. The whole block has not been synthesized since these changes, so
-  whether it meets the clock, and whether the variant B path from STB2
-  `head_q` into the drain is gone, has not been measured.
 - The variant B store replay of a pair, which offers a store on both banks
   of the pair and grants it in one slot, has not been synthesized. It adds a
   copy select and a 2:1 payload multiplexer to the upper replay port and
@@ -478,6 +488,14 @@ their test module, `formal/run_task.py` or the mutant table.
   `p_sq_run_lost`). The STB2 side of the store bound, from the end of a
   walk to the offer, is checked by the STB2 unit testbench and not proven,
   and `release_tests.alias_progress` does not count store replays in *n*.
+- `readiness_tests.reroute_bound` fails on both variants. When every port
+  issues loads of one bank, the bank's own port is made ready again between
+  two reroutes, so a reroute behind others reaches E2 up to one slot per
+  reroute ahead of it past the reroute bound of the Design page (first data
+  up to 15 cycles after issue on A against 11, and 9 on B against 8). A
+  rule that kept the slice closed while its queue held reroutes met the
+  bound but starved the bank's own port when other slices kept the queue
+  filled, and was taken out.
 - `release_tests.alias_progress` checks each completion against a bound
   taken from the latest event the load could have waited for, which is
   weaker than the design's bound. If the core never issues an older load of
@@ -488,11 +506,15 @@ their test module, `formal/run_task.py` or the mutant table.
   deeper but leaves out L2 and write-buffer backpressure and flushes, and
   the landing of a store behind two older ones lies beyond its depth. A
   14-cycle run with every input free would take several times the CI
-  budget. With the two drain entries of the proof configuration, a store
-  split inside one line blocks the drain, so the store path tasks check
-  nothing behind such a store: a cover of the second part joining its first
-  part stays unreached in 16 cycles with two entries and is reached with
-  three, which made the tasks too slow for the budget. The 20 formal tasks
+  budget. The proof configuration has five drain entries, the smallest
+  size that the drain accepts (a smaller drain could hold its head for a
+  second part that cannot enter), so the split-join cover is reached at
+  step 11 and the `stream` and `cover` tasks follow stores behind a split
+  store. The 13-cycle `line` and `order` tasks end before the first such
+  WRITE (cycle 14). To keep the cost, the stream environment of the store
+  path takes at most two stores a dispatch group and watches byte lanes 0
+  and 1 only. The drain's progress with split stores (`drain progress`,
+  `progress_line`) is bounded at 16 and 12 cycles. The 20 formal tasks
   took 1,376 and 1,522 CPU s in the clean runs of commits 530c6ab and
   8c4a363, near the budget of about 1,500. Planted faults that lose,
   duplicate or reorder a store are caught by `stream` only, not by the
@@ -521,7 +543,7 @@ their test module, `formal/run_task.py` or the mutant table.
   undecided and takes no invariant of the kind both proofs need. Read
   strictly, they are the two waivers that the rules allow, with the proofs
   as their reason. The miters of mutants 40 and 55 prove equivalence
-  at the proof configuration only (two drain entries and eight LQ
+  at the proof configuration only (five drain entries and eight LQ
   entries), and the LQ around the probe search of mutant 55 runs with its
   redispatch unit cut out, whose outputs are left free. Rows 1 to 41 were
   first run before they were committed. A seed of a unit testbench in the
@@ -577,7 +599,10 @@ their test module, `formal/run_task.py` or the mutant table.
   setup slack to add more. The write-buffer paths that missed before (into
   `wait_q` and `line_q`) now meet. Since that run, the flush of each slot
   source is computed before the grant selects one, which shortens the long
-  path into `e2_op_q`. That change has not been laid out. `csl_stb2_b_reduced` and `csl_lq_b_reduced` did not finish,
+  path into `e2_op_q`. That change has not been laid out, and no unit was laid out again
+  after the timing changes of the final commit (the bank slot path, the
+  LQ and STB2 replay picks and the others listed above), so the layout
+  table describes older RTL. `csl_stb2_b_reduced` and `csl_lq_b_reduced` did not finish,
   csl_pred, csl_stb2 and csl_lq ran only at the reduced configuration, and
   paths that cross units are covered only by the 30% port budgets of each
   unit. The reduced whole block synthesizes with a worst endpoint slack of
