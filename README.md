@@ -208,6 +208,18 @@ the machine, and `.ci/run` fails when one is missing.
 CI must finish within 100 minutes on a machine of two cores and aims at 30
 minutes on eight.
 
+A clean run of `.ci/run` of the final commit (fresh clone, empty home
+folder, a fresh Python environment into which the script installed the
+PyPI packages) on all eight cores took 18 minutes for `make ci` (1,071 s)
+and ended `492 passed, 0 failed, 2 skipped` (the two skipped runs are the
+expected failures of `reroute_bound`). Its pytest session counted 6,221
+CPU seconds with a two-core estimate of 4,009 s (67 minutes); the proofs
+took 798 CPU seconds. Mutants: 70 of 70 rows, 66 killed, 4 proved, none
+waived or surviving. Coverage: 99.5% of lines (3,972 of 3,992) and 98.6%
+of branches (1,513 of 1,535), every cover bin hit. No two-core run of
+this commit was made, so the 100-minute figure rests on that estimate.
+The runs below are of older commits.
+
 A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
 environment into which the script installed the PyPI packages) of commit
 8c4a363 on six cores (`taskset -c 2-7`), beside the two-core run below,
@@ -285,8 +297,8 @@ commit 8c4a363, whose figures were not copied here.
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
 | Line coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 99.5% (3,680 of 3,698 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 98.5% (1,422 of 1,444 arms) | `make coverage` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,824,255 cells (206,174 registers), area 298,967 µm², the layout estimate met with 1 ps to spare, 310 endpoints below zero, worst -99.3 ps, total -11.4 ns (commit a65c37a; see Known issues) | `make synth SYNTH_VARIANT=b` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,018,332 cells (217,611 registers), area 321,503 µm², the layout estimate met with 5 ps to spare, 66 endpoints below zero, worst -72.9 ps, total -2.5 ns (commit a65c37a; see Known issues) | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,824,267 cells (206,183 registers), area 298,867 µm², the layout estimate met with 2 ps to spare, 130 endpoints below zero, worst -238.8 ps, total -7.6 ns (final commit; see Known issues) | `make synth SYNTH_VARIANT=b` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,025,474 cells (217,607 registers), area 322,208 µm², the layout estimate met with 1 ps to spare, 200 endpoints below zero, worst -159.2 ps, total -7.4 ns (final commit; see Known issues) | `make synth` |
 
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
@@ -395,13 +407,18 @@ their test module, `formal/run_task.py` or the mutant table.
 
   | Variant | Ending unit | Starting unit | Endpoints | Worst (ps) | Worst path |
   |---|---|---|---|---|---|
-  | A | csl_mshr | csl_amo | 52 | -72.9 | the atomics head record's blocked line through the MSHR's READ selection into `select_line_q` |
-  | A | csl_lq | port | 12 | -61.6 | `l2_req_ready_i` through the probe acknowledgement into the probe search's registered prefix vectors (`older_line_q`) |
-  | A | csl_lq | csl_lq | 2 | -44.0 | an entry's `halted_q` through the replay pick into `offer_part_q` |
-  | B | csl_lq | csl_lq | 286 | -99.3 | the LQ's E3 results through the entry write into `granule_q` |
-  | B | csl_pred | port | 5 | -6.2 | `dispatch_i` into the path history (`lq_trace`) |
-  | B | csl_mshr | csl_amo | 19 | -1.0 | the same MSHR selection as on A |
+  | A | csl_lq | csl_lq | 200 | -159.2 | the LQ's registered E3 results through the entry state update into `state_q` |
+  | B | csl_stb2 | csl_dtlb | 58 | -238.8 | the DTLB answer of an E3 store through the part-state write into STB2's `state_q` |
+  | B | csl_lq | port | 27 | -111.6 | `l2_req_ready_i` through the probe acknowledgement into the probe search's registered prefix vectors (`older_line_q`) |
+  | B | csl_lq | csl_lq | 29 | -9.0 | the entry write into `granule_q` |
+  | B | csl_drain | csl_stb2 | 16 | -7.0 | STB2's write-out offer into the drain's `data_q` |
 
+  A run of commit a65c37a, whose RTL differs only by one AND term of the
+  slice readiness, left 66 endpoints on A (worst -72.9 ps, the MSHR's READ
+  selection from the atomics head record; -61.6 ps from `l2_req_ready_i`
+  into the probe search; -44.0 ps into the LQ replay offer) and 310 on B
+  (worst -99.3 ps into `granule_q`), so which paths miss changes from one
+  run to the next by more than 100 ps.
   Two rounds of redesign moved work across registers in the LQ replay
   pick (one-hot offer register, µop read in the offer cycle, replay banks
   and the second granule's carry kept in each entry), the STB2 replay pick
@@ -462,17 +479,11 @@ their test module, `formal/run_task.py` or the mutant table.
   so they miss again, which costs time only. The one-cycle margin of the
   probe hold assumes that a woken load reaches the arbiter four cycles after
   the fill's write, which an assertion checks.
-- The two-core CI time is not shown for the final commit and is near the
-  limit. The clean six-core run of commit 530c6ab summed 10,976 CPU seconds
-  (91 minutes on two busy cores, 119 minutes by the estimate that adds the
-  longest test), down from 14,599 in the run of commit e86c94c. The
-  Verilator builds of the top level (about 1,500 CPU s each) and the
-  proofs (1,376 CPU s) are the largest fixed costs. A two-core run of
-  commit 8c4a363, made while six-core runs shared the machine for 76 of
-  its minutes, took 111 minutes and summed 12,603 CPU seconds. The final
-  commit takes about 1,650 CPU seconds less (the LQ and STB2 unit
-  testbenches in the four-state simulator), about 14 minutes on two cores,
-  but no two-core run of it was made.
+- The two-core CI time is not shown for the final commit. Its clean
+  eight-core run gives a two-core estimate of 67 minutes (the session's CPU
+  seconds over two plus the longest test), but no run restricted to two
+  cores was made, and an earlier two-core run of commit 8c4a363 on a
+  shared machine took 111 minutes.
 - The cover bin `('stores', 'no_return')` of `top.forward.sources_x_check`
   (a load whose bytes come from two or more stores in flight and that
   returns nothing in cycle 4) was hit in the clean runs that ran every test
@@ -614,6 +625,10 @@ their test module, `formal/run_task.py` or the mutant table.
   units, with the X values that synthesis reports taken as don't-care. The
   staging registers of banks 1 and 3 in the variant B MSHR are undriven.
 - The gate-level tests (`make gate GATE_CONFIG=layout`) ran on the reduced
-  whole block only, because the full-size netlist of about 1.9 million
-  cells needs more memory than the machine leaves, and the RAM model lets
-  an unknown macro enable pass as a disabled one.
+  whole block only (756,606 cells), because the full-size netlist of about
+  two million cells needs more memory than the machine leaves. The RAM
+  macro model turns an unknown enable, write enable or address into unknown
+  read data and unknown array words. Both tests (`reset_from_x` and
+  `single_loads_and_stores`) passed on the reduced netlist of commit
+  a65c37a, which differs from the final commit only by the issue-readiness
+  rule that was taken out again (see `reroute_bound` above).
