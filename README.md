@@ -419,6 +419,7 @@ their test module, `formal/run_task.py` or the mutant table.
   into the probe search; -44.0 ps into the LQ replay offer) and 310 on B
   (worst -99.3 ps into `granule_q`), so which paths miss changes from one
   run to the next by more than 100 ps.
+
   Two rounds of redesign moved work across registers in the LQ replay
   pick (one-hot offer register, µop read in the offer cycle, replay banks
   and the second granule's carry kept in each entry), the STB2 replay pick
@@ -434,8 +435,7 @@ their test module, `formal/run_task.py` or the mutant table.
   The whole block went from 2,941 endpoints below zero, -364 ps and a
   122 ps miss by the estimate (A) and 2,700 endpoints and -438 ps (B) to
   the table above. The paths left are the third set that the runs showed,
-  each new one appearing as the worse ones were removed, and synthesis
-  moves the same paths by up to 150 ps from one run to the next.
+  each new one appearing as the worse ones were removed.
 - Parts of the timing changes were made after their review: the final
   form of the address add (byte carry flags registered at issue), the STB2
   commit point and pending completion id, the bank's delayed replacement
