@@ -4,8 +4,7 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Timer
 
 from ..model.refmodel import LOAD, STORE, MemOp
 from . import streams
@@ -13,8 +12,8 @@ from .core import DISPATCHED, ISSUED, PENDING, CoreConfig
 from .l2 import L2Config
 from .reconfig import BANKS_ADDRESS, Reconfigurer, check_write_log, match_write_log
 from .registers import COUNTER_BASE
-from .structs import INPUTS, L2_PROBE, L2_RSP, LOAD_DATA, REG_REQ, SLICES, unpack_array, unpack_complete
-from .top_tests import STATUS, RemoteAgent, cycles, drain, finish, make, register, until, warm
+from .structs import L2_PROBE, L2_RSP, LOAD_DATA, REG_REQ, SLICES, unpack_array, unpack_complete
+from .top_tests import STATUS, RemoteAgent, cycles, drain, finish, make, register, start, until, warm
 
 SEED = int(os.environ.get("CSL_SEED", "1"))
 VARIANT = os.environ.get("CSL_VARIANT", "a")
@@ -176,33 +175,10 @@ class Handshake:
             raise AssertionError(f"{len(self.failures)} handshake failures: " + "; ".join(self.failures[:3]))
 
 
-async def checked_loop(dut, harness, handshake):
-    env = harness.env
-    while True:
-        await RisingEdge(dut.clk_i)
-        env.drive_all()
-        await Timer(1, unit="ns")
-        harness.core.settle()
-        await handshake.probe()
-        await ReadOnly()
-        env.sample_all()
-
-
 async def start_checked(dut, harness, reset_cycles=8):
     """Reset and run the cycle loop with the handshake checked in every cycle."""
-    bus = harness.env.bus
-    bus.set("rst_ni", 0)
-    bus.set("clk_i", 0)
-    await Timer(1, unit="ns")
-    for name in INPUTS:
-        bus.set(name, 0)
-    bus.set("link_ready_i", 1)
-    harness.l2.link_ready = True
-    harness.env.start_reset(reset_cycles)
-    await Timer(1, unit="ns")
     handshake = Handshake(harness)
-    Clock(dut.clk_i, 10, unit="ns").start(start_high=False)
-    harness.task = cocotb.start_soon(checked_loop(dut, harness, handshake))
+    await start(dut, harness, reset_cycles, probe=handshake.probe)
     return handshake
 
 

@@ -111,7 +111,7 @@ def make(dut, seed, program, stream=None, **options):
     return harness
 
 
-async def loop(dut, harness):
+async def loop(dut, harness, probe=None):
     env = harness.env
     while True:
         await RisingEdge(dut.clk_i)
@@ -120,11 +120,14 @@ async def loop(dut, harness):
         # Look at this cycle's redispatch request once the outputs have settled
         await Timer(1, unit="ns")
         harness.core.settle()
+        if probe is not None:
+            await probe()
         await ReadOnly()
         env.sample_all()
 
 
-async def start(dut, harness, reset_cycles=8):
+async def start(dut, harness, reset_cycles=8, probe=None):
+    """Reset and run the cycle loop, awaiting probe() in every cycle once the outputs have settled."""
     bus = harness.env.bus
 
     # Assert reset and hold the clock low before anything else, because the initial state is random
@@ -138,7 +141,7 @@ async def start(dut, harness, reset_cycles=8):
     harness.env.start_reset(reset_cycles)
     await Timer(1, unit="ns")
     Clock(dut.clk_i, 10, unit="ns").start(start_high=False)
-    harness.task = cocotb.start_soon(loop(dut, harness))
+    harness.task = cocotb.start_soon(loop(dut, harness, probe))
 
 
 async def until(harness, predicate, limit=200000, what="condition"):
