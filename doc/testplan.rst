@@ -171,6 +171,23 @@ assertions on. Random tests use fixed seeds.
        four a cycle
    * - check_latency
      - Random loads of cached lines
+   * - bare_high_addresses, m_mode_high_addresses
+     - With ``sv48`` off in S mode, and in M mode with ``sv48`` on, an
+       8-byte load of 0x0000_8000_0012_3470, stores between 2\ :sup:`47` and
+       2\ :sup:`56` each read back, and accesses that cross a granule, a
+       line, a page and 2\ :sup:`47`. No access may fault, and every READ and
+       WRITE must name a line at VA[55:0]. Both fail (known issue, the first
+       load takes a page fault)
+   * - top_byte_access_faults
+     - Loads and stores with VA[63:56] not zero, canonical or not, with
+       ``sv48`` off and then in M mode, between loads of a warm line. Each
+       must take an access fault (cause 5 or 7) with ``tval`` its address
+   * - sv48_noncanonical_faults
+     - Under Sv48 in S mode, loads and stores whose bits 63 to 47 are not all
+       equal, among accesses to mapped pages at both ends of the canonical
+       range. Each must take a page fault (cause 13 or 15), and an access
+       that crosses from a mapped page into 2\ :sup:`47` faults in its second
+       part
 
 Forwarding tests
 ----------------
@@ -1232,6 +1249,21 @@ the retry that the program would then take.
        AMOs must be flushed with their ``go`` held and no AMO request sent
      - Passes on both variants in both simulators (24 of 24 AMOs flushed
        with their ``go`` held, each redispatched once)
+   * - amo_walk_fault
+     - 24 rounds under Sv48 of an AMO (W or D) whose walk returns
+       ``page_fault`` (an invalid leaf, or W without R) or ``access_fault``
+       (a failed read of a level 0 or level 1 entry), issued at the head
+       after its ``go`` or before it, with the ``go`` then held 80 cycles.
+       Each must complete with cause 15 or 7 and ``tval`` its address within
+       300 cycles of reaching the head, and before its ``go`` when issued
+       first. No redispatch request may name it, and no AMO request or WRITE
+       may leave
+     - Fails on both variants (known issue, the first AMO is redispatched
+       8 times on A and 9 on B in 300 cycles)
+   * - lr_sc_walk_fault
+     - The rounds of amo_walk_fault with an LR (cause 13 or 5) or an SC
+       (cause 15 or 7) in place of the AMO
+     - Passes on both variants (24 traps, 12 completions before the ``go``)
    * - store_load_race
      - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,
@@ -1254,7 +1286,7 @@ the retry that the program would then take.
        must match Spike, and so must the final memory
      - Pass
 
-No test of ``dv/tb/atomic_tests.py`` is listed under ``KNOWN_FAILURES``.
+Only amo_walk_fault of ``dv/tb/atomic_tests.py`` is listed under ``KNOWN_FAILURES``.
 
 The load-to-use latency with SSBD off and on, measured by ``ssbd_latency``
 (``make test``) from issue acceptance to the first return that is not

@@ -28,9 +28,11 @@ from dv.model.refmodel import (
 from dv.model.sv48 import (
     CAUSE_LOAD_ACCESS,
     CAUSE_LOAD_PAGE,
+    CAUSE_STORE_ACCESS,
     CAUSE_STORE_PAGE,
     PAGE_1G,
     PAGE_2M,
+    PRIV_M,
     PRIV_S,
     PRIV_U,
     PTE_A,
@@ -130,6 +132,30 @@ def test_bare_mode_access_fault():
     outcome = model.step(MemOp(LOAD, 1 << 56, 4))
     assert outcome.cause == CAUSE_LOAD_ACCESS
     assert outcome.tvals == (1 << 56,)
+
+
+@pytest.mark.parametrize("xlate", [Xlate(sv48=False, priv=PRIV_S), Xlate(sv48=True, asid=1, priv=PRIV_M)])
+def test_translation_off_reaches_every_pa_below_2_56(xlate):
+    model = ReferenceModel(tables=PageTables(), xlate=xlate)
+    outcome = model.step(MemOp(LOAD, 0x0000_8000_0012_3470, 8))
+    assert outcome.cause is None
+    assert outcome.pas == tuple(range(0x8000_0012_3470, 0x8000_0012_3478))
+    assert model.step(MemOp(STORE, (1 << 47) - 4, 8, 0x1122_3344_5566_7788)).cause is None
+    assert model.step(MemOp(LOAD, (1 << 47) - 4, 8, is_unsigned=True)).value == 0x1122_3344_5566_7788
+    assert model.memory.read(1 << 47, 4) == 0x1122_3344
+    outcome = model.step(MemOp(STORE, 0xFFFF_FFFF_FFFF_F008, 4, 1))
+    assert (outcome.cause, outcome.tvals) == (CAUSE_STORE_ACCESS, (0xFFFF_FFFF_FFFF_F008,))
+
+
+def test_sv48_non_canonical_page_fault():
+    tables = PageTables()
+    tables.map(1, (1 << 47) - 0x1000, 0x8000_1000)
+    model = ReferenceModel(tables=tables, xlate=Xlate(sv48=True, asid=1, priv=PRIV_S))
+    for va in (0x0000_8000_0012_3470, 0xFFFF_0000_0000_1000, 0x0100_0000_0000_0040):
+        assert model.step(MemOp(LOAD, va, 8)).cause == CAUSE_LOAD_PAGE
+        assert model.step(MemOp(STORE, va, 8, 1)).cause == CAUSE_STORE_PAGE
+    outcome = model.step(MemOp(LOAD, (1 << 47) - 4, 8))
+    assert (outcome.cause, outcome.tvals) == (CAUSE_LOAD_PAGE, (1 << 47,))
 
 
 def page_tables():

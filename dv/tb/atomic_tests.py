@@ -23,7 +23,21 @@ from ..model.refmodel import (
     fence,
     fence_tso,
 )
-from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
+from ..model.sv48 import (
+    CAUSE_LOAD_ACCESS,
+    CAUSE_LOAD_PAGE,
+    CAUSE_STORE_ACCESS,
+    CAUSE_STORE_PAGE,
+    PAGE_4K,
+    PRIV_S,
+    PTE_A,
+    PTE_D,
+    PTE_R,
+    PTE_V,
+    PTE_W,
+    PageTables,
+    Xlate,
+)
 from . import coverage, streams
 from .core import COMPLETED, ISSUED, PENDING, CoreConfig
 from .directed_tests import Trace, expect_with_remote, gated, value_bytes
@@ -39,8 +53,9 @@ from .litmus_tests import (
     pattern,
 )
 from .reconfig import MODE_SSBD, STATUS_SSBD, Reconfigurer
-from .structs import L2_PROBE, L2_READ, L2_REQ, L2_WRITE_ACK
+from .structs import L2_PROBE, L2_READ, L2_REQ, L2_WRITE_ACK, REDISPATCH
 from .top_tests import STATUS, cycles, finish, make, register, run_program, start, until
+from .walker import WalkerConfig
 
 SEED = int(os.environ.get("CSL_SEED", "1"))
 VARIANT = os.environ.get("CSL_VARIANT", "a")
@@ -67,9 +82,13 @@ TESTS = [
     "m2_lr_sc_in_probe_window",
     "m4_sc_holds_alias_probe",
     "amo_go_pending_flush",
+    "amo_walk_fault",
+    "lr_sc_walk_fault",
 ]
 
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "amo_walk_fault": "an AMO whose walk returns a fault is redispatched round after round instead of completing with it",
+}
 
 
 def seed_of(name):
@@ -1356,3 +1375,171 @@ async def amo_go_pending_flush(dut):
     redispatched = sum(1 for seq in lines if uop_of(harness, seq) is not None and uop_of(harness, seq).redispatches)
     harness.log.info("%s: %d of %d AMOs flushed with their go pending, %d redispatched", name, len(reached), rounds, redispatched)
     assert len(reached) >= rounds // 2, f"only {len(reached)} AMOs were flushed with their go pending, {rounds // 2} needed"
+
+
+# Walks that end in a fault for LR, SC and AMO
+
+# Cycles from reaching the ROB head to the completion of an LR, SC or AMO whose walk faults, and
+# cycles from its issue to its go when it is issued first, which cover a walk of the slowest walker
+WALK_FAULT_BOUND = 300
+WALK_FAULT_GO_HOLD = 80
+WALK_FAULT_CAUSES = {
+    ("lr", "page"): CAUSE_LOAD_PAGE,
+    ("lr", "access"): CAUSE_LOAD_ACCESS,
+    ("sc", "page"): CAUSE_STORE_PAGE,
+    ("sc", "access"): CAUSE_STORE_ACCESS,
+    ("amo", "page"): CAUSE_STORE_PAGE,
+    ("amo", "access"): CAUSE_STORE_ACCESS,
+}
+
+
+async def walk_fault_rounds(dut, name, kinds, rounds=24):
+    """Rounds of an LR, SC or AMO under Sv48 whose walk returns page_fault or access_fault.
+
+    Each faulting page has a 2 MiB region of its own, so a poisoned level-1
+    table entry touches no other page. A page fault comes from an invalid
+    leaf or a leaf with W and not R, an access fault from a table read that
+    the walker fails. Each µop is issued at the ROB head, after its go in
+    half of the rounds of each kind and fault, and before it in the others,
+    where the go is held WALK_FAULT_GO_HOLD cycles past the issue. A load of
+    a warm page follows it. Every such µop must complete with the model's
+    cause and tval within WALK_FAULT_BOUND cycles of reaching the head, and
+    before its go when it was issued first. No redispatch request may name
+    it, and no AMO request or WRITE may leave for it.
+    """
+    rng = random.Random(seed_of(name))
+    tables = PageTables()
+    warm_page = 0x0020_0000
+    warm_physical = streams.DATA_BASE + 0xD0_0000
+    tables.map(1, warm_page, warm_physical, PAGE_4K, FLAGS)
+    program = [MemOp(LOAD, warm_page, 8)]
+    faulting = {}
+    go_first = {}
+    for index in range(rounds):
+        kind = kinds[index % len(kinds)]
+        fault = ("page", "access")[index // (2 * len(kinds)) % 2]
+        page = 0x4000_0000 + 0x20_0000 * index
+        tables.map(1, page, streams.DATA_BASE + 0xD1_0000 + 0x1000 * index, PAGE_4K, FLAGS)
+        if fault == "access":
+            tables.poison(1, page, rng.choice((0, 1)))
+        else:
+            tables.set_raw(1, page, 0, rng.choice((0, PTE_W | PTE_V)))
+        size = rng.choice((4, 8))
+        va = page + size * rng.randrange(0x1000 // size)
+        seq = len(program)
+        program.append(word_op(rng, {"lr": LR, "sc": SC, "amo": AMO}[kind], va, size, amo_op=rng.randrange(9),
+                               aq=rng.random() < 0.3, rl=rng.random() < 0.3))
+        program.append(MemOp(LOAD, warm_page + 8 * rng.randrange(512), 8))
+        faulting[seq] = (kind, fault)
+        go_first[seq] = index // len(kinds) % 2 == 0
+    harness = watch(
+        make(
+            dut,
+            seed_of(name),
+            program,
+            xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+            tables=tables,
+            walker=WalkerConfig(delay=(10, 30)),
+            core=CoreConfig(mispredict=0.0),
+        )
+    )
+    for seq, (kind, fault) in faulting.items():
+        expected = harness.outcomes[seq]
+        want = WALK_FAULT_CAUSES[(kind, fault)]
+        assert expected.cause == want and expected.tvals == (program[seq].va,), (
+            f"the model gives {program[seq]} cause {expected.cause}, {want} expected"
+        )
+    core = harness.core
+    head_since = {}
+    named = collections.Counter()
+    sent = []
+
+    # Issue each faulting µop at the head, before or after its go, and hold the load behind it until it is done
+    def issue_filter(core, uop):
+        if uop.seq is None:
+            return True
+        if uop.seq - 1 in faulting:
+            return uop.seq - 1 < core.retired or completed(harness, uop.seq - 1)
+        if uop.seq not in faulting:
+            return True
+        if not go_first[uop.seq]:
+            return uop is core.window[0]
+        return uop.go_cycle is not None
+
+    def go_filter(core, uop):
+        if uop.seq not in faulting or go_first[uop.seq]:
+            return True
+        return uop.issue_cycle is not None and core.env.cycle >= uop.issue_cycle + WALK_FAULT_GO_HOLD
+
+    # Name the µop in any request offered, and bound its time at the head
+    def hook():
+        env = harness.env
+        if env.in_reset:
+            return
+        bus = env.bus
+        if bus.get("redispatch_valid_o"):
+            request = REDISPATCH.unpack(bus.get("redispatch_o"))
+            uop = core.find_rob(request.rob_id)
+            if uop is not None and uop.seq in faulting and uop.state != COMPLETED:
+                if not named[uop.seq]:
+                    kind, fault = faulting[uop.seq]
+                    env.soft_error(
+                        f"redispatch request names {uop.describe()}, whose walk returned {fault}_fault; "
+                        f"it must complete with cause {WALK_FAULT_CAUSES[(kind, fault)]}"
+                    )
+                named[uop.seq] += 1
+        head = core.window[0] if core.window else None
+        if head is None or head.seq not in faulting:
+            return
+        since = head_since.setdefault(head.seq, env.cycle)
+        if head.state != COMPLETED and env.cycle - since > WALK_FAULT_BOUND:
+            kind, fault = faulting[head.seq]
+            env.error(
+                f"{head.describe()}, whose walk returned {fault}_fault, has not completed {WALK_FAULT_BOUND} cycles "
+                f"after reaching the head ({head.redispatches} redispatches taken, {named[head.seq]} cycles named "
+                f"in a request) [{' '.join(str(e) for e in head.history[-6:])}]"
+            )
+
+    def on_l2(event, *args):
+        if event in ("amo", "write"):
+            sent.append((harness.env.cycle, event, args[0]))
+
+    # A µop issued before its go must complete before the go, which is held for WALK_FAULT_GO_HOLD cycles
+    early = []
+
+    def on_core(event, uop, detail):
+        if event != "complete" or uop.seq not in faulting:
+            return
+        if uop.go_cycle is None:
+            early.append(uop.seq)
+        elif not go_first[uop.seq]:
+            harness.env.soft_error(
+                f"{uop.describe()}, issued in cycle {uop.issue_cycle}, completed in cycle {uop.complete_cycle} "
+                f"after its go in cycle {uop.go_cycle}, not without waiting for it"
+            )
+
+    core.issue_filter = issue_filter
+    core.go_filter = go_filter
+    harness.env.cycle_hooks.append(hook)
+    harness.l2.listeners.append(on_l2)
+    core.listeners.append(on_core)
+    harness.log.info("%s: %d rounds, %s", name, rounds,
+                     dict(collections.Counter(f"{kind} {fault}_fault" for kind, fault in faulting.values())))
+    await run_atomics(dut, harness, name)
+    causes = collections.Counter(core.trap_causes)
+    harness.log.info("%s: %d traps, causes %s, %d completed before a go, %d walks", name, core.stats["traps"],
+                     dict(causes), len(early), len(harness.walker.walks))
+    assert core.stats["traps"] == len(faulting), f"{core.stats['traps']} traps, {len(faulting)} expected"
+    assert not sent, f"{len(sent)} AMO requests or WRITEs left, first {sent[0]}"
+
+
+@cocotb.test()
+async def amo_walk_fault(dut):
+    """AMOs of both sizes whose walk returns page_fault or access_fault complete with cause 15 or 7."""
+    await walk_fault_rounds(dut, "amo_walk_fault", ("amo",))
+
+
+@cocotb.test()
+async def lr_sc_walk_fault(dut):
+    """LRs and SCs whose walk returns page_fault or access_fault complete with causes 13 and 5, or 15 and 7."""
+    await walk_fault_rounds(dut, "lr_sc_walk_fault", ("lr", "sc"))

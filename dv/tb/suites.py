@@ -79,6 +79,9 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "readiness_tests.reroute_full_rate",
     "readiness_tests.reroute_under_backpressure",
     "readiness_tests.reroute_bound",
+    "atomic_tests.amo_walk_fault",
+    "top_tests.bare_high_addresses",
+    "top_tests.m_mode_high_addresses",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 

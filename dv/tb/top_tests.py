@@ -15,6 +15,7 @@ from ..model.sv48 import (
     PAGE_1G,
     PAGE_2M,
     PAGE_4K,
+    PRIV_M,
     PRIV_S,
     PTE_A,
     PTE_D,
@@ -400,6 +401,155 @@ async def tlb_faults(dut):
     assert harness.core.stats["traps"] == sum(1 for o in harness.outcomes if o.faults)
 
 
+# Addresses above 2^47 with translation off
+
+HIGH_LOAD = 0x0000_8000_0012_3470
+
+
+def high_address_ops(rng):
+    """Accesses between 2^47 and 2^56, each store read back, with split accesses and the two edges."""
+    ops = [MemOp(LOAD, HIGH_LOAD, 8)]
+
+    # Store across a granule, a page and 2^47, at the top of the range, and at random places
+    stores = [
+        MemOp(STORE, HIGH_LOAD + 0x48, 8, rng.getrandbits(64)),
+        MemOp(STORE, HIGH_LOAD + 0x8D, 8, rng.getrandbits(64)),
+        MemOp(STORE, (HIGH_LOAD | 0xFFF) - 2, 4, rng.getrandbits(32)),
+        MemOp(STORE, (1 << 47) - 4, 8, rng.getrandbits(64)),
+        MemOp(STORE, (1 << 56) - 8, 8, rng.getrandbits(64)),
+    ]
+    for _ in range(24):
+        size = rng.choice((1, 2, 4, 8))
+        va = rng.randrange(1 << 47, (1 << 56) - 16)
+        if rng.random() < 0.7:
+            va -= va % size
+        stores.append(MemOp(STORE, va, size, rng.getrandbits(8 * size)))
+    for store in stores:
+        ops.append(store)
+        ops.append(MemOp(LOAD, store.va, store.size, is_unsigned=rng.random() < 0.5))
+    ops += [
+        MemOp(LOAD, HIGH_LOAD + 0x45, 8),
+        MemOp(LOAD, (HIGH_LOAD | 0x3F) - 3, 8),
+        MemOp(LOAD, (1 << 47) - 2, 4),
+        MemOp(LOAD, (1 << 56) - 4, 4),
+    ]
+    return ops
+
+
+async def high_addresses(dut, name, seed, xlate):
+    """Run high_address_ops under xlate; no access may fault, and each must reach the L2 at VA[55:0]."""
+    rng = random.Random(seed)
+    program = high_address_ops(rng)
+    harness = make(dut, seed, program, xlate=xlate, tables=PageTables())
+    faults = [seq for seq, outcome in enumerate(harness.outcomes) if outcome.faults]
+    assert not faults, f"the model faults {len(faults)} accesses, first {program[faults[0]]}"
+    lines = {}
+
+    def on_l2(event, *args):
+        if event in ("read", "write"):
+            lines.setdefault(args[0], set()).add(event)
+
+    harness.l2.listeners.append(on_l2)
+    harness.log.info(
+        "%s: sv48 %d, priv %d, %d accesses from %#x to %#x, %d of them split",
+        name, xlate.sv48, xlate.priv, len(program), min(op.va for op in program), max(op.va for op in program),
+        sum(op.va >> 3 != (op.va + op.size - 1) >> 3 for op in program),
+    )
+    await run_program(dut, harness, name)
+
+    # Compare the lines at the L2 port with the PAs of the model
+    first = HIGH_LOAD // 64
+    touched = {pa // 64 for outcome in harness.outcomes for pa in outcome.pas}
+    written = {pa // 64 for op, outcome in zip(program, harness.outcomes) if op.is_store for pa in outcome.pas}
+    harness.log.info("%s: %d lines read or written at the L2, %d lines written by the model", name, len(lines), len(written))
+    assert "read" in lines.get(first, ()), f"no READ of line {first:#x} (PA {HIGH_LOAD:#x}) reached the L2"
+    missing = sorted(line for line in written if "write" not in lines.get(line, ()))
+    assert not missing, f"no WRITE reached the L2 for {len(missing)} lines the stores write, first {missing[0]:#x}"
+    stray = sorted(line for line in lines if line not in touched)
+    assert not stray, f"{len(stray)} lines at the L2 that no access touches at VA[55:0], first {stray[0]:#x}"
+
+
+@cocotb.test()
+async def bare_high_addresses(dut):
+    """Loads, stores and split accesses between 2^47 and 2^56 with sv48 off in S mode."""
+    await high_addresses(dut, "bare_high_addresses", 30, Xlate(sv48=False, asid=1, priv=PRIV_S))
+
+
+@cocotb.test()
+async def m_mode_high_addresses(dut):
+    """Loads, stores and split accesses between 2^47 and 2^56 in M mode with sv48 on."""
+    await high_addresses(dut, "m_mode_high_addresses", 31, Xlate(sv48=True, asid=1, priv=PRIV_M))
+
+
+def top_byte_ops(rng):
+    """Accesses with a bit of VA[63:56] set, each between two loads of a warm line."""
+    warm = streams.DATA_BASE + 0x7_A000
+    addresses = [
+        0x0100_0000_0012_3470,
+        0x8000_0000_0000_0040,
+        0xFFFF_FFFF_FFFF_F008,
+        0xFFFF_8000_0000_0010,
+        0x7F00_0000_0000_0000 | rng.getrandbits(48) & ~7,
+    ]
+    ops = [MemOp(LOAD, warm, 8)]
+    for va in addresses:
+        for size in (8, 4):
+            ops.append(MemOp(LOAD, va + 8 - size, size))
+            ops.append(MemOp(LOAD, warm + 8 * rng.randrange(8), 8))
+            ops.append(MemOp(STORE, va, size, rng.getrandbits(8 * size)))
+            ops.append(MemOp(LOAD, warm + 8 * rng.randrange(8), 8))
+    return ops
+
+
+@cocotb.test()
+async def top_byte_access_faults(dut):
+    """Loads and stores with VA[63:56] not zero take an access fault, with sv48 off and then in M mode."""
+    name = "top_byte_access_faults"
+    rng = random.Random(32)
+    program = top_byte_ops(rng)
+    harness = make(dut, 32, program, xlate=Xlate(sv48=False, asid=1, priv=PRIV_S), tables=PageTables())
+    causes = sorted({outcome.cause for outcome in harness.outcomes if outcome.faults})
+    assert causes == [5, 7], f"the model gives causes {causes}"
+    await start(dut, harness)
+    for mode in ("sv48 off", "M mode"):
+        if mode == "M mode":
+            program = top_byte_ops(rng)
+            harness.new_phase(program, streams.plain_stream(program), xlate=Xlate(sv48=True, asid=1, priv=PRIV_M))
+        await drain(harness)
+        expected = sum(1 for outcome in harness.outcomes if outcome.faults)
+        causes = harness.core.trap_causes
+        harness.log.info("%s: %s, %d traps with causes %s, %d expected", name, mode, len(causes), sorted(set(causes)), expected)
+        assert len(causes) == expected, f"{mode}: {len(causes)} traps, {expected} expected"
+    finish(harness, name)
+
+
+@cocotb.test()
+async def sv48_noncanonical_faults(dut):
+    """Under Sv48 in S mode, addresses whose bits 63 to 47 differ take a page fault, split accesses included."""
+    name = "sv48_noncanonical_faults"
+    rng = random.Random(33)
+    tables = PageTables()
+    flags = PTE_R | PTE_W | PTE_A | PTE_D
+    low_top = (1 << 47) - 0x1000
+    high_bottom = 0xFFFF_8000_0000_0000
+    tables.map(1, low_top, streams.DATA_BASE + 0x7_C000, PAGE_4K, flags)
+    tables.map(1, high_bottom, streams.DATA_BASE + 0x7_D000, PAGE_4K, flags)
+    addresses = [HIGH_LOAD, 0xFFFF_0000_0000_1000, 0x0100_0000_0000_0040, 0x8000_7FFF_FFFF_F000, (1 << 47) - 4]
+    program = []
+    for va in addresses:
+        for size in (8, 4):
+            program.append(MemOp(LOAD, va + 8 - size if va % 8 == 0 else va, size))
+            program.append(MemOp(LOAD, low_top + 8 * rng.randrange(512), 8))
+            program.append(MemOp(STORE, va, size, rng.getrandbits(8 * size)))
+            program.append(MemOp(LOAD, high_bottom + 8 * rng.randrange(512), 8))
+    harness = make(dut, 33, program, xlate=Xlate(sv48=True, asid=1, priv=PRIV_S), tables=tables)
+    outcomes = [(program[seq].va, outcome.cause, outcome.tvals) for seq, outcome in enumerate(harness.outcomes) if outcome.faults]
+    assert {cause for _, cause, _ in outcomes} == {13, 15}, f"the model gives {outcomes}"
+    assert any(tvals == (1 << 47,) for _, _, tvals in outcomes), "no split access faults in its second part"
+    await run_program(dut, harness, name)
+    assert harness.core.stats["traps"] == len(outcomes), f"{harness.core.stats['traps']} traps, {len(outcomes)} expected"
+
+
 # L2 errors, probes and backpressure
 
 
@@ -693,10 +843,17 @@ TESTS = [
     "load_to_use_latency",
     "sustained_loads",
     "check_latency",
+    "bare_high_addresses",
+    "m_mode_high_addresses",
+    "top_byte_access_faults",
+    "sv48_noncanonical_faults",
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "bare_high_addresses": "an access between 2^47 and 2^56 takes a page fault with sv48 off",
+    "m_mode_high_addresses": "an access between 2^47 and 2^56 takes a page fault in M mode",
+}
 
 # Tests that fail on variant B only
 KNOWN_FAILURES_B = {}
