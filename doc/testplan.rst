@@ -174,10 +174,11 @@ assertions on. Random tests use fixed seeds.
    * - bare_high_addresses, m_mode_high_addresses
      - With ``sv48`` off in S mode, and in M mode with ``sv48`` on, an
        8-byte load of 0x0000_8000_0012_3470, stores between 2\ :sup:`47` and
-       2\ :sup:`56` each read back, and accesses that cross a granule, a
-       line, a page and 2\ :sup:`47`. No access may fault, and every READ and
-       WRITE must name a line at VA[55:0]. Both fail (known issue, the first
-       load takes a page fault)
+       2\ :sup:`56` each read back, accesses that cross a granule, a line, a
+       page and 2\ :sup:`47`, and loads of six lines above 2\ :sup:`47`
+       whose upper halves another agent writes. No access may fault, and
+       every READ and WRITE must name a line at VA[55:0]. Both fail (known
+       issue, the first load takes a page fault)
    * - top_byte_access_faults
      - Loads and stores with VA[63:56] not zero, canonical or not, with
        ``sv48`` off and then in M mode, between loads of a warm line. Each

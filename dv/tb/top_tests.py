@@ -404,6 +404,7 @@ async def tlb_faults(dut):
 # Addresses above 2^47 with translation off
 
 HIGH_LOAD = 0x0000_8000_0012_3470
+HIGH_SHARED = [0x0000_8000_0012_5800 + 64 * index for index in range(6)]
 
 
 def high_address_ops(rng):
@@ -433,6 +434,11 @@ def high_address_ops(rng):
         MemOp(LOAD, (1 << 47) - 2, 4),
         MemOp(LOAD, (1 << 56) - 4, 4),
     ]
+
+    # Read the low half of lines whose upper half another agent writes
+    for _ in range(60):
+        position = rng.randrange(1, len(ops) + 1)
+        ops.insert(position, MemOp(LOAD, rng.choice(HIGH_SHARED) + 8 * rng.randrange(4), 8))
     return ops
 
 
@@ -450,12 +456,20 @@ async def high_addresses(dut, name, seed, xlate):
             lines.setdefault(args[0], set()).add(event)
 
     harness.l2.listeners.append(on_l2)
+    agent = RemoteAgent(harness, HIGH_SHARED, list(range(32, 64)), 0.05)
     harness.log.info(
         "%s: sv48 %d, priv %d, %d accesses from %#x to %#x, %d of them split",
         name, xlate.sv48, xlate.priv, len(program), min(op.va for op in program), max(op.va for op in program),
         sum(op.va >> 3 != (op.va + op.size - 1) >> 3 for op in program),
     )
-    await run_program(dut, harness, name)
+    await start(dut, harness)
+    await until(harness, harness.core.done, 100000, "retirement of the program")
+    agent.active = False
+    await until(harness, lambda: agent.outstanding == 0, 5000, "remote writes")
+    await drain(harness)
+    finish(harness, name)
+    harness.log.info("%s: %d remote writes, %d probes", name, agent.done, harness.l2.stats["probes"])
+    assert agent.done > 0, "no remote write was performed on the shared lines"
 
     # Compare the lines at the L2 port with the PAs of the model
     first = HIGH_LOAD // 64
@@ -465,6 +479,7 @@ async def high_addresses(dut, name, seed, xlate):
     assert "read" in lines.get(first, ()), f"no READ of line {first:#x} (PA {HIGH_LOAD:#x}) reached the L2"
     missing = sorted(line for line in written if "write" not in lines.get(line, ()))
     assert not missing, f"no WRITE reached the L2 for {len(missing)} lines the stores write, first {missing[0]:#x}"
+    touched |= {pa // 64 for pa in HIGH_SHARED}
     stray = sorted(line for line in lines if line not in touched)
     assert not stray, f"{len(stray)} lines at the L2 that no access touches at VA[55:0], first {stray[0]:#x}"
 
