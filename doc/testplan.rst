@@ -770,6 +770,24 @@ because both banks hold the same lines.
        that is not cached. Both loads must return the store's value in
        cycle 4 without a redispatch, which only an STB1 entry in their own
        bank allows, so the replay must have written both STB1s
+   * - pair_late_upper_half
+     - Twenty-four loads at odd LQ indices wait for the FILL of one line of
+       pair 0. A store of 4 bytes at line offset 0x25 of a cached line is
+       offered on ports 0 and 1 at swept distances from that FILL, and a
+       round counts when a woken load takes bank 1's slot in the store's
+       cycle 3, seen as a replay return on port 1 in its cycle 5. An 8-byte
+       load of granule 0x28 on port 1 must then return data in cycle 4 and
+       never be named in a redispatch request. When the SQ id of a store of
+       a counted round comes round again, wrap bit included, a byte store of
+       0x5a with ``nfs`` set takes it on port 2, and a younger byte load on
+       port 1 must return 0x5a. Fails (known issue)
+   * - pair_tlb_miss_stream
+     - 6,000 loads and stores under Sv48 over 96 pages, one to four
+       accesses to a page at a time, nearly all in pair 0, half of the
+       stores split, half of the µops issued on the ports of the other pair
+       and a walker delay of 20 to 60 cycles. Values and the write log are
+       checked against the model, and no assertion of the design may fire.
+       Fails (known issue, an STB1 assertion in bank 1)
 
 The slot arbiter of one bank has a testbench of its own in
 ``dv/unit/arb``. It drives every source of ``csl_dbank_arb`` at random,
@@ -1058,6 +1076,16 @@ halted load.
      - Split loads whose second part is unmapped or reads a line whose
        FILL carries the error flag must report that part's first byte
      - Passes on both variants
+   * - miss_check_request
+     - A load of a granule that a store it must not take covers: a younger
+       store issued on the load's bank (both ports of its pair in variant B)
+       one cycle before the load, or an older store that 16 later stores of
+       the bank have replaced in STB1. Four rounds of each, with the load's
+       line cached and not cached. The first request naming the load must
+       carry ``skip_stb1`` = 1 and come in its cycle 7, or later only while
+       a request for another load is presented
+     - Fails on both variants when the line is not cached (known issue,
+       the request comes after the fill). The cached rounds pass
 
 Atomics, fences and the store/load race
 ---------------------------------------

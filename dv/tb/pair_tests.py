@@ -9,11 +9,16 @@ from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables
 from . import streams
 from .core import COMPLETED, CoreConfig
 from .directed_tests import line_of, value_bytes
+from .l2 import L2Config
+from .structs import sq_inc
 from .top_tests import drain, finish, make, start, until, warm
 from .walker import WalkerConfig
 
 # Both banks of pair p sit on ports 2p and 2p + 1
 PAIR_SET_STRIDE = 0x2000
+SQ_ENTRIES = 112
+# Byte that a store with nfs set writes over a late STB1 entry's byte
+NEW_BYTE = 0x5A
 REGION = streams.DATA_BASE + 0x7_0000
 
 
@@ -409,6 +414,277 @@ async def pair_store_tlb_miss(dut):
     finish(harness, "pair_store_tlb_miss")
 
 
+
+class WokenReturns:
+    """Returns of replayed loads on each port, by cycle, with the load each names."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.by_port = {port: {} for port in range(4)}
+        harness.core.listeners.append(self.on_core)
+
+    def on_core(self, event, uop, port):
+        now = self.harness.env.cycle
+        if event == "data" and uop.issue_cycle is not None and now != uop.issue_cycle + 4:
+            self.by_port[port][now] = uop
+
+    def cycles(self, port, line, low, high):
+        """Cycles from low to high in which port returned a replayed load of line."""
+        returns = sorted(self.by_port[port].items())
+        return [cycle for cycle, uop in returns if low <= cycle <= high and line_of(uop.op.va) == line_of(line)]
+
+
+async def woken_round(harness, woken, index, waiting_line, hit_line, store_va, data, delay):
+    """Loads at odd LQ indices wait for the FILL of one line of pair 0, and a split store is offered on
+    ports 0 and 1 delay cycles after that FILL.
+
+    The round has reached the case when bank 1's slot of the store's cycle 3, which the upper half's
+    second part asks for, went to a woken load (a replay return on port 1 in cycle 5) and the woken
+    loads went on taking the bank for at least 16 of the next 24 slots.
+    """
+    # Put the store ahead of the loads, so that it commits once it completes
+    base = harness.core.next_lq & 0xFF
+    program = [MemOp(STORE, store_va, 4, data)]
+    for position in range(48):
+        line = waiting_line if (base + position) % 2 else hit_line
+        program.append(MemOp(LOAD, line + 8 * (position // 2 % 8), 8))
+    config = CoreConfig(
+        mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, commit_rate=1.0, group_sizes=(4,), offset_mode="zero", issue_window=48
+    )
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    fill = {}
+
+    def on_l2(event, *args):
+        if event == "fill" and args[0] == line_of(waiting_line) and "cycle" not in fill:
+            fill["cycle"] = harness.env.cycle
+
+    # Offer the store a set number of cycles after the FILL of the waiting line
+    def store_after_fill(core, uop):
+        if not uop.op.is_store:
+            return True
+        return "cycle" in fill and harness.env.cycle >= fill["cycle"] + delay
+
+    harness.l2.listeners.append(on_l2)
+    core.issue_filter = store_after_fill
+    await until(harness, core.done, 5000, f"retirement of round {index}")
+    harness.l2.listeners.remove(on_l2)
+
+    # Judge from the ports whether the woken loads took bank 1's slot of the store's cycle 3
+    store = core.retired_stores[0]
+    issue = store.issue_cycle
+    ports = sorted(port for cycle, port, _ in store.issues if cycle == issue)
+    returns = woken.cycles(1, waiting_line, fill["cycle"], harness.env.cycle)
+    run = woken.cycles(1, waiting_line, issue + 5, issue + 28)
+    reached = store.pair and ports == [0] and issue + 5 in run and len(run) >= 16
+    harness.log.info(
+        "round %d: FILL in cycle %d; %s issued in cycle %d (FILL + %d), completed in %d, committed in %d; "
+        "%d woken returns on port 1 from cycle %d to %d; bank 1's slot of cycle %d to a woken load: %s",
+        index, fill["cycle"], store.describe(), issue, issue - fill["cycle"], store.complete_cycle, store.commit_cycle,
+        len(returns), returns[0] if returns else -1, returns[-1] if returns else -1, issue + 3, "yes" if reached else "no",
+    )
+    return {
+        "store": store,
+        "reached": reached,
+        "fill": fill["cycle"],
+        "first_return": returns[0] if returns else None,
+        "line": store_va & ~0x3F,
+        "byte": data >> 24,
+    }
+
+
+@cocotb.test()
+async def pair_late_upper_half(dut):
+    """A split store pair-issued just before woken loads take the upper bank leaves no STB1 entry behind it."""
+    name = "pair_late_upper_half"
+    rng = random.Random(68)
+    harness = make(dut, 68, [], l2=L2Config(latency=30, request_ready=1.0), core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+    woken = WokenReturns(harness)
+    sweep = 6
+    store_lines = [pair_line(0, 80 + index, set_index=10 + index) for index in range(sweep + 1)]
+    hit_line = pair_line(1, 99, set_index=20)
+    filler_lines = [pair_line(1, 110 + index, set_index=40 + index) for index in range(8)]
+    await warm(harness, store_lines + [hit_line])
+    rounds = []
+
+    async def round_at(index, delay):
+        data = rng.getrandbits(32)
+        if data >> 24 == NEW_BYTE:
+            data ^= 0xFF << 24
+        waiting_line = pair_line(0, 100 + index, set_index=30 + index)
+        rounds.append(await woken_round(harness, woken, index, waiting_line, hit_line, store_lines[index] + 0x25, data, delay))
+        await drain(harness)
+
+    # Find the first woken return on port 1 after the FILL, with the store offered at the FILL
+    await round_at(0, 0)
+    if rounds[0]["first_return"] is None:
+        raise AssertionError("no load woken by the FILL returned on port 1")
+    gap = rounds[0]["first_return"] - rounds[0]["fill"]
+    harness.log.info("%s: first woken return on port 1 %d cycles after the FILL", name, gap)
+
+    # Sweep the store's offer around the cycle 4 cycles before the first woken return, which puts
+    # the first woken load in bank 1's slot of the store's cycle 3
+    for index in range(1, sweep + 1):
+        await round_at(index, max(0, gap - 4 - sweep // 2 + index - 1))
+    reached = [entry for entry in rounds if entry["reached"]]
+    harness.log.info("%s: %d of %d rounds gave bank 1's slot of the store's cycle 3 to a woken load", name, len(reached), len(rounds))
+    if not reached:
+        raise AssertionError("no round gave bank 1's slot of the store's cycle 3 to a woken load, so the stimulus missed the case")
+    failures = []
+
+    # Load granule 0x28 of each store line on port 1, with no store in flight and the line cached
+    program = [MemOp(LOAD, entry["line"] + 0x28, 8) for entry in rounds]
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, commit_rate=1.0, group_sizes=(1,), offset_mode="zero")
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    core.port_filter = lambda core, uop, port: 1
+    await until(harness, core.done, 5000, "retirement of the granule loads")
+    for seq, entry in enumerate(rounds):
+        load = core.retired_loads[seq]
+        issue = load.issues[0][0]
+        offered = [event[1] - issue for event in load.history if event[0] in ("redispatch", "redispatch_offered")]
+        skips = [event[2] for event in load.history if event[0] == "redispatch"]
+        harness.log.info(
+            "round %d: 8-byte load of granule 0x28 on port 1 issued in cycle %d, cycle 4 %s, redispatch request in its cycles %s, skip_stb1 %s",
+            seq, issue, load.cycle4, offered, skips,
+        )
+        if offered or load.cycle4 != "data":
+            failures.append(
+                f"round {seq}: {load.describe()} of a cached line with no store in flight returned {load.cycle4} in cycle 4 "
+                f"and was named in a redispatch request from its cycle {offered[0] if offered else None} with skip_stb1 {skips}"
+            )
+    await drain(harness)
+
+    # Give out the SQ id of each store of a round that reached the case again, wrap bit included, to
+    # a byte store with nfs set on port 2, followed by a younger load of that byte on port 1. Every
+    # other store goes to pair 1. The rounds that missed the case are left out, because the flush
+    # of a redispatch after the SQ ids wrap removes the STB1 entries of younger SQ ids.
+    targets = {entry["store"].sq_id: entry for entry in reached}
+    program = []
+    seqs = {}
+    sq_id = harness.core.next_sq
+    while len(seqs) < len(targets):
+        entry = targets.get(sq_id)
+        if entry is not None:
+            seqs[sq_id] = len(program)
+            program.append(MemOp(STORE, entry["line"] + 0x28, 1, NEW_BYTE))
+            program.append(MemOp(LOAD, entry["line"] + 0x28, 1, is_unsigned=True))
+        else:
+            program.append(MemOp(STORE, rng.choice(filler_lines) + 8 * rng.randrange(8), 8, rng.getrandbits(64)))
+        sq_id = sq_inc(sq_id, SQ_ENTRIES)
+    new_stores = set(seqs.values())
+    harness.log.info("%s: %d stores until the last store's SQ id comes round again", name, sum(1 for op in program if op.is_store))
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, commit_rate=1.0, offset_mode="zero", check_values=False)
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+
+    def port_of(core, uop, port):
+        if uop.seq in new_stores:
+            uop.nfs = True
+            uop.pair = False
+            return 2
+        return 1 if not uop.op.is_store else port
+
+    # Issue each byte load once its store has completed, and hold that store until the load has
+    # completed or been redispatched
+    def after_store(core, uop):
+        if uop.op.is_store:
+            return True
+        store = core._find_seq(uop.seq - 1)
+        return store.state == COMPLETED
+
+    def hold_store(core, uop):
+        if uop.seq not in new_stores:
+            return True
+        load = core._find_seq(uop.seq + 1)
+        return load.state == COMPLETED or load.redispatches > 0
+
+    core.port_filter = port_of
+    core.issue_filter = after_store
+    core.commit_filter = hold_store
+    await until(harness, core.done, 20000, "retirement of the stores that reuse the SQ ids")
+    for sq_id, seq in seqs.items():
+        entry = targets[sq_id]
+        store = core.retired_stores[seq]
+        load = core.retired_loads[seq + 1]
+        expected = core.outcomes[seq + 1].value
+        harness.log.info(
+            "SQ id %#x again: %s issued on port %d with nfs, completed in cycle %d; %s on port %d returned %#04x in cycle %d, "
+            "expected %#04x (the first store's byte was %#04x), %d redispatches",
+            sq_id, store.describe(), store.issues[-1][1], store.complete_cycle, load.describe(), load.issues[-1][1],
+            load.data, load.data_cycle, expected, entry["byte"], load.redispatches,
+        )
+        if load.data != expected:
+            stale = " (the byte of the earlier store with that SQ id)" if load.data == entry["byte"] else ""
+            failures.append(
+                f"{load.describe()} returned {load.data:#04x}{stale}, the model expects {expected:#04x} from the "
+                f"uncommitted byte store {store.describe()} ahead of it"
+            )
+    await drain(harness)
+    for text in failures:
+        harness.log.error("%s: %s", name, text)
+    finish(harness, name)
+    if failures:
+        raise AssertionError(f"{len(failures)} failures: " + "; ".join(failures[:3]))
+
+
+@cocotb.test()
+async def pair_tlb_miss_stream(dut):
+    """Random traffic with pair-issued split stores, DTLB misses on 96 pages behind a slow walker and busy banks."""
+    name = "pair_tlb_miss_stream"
+    rng = random.Random(69)
+    pages = [0x0020_0000 + 0x1000 * index for index in range(96)]
+    tables = PageTables()
+    for page, frame in zip(pages, rng.sample(range(96), 96)):
+        tables.map(1, page, REGION + 0x10_0000 + 0x1000 * frame, PAGE_4K, PTE_R | PTE_W | PTE_A | PTE_D)
+
+    # Visit a page for one to four accesses at a time, nearly all in pair 0, so that walks stay
+    # outstanding while the banks of pair 0 take reroutes and replays
+    count = streams.scaled(6000)
+    program = []
+    while len(program) < count:
+        page = rng.choice(pages)
+        lines = [page + 128 * rng.randrange(32) + 64 * (rng.random() < 0.05) for _ in range(4)]
+        for _ in range(rng.randint(1, 4)):
+            line = rng.choice(lines)
+            if rng.random() >= 0.3:
+                program.append(streams.random_op(rng, [line], store_fraction=0.0, misaligned=0.2))
+                continue
+
+            # Make half of the stores cross a granule inside their line
+            if rng.random() < 0.5:
+                size = rng.choice((2, 4, 8))
+                va = line + 8 * rng.randrange(7) + 8 - rng.randrange(1, size)
+            else:
+                size = rng.choice((1, 2, 4, 8))
+                va = line + size * rng.randrange(64 // size)
+            program.append(MemOp(STORE, va, size, rng.getrandbits(8 * size)))
+    program = program[:count]
+
+    # Send half of the accesses to the ports of the other pair, so that both halves of a store reroute
+    harness = make(
+        dut,
+        69,
+        program,
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=tables,
+        walker=WalkerConfig(delay=(20, 60), request_ready=0.7),
+        l2=L2Config(latency=20, fill_jitter=6, request_ready=0.8),
+        core=CoreConfig(mispredict=0.5, dispatch_rate=1.0, issue_rate=1.0, issue_window=32),
+        watchdog=6000,
+    )
+    stores = [op for op in program if op.is_store]
+    split = sum(1 for op in stores if op.va >> 3 != (op.va + op.size - 1) >> 3)
+    harness.log.info("%s: %d accesses, %d stores (%d split) in %d pages", name, len(program), len(stores), split, len(pages))
+    await start(dut, harness)
+    await drain(harness)
+    core = harness.core
+    paired = sum(1 for uop in core.retired_stores.values() if uop.pair)
+    harness.log.info(
+        "%s: %d walks, %d stores pair-issued, %d redispatches with skip_stb1",
+        name, len(harness.walker.walks), paired, core.stats["redispatch_skip_stb1"],
+    )
+    finish(harness, name)
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "pair_replacement",
@@ -418,9 +694,14 @@ TESTS = [
     "pair_sustained_loads",
     "pair_replays",
     "pair_store_tlb_miss",
+    "pair_late_upper_half",
+    "pair_tlb_miss_stream",
 ]
 
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "pair_late_upper_half": "the upper half's second part of a pair-issued split store allocates in bank 1's STB1 after the store has left STB2, and that entry forwards a stale byte",
+    "pair_tlb_miss_stream": "a late upper half of a pair-issued split store allocates a third STB1 entry of its store in bank 1, which csl_stb1 asserts against",
+}
 
 # The pairs exist only in variant B
 VARIANTS = ("b",)

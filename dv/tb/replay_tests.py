@@ -13,7 +13,7 @@ from .directed_tests import Trace, gated, line_of
 from .env import Component
 from .l2 import L2Config
 from .reconfig import Reconfigurer, check_write_log
-from .structs import COMMIT, L2_FILL, L2_PROBE, L2_RSP, LOAD_DATA, PTW_RSP, SLICES, unpack_array, unpack_complete
+from .structs import COMMIT, L2_FILL, L2_PROBE, L2_RSP, LOAD_DATA, PTW_RSP, REDISPATCH, SLICES, unpack_array, unpack_complete
 from .top_tests import RemoteAgent, drain, finish, make, start, until, warm
 from .walker import WalkerConfig
 
@@ -1153,6 +1153,145 @@ async def split_fault_tval(dut):
     finish(harness, name)
 
 
+# Failed checks of loads that miss
+
+
+class RequestWatch:
+    """Every cycle in which redispatch_o is presented, with the ROB id and skip_stb1 it carries."""
+
+    def __init__(self, harness):
+        self.env = harness.env
+        self.requests = []
+        harness.env.cycle_hooks.append(self.tick)
+
+    def tick(self):
+        bus = self.env.bus
+        if not self.env.in_reset and bus.get("redispatch_valid_o"):
+            request = REDISPATCH.unpack(bus.get("redispatch_o"))
+            self.requests.append((self.env.cycle, request.rob_id, request.skip_stb1))
+
+    def between(self, low, high):
+        return [entry for entry in self.requests if low <= entry[0] <= high]
+
+
+async def check_request_round(harness, watch, trace, shape, cached, index, base, rng):
+    """One load L whose 8-byte granule a store it must not take covers; return the judgement of L's request.
+
+    In the younger shape a store younger than L is issued on L's bank one cycle before L, and L takes its
+    bytes from STB1. In the older shape a store older than L covers the granule and has been replaced in
+    STB1 by 16 later stores of the bank. Either way L's check fails, and the request must come from L's
+    cycle 7 whether or not L's line is in the L1.
+    """
+    bank = index % 4 if VARIANT == "a" else 2 * (index % 2)
+    store_port = bank
+    load_port = bank if VARIANT == "a" else bank + index // 2 % 2
+    line = bank_line(bank, index, base + (0 if cached else 0x10_0000))
+    granule = line + 8 * rng.randrange(8)
+    store = MemOp(STORE, granule + 4 * rng.randrange(2), 4, rng.getrandbits(32))
+    load = MemOp(LOAD, granule, 8)
+    if cached:
+        await warm(harness, [line])
+    if shape == "younger":
+        program = [load, store]
+        load_seq, store_seq = 0, 1
+    else:
+        others = [bank_line(bank, 20 + step, base + 0x20_0000) + 8 * rng.randrange(8) for step in range(16)]
+        program = [store] + [MemOp(STORE, va, 8, rng.getrandbits(64)) for va in others] + [load]
+        load_seq, store_seq = len(program) - 1, 0
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, redispatch_ready=1.0, offset_mode="zero", group_sizes=(4,))
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+
+    def port_of(core, uop, port):
+        return store_port if uop.op.is_store else load_port
+
+    # Issue the stores in program order, and the load one cycle after the last of them
+    def in_order(core, uop):
+        last = uop.seq if uop.op.is_store else len(program)
+        earlier = [core._find_seq(seq) for seq in range(last) if program[seq].is_store]
+        return all(each.issue_cycle is not None and harness.env.cycle > each.issue_cycle for each in earlier)
+
+    # Keep the older store in STB2 until the load has been redispatched or has completed
+    def hold_store(core, uop):
+        if shape == "younger" or uop.seq != store_seq:
+            return True
+        waiting = core._find_seq(load_seq)
+        return waiting.state == COMPLETED or waiting.redispatches > 0
+
+    # Note the ROB id of the load's first issue, because the load takes another one when it is dispatched again
+    first_issue = {}
+
+    def on_issue(event, uop, port):
+        if event == "issue" and uop.seq == load_seq and not first_issue:
+            first_issue.update(cycle=harness.env.cycle, rob_id=uop.rob_id, uop=uop)
+
+    # Note the cycle-4 return of that issue
+    def on_cycle():
+        if first_issue and harness.env.cycle == first_issue["cycle"] + 4:
+            first_issue["cycle4"] = first_issue["uop"].cycle4 or "no return"
+
+    core.port_filter = port_of
+    core.issue_filter = in_order
+    core.commit_filter = hold_store
+    core.listeners.append(on_issue)
+    harness.env.cycle_hooks.append(on_cycle)
+    await until(harness, core.done, 5000, f"retirement of {shape} round {index}")
+    core.listeners.remove(on_issue)
+    harness.env.cycle_hooks.remove(on_cycle)
+    await drain(harness)
+
+    # Judge the first request that names L after its first issue
+    uop = core.retired_loads[load_seq]
+    issue, port, _ = uop.issues[0]
+    ahead = core.retired_stores[store_seq]
+    first = [entry for entry in watch.between(issue, harness.env.cycle) if entry[1] == first_issue["rob_id"]]
+    others = [entry for entry in watch.between(issue, issue + 7) if entry[1] != first_issue["rob_id"]]
+    reads = [entry[0] - issue for entry in trace.of("read", line_of(line)) if entry[0] >= issue]
+    cycle = first[0][0] - issue if first else None
+    skip = first[0][2] if first else None
+    text = (
+        f"{shape} store, line {'cached' if cached else 'not cached'}: {uop.describe()} issued on port {port} in cycle {issue}, "
+        f"{ahead.kind} #{ahead.seq} issued on port {ahead.issues[0][1]} in cycle {ahead.issues[0][0]}; cycle 4 {first_issue['cycle4']}, "
+        f"READ of its line in its cycles {reads[:1]}, first request naming it in its cycle {cycle} with skip_stb1 {skip}"
+    )
+    harness.log.info("round %d: %s", index, text)
+    wrong = None
+    if ahead.issues[0][1] != store_port or port != load_port or (shape == "younger" and issue != ahead.issues[0][0] + 1):
+        wrong = f"the stimulus missed the case: {text}"
+    elif cached == bool(reads):
+        wrong = f"the line was {'missed' if reads else 'hit'} against the stimulus: {text}"
+    elif cycle is None or skip != 1:
+        wrong = f"no request with skip_stb1 = 1: {text}"
+    elif cycle != 7 and not (cycle > 7 and others):
+        wrong = f"request from cycle {cycle}, expected cycle 7: {text}"
+    return wrong
+
+
+@cocotb.test()
+async def miss_check_request(dut):
+    """Loads that miss and fail their STB2 check are named in a redispatch request from their cycle 7."""
+    name = "miss_check_request"
+    rng = random.Random(seed_for(8))
+    harness = make(dut, seed_for(8), [], l2=L2Config(latency=20, request_ready=1.0), core=CoreConfig(mispredict=0.0))
+    watch = RequestWatch(harness)
+    trace = Trace(harness)
+    await start(dut, harness)
+    base = REGION + 0x80_0000
+    failures = {}
+    index = 0
+    for shape in ("younger", "older"):
+        for cached in (True, False):
+            for _ in range(4):
+                wrong = await check_request_round(harness, watch, trace, shape, cached, index, base, rng)
+                if wrong:
+                    failures.setdefault((shape, cached), []).append(wrong)
+                index += 1
+    for (shape, cached), texts in failures.items():
+        harness.log.error("%s store, line %s: %d of 4 rounds failed", shape, "cached" if cached else "not cached", len(texts))
+    finish(harness, name)
+    if failures:
+        raise AssertionError("; ".join(texts[0] for texts in failures.values()))
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "flush_between_pick_and_offer",
@@ -1162,6 +1301,9 @@ TESTS = [
     "store_replay_forwarding",
     "completion_flush_wrap",
     "split_fault_tval",
+    "miss_check_request",
 ]
 
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "miss_check_request": "a load that misses and fails its STB2 check is named in a redispatch request only after its fill, not from its cycle 7",
+}

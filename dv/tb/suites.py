@@ -79,6 +79,7 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "readiness_tests.reroute_full_rate",
     "readiness_tests.reroute_under_backpressure",
     "readiness_tests.reroute_bound",
+    "replay_tests.miss_check_request",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 
