@@ -82,6 +82,7 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "atomic_tests.amo_walk_fault",
     "top_tests.bare_high_addresses",
     "top_tests.m_mode_high_addresses",
+    "replay_tests.miss_check_request",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 
