@@ -274,6 +274,7 @@ module csl_lq
     logic              walk_access;
     logic        [3:0] first_bytes;
     logic        [2:0] offset;
+    logic              translated;
     logic              load_hit;
     carry_t            carry;
     va_granule_t       first;
@@ -295,7 +296,8 @@ module csl_lq
     assign walk_fault = walk_seen_q[b] ? walk_fault_q[b] : walk_done_fault_i;
     assign walk_access = walk_seen_q[b] ? walk_access_q[b] : walk_done_access_i;
 
-    assign load_hit = e3.tlb.hit && !fault && e3.hit;
+    assign translated = e3.tlb.hit && !fault;
+    assign load_hit = translated && e3.hit;
 
     // Find the first part's granule from the second part's without an adder
     assign carry = carry_of(e3.uop.part ? e3.uop.va : ~e3.uop.va);
@@ -368,7 +370,7 @@ module csl_lq
     // Release load data when the first check stage allows it
     assign load_ok_o[b] = present && !flushed_now && ((is_load && !e3.uop.split && load_hit &&
         release_valid_i[b] && release_i[b]) || is_return);
-    assign expect_check[b] = live && !flushed_now && is_load && load_hit;
+    assign expect_check[b] = live && !flushed_now && is_load && translated;
 
     // Offer parts that perform now to the ordering search
     assign perform_valid[b] = live && !flushed_now && is_load && load_hit;
@@ -468,6 +470,7 @@ module csl_lq
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .expect_i         (expect_check[b]),
+        .hit_i            (e3_q[b].hit),
         .lq_id_i          (e3_q[b].uop.lq_id),
         .sq_id_i          (e3_q[b].uop.sq_id),
         .part_i           (e3_q[b].uop.part),
@@ -776,7 +779,7 @@ module csl_lq
     // Only a load without skip_stb1 fails its check
     a_skip_never_fails :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        check[b].valid && check[b].fail |-> !entry_skip_stb1[check[b].index]);
+        check_fail_valid[b] |-> !entry_skip_stb1[check[b].index]);
 
     // Under SSBD no STB1 byte leaves in cycle 4
     a_ssbd_release :

@@ -12,8 +12,9 @@ module csl_lq_check
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Load part that waits for its check, from cycle 4
+    // Checked load access in cycle 4, and whether it read the cache
     input logic   expect_i,
+    input logic   hit_i,
     input lq_id_t lq_id_i,
     input sq_id_t sq_id_i,
     input logic   part_i,
@@ -47,6 +48,7 @@ module csl_lq_check
 );
 
   logic [1:0] follow_valid_q;
+  logic [1:0] follow_hit_q;
   lq_id_t [1:0] follow_id_q;
   sq_id_t [1:0] follow_sq_id_q;
   logic [1:0] follow_part_q;
@@ -58,6 +60,8 @@ module csl_lq_check
   logic early_live;
   logic [LQ_IDX_W-1:0] index;
   logic live;
+  logic miss_live;
+  logic failed;
   logic visible;
 
   // Follow the part for two cycles, dropping it on its flush
@@ -75,10 +79,12 @@ module csl_lq_check
   end
 
   always_ff @(posedge clk_i) begin
+    follow_hit_q[0] <= hit_i;
     follow_id_q[0] <= lq_id_i;
     follow_sq_id_q[0] <= sq_id_i;
     follow_part_q[0] <= part_i;
     follow_split_q[0] <= split_i;
+    follow_hit_q[1] <= follow_hit_q[0];
     follow_id_q[1] <= follow_id_q[0];
     follow_sq_id_q[1] <= follow_sq_id_q[0];
     follow_part_q[1] <= follow_part_q[0];
@@ -90,7 +96,7 @@ module csl_lq_check
   // change its id while its only part is in its check, and the flush of C3 is
   // taken here, so the entry holds the same view in C4.
   assign early_index = follow_id_q[0][LQ_IDX_W-1:0];
-  assign early_live = early_kept && valid_i[early_index] &&
+  assign early_live = early_kept && follow_hit_q[0] && valid_i[early_index] &&
       (wrap_i[early_index] == follow_id_q[0][LQ_ID_W-1]) && !halted_i[early_index] &&
       checking_i[early_index][follow_part_q[0]];
 
@@ -111,16 +117,23 @@ module csl_lq_check
   // it stays off this decision. The entries match the answer themselves. This
   // view comes from registers and names a failing load to the redispatch
   // merge, which keeps the answer off the 160-entry pick.
-  assign live = follow_valid_q[1] && check_rsp_valid_i && valid_i[index] &&
+  assign live = follow_valid_q[1] && follow_hit_q[1] && check_rsp_valid_i && valid_i[index] &&
       (wrap_i[index] == follow_id_q[1][LQ_ID_W-1]) && !halted_i[index] &&
       checking_i[index][follow_part_q[1]];
+
+  // A part that missed the cache is granted its next replay in C4 at the
+  // earliest, so the live entry alone identifies it
+  assign miss_live = follow_valid_q[1] && !follow_hit_q[1] && check_rsp_valid_i &&
+      valid_i[index] && (wrap_i[index] == follow_id_q[1][LQ_ID_W-1]) && !halted_i[index];
+  assign failed = !check_rsp_i.pass && !check_rsp_i.wait_store;
   assign visible = sq_older(check_rsp_i.wait_sq_id, visible_sq_id_i);
 
   // Turn the check result into the next state of the part
   always_comb begin
     check_o = '0;
     check_o.valid = live;
-    check_o.answer = follow_valid_q[1] && check_rsp_valid_i;
+    check_o.answer = follow_valid_q[1] && follow_hit_q[1] && check_rsp_valid_i;
+    check_o.miss_fail = follow_valid_q[1] && !follow_hit_q[1] && check_rsp_valid_i && failed;
     check_o.wrap = follow_id_q[1][LQ_ID_W-1];
     check_o.index = index;
     check_o.part = follow_part_q[1];
@@ -148,8 +161,9 @@ module csl_lq_check
 
   assign fast_lq_id_o = follow_id_q[1];
 
-  // Name a failing load for redispatch with skip_stb1 set
-  assign fail_valid_o = live && !check_rsp_i.pass && !check_rsp_i.wait_store;
+  // Name a failing load for redispatch with skip_stb1 set, whether its access
+  // read the cache or missed
+  assign fail_valid_o = (live || miss_live) && failed;
 
   always_comb begin
     fail_o = '0;
@@ -181,7 +195,12 @@ module csl_lq_check
 
   a_fail_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fail_valid_o == (check_o.valid && check_o.fail));
+      fail_valid_o == ((check_o.valid && check_o.fail) || (miss_live && check_o.miss_fail)));
+
+  // A part that missed is never in its check
+  a_miss_not_checking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_live |-> !checking_i[index][follow_part_q[1]]);
 
   a_fast_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

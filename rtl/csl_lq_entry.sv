@@ -132,6 +132,7 @@ module csl_lq_entry
   logic remove;
   logic [SLICES-1:0] result_hit;
   logic [SLICES-1:0] check_hit;
+  logic [SLICES-1:0] miss_failed;
   sq_id_t sq_id_now;
   logic new_exception;
   logic [CAUSE_W-1:0] new_cause;
@@ -186,6 +187,12 @@ module csl_lq_entry
       check_hit[b] = check_i[b].answer && (check_i[b].index == EntryIndex) &&
           (check_i[b].wrap == wrap_q) && valid_q && !halted_q &&
           (state_q[check_i[b].part] == PART_CHECK);
+      // A part that missed the cache keeps waiting when its check passes or
+      // waits, because its replay is checked again, and halts the load when
+      // it fails. The part state is left alone, so that a grant of this cycle
+      // still decides it.
+      miss_failed[b] = check_i[b].miss_fail && (check_i[b].index == EntryIndex) &&
+          (check_i[b].wrap == wrap_q) && valid_q && !halted_q;
     end
   end
 
@@ -307,11 +314,11 @@ module csl_lq_entry
     for (int b = 0; b < SLICES; b++) begin
       if (check_hit[b]) begin
         state_next[check_i[b].part] = check_i[b].state;
-        if (check_i[b].fail) begin
-          cause_d = 1'b1;
-          skip_cause_d = 1'b1;
-          halted_d = 1'b1;
-        end
+      end
+      if ((check_hit[b] && check_i[b].fail) || miss_failed[b]) begin
+        cause_d = 1'b1;
+        skip_cause_d = 1'b1;
+        halted_d = 1'b1;
       end
     end
 
@@ -626,6 +633,12 @@ module csl_lq_entry
     a_answer_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         check_i[b].answer && (check_i[b].index == EntryIndex) |-> check_i[b].valid == check_hit[b]);
+
+    // A failed answer of a missed access finds its part still waiting
+    a_miss_fail_waiting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        miss_failed[b] |-> state_q[check_i[b].part] inside {PART_IDLE, PART_WAIT_FILL,
+        PART_WAIT_MSHR, PART_READY});
   end
 `endif
 

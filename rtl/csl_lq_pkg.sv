@@ -78,6 +78,7 @@ package csl_lq_pkg;
     logic                wait_store;
     logic                fail;
     logic                complete;
+    logic                miss_fail;
   } lq_check_t;
 
   // Carry run of a split load: the lowest set bit of the second part's
