@@ -83,7 +83,11 @@ module csl_lq_ref
     output int unsigned fail_ahead_cause_o,
     output int unsigned fail_squash_o,
     output int unsigned causes_flushed_o,
-    output int unsigned fail_both_parts_o
+    output int unsigned fail_both_parts_o,
+    output int unsigned miss_fails_o,
+    output int unsigned miss_fail_woken_o,
+    output int unsigned miss_fail_granted_o,
+    output int unsigned miss_fail_fault_o
 );
 
   localparam int N = Cfg.lq_entries;
@@ -165,8 +169,10 @@ module csl_lq_ref
   longint unsigned        w_since       [     N] [3];
   int unsigned            w_lost        [     N] [3];
 
-  // Parts waiting for their check result, one and two cycles after cycle 4
+  // Checked accesses on their way to the check result, one and two cycles
+  // after cycle 4, and whether each read the cache
   bit                     f_valid       [SLICES] [2];
+  bit                     f_hit         [SLICES] [2];
   lq_id_t                 f_id          [SLICES] [2];
   int                     f_part        [SLICES] [2];
 
@@ -378,6 +384,10 @@ module csl_lq_ref
     fail_squash_o = 0;
     causes_flushed_o = 0;
     fail_both_parts_o = 0;
+    miss_fails_o = 0;
+    miss_fail_woken_o = 0;
+    miss_fail_granted_o = 0;
+    miss_fail_fault_o = 0;
     cycle = 0;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = '1;
     reset_model();
@@ -508,6 +518,9 @@ module csl_lq_ref
     bit new_part[N];
     bit start_settled[N];
     bit check_hit[N][2];
+    bit miss_fail[N][2];
+    pstate_e miss_state[N][2];
+    bit miss_woken[N][2];
     bit fast_due[N];
     int check_bank[N][2];
     bit next_follow[SLICES];
@@ -643,10 +656,14 @@ module csl_lq_ref
       end
     end
 
-    // Check results of cycle 6, and the loads they complete at once
+    // Check results of cycle 6, and the loads they complete at once. The
+    // result of an access that missed the cache counts only when it fails,
+    // because the part waits on and its replay is checked again.
     for (int i = 0; i < N; i++) begin
       check_hit[i][0] = 0;
       check_hit[i][1] = 0;
+      miss_fail[i][0] = 0;
+      miss_fail[i][1] = 0;
       fast_due[i] = 0;
     end
     for (int b = 0; b < SLICES; b++) begin
@@ -656,6 +673,20 @@ module csl_lq_ref
         fail($sformatf("bank %0d check result missing for lq id %h", b, f_id[b][1]));
       i = int'(f_id[b][1][LQ_IDX_W-1:0]);
       p = f_part[b][1];
+      if (!f_hit[b][1]) begin
+        if (!(m_valid[i] && m_wrap[i] == f_id[b][1][LQ_ID_W-1] && !m_halted[i]) ||
+            check_rsp_i[b].pass || check_rsp_i[b].wait_store)
+          continue;
+        if (flushed(f_id[b][1])) begin
+          fail_flushed_o++;
+          continue;
+        end
+        miss_fail[i][p]  = 1;
+        miss_state[i][p] = m_state[i][p];
+        miss_woken[i][p] = m_woken[i][p];
+        check_bank[i][p] = b;
+        continue;
+      end
       if (!(m_valid[i] && m_wrap[i] == f_id[b][1][LQ_ID_W-1] && !m_halted[i] &&
             m_state[i][p] == S_CHECK))
         continue;
@@ -1020,7 +1051,9 @@ module csl_lq_ref
           next = S_READY;
         end
       end else if (!e.hit) begin
+        // STB2 checks the access all the same
         next = S_READY;
+        next_follow[b] = 1;
         if (!miss_rsp_valid_i[b]) fail("missing miss answer");
         case (miss_rsp_i[b].status)
           MISS_ALLOCATED, MISS_MERGED: begin
@@ -1051,8 +1084,8 @@ module csl_lq_ref
         int fails;
         fails = 0;
         for (int p = 0; p < 2; p++) begin
-          if (check_hit[i][p] && !check_rsp_i[check_bank[i][p]].pass &&
-              !check_rsp_i[check_bank[i][p]].wait_store)
+          if ((check_hit[i][p] && !check_rsp_i[check_bank[i][p]].pass &&
+               !check_rsp_i[check_bank[i][p]].wait_store) || miss_fail[i][p])
             fails++;
         end
         if (fails == 0) continue;
@@ -1111,6 +1144,26 @@ module csl_lq_ref
           m_failed[i][p] = 1;
           m_halted[i] = 1;
         end
+      end
+    end
+
+    // A failed check of an access that missed halts the load like any other
+    // failure, whatever its part waits for. A wake-up, grant or fault of the
+    // part in this cycle still applies, and the halt keeps the part from
+    // replaying or completing.
+    for (int i = 0; i < N; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (!miss_fail[i][p]) continue;
+        if (m_skip[i]) fail($sformatf("entry %0d with skip_stb1 failed its check", i));
+        m_fail[i] = 1;
+        m_fail_seen[i] = 1;
+        m_halted[i] = 1;
+        miss_fails_o++;
+        if ((miss_state[i][p] == S_READY && miss_woken[i][p]) ||
+            (miss_state[i][p] == S_FILL && m_state[i][p] == S_READY))
+          miss_fail_woken_o++;
+        if (miss_state[i][p] == S_READY && m_state[i][p] == S_PIPE) miss_fail_granted_o++;
+        if (new_exc[i] || m_held[i]) miss_fail_fault_o++;
       end
     end
 
@@ -1243,9 +1296,11 @@ module csl_lq_ref
     // Follow the parts under check, dropping those that the flush removes
     for (int b = 0; b < SLICES; b++) begin
       f_valid[b][1] = f_valid[b][0] && !flushed(f_id[b][0]);
+      f_hit[b][1] = f_hit[b][0];
       f_id[b][1] = f_id[b][0];
       f_part[b][1] = f_part[b][0];
       f_valid[b][0] = next_follow[b] && !flushed(r_e3[b].uop.lq_id);
+      f_hit[b][0] = r_e3[b].hit;
       f_id[b][0] = r_e3[b].uop.lq_id;
       f_part[b][0] = int'(r_e3[b].uop.part);
     end

@@ -117,6 +117,10 @@ module csl_lq_tb;
   int unsigned                             fail_squash;
   int unsigned                             causes_flushed;
   int unsigned                             fail_both_parts;
+  int unsigned                             miss_fails;
+  int unsigned                             miss_fail_woken;
+  int unsigned                             miss_fail_granted;
+  int unsigned                             miss_fail_fault;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -237,7 +241,11 @@ module csl_lq_tb;
       .fail_ahead_cause_o   (fail_ahead_cause),
       .fail_squash_o        (fail_squash),
       .causes_flushed_o     (causes_flushed),
-      .fail_both_parts_o    (fail_both_parts)
+      .fail_both_parts_o    (fail_both_parts),
+      .miss_fails_o         (miss_fails),
+      .miss_fail_woken_o    (miss_fail_woken),
+      .miss_fail_granted_o  (miss_fail_granted),
+      .miss_fail_fault_o    (miss_fail_fault)
   );
 
   initial clk = 1'b0;
@@ -261,6 +269,7 @@ module csl_lq_tb;
   int              p_walk_error;
   int              p_fill_error;
   int              p_retry;
+  int              p_merge;
   int              p_probe;
   int              p_hold;
   int              p_tso_toggle;
@@ -586,7 +595,7 @@ module csl_lq_tb;
         return;
       end
       for (int m = 0; m < MshrCount; m++) begin
-        if (mshr_busy[m] && mshr_due[m] > longint'(cycle) && percent() < 40) choice = m;
+        if (mshr_busy[m] && mshr_due[m] > longint'(cycle) && percent() < p_merge) choice = m;
       end
       if (choice >= 0) begin
         miss_rsp[b].status  = MISS_MERGED;
@@ -1030,6 +1039,7 @@ module csl_lq_tb;
     p_walk_error = 10;
     p_fill_error = 3;
     p_retry = 5;
+    p_merge = 40;
     p_probe = 0;
     p_hold = 0;
     p_tso_toggle = 0;
@@ -1103,6 +1113,139 @@ module csl_lq_tb;
     p_dispatch = saved_dispatch;
     p_flush = saved_flush;
     $display("lq tb: %s drained at cycle %0d", name, cycle);
+  endtask
+
+  // Issue one 8-byte load alone, part by part in consecutive cycles, with the
+  // cache outcome and check answer of each part given. A miss merges into an
+  // MSHR that fills in the given cycle after the first E3 when that is above
+  // zero, and is told to retry when it is below. The request for a failed
+  // check must come four cycles after the E3 of the first failing part, which
+  // is cycle 7 after issue, and a load whose checks pass must complete.
+  task automatic missed_check_case(string name, va_t addr, bit miss0, bit fail0, bit miss1,
+                                   bit fail1, int fill_at, bit fill_error);
+    int load;
+    lq_id_t id;
+    int parts;
+    int bank[2];
+    bit miss[2];
+    bit failing[2];
+    longint start;
+    longint e3_at[2];
+    longint expected;
+    longint seen;
+    bit done;
+    int unsigned woken_before;
+    int unsigned granted_before;
+    int unsigned fault_before;
+    csl_uop_t part_uop;
+
+    // Settle with no other work in flight
+    set_defaults();
+    p_dispatch = 0;
+    p_issue = 0;
+    p_flush = 0;
+    p_tlb_miss = 0;
+    p_tlb_fault = 0;
+    p_check_wait = 0;
+    p_check_fail = 0;
+    p_cache_miss = 0;
+    p_fill_error = 0;
+    p_grant = 100;
+    p_redispatch_ready = 100;
+    p_retry = fill_at < 0 ? 100 : 0;
+    p_merge = fill_at > 0 ? 100 : 0;
+    for (int c = 0; c < 4000 && lq_head != lq_tail; c++) run_cycle();
+    repeat (40) run_cycle();
+    for (int m = 0; m < MshrCount; m++) begin
+      if (mshr_busy[m]) $fatal(1, "lq tb: %s: MSHR %0d still busy", name, m);
+    end
+
+    woken_before   = miss_fail_woken;
+    granted_before = miss_fail_granted;
+    fault_before   = miss_fail_fault;
+    offer_group(MEM_LOAD, 1, addr);
+    load = int'(lq_add(lq_tail, N - 1) & lq_id_t'(LQ_IDX_W'('1)));
+    id = l_id[load];
+    l_skip[load] = 0;
+    parts = crosses(addr, SIZE_D) ? 2 : 1;
+    miss = '{miss0, miss1};
+    failing = '{fail0, fail1};
+    for (int p = 0; p < parts; p++) bank[p] = int'(bank_of(load_part(load, p).va, Cfg.banks));
+
+    // Part p enters E3 in cycle start + 2 + p
+    start = longint'(cycle);
+    e3_at = '{start + 2, start + 3};
+    if (fill_at > 0) begin
+      mshr_busy[0] = 1;
+      mshr_tag[0]  = mshr_id_t'($urandom_range(3, 0));
+      mshr_due[0]  = e3_at[0] + longint'(fill_at);
+    end
+    if (arb[bank[0]].valid) $fatal(1, "lq tb: %s: bank %0d slot taken", name, bank[0]);
+    arb[bank[0]] = '0;
+    arb[bank[0]].valid = 1;
+    arb[bank[0]].uop = load_part(load, 0);
+    l_issued[load][0] = 1;
+
+    // Set the knobs that the translation and the answer of each part read
+    seen = -1;
+    done = 0;
+    for (int c = 1; c <= parts + 4; c++) begin
+      longint next;
+      next = longint'(cycle) + 1;
+      for (int p = 0; p < parts; p++) begin
+        if (next == e3_at[p]) p_cache_miss = miss[p] ? 100 : 0;
+        if (next == e3_at[p] + 1) p_check_fail = failing[p] ? 100 : 0;
+      end
+      if (fill_error && fill_at > 0 && next == mshr_due[0]) p_fill_error = 100;
+      run_cycle();
+      p_fill_error = 0;
+      if (c == 1 && parts == 2) begin
+        if (arb[bank[1]].valid) $fatal(1, "lq tb: %s: bank %0d slot taken", name, bank[1]);
+        part_uop = load_part(load, 1);
+        arb[bank[1]] = '0;
+        arb[bank[1]].valid = 1;
+        arb[bank[1]].uop = part_uop;
+        l_issued[load][1] = 1;
+      end
+    end
+
+    // Let replays hit and pass, and watch for the request
+    p_cache_miss = 0;
+    p_check_fail = 0;
+    expected = -1;
+    for (int p = parts - 1; p >= 0; p--) begin
+      if (failing[p]) expected = e3_at[p] + 4;
+    end
+    for (int c = 0; c < 300 && l_valid[load] && l_id[load] == id; c++) begin
+      if (redispatch_valid && redispatch.lq_id == id && seen < 0) begin
+        seen = longint'(cycle);
+        if (!redispatch.skip_stb1) $fatal(1, "lq tb: %s: request without skip_stb1", name);
+      end
+      if (l_done[load]) done = 1;
+      run_cycle();
+    end
+    if (expected >= 0 && seen != expected)
+      $fatal(
+          1,
+          "lq tb: %s: request in cycle %0d, expected %0d (first E3 in cycle %0d)",
+          name,
+          seen,
+          expected,
+          e3_at[0]
+      );
+    if (expected < 0 && seen >= 0)
+      $fatal(1, "lq tb: %s: request in cycle %0d for a passing load", name, seen);
+    if (expected < 0 && !done) $fatal(1, "lq tb: %s: the passing load did not complete", name);
+
+    // Confirm that the failing miss met the fill, error or grant it was set up for
+    if (expected >= 0 && fill_at > 0 && !fill_error && miss_fail_woken == woken_before)
+      $fatal(1, "lq tb: %s: the fill did not wake the part by the answer cycle", name);
+    if (expected >= 0 && fill_error && miss_fail_fault == fault_before)
+      $fatal(1, "lq tb: %s: the fill error did not meet the answer", name);
+    if (expected >= 0 && fill_at < 0 && miss_fail_granted == granted_before)
+      $fatal(1, "lq tb: %s: the retry was not granted in the answer cycle", name);
+    if (expected >= 0) $display("lq tb: %s: request in cycle 7", name);
+    else $display("lq tb: %s: completed without a request", name);
   endtask
 
   initial begin
@@ -1384,6 +1527,52 @@ module csl_lq_tb;
     run_phase("split loads failing on both parts", 20000);
     require("split loads that fail on both parts in one cycle", mark7, fail_both_parts);
     drain("split loads failing on both parts");
+
+    // Failed checks of accesses that missed the cache, beside merges, fills
+    // in the cycles up to the answer, fill errors, retries granted in the
+    // answer cycle, split loads, walks, flushes and probe squashes
+    set_defaults();
+    p_cache_miss = 60;
+    p_check_fail = 30;
+    p_misaligned = 50;
+    p_tlb_miss = 10;
+    p_tlb_fault = 4;
+    p_fill_error = 10;
+    p_retry = 25;
+    p_merge = 90;
+    p_grant = 90;
+    p_flush = 3;
+    p_probe = 10;
+    p_hold = 5;
+    address_lines = 2;
+    mark = miss_fails;
+    mark2 = miss_fail_woken;
+    mark3 = miss_fail_granted;
+    mark4 = miss_fail_fault;
+    run_phase("failed checks of missed accesses", 20000);
+    require("failed checks of accesses that missed", mark, miss_fails);
+    require("failed checks of missed parts woken by their fill", mark2, miss_fail_woken);
+    require("failed checks of missed parts granted in the answer cycle", mark3, miss_fail_granted);
+    require("failed checks of missed parts of a faulting load", mark4, miss_fail_fault);
+    drain("failed checks of missed accesses");
+
+    // One load at a time: the request for a failed check comes in cycle 7
+    // whether the access read the cache or missed
+    missed_check_case("hit failing", 64'h0000_0000_1000_0008, 0, 1, 0, 0, 0, 0);
+    missed_check_case("miss failing", 64'h0000_0000_1000_0008, 1, 1, 0, 0, 0, 0);
+    missed_check_case("merged miss failing, fill in cycle 5", 64'h0000_0000_1000_0010, 1, 1, 0, 0,
+                      2, 0);
+    missed_check_case("merged miss failing, fill in cycle 6", 64'h0000_0000_1000_0010, 1, 1, 0, 0,
+                      3, 0);
+    missed_check_case("merged miss failing, fill error in cycle 6", 64'h0000_0000_1000_0018, 1, 1,
+                      0, 0, 3, 1);
+    missed_check_case("retried miss failing, granted in cycle 6", 64'h0000_0000_1000_0020, 1, 1, 0,
+                      0, -1, 0);
+    missed_check_case("miss passing", 64'h0000_0000_1000_0028, 1, 0, 0, 0, 0, 0);
+    missed_check_case("split load, hit passing and miss failing", 64'h0000_0000_1000_003c, 0, 0, 1,
+                      1, 0, 0);
+    missed_check_case("split load, miss failing and hit passing", 64'h0000_0000_1000_003c, 1, 1, 0,
+                      0, 0, 0);
 
     $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
              completions, returns, replays, violations, redispatches);
