@@ -186,6 +186,11 @@ cover point within its depth.
      - cover, 8 cycles, smtbmc boolector
      - reached at step 7
      - 33 / not run
+   * - ``lq cover_miss``
+     - ``c_miss_fail``
+     - cover, 8 cycles, smtbmc boolector
+     - reached at step 7
+     - not run / 20 (at a load average of 6)
    * - ``lq_bound bound``
      - the replay properties and the ``h_`` helpers
      - k-induction, k = 6, smtbmc yices
@@ -803,7 +808,8 @@ slices:
   a return only after its grant, a second part only for a split load, and
   one access of a load at most per cycle;
 * a check answer comes in cycle 6 and names a load whose E3 record two
-  cycles earlier read the cache;
+  cycles earlier was translated without a fault, whether it read the cache
+  or missed;
 * wake-ups, walk ends, ``mshr_freed_i``, ``visible_sq_id_i``, miss answers
   and ``replay_ready_i`` are free.
 
@@ -813,7 +819,9 @@ cycles deep. Its task adds assumptions that keep to one legal behaviour
 and leave the solver fewer choices in each cycle: dispatch uses slot 0
 only, and no flush, retirement, miss answer, wake-up, walk end or freed
 MSHR comes. ``c_late_grant`` (a watched part granted after a slot was taken
-ahead of it) runs in the full environment.
+ahead of it) and ``c_miss_fail`` (a failed check of an access that missed
+the cache names its load to the redispatch merge) run in the full
+environment.
 
 The harness reads the offer register of each bank's replay picker
 (``offer_valid_q`` and ``offer_wake_q`` in ``csl_lq_replay``) and the

@@ -221,6 +221,7 @@ module csl_lq_formal
   end
 
   logic   [SLICES-1:0] access_hit;
+  logic   [SLICES-1:0] access_translated;
   logic   [SLICES-1:0] access_read;
   entry_t [SLICES-1:0] access_entry;
 
@@ -228,11 +229,13 @@ module csl_lq_formal
     assign access_entry[b] = entry_t'(e3_q[b].uop.lq_id[LQ_IDX_W-1:0]);
     assign access_hit[b] = e3_valid_q[b] && (e3_q[b].uop.kind == UOP_LOAD) &&
         live_q[access_entry[b]] && (id_q[access_entry[b]] == e3_q[b].uop.lq_id);
-    assign access_read[b] = e3_q[b].tlb.hit && !e3_q[b].tlb.fault && !e3_q[b].uop.agu_fault &&
-        e3_q[b].hit;
+    assign access_translated[b] = e3_q[b].tlb.hit && !e3_q[b].tlb.fault && !e3_q[b].uop.agu_fault;
+    assign access_read[b] = access_translated[b] && e3_q[b].hit;
   end
 
-  // Follow each access that read the cache to its check answer in cycle 6
+  // Follow each translated access to its check answer in cycle 6, and note
+  // the accesses that read the cache
+  logic   [SLICES-1:0][1:0] asked_q;
   logic   [SLICES-1:0][1:0] checked_q;
   lq_id_t [SLICES-1:0][1:0] checked_id_q;
   logic   [SLICES-1:0][1:0] checked_part_q;
@@ -241,9 +244,12 @@ module csl_lq_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      asked_q   <= '0;
       checked_q <= '0;
     end else begin
       for (int b = 0; b < SLICES; b++) begin
+        asked_q[b][0]   <= access_hit[b] && access_translated[b];
+        asked_q[b][1]   <= asked_q[b][0];
         checked_q[b][0] <= access_hit[b] && access_read[b];
         checked_q[b][1] <= checked_q[b][0];
       end
@@ -418,8 +424,9 @@ module csl_lq_formal
           (e3_i[c].uop.kind != UOP_STORE) && (e3_i[c].uop.lq_id == e3_i[b].uop.lq_id)));
     end
 
-    // Answer the check in cycle 6 for an access that read the cache
-    assume property (@(posedge clk_i) !check_rsp_valid_i[b] || (checked_q[b][1] &&
+    // Answer the check in cycle 6 for a translated access, whether it read the
+    // cache or missed
+    assume property (@(posedge clk_i) !check_rsp_valid_i[b] || (asked_q[b][1] &&
         (check_rsp_i[b].lq_id == checked_id_q[b][1])));
   end
 
@@ -586,7 +593,8 @@ module csl_lq_formal
 `endif
 
 `ifdef CHECK_COVER
-  // Reach a checked split completion and a grant after a slot taken ahead
+  // Reach a checked split completion, a grant after a slot taken ahead and a
+  // failed check of an access that missed the cache, one task each
   logic [SLICES-1:0] split_done;
 
   for (genvar k = 0; k < SLICES; k++) begin : g_split_done
@@ -604,16 +612,25 @@ module csl_lq_formal
   for (genvar k = 1; k < DISPATCH_WIDTH; k++) begin : g_one_slot
     assume property (@(posedge clk_i) !dispatch_i.slot[k].valid);
   end
-`endif
 
-`ifndef COVER_GRANT
   c_split_complete :
   cover property (@(posedge clk_i) rst_ni && (split_done != '0));
 `endif
 
-`ifndef COVER_SPLIT
+`ifdef COVER_GRANT
   c_late_grant :
   cover property (@(posedge clk_i) rst_ni && watch_q && watch_granted && (excused_q != '0));
+`endif
+
+`ifdef COVER_MISS
+  logic [SLICES-1:0] miss_failed;
+
+  for (genvar b = 0; b < SLICES; b++) begin : g_miss_failed
+    assign miss_failed[b] = u_lq.check_fail_valid[b] && u_lq.g_check[b].u_check.miss_live;
+  end
+
+  c_miss_fail :
+  cover property (@(posedge clk_i) rst_ni && (miss_failed != '0));
 `endif
 `endif
 

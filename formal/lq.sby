@@ -3,6 +3,7 @@ complete
 flush
 cover_split covers
 cover_grant covers
+cover_miss covers
 
 [options]
 mode bmc
@@ -12,6 +13,7 @@ depth 12
 complete: depth 9
 cover_split: depth 15
 cover_grant: depth 8
+cover_miss: depth 8
 timeout 2400
 
 [engines]
@@ -19,11 +21,13 @@ complete: smtbmc bitwuzla
 flush: smtbmc bitwuzla
 cover_split: smtbmc bitwuzla
 cover_grant: smtbmc boolector
+cover_miss: smtbmc boolector
 
 [script]
 complete: read_slang -DFORMAL -DCHECK_COMPLETE --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
 cover_split: read_slang -DFORMAL -DCHECK_COVER -DCOVER_SPLIT --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
 cover_grant: read_slang -DFORMAL -DCHECK_COVER -DCOVER_GRANT --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
+cover_miss: read_slang -DFORMAL -DCHECK_COVER -DCOVER_MISS --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
 flush: read_slang -DFORMAL -DCHECK_FLUSH --blackboxed-module csl_lq_redispatch --blackboxed-module csl_lq_snoop --top csl_lq_formal csl_pkg.sv csl_lq_pkg.sv csl_lq_pick.sv csl_lq_replay.sv csl_lq_order.sv csl_lq_snoop.sv csl_lq_complete.sv csl_lq_redispatch.sv csl_lq_entry.sv csl_lq_alloc.sv csl_lq_check.sv csl_lq.sv csl_lq_formal.sv
 hierarchy -top csl_lq_formal
 flatten
