@@ -751,6 +751,14 @@ store covers it. A load passes when all its bytes pass. A load that fails
 and was not issued with ``skip_stb1`` is not completed. The LQ asks the core
 to redispatch from it with ``skip_stb1`` set.
 
+An access that missed the cache is checked as well. When its check fails,
+the LQ halts the load in cycle 6 and the request comes in cycle 7, as for
+an access that hit. The part stays in its wait for the fill, a free MSHR or
+its replay, and a halted load neither replays nor takes a result, so a fill
+that arrives before or with the answer cannot complete it. A pass or a wait
+of a missed access is dropped. The part replays when its wait ends, and
+that access is checked again.
+
 A load issued with ``skip_stb1`` takes no byte from STB1 and never fails.
 When its check finds older stores that cover its bytes, it waits in the LQ on
 the youngest of them (``wait_sq_id``) and replays once ``visible_sq_id``
@@ -785,7 +793,8 @@ slice and cycle in each stage:
        that the load must wait on.
    * - C4
      - 6
-     - Pass decision. A load that passes completes in this cycle. The LQ
+     - Pass decision. A whole load that read the cache and passes
+       completes in this cycle. The LQ
        loads the request of a load that fails into its redispatch
        register, which presents it in cycle 7 (see Ordering). While the
        register holds an unaccepted request for a younger load, the
@@ -1045,8 +1054,9 @@ limit of five over both banks. The rest is the pipeline from the event to
 the offer, which includes the pick stage (two for a store replay), and from
 the grant to E2.
 
-An older load on offer that halts before its grant (a fault, or a failed
-check of its other part) is withdrawn. The port is then idle for a cycle and
+An older load on offer that halts before its grant (a fault, a failed check
+of its other part, or a failed check of the offered part's own access that
+missed the cache) is withdrawn. The port is then idle for a cycle and
 the next offer starts its aging again, so each such load adds at most five
 cycles to the bound of the loads behind it. The LQ's replay bound assertion
 allows for this.

@@ -1678,9 +1678,11 @@ The run goes through fixed phases: aligned hits, split loads, store
 ordering, misses and walks, a full queue, flushes to the tail of a full LQ
 and of a full STB2, random traffic with flushes, a reset under traffic,
 probes of split loads with one part faulted or failed, probes under RVWMO,
-probes with mode changes, and failed checks while the redispatch port holds
-a request for a younger load. Each phase requires the events it was written
-for, and every completion is checked against the model.
+probes with mode changes, failed checks while the redispatch port holds
+a request for a younger load, failed checks among other causes, split loads
+failing on both parts, and failed checks of accesses that missed the cache,
+followed by directed cases of single loads. Each phase requires the events
+it was written for, and every completion is checked against the model.
 
 ``+length=N`` runs each phase for N percent of its long form, and for
 1,000 cycles at least. CI runs the default of 40, and ``make regress``
@@ -1712,6 +1714,22 @@ failures come often, and it requires at least one of them. The model lets
 the held request stay until the core accepts it or give way to the older
 load, and once the register is free it expects the request for the older
 load.
+
+Failed checks of missed accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+STB2 answers the check of every translated access, and the model follows
+each one. A failed answer of an access that missed the cache halts its load
+whatever the part waits for, and a pass or a wait of such an access is
+dropped. The random phase requires failures of missed parts woken by their
+fill in cycle 5 or 6, granted a retry in cycle 6, and of loads with a fault.
+The directed cases issue one load at a time with the cache outcome and the
+check answer of each part set, and require the request exactly four cycles
+after the E3 of the first failing part (cycle 7): a hit, an allocated miss,
+a merged miss whose fill comes in cycle 5 or 6, or with an error in cycle
+6, a retried miss granted in cycle 6, and a split load with one part hit
+and the other missed, each way round. A miss that passes must complete
+without a request.
 
 Unit testbench of a bank
 ------------------------
