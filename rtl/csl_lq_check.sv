@@ -48,7 +48,8 @@ module csl_lq_check
 );
 
   logic [1:0] follow_valid_q;
-  logic [1:0] follow_hit_q;
+  logic follow_hit_q;
+  logic follow_miss_q;
   lq_id_t [1:0] follow_id_q;
   sq_id_t [1:0] follow_sq_id_q;
   logic [1:0] follow_part_q;
@@ -69,22 +70,26 @@ module csl_lq_check
       follow_id_q[0], flush_lq_id_i
   ));
 
+  // Keep an access that read the cache apart from one that missed in the
+  // second stage, so that the answer of a hit passes a single gate on its way
+  // to the entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       follow_valid_q <= '0;
+      follow_miss_q  <= 1'b0;
     end else begin
       follow_valid_q[0] <= expect_i && !(flush_valid_i && !lq_entry_older(lq_id_i, flush_lq_id_i));
-      follow_valid_q[1] <= early_kept;
+      follow_valid_q[1] <= early_kept && follow_hit_q;
+      follow_miss_q <= early_kept && !follow_hit_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    follow_hit_q[0] <= hit_i;
+    follow_hit_q <= hit_i;
     follow_id_q[0] <= lq_id_i;
     follow_sq_id_q[0] <= sq_id_i;
     follow_part_q[0] <= part_i;
     follow_split_q[0] <= split_i;
-    follow_hit_q[1] <= follow_hit_q[0];
     follow_id_q[1] <= follow_id_q[0];
     follow_sq_id_q[1] <= follow_sq_id_q[0];
     follow_part_q[1] <= follow_part_q[0];
@@ -96,7 +101,7 @@ module csl_lq_check
   // change its id while its only part is in its check, and the flush of C3 is
   // taken here, so the entry holds the same view in C4.
   assign early_index = follow_id_q[0][LQ_IDX_W-1:0];
-  assign early_live = early_kept && follow_hit_q[0] && valid_i[early_index] &&
+  assign early_live = early_kept && follow_hit_q && valid_i[early_index] &&
       (wrap_i[early_index] == follow_id_q[0][LQ_ID_W-1]) && !halted_i[early_index] &&
       checking_i[early_index][follow_part_q[0]];
 
@@ -117,13 +122,13 @@ module csl_lq_check
   // it stays off this decision. The entries match the answer themselves. This
   // view comes from registers and names a failing load to the redispatch
   // merge, which keeps the answer off the 160-entry pick.
-  assign live = follow_valid_q[1] && follow_hit_q[1] && check_rsp_valid_i && valid_i[index] &&
+  assign live = follow_valid_q[1] && check_rsp_valid_i && valid_i[index] &&
       (wrap_i[index] == follow_id_q[1][LQ_ID_W-1]) && !halted_i[index] &&
       checking_i[index][follow_part_q[1]];
 
   // A part that missed the cache is granted its next replay in C4 at the
   // earliest, so the live entry alone identifies it
-  assign miss_live = follow_valid_q[1] && !follow_hit_q[1] && check_rsp_valid_i &&
+  assign miss_live = follow_miss_q && check_rsp_valid_i &&
       valid_i[index] && (wrap_i[index] == follow_id_q[1][LQ_ID_W-1]) && !halted_i[index];
   assign failed = !check_rsp_i.pass && !check_rsp_i.wait_store;
   assign visible = sq_older(check_rsp_i.wait_sq_id, visible_sq_id_i);
@@ -132,8 +137,8 @@ module csl_lq_check
   always_comb begin
     check_o = '0;
     check_o.valid = live;
-    check_o.answer = follow_valid_q[1] && follow_hit_q[1] && check_rsp_valid_i;
-    check_o.miss_fail = follow_valid_q[1] && !follow_hit_q[1] && check_rsp_valid_i && failed;
+    check_o.answer = follow_valid_q[1] && check_rsp_valid_i;
+    check_o.miss_fail = follow_miss_q && check_rsp_valid_i && failed;
     check_o.wrap = follow_id_q[1][LQ_ID_W-1];
     check_o.index = index;
     check_o.part = follow_part_q[1];
@@ -178,7 +183,8 @@ module csl_lq_check
 `ifndef SYNTHESIS
   a_check_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      follow_valid_q[1] |-> check_rsp_valid_i && (check_rsp_i.lq_id == follow_id_q[1]));
+      follow_valid_q[1] || follow_miss_q |-> check_rsp_valid_i &&
+      (check_rsp_i.lq_id == follow_id_q[1]));
 
   // The decision of C3 agrees with the entry as C4 sees it
   a_armed_matches :
