@@ -1304,6 +1304,4 @@ TESTS = [
     "miss_check_request",
 ]
 
-KNOWN_FAILURES = {
-    "miss_check_request": "a load that misses and fails its STB2 check is named in a redispatch request only after its fill, not from its cycle 7",
-}
+KNOWN_FAILURES = {}
