@@ -1102,8 +1102,7 @@ halted load.
        line cached and not cached. The first request naming the load must
        carry ``skip_stb1`` = 1 and come in its cycle 7, or later only while
        a request for another load is presented
-     - Fails on both variants when the line is not cached (known issue,
-       the request comes after the fill). The cached rounds pass
+     - Passes on both variants
 
 Atomics, fences and the store/load race
 ---------------------------------------
