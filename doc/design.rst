@@ -1474,7 +1474,11 @@ boundary, so a flush of a younger load with the same boundary discards it in
 the slices although its record stays. The unit marks each AMO record from its
 accepted issue until its first part reaches E3. A flush that keeps a marked
 record flags the AMO for redispatch, as a DTLB miss does, and the
-AMO asks for it once it is at the head with ``go``. Its barrier waits until
+AMO asks for it once it is at the head with ``go``. A miss flags it when its
+walk ends without a fault, which may be in the cycle of the miss itself. A
+walk that ends with ``page_fault`` or ``access_fault`` installs nothing, so
+the AMO would miss again, and the unit completes it with a store page fault
+or access fault instead. Its barrier waits until
 the AMO is translated, so an AMO that is redispatched or faults leaves none.
 
 The unit watches every redispatch request that the core takes. When one

@@ -1530,8 +1530,13 @@ AMO from the request fields. The program starts with directed µops: LR and
 SC of one word, a FENCE rw,rw, an AMO whose line has an MSHR open, an SC
 without a reservation, an AMO with ``aq`` and ``rl`` behind a store, LR.aq
 and SC.rl of one doubleword, FENCE.TSO, FENCE w,w, an LR and SC with a probe
-of their line acknowledged in between, and a misaligned AMO and LR. Then
-come the directed cases for flushed fences and full queues:
+of their line acknowledged in between, a misaligned AMO and LR, and three
+AMOs that miss the DTLB: one whose walk ends with ``page_fault``, one whose
+walk ends with ``access_fault`` in the cycle of its miss, and one whose walk
+ends clean in that cycle. A quarter of the random AMOs that miss have a walk
+that faults, and a faulting walk is not installed, so the AMO misses again
+after a redispatch. Then come the directed cases for flushed fences and full
+queues:
 
 * five wrong-path fences that the core flushes, with their ROB ids given to
   µops outside the LSU, ahead of a FENCE w,w that must meet its bound after
@@ -1563,8 +1568,8 @@ count of the map in force. The run fails if the model saw no fence
 dispatched after a flush of two or more fences reach its ``go``, no fence
 flushed with boundaries equal to the flush identifiers, no fence flushed at
 the tail of a full LQ and of a full STB2, no AMO or FENCE with a full STB2
-in front at its ``go``, no AMO completing under the fenced map, or fewer
-than two map switches.
+in front at its ``go``, no AMO completing under the fenced map, no AMO
+completing with each walk fault, or fewer than two map switches.
 
 The same testbench runs on variant B as ``dv/unit/amo_b``. There the model
 clears the reservation on a fill into its set in either bank of its pair,
@@ -1609,12 +1614,16 @@ invalidated for an AMO.
        acknowledged two or more cycles after the read. A probe in the
        cycle of the read or of the completion may go either way.
    * - ``redispatch``
-     - Only for an LR probed after its read or an AMO that missed the DTLB,
-       after ``go``, with the µop's own identifiers.
+     - Only for an LR probed after its read or an AMO that missed the DTLB
+       and whose walk ended without a fault, after ``go``, with the µop's own
+       identifiers.
    * - ``exception``, ``exception_effect``
      - Misaligned µops complete with cause 4 or 6 and ``tval`` at their
-       address, translation faults with their cause, an AMO_RESP error with
-       cause 7, without waiting for ``go``, and with no other effect.
+       address, translation faults with their cause, an AMO whose walk ends
+       with ``page_fault`` or ``access_fault`` with cause 15 or 7, an
+       AMO_RESP error with cause 7, without waiting for ``go``, and with no
+       other effect. The first walk end with the walk id of an AMO's miss, in
+       the cycle of the miss or later, decides.
    * - ``fence``, ``fence_time``
      - A FENCE with W before and R after completes only after the older
        acknowledgements, and every fence is offered for completion within

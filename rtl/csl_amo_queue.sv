@@ -23,6 +23,8 @@ module csl_amo_queue
     input  logic               [SLICES-1:0] load_ok_i,
     input  logic                            walk_done_valid_i,
     input  walk_id_t                        walk_done_id_i,
+    input  logic                            walk_done_fault_i,
+    input  logic                            walk_done_access_i,
     input  csl_complete_slot_t [SLICES-1:0] load_complete_i,
     output logic               [SLICES-1:0] load_complete_taken_o,
     input  csl_complete_slot_t [SLICES-1:0] store_complete_i,
@@ -90,6 +92,10 @@ module csl_amo_queue
   amo_idx_t exc_index;
   logic exc_found;
 
+  // Walk end
+  logic walk_failed;
+  logic [CAUSE_W-1:0] walk_cause;
+
   function automatic amo_idx_t idx(amo_id_t ptr);
     return ptr[AMO_IDX_W-1:0];
   endfunction
@@ -127,6 +133,10 @@ module csl_amo_queue
       removed[e] = flush_valid_i && in_queue[e] && ({1'b0, distance} >= flush_ahead);
     end
   end
+
+  // Take the cause of a failed walk, which a store, SC and AMO share
+  assign walk_failed = walk_done_fault_i || walk_done_access_i;
+  assign walk_cause  = walk_done_access_i ? CauseStoreAccess : CauseStorePage;
 
   // Note AMOs accepted on an issue port
   always_comb begin
@@ -185,14 +195,23 @@ module csl_amo_queue
             record_d[e].mask = e3.uop.mask;
           end
 
-          // Faults and walks of an AMO, which no other unit follows
+          // Faults and walks of an AMO, which no other unit follows. A walk can end in the
+          // cycle of the miss, when the lookup merged into a walk that was ending.
           if (rec.op == MEM_AMO) begin
             if (e3.tlb.fault && !record_q[e].fault) begin
               record_d[e].fault = 1'b1;
               record_d[e].fault_cause = e3.tlb.cause;
               record_d[e].fault_tval = e3.uop.va;
             end
-            if (e3.tlb.miss) begin
+            if (e3.tlb.miss && walk_done_valid_i && (walk_done_id_i == e3.tlb.walk_id)) begin
+              if (walk_failed) begin
+                record_d[e].fault = 1'b1;
+                record_d[e].fault_cause = walk_cause;
+                record_d[e].fault_tval = e3.uop.va;
+              end else begin
+                record_d[e].reissue = 1'b1;
+              end
+            end else if (e3.tlb.miss) begin
               record_d[e].walk_wait = 1'b1;
               record_d[e].walk_id   = e3.tlb.walk_id;
             end
@@ -210,10 +229,17 @@ module csl_amo_queue
         end
       end
 
-      // Wake an AMO whose walk has ended, so that it is issued again
+      // End the walk of an AMO. A faulting walk installs nothing, so the AMO completes with
+      // the fault, and after any other end it is dispatched again to look up the DTLB anew.
       if (rec.walk_wait && walk_done_valid_i && (walk_done_id_i == rec.walk_id)) begin
         record_d[e].walk_wait = 1'b0;
-        record_d[e].reissue   = 1'b1;
+        if (walk_failed) begin
+          record_d[e].fault = 1'b1;
+          record_d[e].fault_cause = walk_cause;
+          record_d[e].fault_tval = rec.va;
+        end else begin
+          record_d[e].reissue = 1'b1;
+        end
       end
 
       // Break the LR read on an acknowledged probe of its line

@@ -792,6 +792,8 @@ module csl_lsu
       .load_ok_i             (load_ok),
       .walk_done_valid_i     (walk_done_valid),
       .walk_done_id_i        (walk_done_id),
+      .walk_done_fault_i     (walk_done_fault),
+      .walk_done_access_i    (walk_done_access),
       .load_complete_i       (lq_complete),
       .load_complete_taken_o (lq_complete_taken),
       .store_complete_i      (stb2_complete),

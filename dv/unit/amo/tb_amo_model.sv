@@ -17,6 +17,8 @@ package tb_amo_model_pkg;
     logic [SLICES-1:0] load_ok;
     logic walk_done_valid;
     walk_id_t walk_done_id;
+    logic walk_done_fault;
+    logic walk_done_access;
     csl_complete_slot_t [SLICES-1:0] load_complete;
     logic [SLICES-1:0] load_complete_taken;
     csl_complete_slot_t [SLICES-1:0] store_complete;
@@ -97,6 +99,12 @@ package tb_amo_model_pkg;
     logic [CAUSE_W-1:0] tlb_cause;
     bit tlb_miss;
 
+    // Walk of an AMO that missed, and its fault
+    bit walk_pending;
+    walk_id_t walk_id;
+    bit walk_failed;
+    logic [CAUSE_W-1:0] walk_cause;
+
     // Completions of the LQ and STB2, taken over by the unit
     bit unit_completed;
     int unit_complete_cycle;
@@ -136,6 +144,8 @@ package tb_amo_model_pkg;
       misaligned = 1'b0;
       tlb_fault = 1'b0;
       tlb_miss = 1'b0;
+      walk_pending = 1'b0;
+      walk_failed = 1'b0;
       unit_completed = 1'b0;
       unit_complete_cycle = -1;
       unit_exception = 1'b0;
@@ -248,6 +258,7 @@ package tb_amo_model_pkg;
     int n_sc_probed;
     int n_misaligned;
     int n_redispatch;
+    int n_walk_faults[2];
     int n_amo_mshr_waits;
     int n_tied_fences;
     int n_full_tail[2];
@@ -274,6 +285,7 @@ package tb_amo_model_pkg;
       n_sc_probed = 0;
       n_misaligned = 0;
       n_redispatch = 0;
+      n_walk_faults = '{0, 0};
       n_amo_mshr_waits = 0;
       n_tied_fences = 0;
       n_full_tail[0] = 0;
@@ -522,6 +534,17 @@ package tb_amo_model_pkg;
             record.tlb_fault = e3.tlb.fault;
             record.tlb_cause = e3.tlb.cause;
             record.tlb_miss = e3.tlb.miss;
+            record.walk_pending = e3.tlb.miss && (record.op == MEM_AMO);
+            record.walk_id = e3.tlb.walk_id;
+          end
+        end
+
+        // A walk that ends with a fault, in the cycle of the miss or later, makes an AMO fault
+        if (record.walk_pending && p.walk_done_valid && p.walk_done_id == record.walk_id) begin
+          record.walk_pending = 1'b0;
+          if (p.walk_done_fault || p.walk_done_access) begin
+            record.walk_failed = 1'b1;
+            record.walk_cause  = p.walk_done_access ? CauseStoreAccess : CauseStorePage;
           end
         end
 
@@ -882,6 +905,7 @@ package tb_amo_model_pkg;
         end
       end else if (record.op == MEM_AMO) begin
         if (!record.tlb_miss) mismatch("redispatch", "AMO redispatched without a DTLB miss");
+        if (record.walk_failed) mismatch("redispatch", "AMO redispatched after its walk faulted");
       end else begin
         mismatch("redispatch", $sformatf("redispatch of %s", record.op.name()));
       end
@@ -921,7 +945,11 @@ package tb_amo_model_pkg;
       if (record.misaligned)
         cause = (record.op == MEM_LR) ? CauseLoadMisaligned : CauseStoreMisaligned;
       else if (record.op == MEM_AMO && record.tlb_fault) cause = record.tlb_cause;
-      else if (record.unit_completed && record.unit_exception) cause = record.unit_cause;
+      else if (record.op == MEM_AMO && record.walk_failed) begin
+        cause = record.walk_cause;
+        if (cause == CauseStoreAccess) n_walk_faults[1]++;
+        else n_walk_faults[0]++;
+      end else if (record.unit_completed && record.unit_exception) cause = record.unit_cause;
       else if (record.op == MEM_AMO && record.amo_response && record.amo_error)
         cause = CauseStoreAccess;
       else exception = 1'b0;
@@ -1182,6 +1210,8 @@ package tb_amo_model_pkg;
       $display(
           "%s: model: SC success %0d fail %0d (%0d after a probe), misaligned %0d, redispatches %0d",
           name, n_sc_success, n_sc_fail, n_sc_probed, n_misaligned, n_redispatch);
+      $display("%s: model: AMO walks that faulted: page fault %0d, access fault %0d", name,
+               n_walk_faults[0], n_walk_faults[1]);
       $display(
           "%s: model: fences flushed with boundaries equal to the flush %0d, at the tail of a full LQ %0d and STB2 %0d",
           name, n_tied_fences, n_full_tail[0], n_full_tail[1]);

@@ -26,6 +26,8 @@ module tb_csl_amo;
     bit [63:0] data;
     bit        split;
     bit        tlb_miss;
+    int        walk_fault;
+    bit        walk_now;
     bit        fault;
     bit        probe_after;
     int        wrong_fences;
@@ -55,6 +57,7 @@ module tb_csl_amo;
     longint  go_cycle;
     longint  go_at;
     bit      completed;
+    bit      exception;
     bit      amo_sent;
     bit      write_sent;
   } flight_t;
@@ -84,6 +87,8 @@ module tb_csl_amo;
   logic [Slices-1:0] load_ok;
   logic walk_done_valid;
   walk_id_t walk_done_id;
+  logic walk_done_fault;
+  logic walk_done_access;
   csl_complete_slot_t [Slices-1:0] load_complete;
   logic [Slices-1:0] load_complete_taken;
   csl_complete_slot_t [Slices-1:0] store_complete;
@@ -157,6 +162,8 @@ module tb_csl_amo;
       .load_ok_i             (load_ok),
       .walk_done_valid_i     (walk_done_valid),
       .walk_done_id_i        (walk_done_id),
+      .walk_done_fault_i     (walk_done_fault),
+      .walk_done_access_i    (walk_done_access),
       .load_complete_i       (load_complete),
       .load_complete_taken_o (load_complete_taken),
       .store_complete_i      (store_complete),
@@ -250,6 +257,7 @@ module tb_csl_amo;
   bit inval_busy;
   longint walk_at[$];
   walk_id_t walk_ids[$];
+  int walk_faults[$];
   bit forced_probe;
   line_t forced_probe_line;
 
@@ -304,6 +312,8 @@ module tb_csl_amo;
     p.data = '0;
     p.split = 1'b0;
     p.tlb_miss = 1'b0;
+    p.walk_fault = 0;
+    p.walk_now = 1'b0;
     p.fault = 1'b0;
     p.probe_after = 1'b0;
     p.wrong_fences = 0;
@@ -334,6 +344,7 @@ module tb_csl_amo;
     f.go_cycle = -1;
     f.go_at = 0;
     f.completed = 1'b0;
+    f.exception = 1'b0;
     f.amo_sent = 1'b0;
     f.write_sent = 1'b0;
     return f;
@@ -449,6 +460,9 @@ module tb_csl_amo;
     if (p.op inside {MEM_LR, MEM_SC, MEM_AMO}) begin
       p.tlb_miss = ($urandom_range(9) == 0);
       p.fault = ($urandom_range(24) == 0);
+    end
+    if (p.op == MEM_AMO && p.tlb_miss && $urandom_range(3) == 0) begin
+      p.walk_fault = $urandom_range(1, 2);
     end
     return p;
   endfunction
@@ -623,6 +637,8 @@ module tb_csl_amo;
     p.load_ok = load_ok;
     p.walk_done_valid = walk_done_valid;
     p.walk_done_id = walk_done_id;
+    p.walk_done_fault = walk_done_fault;
+    p.walk_done_access = walk_done_access;
     p.load_complete = load_complete;
     p.load_complete_taken = load_complete_taken;
     p.store_complete = store_complete;
@@ -792,6 +808,26 @@ module tb_csl_amo;
       p.pa   = {lines[2], 6'h0a};
       p.va   = {8'h00, p.pa};
       program_q.push_back(p);
+      // AMOs whose walks end with a page fault, with an access fault in the cycle of the miss,
+      // and without a fault in that cycle
+      p = blank_prog();
+      p.op = MEM_AMO;
+      p.size = SIZE_D;
+      p.amo_op = AMO_ADD;
+      p.pa = {lines[2], 6'h38};
+      p.va = {8'h00, p.pa};
+      p.data = 64'd7;
+      p.tlb_miss = 1'b1;
+      p.walk_fault = 1;
+      program_q.push_back(p);
+      p.size = SIZE_W;
+      p.pa = {lines[3], 6'h0c};
+      p.va = {8'h00, p.pa};
+      p.walk_fault = 2;
+      p.walk_now = 1'b1;
+      program_q.push_back(p);
+      p.walk_fault = 0;
+      program_q.push_back(p);
       // A FENCE w,w behind five flushed wrong-path fences, whose ROB ids the core gives to
       // other µops first, and a FENCE.TSO that reuses the ROB id of the first of eight flushed
       // fences, which filled the records
@@ -886,6 +922,8 @@ module tb_csl_amo;
     issue_sq_id = '0;
     walk_done_valid = 1'b0;
     walk_done_id = '0;
+    walk_done_fault = 1'b0;
+    walk_done_access = 1'b0;
     load_complete = '0;
     store_complete = '0;
     go = 1'b0;
@@ -943,7 +981,7 @@ module tb_csl_amo;
         model.n_full_tail[0] == 0 || model.n_full_tail[1] == 0 ||
         model.n_full_stb2[MEM_AMO] == 0 || model.n_full_stb2[MEM_FENCE] == 0 ||
         model.n_fenced_amo == 0 || n_map_switches < 2 || n_tail_flushes[1] == 0 ||
-        n_tail_flushes[2] == 0) begin
+        n_tail_flushes[2] == 0 || model.n_walk_faults[0] == 0 || model.n_walk_faults[1] == 0) begin
       $fatal(1, "atomics testbench missed a case it must reach");
     end
     $display("TEST PASSED");
@@ -1019,6 +1057,7 @@ module tb_csl_amo;
       int i = find_rob(complete.rob_id);
       if (i >= 0 && i < flush_from) begin
         fl[i].completed = 1'b1;
+        fl[i].exception = complete.exception;
         if (fl[i].p.probe_after) begin
           forced_probe = 1'b1;
           forced_probe_line = fl[i].p.pa[PA_W-1:6];
@@ -1036,7 +1075,8 @@ module tb_csl_amo;
     // Redispatch accepted: flush from the named µop in the next cycle
     next_flush = 1'b0;
     if (redispatch_valid && redispatch_ready && !flush_valid && fl.size() > 0) begin
-      program_q[fl[0].prog].tlb_miss = 1'b0;
+      // A walk that faults installs nothing, so the AMO would miss again
+      if (program_q[fl[0].prog].walk_fault == 0) program_q[fl[0].prog].tlb_miss = 1'b0;
       plan_flush(0, fl[0].prog);
     end
 
@@ -1079,7 +1119,7 @@ module tb_csl_amo;
         return;
       end
       // Trap: flush the µop and everything after it, resume after it
-      if (f.completed && (misaligned(
+      if (f.completed && (f.exception || misaligned(
               f.p
           ) || f.p.fault || (f.p.op == MEM_AMO && f.amo_sent && amo_rsp_error))) begin
         plan_flush(0, f.prog + 1);
@@ -1222,8 +1262,15 @@ module tb_csl_amo;
         end else if (f.p.tlb_miss && !f.retry_issue) begin
           e3[slice].tlb.miss = 1'b1;
           e3[slice].tlb.walk_id = walk_id_t'($urandom_range(3));
-          walk_at.push_back(cycle + $urandom_range(2, 12));
-          walk_ids.push_back(e3[slice].tlb.walk_id);
+          if (f.p.walk_now) begin
+            walk_at.push_front(cycle);
+            walk_ids.push_front(e3[slice].tlb.walk_id);
+            walk_faults.push_front(f.p.walk_fault);
+          end else begin
+            walk_at.push_back(cycle + $urandom_range(2, 12));
+            walk_ids.push_back(e3[slice].tlb.walk_id);
+            walk_faults.push_back(f.p.walk_fault);
+          end
         end else begin
           e3[slice].tlb.hit = 1'b1;
         end
@@ -1277,12 +1324,17 @@ module tb_csl_amo;
     end
 
     // Walks end
-    walk_done_valid = 1'b0;
+    walk_done_valid  = 1'b0;
+    walk_done_fault  = 1'b0;
+    walk_done_access = 1'b0;
     if (walk_at.size() > 0 && cycle >= walk_at[0]) begin
-      walk_done_valid = 1'b1;
-      walk_done_id = walk_ids[0];
+      walk_done_valid  = 1'b1;
+      walk_done_id     = walk_ids[0];
+      walk_done_fault  = (walk_faults[0] == 1);
+      walk_done_access = (walk_faults[0] == 2);
       void'(walk_at.pop_front());
       void'(walk_ids.pop_front());
+      void'(walk_faults.pop_front());
     end
 
     // STB2 and drain model
