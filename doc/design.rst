@@ -136,7 +136,8 @@ Slice pipeline
    * - E1
      - 1
      - The page of each part is selected, the access is split at the 8-byte
-       granule boundary and the canonical-address check is made. Parts for
+       granule boundary and the canonical-address check is made while
+       translation is on. Parts for
        another bank go to that bank's reroute queue. Each bank arbitrates its
        slot for E2.
    * - E2

@@ -106,10 +106,16 @@ of a split load through the load data port. Its data is aligned and extended
 by the LQ, and the bank passes it to ``e4_o.data`` unchanged.
 
 The address unit sets ``agu_fault`` when bits 63 to 47 of the address are
-not all equal (not canonical for Sv48). The DTLB turns it into the fault of
-the current translation mode (a page fault under Sv48) and the µop completes
-with that fault. In bare mode and in M mode the DTLB reports an access fault
-for an address with any of bits 63 to 56 set.
+not all equal (not canonical for Sv48) and translation is on. It takes the
+mode from ``translate_o`` of the DTLB, which is decoded from the DTLB's own
+registered copy of ``xlate_i``, in the cycle the part leaves E1. The DTLB
+answers a part with ``agu_fault`` with a page fault. It answers a part
+whose bits 63 to 47 are not all equal and that carries no ``agu_fault`` as
+in bare mode, whatever its own settings in E2, because such a part left E1
+with translation off or is a replay of one. A part therefore never sees the
+two units disagree about the mode when ``xlate_i`` changes while it is in
+flight. In bare mode and in M mode the DTLB reports an access fault for an
+address with any of bits 63 to 56 set.
 
 Replicated pairs
 ----------------

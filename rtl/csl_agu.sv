@@ -27,6 +27,7 @@ module csl_agu
     input csl_flush_t flush_i,
 
     input  csl_bank_map_e bank_map_i,
+    input  logic          translate_i,
     input  logic          issue_hold_i,
     output logic          idle_o,
 
@@ -321,7 +322,8 @@ module csl_agu
       first_uop[s].mask = lane_mask[GRANULE_BYTES-1:0];
       first_uop[s].data = lane_data[GRANULE_BYTES-1:0];
       first_uop[s].split = needs_split[s];
-      first_uop[s].agu_fault = !((&va[XLEN-1:CanonicalLsb]) || !(|va[XLEN-1:CanonicalLsb]));
+      first_uop[s].agu_fault = translate_i &&
+          !((&va[XLEN-1:CanonicalLsb]) || !(|va[XLEN-1:CanonicalLsb]));
 
       next_uop[s].va = next_va;
       next_uop[s].mask = lane_mask[LaneW-1:GRANULE_BYTES];
@@ -334,8 +336,8 @@ module csl_agu
     // the check off the second add
     always_comb begin
       second_uop[s] = second_uop_q[s];
-      second_uop[s].agu_fault = !((&second_uop_q[s].va[XLEN-1:CanonicalLsb]) ||
-                                  !(|second_uop_q[s].va[XLEN-1:CanonicalLsb]));
+      second_uop[s].agu_fault = translate_i && !((&second_uop_q[s].va[XLEN-1:CanonicalLsb]) ||
+                                                 !(|second_uop_q[s].va[XLEN-1:CanonicalLsb]));
     end
 
     assign part_uop[s] = second_q[s] ? second_uop[s] : first_uop[s];

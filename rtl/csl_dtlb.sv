@@ -15,6 +15,7 @@ module csl_dtlb
     input  csl_uop_t     [SLICES-1:0] lookup_uop_i,
     output csl_tlb_rsp_t [SLICES-1:0] rsp_o,
     input  csl_xlate_t                xlate_i,
+    output logic                      translate_o,
 
     input  logic        sfence_valid_i,
     output logic        sfence_ready_o,
@@ -42,6 +43,7 @@ module csl_dtlb
   localparam int unsigned MegaOffsetW = PAGE_OFFSET_W + LevelBits;
   localparam int unsigned GigaOffsetW = PAGE_OFFSET_W + 2 * LevelBits;
   localparam int unsigned BareTopLsb = PA_W;
+  localparam int unsigned CanonicalLsb = 47;
 
   typedef logic [VPN_W-1:0] vpn_t;
   typedef logic [ASID_W-1:0] asid_t;
@@ -170,6 +172,7 @@ module csl_dtlb
     uop_kind_e kind;
     logic [XLEN-1:0] va;
     logic agu_fault;
+    logic outside;
     vpn_t vpn;
     leaf_t hit_entry;
     logic hit;
@@ -179,6 +182,7 @@ module csl_dtlb
     assign kind = lookup_uop_i[b].kind;
     assign va = lookup_uop_i[b].va;
     assign agu_fault = lookup_uop_i[b].agu_fault;
+    assign outside = !((&va[XLEN-1:CanonicalLsb]) || !(|va[XLEN-1:CanonicalLsb]));
     assign vpn = va[VpnLsb+VPN_W-1:VpnLsb];
     assign is_store = kind == UOP_STORE;
 
@@ -222,8 +226,9 @@ module csl_dtlb
     end
 
     assign merged[b] = |merge_vector[b];
+    // Walk only for an address inside the Sv48 range, whatever mode it took
     assign needs_walk[b] = lookup_valid_i[b] && active_q && kind != UOP_RETURN && translate &&
-        !agu_fault && !hit;
+        !agu_fault && !outside && !hit;
 
     always_comb begin
       merge_id[b] = '0;
@@ -258,22 +263,24 @@ module csl_dtlb
       end
     end
 
-    // Form the answer
+    // Form the answer. An address outside the Sv48 range takes its mode from agu_fault, which
+    // the address unit set from this unit's settings when the part left E1. The part then sees
+    // one mode even when xlate_i changed since, or when it replays without agu_fault.
     always_comb begin
       rsp_d[b] = '0;
       if (!lookup_valid_i[b] || !active_q) begin
         rsp_d[b] = '0;
       end else if (kind == UOP_RETURN) begin
         rsp_d[b].hit = 1'b1;
-      end else if (!translate) begin
-        rsp_d[b].hit = 1'b1;
-        rsp_d[b].pa = va[PA_W-1:0];
-        rsp_d[b].fault = |va[XLEN-1:BareTopLsb];
-        rsp_d[b].cause = access_cause(is_store);
       end else if (agu_fault) begin
         rsp_d[b].hit   = 1'b1;
         rsp_d[b].fault = 1'b1;
         rsp_d[b].cause = page_cause(is_store);
+      end else if (!translate || outside) begin
+        rsp_d[b].hit = 1'b1;
+        rsp_d[b].pa = va[PA_W-1:0];
+        rsp_d[b].fault = |va[XLEN-1:BareTopLsb];
+        rsp_d[b].cause = access_cause(is_store);
       end else if (hit) begin
         rsp_d[b].hit   = 1'b1;
         rsp_d[b].fault = denied;
@@ -538,6 +545,9 @@ module csl_dtlb
   end
 
   assign rsp_o = rsp_q;
+
+  // Share the mode with the address unit, which decides agu_fault with it
+  assign translate_o = translate;
 
 `ifndef SYNTHESIS
   // At most one entry hits per lookup

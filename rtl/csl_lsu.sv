@@ -113,6 +113,7 @@ module csl_lsu
   logic [Banks-1:0] e2_valid;
   csl_uop_t [Banks-1:0] e2_uop;
   csl_tlb_rsp_t [Banks-1:0] tlb_rsp;
+  logic translate;
   logic walk_done_valid;
   walk_id_t walk_done_id;
   logic walk_done_fault;
@@ -364,6 +365,7 @@ module csl_lsu
       .flush_valid_i  (flush_valid_i),
       .flush_i        (flush_i),
       .bank_map_i     (bank_map_agu),
+      .translate_i    (translate),
       .issue_hold_i   (fence_active),
       .idle_o         (agu_idle),
       .ev_reroute_o   (ev_reroute)
@@ -379,6 +381,7 @@ module csl_lsu
       .lookup_uop_i      (e2_uop),
       .rsp_o             (tlb_rsp),
       .xlate_i           (xlate_i),
+      .translate_o       (translate),
       .sfence_valid_i    (sfence_valid_i),
       .sfence_ready_o    (sfence_ready_o),
       .sfence_i          (sfence_i),

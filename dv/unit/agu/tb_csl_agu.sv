@@ -26,6 +26,7 @@ module tb_csl_agu;
   logic flush_valid;
   csl_flush_t flush;
   logic [Slices-1:0] ev_reroute;
+  logic translate = 1'b1;
 
   // Bank model controls
   logic [Slices-1:0] allow_enable;
@@ -50,6 +51,7 @@ module tb_csl_agu;
       .flush_i        (flush),
       .ev_reroute_o   (ev_reroute),
       .bank_map_i     (MAP_FULL),
+      .translate_i    (translate),
       .issue_hold_i   (1'b0),
       .idle_o         ()
   );
@@ -96,6 +98,8 @@ module tb_csl_agu;
   longint rerouted = 0;
   longint accepted = 0;
   longint split_count = 0;
+  longint outside_on = 0;
+  longint outside_off = 0;
   longint flushes = 0;
   int stall[Slices];
   longint last_accept[Slices];
@@ -117,6 +121,7 @@ module tb_csl_agu;
   bit generate_on = 1'b1;
   bit aligned_only = 1'b0;
   int page_carry_percent = 0;
+  int translate_toggle_percent = 2;
   int page_steps = 0;
   longint backpressure = 0;
   bit check_on = 1'b1;
@@ -150,6 +155,15 @@ module tb_csl_agu;
 
   function automatic bit non_canonical(logic [63:0] va);
     return !((va[63:47] == '0) || (va[63:47] == '1));
+  endfunction
+
+  // Expect agu_fault under the mode of the cycle in which the part leaves E1
+  function automatic void leave_e1(int key);
+    expect_parts[key].uop.agu_fault = non_canonical(expect_parts[key].uop.va) && translate;
+    if (non_canonical(expect_parts[key].uop.va)) begin
+      if (translate) outside_on++;
+      else outside_off++;
+    end
   endfunction
 
   // Bank of an address, or in variant B the bank of its pair on the slice's side
@@ -396,6 +410,19 @@ module tb_csl_agu;
         end
       end
 
+      // Parts that left E1 for a reroute queue
+      for (int s = 0; s < Slices; s++) begin
+        if (ev_reroute[s]) begin
+          key = key_of(
+            e1_uop[s].kind == UOP_STORE,
+            e1_uop[s].kind == UOP_STORE ? 9'(e1_uop[s].sq_id) : e1_uop[s].lq_id,
+            int'(e1_uop[s].part),
+            e1_uop[s].pair_copy
+          );
+          if (expect_parts.exists(key)) leave_e1(key);
+        end
+      end
+
       // Parts presented in their own bank
       for (int s = 0; s < Slices; s++) begin
         found = 1'b0;
@@ -433,6 +460,7 @@ module tb_csl_agu;
               ) && expect_parts[key-1].target == s) begin
             $fatal(1, "cycle %0d: slice %0d presented a second part first", cycle, s);
           end
+          leave_e1(key);
           compare("e1", expect_parts[key], e1_uop[s]);
           retire(key, "e1");
         end
@@ -561,6 +589,11 @@ module tb_csl_agu;
       issue[s] <= driving[s] ? driven[s].issue : csl_issue_t'(random64());
     end
 
+    // Change the translation mode now and then
+    if (translate_toggle_percent > 0 && $urandom_range(99) < translate_toggle_percent) begin
+      translate <= !translate;
+    end
+
     // Drive the bank model
     for (int b = 0; b < Slices; b++) begin
       allow_enable[b] <= ($urandom_range(99) < allow_percent);
@@ -677,6 +710,51 @@ module tb_csl_agu;
     drain("split sweep");
   endtask
 
+  // Directed: addresses around the Sv48 range with translation off and then on, one µop at a
+  // time. With translation off only the DTLB judges bits 63 to 56, so agu_fault stays low.
+  task automatic canonical_modes();
+    logic [63:0] addresses[6] = '{
+        64'h0000_8000_0012_3470,
+        64'h0000_7fff_ffff_fffc,
+        64'h00ff_ffff_ffff_fff8,
+        64'hffff_7fff_ffff_fff0,
+        64'h0100_0000_0000_0008,
+        64'h0000_4000_0000_0010
+    };
+    longint before_on;
+    longint before_off;
+    op_t op;
+    generate_on = 1'b0;
+    translate_toggle_percent = 0;
+    before_on = outside_on;
+    before_off = outside_off;
+    for (int mode = 0; mode < 2; mode++) begin
+      translate <= 1'(mode);
+      run_cycles(4);
+      foreach (addresses[i]) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          store_percent = kind * 100;
+          nfs_percent = 0;
+          op = make_op();
+          op.issue.size = SIZE_D;
+          op.issue.base = addresses[i] - {{52{op.issue.offset[11]}}, op.issue.offset};
+          op.slice = int'(addresses[i][7:6]);
+          op.issue.pred_bank = 2'(op.slice);
+          pending[op.slice].push_back(op);
+          run_cycles(8);
+        end
+      end
+      drain(mode ? "translation on around Sv48" : "translation off around Sv48");
+    end
+    if (outside_on - before_on < 8 || outside_off - before_off < 8) begin
+      $fatal(1, "the directed addresses around Sv48 left E1 %0d times with translation on, %0d off",
+             outside_on - before_on, outside_off - before_off);
+    end
+    store_percent = 40;
+    nfs_percent = 10;
+    translate_toggle_percent = 2;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -698,6 +776,9 @@ module tb_csl_agu;
 
     // Splits of every size and offset, in a line, across lines and pages
     split_sweep();
+
+    // The canonical check follows the translation mode
+    canonical_modes();
 
     // Bank check against a plain add
     issue_percent = 70;
@@ -861,9 +942,12 @@ module tb_csl_agu;
     if (page_steps == 0) $fatal(1, "no page step was made");
     page_carry_percent = 0;
 
-    if (accepted == 0 || delivered == 0 || rerouted == 0 || split_count == 0 || flushes == 0) begin
+    if (accepted == 0 || delivered == 0 || rerouted == 0 || split_count == 0 || flushes == 0 ||
+        outside_on == 0 || outside_off == 0) begin
       $fatal(1, "a test phase exercised nothing");
     end
+    $display("parts outside the Sv48 range: %0d with translation on, %0d off", outside_on,
+             outside_off);
     $display("TEST PASSED agu seed %0d: %0d accepted, %0d parts delivered", seed, accepted,
              delivered);
     $finish;

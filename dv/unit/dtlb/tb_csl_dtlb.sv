@@ -16,6 +16,7 @@ module tb_csl_dtlb;
   csl_uop_t [Ports-1:0] lookup_uop;
   csl_tlb_rsp_t [Ports-1:0] rsp;
   csl_xlate_t xlate;
+  logic agu_translate;
   logic sfence_valid;
   logic sfence_ready;
   csl_sfence_t sfence;
@@ -38,6 +39,7 @@ module tb_csl_dtlb;
       .lookup_uop_i      (lookup_uop),
       .rsp_o             (rsp),
       .xlate_i           (xlate),
+      .translate_o       (agu_translate),
       .sfence_valid_i    (sfence_valid),
       .sfence_ready_o    (sfence_ready),
       .sfence_i          (sfence),
@@ -122,6 +124,8 @@ module tb_csl_dtlb;
   lookup_t in_flight[Ports];
   lookup_t answering[Ports];
   csl_xlate_t xlate_next;
+  csl_xlate_t xlate_held;
+  bit xlate_held_valid = 1'b0;
   bit fence_request = 1'b0;
   csl_sfence_t fence_value;
   typedef struct {
@@ -308,7 +312,8 @@ module tb_csl_dtlb;
       $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
     });
     access.uop.va = va;
-    access.uop.agu_fault = !((va[63:47] == '0) || (va[63:47] == '1));
+    // The address unit may have seen either mode when the part left E1
+    access.uop.agu_fault = !((va[63:47] == '0) || (va[63:47] == '1)) && $urandom_range(1);
     pick = $urandom_range(99);
     access.uop.kind = (pick < 5) ? UOP_RETURN : (pick < 55) ? UOP_LOAD : UOP_STORE;
     access.tag = next_tag++;
@@ -347,19 +352,22 @@ module tb_csl_dtlb;
         $fatal(1, "cycle %0d port %0d: return not a clean hit", cycle, port);
       return;
     end
-    if (!translate_on) begin
+    // An address outside the Sv48 range follows the mode that agu_fault carries
+    if (look.access.uop.agu_fault) begin
+      if (!got.hit || got.miss || !got.fault || got.cause != (is_store ? CauseStorePage : CauseLoadPage)) begin
+        $fatal(1, "cycle %0d port %0d: non-canonical va %h not a page fault", cycle, port, va);
+      end
+      if (translate_on) reason_count["non-canonical"]++;
+      else reason_count["non-canonical, translation off since"]++;
+      return;
+    end
+    if (!translate_on || (va[63:47] != '0 && va[63:47] != '1)) begin
       if (!got.hit || got.miss || got.pa != va[55:0] || got.fault != (va[63:56] != 0) ||
           (got.fault && got.cause != (is_store ? CauseStoreAccess : CauseLoadAccess))) begin
         $fatal(1, "cycle %0d port %0d: bare answer wrong for va %h", cycle, port, va);
       end
       if (got.fault) reason_count["bare high bits"]++;
-      return;
-    end
-    if (look.access.uop.agu_fault) begin
-      if (!got.hit || got.miss || !got.fault || got.cause != (is_store ? CauseStorePage : CauseLoadPage)) begin
-        $fatal(1, "cycle %0d port %0d: non-canonical va %h not a page fault", cycle, port, va);
-      end
-      reason_count["non-canonical"]++;
+      if (translate_on) reason_count["non-canonical, translation on since"]++;
       return;
     end
     m = translate(look.xlate.asid, va[47:12]);
@@ -421,6 +429,12 @@ module tb_csl_dtlb;
         answering[p].valid = 1'b0;
       end
     end else begin
+      // The mode given to the address unit is the one of this cycle's lookups
+      if (xlate_held_valid && agu_translate != (xlate_held.sv48 && xlate_held.priv != PRIV_M)) begin
+        $fatal(1, "cycle %0d: translate_o %b for sv48 %b priv %0d", cycle, agu_translate,
+               xlate_held.sv48, xlate_held.priv);
+      end
+
       // Answers of the lookups two edges back
       for (int p = 0; p < Ports; p++) begin
         if (answering[p].valid) check_answer(p, answering[p], rsp[p]);
@@ -589,6 +603,8 @@ module tb_csl_dtlb;
     // Drive translation settings and fences
     if (xlate_change_percent > 0 && $urandom_range(99) < xlate_change_percent)
       xlate_next = random_xlate();
+    xlate_held = xlate;
+    xlate_held_valid = rst_n;
     xlate <= xlate_next;
     if (!(sfence_valid && !sfence_ready)) begin
       sfence_valid <= 1'b0;
@@ -953,6 +969,8 @@ module tb_csl_dtlb;
           "walk page fault",
           "walk access fault",
           "non-canonical",
+          "non-canonical, translation off since",
+          "non-canonical, translation on since",
           "bare high bits"
       };
       foreach (needed[i]) begin
