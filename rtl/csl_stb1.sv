@@ -44,6 +44,7 @@ module csl_stb1
 
   localparam int unsigned Entries = Cfg.stb1_entries;
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned LineGranuleW = LINE_OFFSET_W - 3;
 
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [Entries-1:0] row_t;
@@ -172,6 +173,17 @@ module csl_stb1
     end
   end
 
+  // Find an entry of the allocating part. Two parts of one store in a bank lie in one line, so
+  // the SQ id and the granule in the line name the part.
+  row_t same_part;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      same_part[i] = valid_q[i] && (sq_id_q[i] == alloc_sq_id_i) &&
+          (va_q[i][LineGranuleW-1:0] == alloc_va_i[LineGranuleW-1:0]);
+    end
+  end
+
   // Next state of the control bits
   logic alloc_kept;
   row_t valid_d;
@@ -191,7 +203,8 @@ module csl_stb1
         upper_d[i] = alloc_upper_i;
         lower_left_d[i] = 1'b0;
       end else begin
-        valid_d[i] = valid_q[i] && !killed(sq_id_q[i]) && !leave_kill[i];
+        valid_d[i] = valid_q[i] && !killed(sq_id_q[i]) && !leave_kill[i] &&
+            !(alloc_valid_i && same_part[i]);
         translated_d[i] = translated_q[i];
         upper_d[i] = upper_q[i];
         lower_left_d[i] = lower_left_q[i] || (leaving[i] && upper_q[i]);

@@ -152,6 +152,10 @@ package csl_stb1_ref_pkg;
         gone = killed(records[live[k]].sq, in) || left(records[live[k]], in);
         if (last_valid && live[k] == last_serial && !in.translate_ok) gone = 1'b1;
         if (in.alloc && full && live[k] == victim) gone = 1'b1;
+        if (in.alloc && records[live[k]].sq == in.alloc_sq &&
+            records[live[k]].part == in.alloc_part) begin
+          gone = 1'b1;
+        end
         if (!gone) kept.push_back(live[k]);
       end
       if (in.alloc && full) evictions++;

@@ -445,6 +445,22 @@ module csl_stb1_tb;
     if (mask != 8'hFF) $fatal(1, "test invalidate: entry lost by a search");
   endtask
 
+  // Directed: a part written again replaces its own entry, and the other part of its store stays
+  task automatic test_same_part();
+    byte unsigned mask;
+    int unsigned sq[GRANULE_BYTES];
+    $display("test same part: a store part allocated twice holds one entry");
+    do_reset();
+    put(64'h600, 8'hF0, 40, 8'h10, 0);
+    put(64'h601, 8'h0F, 40, 8'h20, 1);
+    put(64'h602, 8'hFF, 41, 8'h30);
+    put(64'h600, 8'h30, 40, 8'h40, 0);
+    look(64'h600, mask, sq);
+    if (mask != 8'h30) $fatal(1, "test same part: bytes %b, expected 00110000", mask);
+    expect_entry("test same part", 64'h601, 1'b1, 40);
+    expect_entry("test same part", 64'h602, 1'b1, 41);
+  endtask
+
   // Random traffic against the model. A store has one part, or two in adjacent granules of one
   // line. A part allocates when it executes and again after a failed translation, and the
   // oldest store leaves part by part once every part has translated.
@@ -623,6 +639,7 @@ module csl_stb1_tb;
     test_newest();
     test_flush_wrap();
     test_invalidate();
+    test_same_part();
     test_replaced_lower();
     test_reset();
     test_random(RandomCycles);
