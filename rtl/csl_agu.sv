@@ -46,10 +46,17 @@ module csl_agu
   localparam int unsigned GranuleOffsetW = 3;
   localparam int unsigned CanonicalLsb = 47;
   localparam int unsigned LaneW = 2 * GRANULE_BYTES;
+  localparam int unsigned CopyWait = 32;
+  localparam int unsigned AgeW = $clog2(CopyWait + 1);
 
   typedef logic [SLICE_W-1:0] slice_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [WideCountW-1:0] wide_count_t;
+  typedef logic [AgeW-1:0] age_t;
+
+  function automatic age_t older_by_one(age_t age);
+    return (age == age_t'(CopyWait)) ? age : age + 1'b1;
+  endfunction
 
   // Map the bank bits of an address to the slice that owns it
   function automatic slice_t target_of(logic [1:0] bank_bits, logic slice_low, logic narrow);
@@ -215,6 +222,8 @@ module csl_agu
   slice_t [SLICES-1:0] next_target;
   logic [SLICES-1:0] direct;
   logic [SLICES-1:0] part_done;
+  logic [SLICES-1:0] copy_late;
+  age_t [SLICES-1:0] age_q;
   logic [SLICES-1:0] present;
   logic [SLICES-1:0] append;
   logic [SLICES-1:0] push;
@@ -342,12 +351,15 @@ module csl_agu
 
     // Send the part on: the first part of an accepted µop always has its slot
     // or its queue room, and a second part waits for a promised slot or a grant.
-    assign part_done[s] = !second_q[s] || (direct[s] ? slot_q[s] : grant_q[s]);
+    // A pair copy that has waited CopyWait cycles is discarded instead, so that it
+    // reaches no bank after its SQ id could be given out again.
+    assign copy_late[s] = copy_q[s] && (age_q[s] == age_t'(CopyWait));
+    assign part_done[s] = !second_q[s] || copy_late[s] || (direct[s] ? slot_q[s] : grant_q[s]);
     assign kill[s] = flushed(
         e1_issue_q[s].is_store, e1_issue_q[s].lq_id, e1_issue_q[s].sq_id, flush_valid_i, flush_i
     );
-    assign present[s] = e1_valid_q[s] && direct[s] && part_done[s] && !kill[s];
-    assign append[s] = e1_valid_q[s] && !direct[s] && part_done[s];
+    assign present[s] = e1_valid_q[s] && direct[s] && part_done[s] && !copy_late[s] && !kill[s];
+    assign append[s] = e1_valid_q[s] && !direct[s] && part_done[s] && !copy_late[s];
     assign push[s] = append[s] && !kill[s];
 
     assign e1_valid_o[s] = present[s];
@@ -410,14 +422,17 @@ module csl_agu
         second_q[s] <= 1'b0;
         slot_q[s] <= 1'b0;
         grant_q[s] <= 1'b0;
+        age_q[s] <= '0;
       end else begin
         slot_q[s]  <= slot_allow_i[s];
         grant_q[s] <= grant[s];
+        age_q[s]   <= older_by_one(age_q[s]);
         if (e1_valid_q[s] && !kill[s] && needs_split[s]) begin
           second_q[s] <= 1'b1;
         end else if (e1_valid_q[s] && !kill[s] && !part_done[s]) begin
           second_q[s] <= 1'b1;
         end else begin
+          age_q[s] <= '0;
           e1_valid_q[s] <= issue_valid_i[s] && issue_ready_o[s] && !issue_drop[s] && !flushed(
               issue_i[s].is_store, issue_i[s].lq_id, issue_i[s].sq_id, flush_valid_i, flush_i
           );
@@ -486,7 +501,7 @@ module csl_agu
     for (int b = 0; b < SLICES; b++) begin
       push_count[b] = '0;
       for (int s = 0; s < SLICES; s++) begin
-        if (e1_valid_q[s] && !direct[s] && part_done[s] && part_target[s] == slice_t'(b)) begin
+        if (append[s] && part_target[s] == slice_t'(b)) begin
           push_count[b] = push_count[b] + 1'b1;
         end
       end
@@ -611,6 +626,10 @@ module csl_agu
     logic [Depth-1:0] occupied;
     csl_uop_t [Depth-1:0] entry_in;
     logic [Depth-1:0] dead_in;
+    age_t [Depth-1:0] entry_age_q;
+    age_t [Depth-1:0] entry_age_d;
+    age_t [Depth-1:0] age_in;
+    logic [Depth-1:0] expired;
     logic [SLICES-1:0] take;
     wide_count_t [SLICES-1:0] place;
     wide_count_t total_in;
@@ -626,6 +645,9 @@ module csl_agu
           entry_q[i].kind == UOP_STORE, entry_q[i].lq_id, entry_q[i].sq_id, flush_valid_i, flush_i
       );
       assign occupied[i] = count_q[b] > count_t'(i);
+      assign expired[i] = occupied[i] && entry_q[i].pair_copy && (older_by_one(
+          entry_age_q[i]
+      ) == age_t'(CopyWait));
     end
 
     assign reroute_valid_o[b] = (count_q[b] != '0) && !dead_q[0] && !killed[0];
@@ -646,14 +668,19 @@ module csl_agu
     end
 
     // Write the parts. A part that the flush of this cycle kills is written
-    // already marked.
+    // already marked, and so is a pair copy that reaches CopyWait cycles.
     always_comb begin
       entry_in = entry_q;
-      dead_in  = dead_q | (killed & occupied);
+      dead_in  = dead_q | (killed & occupied) | expired;
+      for (int i = 0; i < Depth; i++) begin
+        age_in[i] = older_by_one(entry_age_q[i]);
+      end
       for (int s = 0; s < SLICES; s++) begin
         if (take[s] && place[s] < wide_count_t'(Depth)) begin
           entry_in[place[s][CountW-1:0]] = part_uop[s];
-          dead_in[place[s][CountW-1:0]]  = kill[s];
+          age_in[place[s][CountW-1:0]] = older_by_one(age_q[s]);
+          dead_in[place[s][CountW-1:0]] = kill[s] ||
+              (copy_q[s] && (older_by_one(age_q[s]) == age_t'(CopyWait)));
         end
       end
     end
@@ -664,7 +691,8 @@ module csl_agu
     for (genvar i = 0; i < Depth; i++) begin : g_shift
       localparam int unsigned Next = (i + 1 < Depth) ? i + 1 : i;
       assign entry_d[i] = shift ? entry_in[Next] : entry_in[i];
-      assign dead_d[i]  = shift ? dead_in[Next] : dead_in[i];
+      assign entry_age_d[i] = shift ? age_in[Next] : age_in[i];
+      assign dead_d[i] = shift ? dead_in[Next] : dead_in[i];
     end
 
     assign total   = total_in - wide_count_t'(shift);
@@ -682,6 +710,7 @@ module csl_agu
 
     always_ff @(posedge clk_i) begin
       entry_q <= entry_d;
+      entry_age_q <= entry_age_d;
     end
 
 `ifndef SYNTHESIS
@@ -700,9 +729,9 @@ module csl_agu
     assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_pop_i[b] |-> reroute_valid_o[b])
     else $error("reroute queue %0d popped while empty", b);
 
-    // Head is stable until popped or flushed
+    // Head is stable until popped, flushed or discarded as a late pair copy
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        reroute_valid_o[b] && !reroute_pop_i[b] && !flush_valid_i
+        reroute_valid_o[b] && !reroute_pop_i[b] && !flush_valid_i && !expired[0]
         |=> (reroute_valid_o[b] || flush_valid_i) && $stable(
         reroute_uop_o[b]
     ))

@@ -10,6 +10,8 @@ module tb_csl_agu;
   localparam int MaxLive = 48;
   localparam int MaxStall = 6;
   localparam int Timeout = 2000;
+  // Cycles after its issue by which a pair copy part leaves its slice or queue for its bank
+  localparam int CopyWait = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -100,7 +102,7 @@ module tb_csl_agu;
   int stall[Slices];
   longint last_accept[Slices];
   int last_slice[Slices];
-  longint last_seq[Slices][Slices];
+  longint slice_accept[Slices][Slices];
   logic [Slices-1:0] allow_prev;
 
   // Phase knobs
@@ -123,6 +125,12 @@ module tb_csl_agu;
   int pair_percent = 0;
   longint pairs_both = 0;
   longint pairs_alone = 0;
+  int pair_odd_percent = 0;
+  int copy_lag = 0;
+  longint allow_off_until[Slices] = '{default: 0};
+  longint pop_off_until[Slices] = '{default: 0};
+  longint copies_sent = 0;
+  longint copies_dropped = 0;
   int seed = 1;
 
   // Window counters of the readiness phases
@@ -230,10 +238,25 @@ module tb_csl_agu;
     longint seq;
     if (!expect_parts.exists(key)) $fatal(1, "cycle %0d: %s of a part not expected", cycle, why);
     seq = expect_parts[key].seq;
+    if (expect_parts[key].uop.pair_copy && why != "flush") copies_sent++;
     expect_parts.delete(key);
     live_parts[seq]--;
     if (live_parts[seq] == 0) live_parts.delete(seq);
     delivered++;
+  endfunction
+
+  // Discard the pair copy parts that did not reach their bank in time. A part delivered later is
+  // then unexpected.
+  function automatic void discard_late_copies();
+    int keys[$];
+    foreach (expect_parts[k]) begin
+      if (expect_parts[k].uop.pair_copy && cycle - expect_parts[k].accept >= CopyWait) begin
+        keys.push_back(k);
+      end
+    end
+    foreach (keys[i]) retire(keys[i], "flush");
+    delivered -= keys.size();
+    copies_dropped += keys.size();
   endfunction
 
   // Build one µop in program order
@@ -301,8 +324,9 @@ module tb_csl_agu;
     va = op.issue.base + {{52{op.issue.offset[11]}}, op.issue.offset};
     op.issue.nfs = 1'b0;
     op.issue.pair_issue = 1'b1;
-    va[2:0] = va[2:0] & ~3'((1 << op.issue.size) - 1);
+    if ($urandom_range(99) >= pair_odd_percent) va[2:0] = va[2:0] & ~3'((1 << op.issue.size) - 1);
     op.slice = 2 * int'(va[6]);
+    if ($urandom_range(99) < pair_odd_percent) op.slice = 2 - op.slice;
     op.issue.pred_bank = 2'(op.slice);
     op.issue.base = va - {{52{op.issue.offset[11]}}, op.issue.offset};
   endfunction
@@ -392,6 +416,7 @@ module tb_csl_agu;
             pairs_alone++;
           end else if (both[s] && (s % 2 == 1)) begin
             pairs_both++;
+            if (copy_lag > 0) allow_off_until[s] = cycle + copy_lag;
           end
         end
       end
@@ -472,15 +497,17 @@ module tb_csl_agu;
           end else if (expect_parts.exists(key - 1) && expect_parts[key-1].target == b) begin
             $fatal(1, "cycle %0d: bank %0d popped a second part before the first", cycle, b);
           end
-          if (expect_parts[key].seq < last_seq[expect_parts[key].slice][b]) begin
+          if (expect_parts[key].accept < slice_accept[expect_parts[key].slice][b]) begin
             $fatal(1, "cycle %0d: bank %0d order from slice %0d broken", cycle, b,
                    expect_parts[key].slice);
           end
-          last_seq[expect_parts[key].slice][b] = expect_parts[key].seq;
+          slice_accept[expect_parts[key].slice][b] = expect_parts[key].accept;
           compare("reroute", expect_parts[key], reroute_uop[b]);
           retire(key, "pop");
         end
       end
+
+      discard_late_copies();
 
       // Remove flushed work
       if (flush_valid) begin
@@ -563,8 +590,10 @@ module tb_csl_agu;
 
     // Drive the bank model
     for (int b = 0; b < Slices; b++) begin
-      allow_enable[b] <= ($urandom_range(99) < allow_percent);
-      pop_enable[b]   <= ($urandom_range(99) < pop_percent) || (stall[b] >= MaxStall);
+      allow_enable[b] <= ($urandom_range(99) < allow_percent) && (cycle >= allow_off_until[b]);
+      pop_enable[b] <= (($urandom_range(
+          99
+      ) < pop_percent) || (stall[b] >= MaxStall)) && (cycle >= pop_off_until[b]);
     end
 
     // Drive a flush
@@ -598,7 +627,7 @@ module tb_csl_agu;
       last_accept[b] = -1;
       last_slice[b] = -1;
       stall[b] = 0;
-      for (int s = 0; s < Slices; s++) last_seq[s][b] = -1;
+      for (int s = 0; s < Slices; s++) slice_accept[s][b] = -1;
     end
   endtask
 
@@ -675,6 +704,55 @@ module tb_csl_agu;
     store_percent = 40;
     nfs_percent   = 10;
     drain("split sweep");
+  endtask
+
+  // Directed pair copies of a split store. The upper bank withholds its slot after the issue
+  // for less or more than CopyWait cycles, the pair is offered on the other pair's ports with
+  // the queue of the upper bank popping in time or too late, and the second part lies in the
+  // other pair.
+  task automatic copy_cases();
+    localparam int Shapes = 5;
+    localparam int WantSent[Shapes] = '{2, 1, 2, 0, 2};
+    localparam int WantDropped[Shapes] = '{0, 1, 0, 2, 0};
+    op_t op;
+    logic [63:0] va;
+    longint sent_before;
+    longint dropped_before;
+    allow_percent = 100;
+    pop_percent   = 100;
+    store_percent = 100;
+    nfs_percent   = 0;
+    for (int shape = 0; shape < Shapes; shape++) begin
+      generate_on = 1'b0;
+      op = make_op();
+      va = 64'h0000_2bad_cafe_0000;
+      va[6:0] = (shape == 4) ? 7'h3d : 7'h25;
+      op.issue.size = SIZE_W;
+      op.issue.nfs = 1'b0;
+      op.issue.pair_issue = 1'b1;
+      op.issue.base = va - {{52{op.issue.offset[11]}}, op.issue.offset};
+      op.slice = (shape == 2 || shape == 3) ? 2 : 0;
+      op.issue.pred_bank = 2'(op.slice);
+      copy_lag = (shape == 0) ? CopyWait - 12 : (shape == 1) ? CopyWait + 8 : 0;
+      if (shape == 3) pop_off_until[1] = cycle + CopyWait + 8;
+      sent_before = copies_sent;
+      dropped_before = copies_dropped;
+      pair_pending[op.slice/2].push_back(op);
+      run_cycles(CopyWait + 16);
+      copy_lag = 0;
+      drain($sformatf("pair copy case %0d", shape));
+      $display("pair copy case %0d: %0d copy parts sent, %0d discarded", shape,
+               copies_sent - sent_before, copies_dropped - dropped_before);
+      if (copies_sent - sent_before != WantSent[shape] ||
+          copies_dropped - dropped_before != WantDropped[shape]) begin
+        $fatal(1, "pair copy case %0d: want %0d sent and %0d discarded", shape, WantSent[shape],
+               WantDropped[shape]);
+      end
+    end
+    allow_percent = 85;
+    pop_percent   = 70;
+    store_percent = 40;
+    nfs_percent   = 10;
   endtask
 
   initial begin
@@ -829,9 +907,11 @@ module tb_csl_agu;
     flush_percent = 0;
     drain("reset in traffic");
 
-    // Stores issued on both ports of a pair, in variant B
+    // Stores issued on both ports of a pair, in variant B, some split or on the other pair's ports
     if (Cfg.variant == VARIANT_B) begin
-      pair_percent  = 40;
+      copy_cases();
+      pair_percent = 40;
+      pair_odd_percent = 25;
       store_percent = 60;
       flush_percent = 2;
       run_cycles(6000);
@@ -839,8 +919,10 @@ module tb_csl_agu;
       drain("pair-issued stores");
       $display("pair-issued stores: %0d taken on both ports, %0d on one port alone", pairs_both,
                pairs_alone);
+      $display("pair copies: %0d parts sent, %0d discarded late", copies_sent, copies_dropped);
       if (pairs_both == 0 || pairs_alone == 0) $fatal(1, "pair issue was not exercised both ways");
-      pair_percent  = 0;
+      pair_percent = 0;
+      pair_odd_percent = 0;
       store_percent = 40;
     end
 
