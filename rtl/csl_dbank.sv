@@ -59,6 +59,7 @@ module csl_dbank
     input logic          flush_valid_i,
     input csl_flush_t    flush_i,
     input logic          stb1_purge_i,
+    input logic          copy_live_i,
     input csl_bank_map_e map_request_i,
 
     // Bank fence
@@ -368,9 +369,11 @@ module csl_dbank
   assign e3_load = e3_uop_valid && (e3_uop_q.kind == UOP_LOAD);
   assign translated = tlb_rsp_i.hit && !tlb_rsp_i.fault && !e3_uop_q.agu_fault;
 
-  // Write stores into STB1 at the end of E2 and search it for loads
+  // Write stores into STB1 at the end of E2 and search it for loads. A pair copy is written only
+  // while STB2 holds its store uncommitted (copy_live_i), because it can reach the bank after
+  // the lower half has completed the store.
   assign stb1_alloc = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_STORE) && !e2_uop_q.nfs &&
-      !(flush_valid_i && uop_removed(
+      (copy_live_i || !e2_uop_q.pair_copy) && !(flush_valid_i && uop_removed(
       flush_i, e2_uop_q.kind, e2_uop_q.lq_id, e2_uop_q.sq_id
   ));
   assign stb1_search = (e2_op_q == OP_UOP) && (e2_uop_q.kind == UOP_LOAD) && !e2_uop_q.skip_stb1;

@@ -174,6 +174,9 @@ module csl_lsu
   sq_id_t visible_sq_id;
   sq_id_t stb2_head_sq_id;
   logic stb2_empty;
+  logic [Cfg.stb2_entries-1:0] stb2_uncommitted;
+  logic [Cfg.stb2_entries-1:0] stb2_wrap;
+  logic [Banks-1:0] copy_live;
 
   // L2 port internals
   logic read_valid;
@@ -437,6 +440,7 @@ module csl_lsu
         .flush_valid_i    (flush_valid_i),
         .flush_i          (flush_i),
         .stb1_purge_i     (fence_clear),
+        .copy_live_i      (copy_live[bank]),
         .map_request_i    (bank_map_request),
         .pair_active_i    (pair_active),
         .pair_i           (pair_event[bank^1]),
@@ -472,6 +476,16 @@ module csl_lsu
       assign stage_done[bank] = fill_done[bank];
       assign port_probe_ready[bank] = probe_ready[bank];
       assign port_probe_done[bank] = probe_done[bank];
+    end
+
+    // Look up the store of a pair copy in E2 of an upper bank
+    if ((Cfg.variant == VARIANT_B) && ((bank % 2) == 1)) begin : g_copy_live
+      logic [SQ_IDX_W-1:0] copy_index;
+      assign copy_index = e2_uop[bank].sq_id[SQ_IDX_W-1:0];
+      assign copy_live[bank] = stb2_uncommitted[copy_index] &&
+          (stb2_wrap[copy_index] == e2_uop[bank].sq_id[SQ_ID_W-1]);
+    end else begin : g_no_copy
+      assign copy_live[bank] = 1'b0;
     end
 
     // Hide the upper half of a pair-issued store from the units behind the banks
@@ -549,6 +563,8 @@ module csl_lsu
       .wb_ready_i        (wb_ready),
       .visible_sq_id_o   (visible_sq_id),
       .head_sq_id_o      (stb2_head_sq_id),
+      .uncommitted_o     (stb2_uncommitted),
+      .wrap_o            (stb2_wrap),
       .empty_o           (stb2_empty),
       .flush_valid_i     (flush_valid_i),
       .flush_i           (flush_i),
@@ -1077,6 +1093,27 @@ module csl_lsu
   else $error("probe acknowledged twice");
   assert property (@(posedge clk_i) disable iff (!rst_ni) probes_open_q <= 2'd1)
   else $error("probe taken before the last one was acknowledged");
+
+  // Write a store part into an STB1 only while STB2 holds it uncommitted under the same SQ id and
+  // wrap bit, so that no entry outlives its store. A part other than a pair copy is written before
+  // its translation or by its replay, and never while it waits for a walk.
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_stb1_check
+    sq_id_t alloc_sq_id;
+    logic [SQ_IDX_W-1:0] alloc_index;
+    logic alloc_part;
+    logic alloc_copy;
+
+    assign alloc_sq_id = g_bank[bank].u_dbank.e2_uop_q.sq_id;
+    assign alloc_index = alloc_sq_id[SQ_IDX_W-1:0];
+    assign alloc_part  = g_bank[bank].u_dbank.e2_uop_q.split && g_bank[bank].u_dbank.e2_uop_q.part;
+    assign alloc_copy  = g_bank[bank].u_dbank.e2_uop_q.pair_copy;
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_bank[bank].u_dbank.u_stb1.alloc_kept |-> stb2_uncommitted[alloc_index] &&
+        (stb2_wrap[alloc_index] == alloc_sq_id[SQ_ID_W-1]) &&
+        (alloc_copy || u_stb2.stb1_open[alloc_index][alloc_part]))
+    else $error("bank %0d wrote STB1 for SQ id %h, not open in STB2", bank, alloc_sq_id);
+  end
 
   // Replicated pairs take fills and probes in the same slots and keep the same lines
   if (Cfg.variant == VARIANT_B) begin : g_pair_check

@@ -4,7 +4,8 @@ module csl_stb2
   import csl_pkg::*;
 #(
     parameter csl_cfg_t Cfg = CslCfgDefault,
-    localparam int unsigned WbCountW = $clog2(Cfg.wb_entries + 1)
+    localparam int unsigned WbCountW = $clog2(Cfg.wb_entries + 1),
+    localparam int unsigned SqDepth = Cfg.stb2_entries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,6 +45,8 @@ module csl_stb2
     input  logic              [       SLICES-1:0]               wb_ready_i,
     output sq_id_t                                              visible_sq_id_o,
     output sq_id_t                                              head_sq_id_o,
+    output logic              [      SqDepth-1:0]               uncommitted_o,
+    output logic              [      SqDepth-1:0]               wrap_o,
     output logic                                                empty_o,
 
     // Recovery
@@ -529,6 +532,10 @@ module csl_stb2
   // The head stays on a split store until its last part has left STB2
   assign head_sq_id_o = head_q;
 
+  // Show the entries that hold a store not yet committed, for the STB1 writes of pair copies
+  assign uncommitted_o = valid_q & ~committed_q;
+  assign wrap_o = wrap_q;
+
   // Entry state
 
   // Set up every registered allocation, and validate only those that the flush
@@ -867,6 +874,19 @@ module csl_stb2
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           store_valid[bank] && store_valid[peer] |->
           (store_index[bank] != store_index[peer]) || (store_part[bank] != store_part[peer]));
+    end
+  end
+
+  // Name the parts that an STB1 may take other than by a pair copy: parts of held stores that
+  // have neither translated nor wait for a walk. csl_lsu checks STB1 allocations against them.
+  logic [Parts-1:0] stb1_open[Depth];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      for (int unsigned part = 0; part < Parts; part++) begin
+        stb1_open[entry][part] = valid_q[entry] && !committed_q[entry] &&
+            (state_q[entry][part] inside {PART_IDLE, PART_SENT});
+      end
     end
   end
 

@@ -96,6 +96,7 @@ module csl_dbank_tb;
       .flush_valid_i    (flush_valid_i),
       .flush_i          (flush_i),
       .stb1_purge_i     (stb1_purge_i),
+      .copy_live_i      (1'b1),
       .map_request_i    (MAP_FULL),
       .fence_freeze_i   (1'b0),
       .fence_clear_i    (1'b0),

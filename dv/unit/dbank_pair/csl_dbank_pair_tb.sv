@@ -104,6 +104,7 @@ module csl_dbank_pair_tb;
         .flush_valid_i    (flush_valid),
         .flush_i          (flush_point),
         .stb1_purge_i     (1'b0),
+        .copy_live_i      (1'b1),
         .map_request_i    (MAP_FULL),
         .fence_freeze_i   (1'b0),
         .fence_clear_i    (1'b0),
