@@ -712,9 +712,8 @@ it as an upper part (``alloc_upper_i``).
      - A byte is forwarded only from a store part that covers it, was
        translated, and has the PA of the load.
 
-The environment allows one E2 operation a cycle and allocates a store part
-again only after STB1 has dropped it (a failed translation, a flush, a purge
-or its write-out). ``alloc_upper_i`` is free except at the start of a line
+The environment allows one E2 operation a cycle and may allocate a store part
+again at any time, also while STB1 holds it. ``alloc_upper_i`` is free except at the start of a line
 (VA granule 0), where a second part belongs to another bank. A part marked
 as upper is dropped by the second write-out of its SQ id after its
 allocation, and every other part by the first, whether or not a lower part

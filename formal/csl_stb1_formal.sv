@@ -243,9 +243,6 @@ module csl_stb1_formal
   // Mark no upper part at the start of a line, because its lower part lies in another bank
   assume property (@(posedge clk_i) !alloc_upper_i || (alloc_va_i != '0));
 
-  // Allocate a store part again only once STB1 no longer holds it
-  assume property (@(posedge clk_i) !alloc_valid_i || !part_held_q[alloc_sq_id_i][alloc_va_i]);
-
   // Properties
 `ifdef FORMAL
   for (genvar b = 0; b < GRANULE_BYTES; b++) begin : g_byte
