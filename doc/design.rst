@@ -650,7 +650,12 @@ part that a flush of the same cycle removes. The part takes the
 lowest-numbered free entry if there is one. When all entries are valid it
 replaces the least recently allocated entry, whatever its state in STB2.
 A 16 × 16 recency matrix keeps the allocation order of all entries. An
-allocation marks its entry newer than every other entry.
+allocation marks its entry newer than every other entry. It also
+invalidates a valid entry of the same store part, which has the same SQ id
+and the same granule of the line, because the two parts of a store that lie
+in one bank lie in one line. A part that reaches E2 again while STB2 holds
+it (a pair copy that arrives after the replay of its part, for example)
+therefore holds one entry.
 
 The entry is written at the end of E2. In E3 the part's translation writes
 the PA granule and sets translated. A part that does not translate in E3
@@ -710,9 +715,10 @@ Invalidation
    * - The allocating part fails to translate in E3
      - Its own entry
 
-A valid entry therefore always holds a part that is still in STB2, which
-keeps its SQ id unique among the valid entries of all banks except for the
-two parts of a split store.
+With the rules for pair copies (see Variant B), a valid entry therefore
+always holds a part that is still in STB2, which keeps its SQ id unique
+among the valid entries of all banks except for the two parts of a split
+store and the upper half of a pair-issued store.
 
 The write-buffer port carries only the SQ id, so STB1 must tell the two
 parts of a split store in one bank apart. Both lie in one line, and STB2
@@ -1634,6 +1640,29 @@ store enters the write buffers. A store that misses the DTLB loses both
 entries, because the STB1 drops an entry whose translation failed. Its
 replay from STB2 takes one slot in both banks, with the upper half again
 marked ``pair_copy``, so it writes both STB1s as the issue did.
+
+The upper half can reach its bank long after the lower half, because its
+second part waits for its own slot and its rerouted parts wait in the queue
+of another bank. By then the lower half may have completed the store, and
+the core may have committed it. Two rules keep such a copy from leaving an
+entry behind its store:
+
+* The upper bank writes a copy into STB1 only while STB2 holds its store
+  uncommitted under the copy's SQ id and wrap bit. ``csl_lsu`` looks the
+  SQ id of the copy in E2 up in STB2's registered valid, committed and wrap
+  bits (``copy_live_i``). A store leaves STB2 at least two cycles after its
+  commit, so its write-out removes every entry written before.
+* A copy part that is still in its slice or in a reroute queue 32 cycles
+  after its issue is discarded, so every copy reaches E2 by cycle 33. The
+  SQ id with the same wrap bit is given out again only after the store and
+  the 112 stores behind it have left STB2, two a cycle, which is cycle 57 at
+  the earliest. The lookup therefore never finds a younger store under the
+  copy's SQ id.
+
+A copy that writes STB1 after its part was replayed replaces the entry of
+the replay, as any repeated allocation does. Assertions in ``csl_lsu``
+check that every STB1 allocation names a store that STB2 holds uncommitted
+under the same SQ id and wrap bit.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication
 (``pairs_replicated`` is false). A store can still be accepted there as a

@@ -14,7 +14,8 @@ slot path), made on the written changes before their RTL. Row 30 was found
 by a directed test written from the Interface and Design pages. Rows 31 to
 37 come from a review of the third round (the flush paths of the LQ, its
 failed-check redispatch, and the drain's progress with split stores), made
-in the same way. Every fix is part of the
+in the same way. Row 38 is a fault reproduced at the ports of ``csl_lsu``
+after the units were laid out. Every fix is part of the
 Design and Interface pages.
 
 Tests named below are directed top-level tests in ``dv/tb`` and unit tests
@@ -510,3 +511,24 @@ row whose feature is not in this release says so.
        the Formal proofs page were rewritten.
      - not applicable
      - done
+   * - 38
+     - Variant B. A split store is pair-issued in the cycle before woken loads
+       take the upper bank's slots. The lower half completes and the store
+       is committed and written out, and the upper half's second part reaches
+       its bank about 20 cycles later and allocates an STB1 entry that nothing
+       removes. A later load of that bank takes the stale byte, and once the
+       SQ id comes back it passes the STB2 check of a younger load. With
+       DTLB misses the same late part allocates after its replay and leaves
+       three entries of one store.
+     - Data corruption
+     - The upper bank writes a pair copy into STB1 only while STB2 holds its
+       store uncommitted under the same SQ id and wrap bit. A copy still in
+       its slice or a reroute queue 32 cycles after its issue is discarded,
+       so it never meets a reused SQ id. An allocation replaces the entry of
+       the same store part.
+     - The ``dv/unit/agu`` pair copy cases (variant B) and the STB1 unit
+       testbench case ``test same part``, which fail before the fix, and
+       assertions in ``csl_lsu`` on every STB1 allocation, which stop
+       ``split_forwarding`` on variant B before the fix
+     - run: the unit cases, the STB1 proof and the variant B pair and
+       forwarding tests pass

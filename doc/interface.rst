@@ -690,7 +690,11 @@ reroute. In variant B a pair-issued store is a store of both banks of its
 pair, so a load sees it on either port of the pair. A store without
 ``nfs`` that replayed after a DTLB miss is a store of both banks as well,
 and a load issued on either port of the pair in or after the cycle in which
-the store completes sees it.
+the store completes sees it. The upper half of a pair-issued store is
+discarded when it has not reached its bank 32 cycles after its issue, or
+reaches it after the store's commit. Loads of the upper bank then do not
+see the store, and one that needs its bytes is redispatched with
+``skip_stb1`` set, which costs time only.
 
 A load whose bytes come partly from STB1 and whose line misses returns
 ``cancel`` = 1 in cycle 4 and takes its data after the fill, when the STB1
