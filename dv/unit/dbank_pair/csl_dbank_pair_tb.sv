@@ -60,6 +60,7 @@ module csl_dbank_pair_tb;
   csl_store_commit_t               wb_store;
   logic                            flush_valid;
   csl_flush_t                      flush_point;
+  logic              [  Sides-1:0] copy_live = '1;
 
   for (genvar side = 0; side < Sides; side++) begin : g_bank
     csl_dbank #(
@@ -104,7 +105,7 @@ module csl_dbank_pair_tb;
         .flush_valid_i    (flush_valid),
         .flush_i          (flush_point),
         .stb1_purge_i     (1'b0),
-        .copy_live_i      (1'b1),
+        .copy_live_i      (copy_live[side]),
         .map_request_i    (MAP_FULL),
         .fence_freeze_i   (1'b0),
         .fence_clear_i    (1'b0),
@@ -1289,6 +1290,39 @@ module csl_dbank_pair_tb;
     $display("test store alone: 8 stores forwarded only in their own bank");
   endtask
 
+  // Directed: a pair copy whose store STB2 no longer holds uncommitted writes no STB1 entry
+  task automatic test_late_copy();
+    result_t result;
+    $display("test late copy: the upper bank drops the copy of a committed store");
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned va;
+      csl_uop_t store;
+      va = line_va(round, 1, 8) | 64'(round << 3);
+      store = make_store(va, 8'hFF, 1'b0);
+      hold_commits = 1'b1;
+      copy_live = 2'b01;
+      twin_q.push_back(store);
+      while (twin_q.size() > 0) step();
+      step(2);
+      copy_live = '1;
+      side_load(0, va, result);
+      if (!result.first_hit[0] || result.data !== store.data) begin
+        $fatal(1, "test late copy: bank %0d read %h hit %0d, store %h", Lower, result.data,
+               result.first_hit[0], store.data);
+      end
+      side_load(1, va, result);
+      if (result.first_hit[1] || result.first_stb1[1] != 0) begin
+        $fatal(1, "test late copy: bank %0d took STB1 bytes %b and hit %0d on an absent line",
+               Lower + 1, result.first_stb1[1], result.first_hit[1]);
+      end
+      hold_commits = 1'b0;
+      wait_drained(500, "test late copy");
+      twin_load(va, result);
+      if (result.data !== store.data) $fatal(1, "test late copy: committed store lost");
+    end
+    $display("test late copy: 4 copies dropped, their stores forwarded in the lower bank");
+  endtask
+
   // Directed: every source waits, on both banks at once
   task automatic test_priority();
     longint granted[Sides][string];
@@ -1514,6 +1548,7 @@ module csl_dbank_pair_tb;
     test_probe();
     test_pair_store();
     test_store_alone();
+    test_late_copy();
     test_priority();
     test_random(random_cycles, 1'b1);
 
