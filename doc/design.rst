@@ -1650,8 +1650,9 @@ entry behind its store:
 * The upper bank writes a copy into STB1 only while STB2 holds its store
   uncommitted under the copy's SQ id and wrap bit. ``csl_lsu`` looks the
   SQ id of the copy in E2 up in STB2's registered valid, committed and wrap
-  bits (``copy_live_i``). A store leaves STB2 at least two cycles after its
-  commit, so its write-out removes every entry written before.
+  bits (``copy_live_i``). A store enters the write buffers two cycles after
+  its commit at the earliest, so its write-out removes every entry written
+  up to the cycle of the commit.
 * A copy part that is still in its slice or in a reroute queue 32 cycles
   after its issue is discarded, so every copy reaches E2 by cycle 33. The
   SQ id with the same wrap bit is given out again only after the store and
