@@ -526,9 +526,11 @@ row whose feature is not in this release says so.
        its slice or a reroute queue 32 cycles after its issue is discarded,
        so it never meets a reused SQ id. An allocation replaces the entry of
        the same store part.
-     - The ``dv/unit/agu`` pair copy cases (variant B) and the STB1 unit
-       testbench case ``test same part``, which fail before the fix, and
-       assertions in ``csl_lsu`` on every STB1 allocation, which stop
-       ``split_forwarding`` on variant B before the fix
-     - run: the unit cases, the STB1 proof and the variant B pair and
-       forwarding tests pass
+     - ``pair_late_copy`` in ``dv/tb/pair_tests.py``, the ``dv/unit/agu``
+       pair copy cases (variant B), the ``dv/unit/dbank_pair`` late copy case
+       and the STB1 unit testbench case ``test same part``, and assertions in
+       ``csl_lsu`` on every STB1 allocation, which stop ``split_forwarding``
+       on variant B before the fix
+     - run: ``pair_late_copy``, the agu and STB1 cases fail before the fix;
+       all of them, the STB1 proof and the variant B pair and forwarding
+       tests pass after it

@@ -770,6 +770,15 @@ because both banks hold the same lines.
        that is not cached. Both loads must return the store's value in
        cycle 4 without a redispatch, which only an STB1 entry in their own
        bank allows, so the replay must have written both STB1s
+   * - pair_late_copy
+     - Two rounds of eight 4-byte stores at line offset 0x25 of cached lines
+       of pair 0, pair-issued one every other cycle from the FILL of a cold
+       line on, the rounds in cycles of opposite parity. Younger loads of the
+       cold line, issued first, wait for the FILL at odd LQ indices, so that
+       their wake-ups hold the upper bank's slots while the stores complete
+       and commit. Once every store has been committed for 60 cycles, a load
+       of granule 0x28 of each stored line on the upper port must hit in
+       cycle 4 without a redispatch, because no store is left in STB2
 
 The slot arbiter of one bank has a testbench of its own in
 ``dv/unit/arb``. It drives every source of ``csl_dbank_arb`` at random,

@@ -409,6 +409,104 @@ async def pair_store_tlb_miss(dut):
     finish(harness, "pair_store_tlb_miss")
 
 
+@cocotb.test()
+async def pair_late_copy(dut):
+    """The upper half of a split pair-issued store that reaches its bank late leaves no STB1 entry behind its store."""
+    rng = random.Random(68)
+    harness = make(dut, 68, [], core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+    rounds = 2
+    stores_per_round = 8
+    hits = [pair_line(0, 80 + index, set_index=2) for index in range(2)]
+    stored = [pair_line(0, 82 + index % 4, set_index=10 + index // 4) for index in range(rounds * stores_per_round)]
+    missed = [pair_line(0, 90 + round_index, set_index=3) for round_index in range(rounds)]
+    await warm(harness, hits + stored)
+
+    # In each round, split stores of cached lines are offered one every other cycle from the FILL
+    # of a cold line on. Younger loads of that line, issued first, wait for the FILL at odd LQ
+    # indices, so that their wake-ups take the upper bank's slots while the stores complete and
+    # commit. The two rounds offer the stores in cycles of opposite parity, so that one store is
+    # accepted in the cycle in which the wake-ups start. The loads between the waiting ones hit.
+    program = []
+    round_of = {}
+    offset_of = {}
+    next_lq = harness.core.next_lq
+    for round_index in range(rounds):
+        for index in range(stores_per_round):
+            line = stored[round_index * stores_per_round + index]
+            round_of[len(program)] = round_index
+            offset_of[len(program)] = 2 * index + round_index
+            program.append(MemOp(STORE, line + 0x25, 4, rng.getrandbits(32)))
+        if next_lq % 2:
+            round_of[len(program)] = round_index
+            program.append(MemOp(LOAD, hits[0], 8))
+            next_lq += 1
+        for index in range(24):
+            round_of[len(program)] = round_index
+            program.append(MemOp(LOAD, hits[index % 2] + 8 * (index % 8), 8))
+            round_of[len(program)] = round_index
+            program.append(MemOp(LOAD, missed[round_index] + 8 * (index % 8), 8))
+            next_lq += 2
+    first_load = len(program)
+    for line in stored:
+        program.append(MemOp(LOAD, line + 0x28, 8))
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, issue_window=160, offset_mode="zero")
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    fills = {}
+
+    def on_fill(event, *args):
+        for round_index, line in enumerate(missed):
+            if event == "fill" and args[0] == line // 64 and round_index not in fills:
+                fills[round_index] = harness.env.cycle
+
+    harness.l2.listeners.append(on_fill)
+
+    # The hits and the final loads go to the upper port
+    def port_of(core, uop, port):
+        if uop.seq >= first_load or (uop.op.va & ~63) in hits:
+            return 1
+        return 0
+
+    def issue_when(core, uop):
+        if uop.seq >= first_load:
+            stores = [core._find_seq(seq) for seq in offset_of]
+            if any(store is None or store.commit_cycle is None for store in stores):
+                return False
+            return harness.env.cycle >= max(store.commit_cycle for store in stores) + 60
+        round_index = round_of[uop.seq]
+        if uop.op.is_store:
+            return round_index in fills and harness.env.cycle >= fills[round_index] + offset_of[uop.seq]
+        return round_index == 0 or harness.env.cycle >= fills.get(round_index - 1, harness.env.cycle + 1) + 60
+
+    core.port_filter = port_of
+    core.issue_filter = issue_when
+    await until(harness, core.done, 40000, "retirement of the stores and loads")
+    harness.l2.listeners.remove(on_fill)
+
+    # No store is in STB2 when the final loads issue, and their lines are cached, so each hits
+    stores = [core.retired_stores[seq] for seq in sorted(offset_of)]
+    unpaired = [store.describe() for store in stores if not store.pair]
+    if unpaired:
+        raise AssertionError(f"stores not pair-issued: {unpaired[:3]}")
+    failed = []
+    for seq in range(first_load, len(program)):
+        load = core.retired_loads[seq]
+        if load.redispatches or load.cycle4 != "data":
+            failed.append(f"{load.describe()} on port {load.issues[0][1]}: cycle 4 {load.cycle4}, {load.redispatches} redispatches")
+    for round_index in range(rounds):
+        harness.log.info(
+            "pair late copy: round %d FILL in cycle %d, stores issued in cycles %s",
+            round_index,
+            fills.get(round_index, -1),
+            [store.issue_cycle for store in stores[round_index * stores_per_round : (round_index + 1) * stores_per_round]],
+        )
+    harness.log.info("pair late copy: %d of %d loads of the stored lines hit", len(stores) - len(failed), len(stores))
+    if failed:
+        raise AssertionError(f"{len(failed)} loads took bytes of a store no longer in STB2: " + "; ".join(failed[:4]))
+    await drain(harness)
+    finish(harness, "pair_late_copy")
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "pair_replacement",
@@ -418,6 +516,7 @@ TESTS = [
     "pair_sustained_loads",
     "pair_replays",
     "pair_store_tlb_miss",
+    "pair_late_copy",
 ]
 
 KNOWN_FAILURES = {}
