@@ -152,7 +152,12 @@ The address unit sets ``pair_copy`` on the parts of the upper half of a
 pair-issued store. The bank treats such a part as a store, allocates and
 translates its STB1 entry, and reports it in ``e3_o``. ``csl_lsu`` clears
 ``valid`` of such ``e3_o`` and ``e4_o`` records before STB2, the LQ, the
-predictors and the atomics unit see them.
+predictors and the atomics unit see them. STB2 shows its entries that hold a
+store not yet committed (``uncommitted_o``) and their wrap bits
+(``wrap_o``), and ``csl_lsu`` tells each upper bank whether the store of the
+copy in its E2 is among them (``copy_live_i``). The bank allocates an STB1
+entry for a copy only then. The address unit discards a copy part that has
+not left its slice or queue 32 cycles after its issue.
 
 Translation
 -----------
