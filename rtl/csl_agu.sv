@@ -725,6 +725,11 @@ module csl_agu
         wide_count_t'(count_q[b]) + push_count[b] + reserved[b] <= wide_count_t'(Depth))
     else $error("reroute queue %0d has no room for the open slices", b);
 
+    // Show a pair copy only within CopyWait cycles of its issue
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        reroute_valid_o[b] && entry_q[0].pair_copy |-> entry_age_q[0] < age_t'(CopyWait))
+    else $error("reroute queue %0d showed a pair copy past its wait", b);
+
     // Pop only a shown head
     assert property (@(posedge clk_i) disable iff (!rst_ni) reroute_pop_i[b] |-> reroute_valid_o[b])
     else $error("reroute queue %0d popped while empty", b);
@@ -801,6 +806,11 @@ module csl_agu
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         e1_valid_o[s] && !nfs_store[s] |-> part_target[s] == Slice)
     else $error("slice %0d presented a part of bank %0d", s, part_target[s]);
+
+    // Present a pair copy only within CopyWait cycles of its issue
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        e1_valid_o[s] && copy_q[s] |-> age_q[s] < age_t'(CopyWait))
+    else $error("slice %0d presented a pair copy past its wait", s);
 
     // Accept nothing while issue is held
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_hold_i |-> !issue_ready_o[s])
