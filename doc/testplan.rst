@@ -806,6 +806,15 @@ because both banks hold the same lines.
        and a walker delay of 20 to 60 cycles. Values and the write log are
        checked against the model, and no assertion of the design may fire.
        Fails (known issue, an STB1 assertion in bank 1)
+   * - pair_late_copy
+     - Two rounds of eight 4-byte stores at line offset 0x25 of cached lines
+       of pair 0, pair-issued one every other cycle from the FILL of a cold
+       line on, the rounds in cycles of opposite parity. Younger loads of the
+       cold line, issued first, wait for the FILL at odd LQ indices, so that
+       their wake-ups hold the upper bank's slots while the stores complete
+       and commit. Once every store has been committed for 60 cycles, a load
+       of granule 0x28 of each stored line on the upper port must hit in
+       cycle 4 without a redispatch, because no store is left in STB2
 
 The slot arbiter of one bank has a testbench of its own in
 ``dv/unit/arb``. It drives every source of ``csl_dbank_arb`` at random,
