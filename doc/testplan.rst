@@ -177,8 +177,7 @@ assertions on. Random tests use fixed seeds.
        2\ :sup:`56` each read back, accesses that cross a granule, a line, a
        page and 2\ :sup:`47`, and loads of six lines above 2\ :sup:`47`
        whose upper halves another agent writes. No access may fault, and
-       every READ and WRITE must name a line at VA[55:0]. Both fail (known
-       issue, the first load takes a page fault)
+       every READ and WRITE must name a line at VA[55:0]
    * - top_byte_access_faults
      - Loads and stores with VA[63:56] not zero, canonical or not, with
        ``sv48`` off and then in M mode, between loads of a warm line. Each
@@ -1295,8 +1294,7 @@ the retry that the program would then take.
        300 cycles of reaching the head, and before its ``go`` when issued
        first. No redispatch request may name it, and no AMO request or WRITE
        may leave
-     - Fails on both variants (known issue, the first AMO is redispatched
-       8 times on A and 9 on B in 300 cycles)
+     - Passes on both variants
    * - lr_sc_walk_fault
      - The rounds of amo_walk_fault with an LR (cause 13 or 5) or an SC
        (cause 15 or 7) in place of the AMO
@@ -1323,7 +1321,7 @@ the retry that the program would then take.
        must match Spike, and so must the final memory
      - Pass
 
-Only amo_walk_fault of ``dv/tb/atomic_tests.py`` is listed under ``KNOWN_FAILURES``.
+No test of ``dv/tb/atomic_tests.py`` is listed under ``KNOWN_FAILURES``.
 
 The load-to-use latency with SSBD off and on, measured by ``ssbd_latency``
 (``make test``) from issue acceptance to the first return that is not

@@ -86,9 +86,7 @@ TESTS = [
     "lr_sc_walk_fault",
 ]
 
-KNOWN_FAILURES = {
-    "amo_walk_fault": "an AMO whose walk returns a fault is redispatched round after round instead of completing with it",
-}
+KNOWN_FAILURES = {}
 
 
 def seed_of(name):

@@ -865,10 +865,7 @@ TESTS = [
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_FAILURES = {
-    "bare_high_addresses": "an access between 2^47 and 2^56 takes a page fault with sv48 off",
-    "m_mode_high_addresses": "an access between 2^47 and 2^56 takes a page fault in M mode",
-}
+KNOWN_FAILURES = {}
 
 # Tests that fail on variant B only
 KNOWN_FAILURES_B = {}
