@@ -797,14 +797,13 @@ because both banks hold the same lines.
        never be named in a redispatch request. When the SQ id of a store of
        a counted round comes round again, wrap bit included, a byte store of
        0x5a with ``nfs`` set takes it on port 2, and a younger byte load on
-       port 1 must return 0x5a. Fails (known issue)
+       port 1 must return 0x5a
    * - pair_tlb_miss_stream
      - 6,000 loads and stores under Sv48 over 96 pages, one to four
        accesses to a page at a time, nearly all in pair 0, half of the
        stores split, half of the µops issued on the ports of the other pair
        and a walker delay of 20 to 60 cycles. Values and the write log are
-       checked against the model, and no assertion of the design may fire.
-       Fails (known issue, an STB1 assertion in bank 1)
+       checked against the model, and no assertion of the design may fire
    * - pair_late_copy
      - Two rounds of eight 4-byte stores at line offset 0x25 of cached lines
        of pair 0, pair-issued one every other cycle from the FILL of a cold

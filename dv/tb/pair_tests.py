@@ -795,10 +795,7 @@ TESTS = [
     "pair_late_copy",
 ]
 
-KNOWN_FAILURES = {
-    "pair_late_upper_half": "the upper half's second part of a pair-issued split store allocates in bank 1's STB1 after the store has left STB2, and that entry forwards a stale byte",
-    "pair_tlb_miss_stream": "a late upper half of a pair-issued split store allocates a third STB1 entry of its store in bank 1, which csl_stb1 asserts against",
-}
+KNOWN_FAILURES = {}
 
 # The pairs exist only in variant B
 VARIANTS = ("b",)
