@@ -383,8 +383,8 @@ the whole group or none of it. The core must not assert
      - ``amo_op_e`` of an AMO
    * - ``fence_pred``, ``fence_succ``
      - 4, 4
-     - Predecessor and successor sets of a FENCE (bits ``FENCE_W``,
-       ``FENCE_R``, ``FENCE_O``, ``FENCE_I``)
+     - Predecessor and successor sets of a FENCE (bit 0 ``FENCE_W``, 1
+       ``FENCE_R``, 2 ``FENCE_O``, 3 ``FENCE_I``)
    * - ``rob_id``
      - 9
      - ROB entry, returned on completion and redispatch
@@ -551,7 +551,8 @@ inside the LSU and the core is not involved.
    * - ``skip_stb1``
      - 1
      - The load takes no byte from STB1. Set on a load re-dispatched after a
-       request with ``skip_stb1`` set
+       request with ``skip_stb1`` set. It may also be set on any other load,
+       which costs time only
    * - ``pair_issue``
      - 1
      - Pair issue of a store in variant B (see Replicated pairs). Must be 0
@@ -564,7 +565,9 @@ inside the LSU and the core is not involved.
 ``issue_ready_o[s]`` depends on registered state only. The core may issue a
 µop from the cycle after its group was accepted, and issues each µop once per
 dispatch. Its identifiers, size and sign must match its dispatch. A µop
-accepted in the cycle of a flush that removes its entry is discarded.
+accepted in the cycle of a flush that removes its entry is discarded. After
+a flush, withdraw or replace every offer whose µop it removed. This is an
+exception to the rule that valid is held until the transfer.
 
 An LR is issued like a load (``is_store`` = 0), on the port of its bank or
 any other. An SC is issued with ``is_store`` = 1 and its data in
@@ -598,21 +601,19 @@ returns the same data.
 
 A store that may forward is pair-issued: you offer it on both ports of its
 pair (ports 0 and 1, or 2 and 3) in the same cycle, with ``pair_issue`` = 1
-and identical fields except ``pred_bank``, which names each port. Offer it
-only in a cycle in which ``issue_ready_o`` of both ports is high, and assert
-``issue_valid_i`` on both. The two halves are then accepted together and
-the store is written into both STB1s of the pair. It is one store for
-everything else: it writes STB2 once, searches the LQ once, completes once
-on ``complete_o.other`` and counts once in COUNTER1.
+and identical fields except ``pred_bank``, which names each port. Start a
+pair offer in a cycle in which both ports are ready, so that it is accepted
+whole. The store is then written into both STB1s of the pair. It is one
+store for everything else: it writes STB2 once, searches the LQ once,
+completes once on ``complete_o.other`` and counts once in COUNTER1.
 
-When only one of the two ports is ready, hold the store back. A half that
-is accepted alone (offered on one port only, or while the other port was not
-ready) executes as an ordinary store of its port and is written into the
-STB1 of that bank only. Withdraw the other half then, which is an exception
-to the rule that valid is held until the transfer, and never issue it
-again. A load of the other bank cannot take the store's bytes from STB1 and
-is redispatched with ``skip_stb1`` set if it needs them, which costs time
-only.
+A pair offered otherwise is legal. A half that is accepted alone (offered
+on one port only, or while the other port was not ready) executes as an
+ordinary store of its port and is written into the STB1 of that bank only.
+Withdraw the other half then, which is an exception to the rule that valid
+is held until the transfer, and never issue it again. A load of the other
+bank cannot take the store's bytes from STB1 and is redispatched with
+``skip_stb1`` set if it needs them, which costs time only.
 
 A store with ``nfs`` set is issued on one port with ``pair_issue`` = 0 and
 is written into neither STB1. Loads, LR, SC and AMO always have
@@ -997,11 +998,13 @@ SFENCE.VMA
 
 An SFENCE.VMA accepted in cycle *t* removes the DTLB entries in its scope at
 the end of cycle *t*. Lookups in E2 in cycle *t* + 1 or later do not use
-them. Every walk outstanding in cycle *t* whose page it covers becomes stale,
-including a walk whose response arrives in cycle *t*. No later miss merges
-into a stale walk, its response is not installed whether or not it carries
-a fault, and the µops waiting on it
-look up the DTLB again and walk anew.
+them. Every walk outstanding in cycle *t* that it covers becomes stale,
+including a walk whose response arrives in cycle *t*. A walk is covered
+when, with ``by_va``, its VA lies in the same 1 GiB region as ``va``, and,
+with ``by_asid``, its ASID equals ``asid``, whatever leaf it returns. No
+later miss merges into a stale walk, its response is not installed whether
+or not it carries a fault, and the µops waiting on it look up the DTLB again
+and walk anew.
 
 Walker
 ~~~~~~
@@ -1208,12 +1211,12 @@ The LSU keeps these rules on its side:
 #. A PROBE invalidates the line only in the set of its alias. The other
    alias sets are kept free of the line by the alias rule above and by the
    write-buffer rule on the Design page.
-#. When a READ leaves its MSHR for the L2 port, the write-buffer entries of
-   that line are dropped, because the drain has already written their
-   stores, and a copy of the line under another alias is invalidated.
-   Entries for the line created from that cycle on wait for the FILL and
-   apply over it. This release does not yet invalidate the other alias at
-   that point (see the README's known issues).
+#. When the L2 accepts a READ, the bytes of the write-buffer entry of that
+   line are dropped, because the drain has already written their stores.
+   The entry stays until it has invalidated a copy of the line under any
+   other alias, and until then a load that finds the line under another
+   alias misses. Entries for the line created from that cycle on wait for
+   the FILL and apply over it.
 #. Lines are evicted silently. The L2's record may name a line that the L1
    no longer holds, and a probe for it is acknowledged like any other.
 #. Before it sends an AMO, the LSU invalidates its own copy of the line under
@@ -1436,6 +1439,9 @@ are counted separately, so a counter can advance by up to four in a cycle.
      - A translated load part in E3 that missed the L1, merges and refusals
        included
 
+LR parts count as loads (COUNTER0) and SC parts as stores (COUNTER1). AMO
+parts count in neither.
+
 Memory model
 ------------
 
@@ -1472,7 +1478,8 @@ A write to MODE accepted in cycle *t* takes effect in program order at the
 dispatch point of that cycle. Every µop dispatched in cycle *t* or earlier
 is older than the switch, and every µop dispatched from cycle *t* + 1 on is
 younger. Reading MODE returns the value last written. STATUS bits 0 and 1
-show the values in force, and STATUS.SWITCHING is set from cycle *t* + 1
+show the values in force. While a switch is pending, they keep the values
+of the last completed switch, and STATUS.SWITCHING is set from cycle *t* + 1
 until the switch completes.
 
 While a switch is pending, the rules of both the old and the new values
@@ -1498,7 +1505,8 @@ applies in the current cycle. A load dispatched under TSO therefore keeps
 TSO protection until it retires, even after a switch to RVWMO. A switch
 places a barrier in the drain once every store older than its point has
 reached the drain, and TSO write order applies to every store that reaches
-the drain while TSO applies.
+the drain while TSO applies. Stores younger than the point that reach the
+drain before the barrier is placed may lie in front of it.
 
 Under SSBD a load's data is released only when every older store has its
 address and no older store that the cache cannot yet show overlaps it.
@@ -1674,27 +1682,29 @@ is later. Add one cycle for each cycle in which all four
 
 Three cases end in a redispatch request that names the µop itself, after
 ``go``. They are an LR whose line was probed after it read (see
-Reservation), an AMO whose translation missed the DTLB, and an AMO that was
-accepted on an issue port but had not reached E3 when a flush with
-``flush_i.sq_id`` equal to its store boundary kept it. The slices cannot
-tell such an AMO from a younger store and discard it, and no unit replays an
-AMO. The core answers as for any redispatch, dispatches the µop again and
-gives it ``go`` again. Once the core has taken a request that names the µop,
-the µop neither starts nor sends an L2 request until the flush.
+Reservation), an AMO whose translation missed the DTLB and whose walk ended
+without a fault, and an AMO that was accepted on an issue port but had not
+reached E3 when a flush with ``flush_i.sq_id`` equal to its store boundary
+kept it. The slices cannot tell such an AMO from a younger store and discard
+it, and no unit replays an AMO. The core answers as for any redispatch,
+dispatches the µop again and gives it ``go`` again. Once the core has taken
+a request that names the µop, the µop neither starts nor sends an L2 request
+until the flush.
 
-An LR, SC or AMO that raises an exception (misaligned, translation fault)
-completes with it without waiting for ``go``, and has no other effect. The
-completion is offered no earlier than two cycles after the LSU learns of the
-exception (the E3 of the µop, or the completion of an LR or SC by the LQ or
-STB2), and later while the head µop or an older exception takes the unit's
-turn. An AMO whose AMO_RESP carries ``error`` completes with a
-store access fault (cause 7).
+An LR, SC or AMO that raises an exception (misaligned, or a translation
+fault, also one that its walk returns) completes with it without waiting for
+``go``, is not redispatched, and has no other effect. The completion is
+offered no earlier than two cycles after the LSU learns of the exception
+(the E3 of the µop, or the completion of an LR or SC by the LQ or STB2), and
+later while the head µop or an older exception takes the unit's turn. An AMO
+whose AMO_RESP carries ``error`` completes with a store access fault (cause
+7).
 
 Reservation
    The reservation names one 64-byte line by its PA. An LR sets it when it
    completes. It is cleared by the acknowledgement of a PROBE of the line,
-   by any SC, by another LR, by a fill into the set that holds the
-   line (a possible eviction), and by reset. A PROBE of the line
+   by any SC, by another LR, by a FILL into the set that holds the line
+   (a possible eviction), also one with ``error`` set, and by reset. A PROBE of the line
    acknowledged in the cycle in which an SC decides makes the SC fail. An LR
    may read before its ``go``. It completes only if no PROBE of its line has
    been acknowledged since the read, so that the value and the reservation
