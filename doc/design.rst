@@ -654,9 +654,9 @@ allocation marks its entry newer than every other entry.
 
 The entry is written at the end of E2. In E3 the part's translation writes
 the PA granule and sets translated. A part that does not translate in E3
-(DTLB miss, fault or non-canonical address) invalidates its entry instead,
-and allocates again when it replays from STB2. The two parts of a split
-store each allocate in the STB1 of their own bank.
+(DTLB miss, fault, or a non-canonical address under Sv48) invalidates its
+entry instead, and allocates again when it replays from STB2. The two parts
+of a split store each allocate in the STB1 of their own bank.
 
 Search and merge
 ~~~~~~~~~~~~~~~~
@@ -1558,8 +1558,8 @@ Translation
 
 The DTLB answers four lookups a cycle in E2. A miss parks the µop and sends
 one walk per missing page, and later misses to the same page merge into it.
-Permission, non-canonical and walker faults complete the µop with a page
-fault or access fault.
+Permission and walker faults, and under Sv48 a non-canonical address,
+complete the µop with a page fault or access fault.
 
 An SFENCE.VMA marks every outstanding walk that it covers as stale. No later
 miss merges into a stale walk, its response is not installed, and the µops
@@ -1660,31 +1660,30 @@ Targets
      - Measured by
    * - Load-to-use latency of an L1 hit, from issue
      - 4 cycles
-     - ``make test``
+     - ``make test`` (``load_to_use_latency``)
    * - Loads per cycle in variant A on a conflict-free stream
      - 4
-     - ``make test``
+     - ``make test`` (``sustained_loads``)
    * - Loads per cycle in variant B on a conflict-free stream, two a pair
      - 4
      - ``make test`` (``pair_sustained_loads``)
    * - STB2 check after the bank access
      - within 4 cycles
-     - ``make test``
-   * - Load-to-use latency of an STB1 forward
+     - ``make test`` (``check_latency``)
+   * - Load-to-use latency of an STB1 forward, from issue
      - 4 cycles
-     - ``make test`` (``dv/unit/dbank``, at the bank only)
+     - ``make test`` (``forward_latency``)
    * - Loads needing forwarding that STB1 serves, reuse distance up to 24
        cycles
-     - 98%
-     - not measured in this release
+     - at least 98%
+     - ``make test`` (``stb1_coverage``)
    * - Ordering-mode or bypass switch after older stores drain
      - within 32 cycles
-     - ``make test`` (``dv/unit/ctl``, and ``switch_time`` in
-       ``dv/tb/litmus_tests.py``)
-   * - Bank fence with all MSHRs busy and a 20-cycle L2
+     - ``make test`` (``tso_switch_invalidation``, ``switch_time`` and
+       ``dv/unit/ctl``)
+   * - Bank fence with all 16 MSHRs busy and a 20-cycle L2
      - within 3,000 cycles
-     - not measured yet (``make test`` checks the bound by assertion, and
-       ``fence_tests`` polls STATUS on lighter traffic)
+     - ``make test`` (``fence_time``)
 
 The measured figures are reported in the README with the run that produced
 them.
