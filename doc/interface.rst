@@ -1686,8 +1686,10 @@ is later. Add one cycle for each cycle in which all four
 
 Three cases end in a redispatch request that names the µop itself, after
 ``go``. They are an LR whose line was probed after it read (see
-Reservation), an AMO whose translation missed the DTLB and whose walk ended
-without a fault, and an AMO that was accepted on an issue port but had not
+Reservation), an AMO whose translation missed the DTLB and whose walk did
+not end with a fault of its own page (a walk that SFENCE.VMA made stale, or
+the walk of another page that a miss is named to while all walks are busy,
+ends without one), and an AMO that was accepted on an issue port but had not
 reached E3 when a flush with ``flush_i.sq_id`` equal to its store boundary
 kept it. The slices cannot tell such an AMO from a younger store and discard
 it, and no unit replays an AMO. The core answers as for any redispatch,
