@@ -1670,13 +1670,17 @@ entry behind its store:
   up to the cycle of the commit.
 * A copy part that is still in its slice or in a reroute queue 32 cycles
   after its issue is discarded, so every copy reaches E2 by cycle 33. The
-  SQ id with the same wrap bit is given out again only after the store and
-  the 112 stores behind it have left STB2, two a cycle, which is cycle 57 at
-  the earliest. The lookup therefore never finds a younger store under the
-  copy's SQ id.
+  SQ id with the same wrap bit is given out again either after the store
+  and the 112 stores behind it have left STB2, two a cycle, which is cycle
+  57 at the earliest, or after a flush has removed the store. The flush
+  also kills the copy in its slice, its reroute queue and E2, so the lookup
+  never finds a younger store under the copy's SQ id.
 
 A copy that writes STB1 after its part was replayed replaces the entry of
-the replay, as any repeated allocation does. Assertions in ``csl_lsu``
+the replay, as any repeated allocation does. The replacement takes place
+before the copy translates, so a copy that then misses the DTLB (after an
+SFENCE.VMA or a DTLB replacement between the replay and the copy) leaves the
+upper bank without an entry of that part, which costs time only. Assertions in ``csl_lsu``
 check that every STB1 allocation names a store that STB2 holds uncommitted
 under the same SQ id and wrap bit.
 

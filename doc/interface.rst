@@ -691,11 +691,13 @@ reroute. In variant B a pair-issued store is a store of both banks of its
 pair, so a load sees it on either port of the pair. A store without
 ``nfs`` that replayed after a DTLB miss is a store of both banks as well,
 and a load issued on either port of the pair in or after the cycle in which
-the store completes sees it. The upper half of a pair-issued store is
-discarded when it has not reached its bank 32 cycles after its issue, or
-reaches it after the store's commit. Loads of the upper bank then do not
-see the store, and one that needs its bytes is redispatched with
-``skip_stb1`` set, which costs time only.
+the store completes sees it. Each part of the upper half of a pair-issued
+store, or of its replay, is discarded when it has not reached its bank 32
+cycles after its issue, or reaches it after the store's commit, and a part
+of the upper half that arrives after the replay and then misses the DTLB
+removes the replay's entry. Loads of the upper bank then do not see that
+part, and one that needs its bytes is redispatched with ``skip_stb1`` set,
+which costs time only.
 
 A load whose bytes come partly from STB1 and whose line misses returns
 ``cancel`` = 1 in cycle 4 and takes its data after the fill, when the STB1
@@ -1782,8 +1784,9 @@ outcome may be observed, and a test must accept both.
        earlier and is still in STB2
      - The load takes the byte from STB1 in cycle 4, unless a store of the
        bank that executed later also covers the byte, sixteen or more
-       stores of the bank executed in between, or the load has
-       ``skip_stb1`` set.
+       stores of the bank executed in between, the load has ``skip_stb1``
+       set, or the store is a pair-issued store whose upper part was
+       discarded (see Forwarding from STB1).
    * - Load and younger store to the same byte, the store executed first
      - The load may read the store's byte from STB1. It never completes
        with it (see Forwarding from STB1).
