@@ -692,10 +692,10 @@ pair, so a load sees it on either port of the pair. A store without
 ``nfs`` that replayed after a DTLB miss is a store of both banks as well,
 and a load issued on either port of the pair in or after the cycle in which
 the store completes sees it. Each part of the upper half of a pair-issued
-store, or of its replay, is discarded when it has not reached its bank 32
-cycles after its issue, or reaches it after the store's commit, and a part
-of the upper half that arrives after the replay and then misses the DTLB
-removes the replay's entry. Loads of the upper bank then do not see that
+store is discarded when it has not reached its bank 32 cycles after its
+issue, or when it reaches it after the store's commit. A part of the upper
+half that arrives after the store's replay and then misses the DTLB removes
+the replay's entry. Loads of the upper bank then do not see that
 part, and one that needs its bytes is redispatched with ``skip_stb1`` set,
 which costs time only.
 

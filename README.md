@@ -44,9 +44,12 @@ Viñals, Llabería), sections 2.3 and 5.
   A store that may forward is issued on both ports of its pair and written
   into both STB1s, and counts as one store everywhere else. After a DTLB
   miss it replays through both banks in one slot and is written into both
-  STB1s again.
+  STB1s again. The upper bank writes its copy only while STB2 holds the
+  store uncommitted, and a copy still waiting for its bank 32 cycles after
+  issue is discarded.
 - A 16-entry STB1 in every bank: allocation when a store executes, a free
-  entry first and otherwise the least recently allocated one, search by
+  entry first and otherwise the least recently allocated one (an entry of
+  the same store part is replaced), search by
   virtual address with the newest covering entry supplying each byte, and
   invalidation when the store (each part of a split store on its own)
   leaves STB2 or a flush removes it. A load
