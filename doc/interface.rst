@@ -1703,7 +1703,8 @@ An LR, SC or AMO that raises an exception (misaligned, or a translation
 fault, also one that its walk returns) completes with it without waiting for
 ``go``, is not redispatched, and has no other effect. The completion is
 offered no earlier than two cycles after the LSU learns of the exception
-(the E3 of the µop, or the completion of an LR or SC by the LQ or STB2), and
+(the E3 of the µop, the cycle after the walk response of an AMO's DTLB
+miss, or the completion of an LR or SC by the LQ or STB2), and
 later while the head µop or an older exception takes the unit's turn. An AMO
 whose AMO_RESP carries ``error`` completes with a store access fault (cause
 7).
