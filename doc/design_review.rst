@@ -526,7 +526,8 @@ row whose feature is not in this release says so.
        its slice or a reroute queue 32 cycles after its issue is discarded,
        so it never meets a reused SQ id. An allocation replaces the entry of
        the same store part.
-     - ``pair_late_copy`` in ``dv/tb/pair_tests.py``, the ``dv/unit/agu``
+     - ``pair_late_upper_half``, ``pair_tlb_miss_stream`` and
+       ``pair_late_copy`` in ``dv/tb/pair_tests.py``, the ``dv/unit/agu``
        pair copy cases (variant B), the ``dv/unit/dbank_pair`` late copy case
        and the STB1 unit testbench case ``test same part``, and assertions in
        ``csl_lsu`` on every STB1 allocation, which stop ``split_forwarding``
@@ -534,3 +535,32 @@ row whose feature is not in this release says so.
      - run: ``pair_late_copy``, the agu and STB1 cases fail before the fix;
        all of them, the STB1 proof and the variant B pair and forwarding
        tests pass after it
+   * - 39
+     - The rule of row 38 argues that a copy never meets a reused SQ id
+       because the id comes back only after 113 stores have left STB2. A
+       flush that removes the store gives its id and wrap bit to the next
+       store at once, which a surviving copy would then find uncommitted.
+     - Data corruption, if a copy survived the flush
+     - The flush kills the copy in its slice, its reroute queue and E2, as
+       it does every removed µop, and the Design page now names that case.
+     - The flush phases of the ``dv/unit/agu`` testbench and the assertions
+       of ``csl_lsu`` on every STB1 allocation
+     - run: pass
+   * - 40
+     - A late copy replaces the entry that the store's replay wrote in the
+       upper bank before the copy translates. If an SFENCE.VMA or a DTLB
+       replacement between the replay and the copy makes the copy miss, the
+       upper bank keeps no entry of that part.
+     - Cost only (a load of the upper bank is redispatched with
+       ``skip_stb1``)
+     - None. The Interface page states the case.
+     - not applicable
+     - not tested
+   * - 41
+     - The Interface page still promised an STB1 forward from every store
+       of the bank still in STB2, also where the upper part of a pair was
+       discarded.
+     - Cost only (documentation)
+     - The Forwarding from STB1 text and its table name the exception.
+     - not applicable
+     - done
