@@ -543,9 +543,10 @@ row whose feature is not in this release says so.
      - Data corruption, if a copy survived the flush
      - The flush kills the copy in its slice, its reroute queue and E2, as
        it does every removed µop, and the Design page now names that case.
-     - The flush phases of the ``dv/unit/agu`` testbench and the assertions
-       of ``csl_lsu`` on every STB1 allocation
-     - run: pass
+     - The assertions of ``csl_lsu`` on every STB1 allocation, in every
+       top-level run with flushes (no test aims at a flush behind a waiting
+       copy)
+     - run: no assertion fired
    * - 40
      - A late copy replaces the entry that the store's replay wrote in the
        upper bank before the copy translates. If an SFENCE.VMA or a DTLB
