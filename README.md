@@ -300,8 +300,8 @@ commit 8c4a363, whose figures were not copied here.
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
 | Line coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 99.5% (3,680 of 3,698 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 98.5% (1,422 of 1,444 arms) | `make coverage` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,824,267 cells (206,183 registers), area 298,867 µm², the layout estimate met with 2 ps to spare, 130 endpoints below zero, worst -238.8 ps, total -7.6 ns (final commit; see Known issues) | `make synth SYNTH_VARIANT=b` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,025,474 cells (217,607 registers), area 322,208 µm², the layout estimate met with 1 ps to spare, 200 endpoints below zero, worst -159.2 ps, total -7.4 ns (final commit; see Known issues) | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,824,267 cells (206,183 registers), area 298,867 µm², the layout estimate met with 2 ps to spare, 130 endpoints below zero, worst -238.8 ps, total -7.6 ns (RTL of commit d9f280f; see Known issues) | `make synth SYNTH_VARIANT=b` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,025,474 cells (217,607 registers), area 322,208 µm², the layout estimate met with 1 ps to spare, 200 endpoints below zero, worst -159.2 ps, total -7.4 ns (RTL of commit d9f280f; see Known issues) | `make synth` |
 
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
@@ -405,8 +405,9 @@ their test module, `formal/run_task.py` or the mutant table.
 
 - 400 MHz is missed at a few endpoints of the whole block on both
   variants, although the layout estimate meets the clock on both. `make
-  synth` and `make synth SYNTH_VARIANT=b` of the final commit leave these
-  endpoints below zero (grouped by `tools/endpoints.py`):
+  synth` and `make synth SYNTH_VARIANT=b` of commit d9f280f leave these
+  endpoints below zero (grouped by `tools/endpoints.py`). The whole block
+  was not synthesized again after the later mends (see the next line):
 
   | Variant | Ending unit | Starting unit | Endpoints | Worst (ps) | Worst path |
   |---|---|---|---|---|---|
@@ -439,6 +440,15 @@ their test module, `formal/run_task.py` or the mutant table.
   122 ps miss by the estimate (A) and 2,700 endpoints and -438 ps (B) to
   the table above. The paths left are the third set that the runs showed,
   each new one appearing as the worse ones were removed.
+- The mends made since commit d9f280f were timed by unit synthesis only
+  (`make synth SYNTH_TOP=...`): the pair copy rule (csl_agu 25 ps and
+  csl_dbank 13 ps of slack on variant B), the range check with translation
+  off (csl_agu 30.8 ps, csl_dtlb 15.8 ps, variant B) and the check of
+  missed load accesses (csl_lq, variant A, no new logic on the entry state
+  path). The pair copy rule adds a path between units that no unit run
+  times: STB2's registered valid, committed and wrap bits through a 112-way
+  selection by the SQ id of the copy in E2 (in `csl_lsu`) into the STB1
+  write of each upper bank.
 - Parts of the timing changes were made after their review: the final
   form of the address add (byte carry flags registered at issue), the STB2
   commit point and pending completion id, the bank's delayed replacement
@@ -462,6 +472,21 @@ their test module, `formal/run_task.py` or the mutant table.
   part 1 takes a page fault, the LQ reports part 0, as the Interface page
   asks, while the LQ unit testbench's model would report part 1. No test
   reaches that case.
+- A FILL with `error` that reaches a load in the cycle in which a failed
+  check of its missed access is answered both completes the load with an
+  access fault and names it in a redispatch request, as a split load whose
+  one part fails and whose other part faults already does. The LQ unit
+  testbench's model expects the same. The Interface page does not say which
+  outcome the core must take.
+- `pair_tests.pair_tlb_miss_stream` finds the late copies of pair-issued
+  stores only through the design's own STB1 assertion (the scoreboard saw
+  no wrong value before the mend), and its stream meets the case about once
+  in 3,000 cycles, so another stream length may miss it.
+  `pair_late_upper_half` reaches the case in one of its seven rounds only,
+  and fails with "stimulus missed the case" if none does.
+- No top-level test changes `xlate_i` while accesses are in flight. The
+  address unit and the DTLB take the translation mode from the same
+  register, which their unit testbenches toggle during traffic.
 
 - The variant B store replay of a pair, which offers a store on both banks
   of the pair and grants it in one slot, has not been synthesized. It adds a
