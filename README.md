@@ -211,17 +211,19 @@ the machine, and `.ci/run` fails when one is missing.
 CI must finish within 100 minutes on a machine of two cores and aims at 30
 minutes on eight.
 
-A clean run of `.ci/run` of the final commit (fresh clone, empty home
-folder, a fresh Python environment into which the script installed the
-PyPI packages) on all eight cores took 18 minutes for `make ci` (1,071 s)
-and ended `492 passed, 0 failed, 2 skipped` (the two skipped runs are the
-expected failures of `reroute_bound`). Its pytest session counted 6,221
-CPU seconds with a two-core estimate of 4,009 s (67 minutes); the proofs
-took 798 CPU seconds. Mutants: 70 of 70 rows, 66 killed, 4 proved, none
-waived or surviving. Coverage: 99.5% of lines (3,972 of 3,992) and 98.6%
-of branches (1,513 of 1,535), every cover bin hit. No two-core run of
-this commit was made, so the 100-minute figure rests on that estimate.
-The runs below are of older commits.
+A clean run of `.ci/run` of commit fb9f332, the last commit that changes
+RTL or tests (fresh clone, empty home folder, a fresh Python environment
+into which the script installed the PyPI packages), on all eight cores
+while layout runs shared the machine, took 25 minutes for `make ci`
+(1,496 s) and ended `510 passed, 0 failed, 2 skipped` (the two skipped
+runs are the expected failures of `reroute_bound`). Its pytest session
+counted 6,824 CPU seconds with a two-core estimate of 4,307 s (72 minutes,
+the sum over two plus the longest test). Mutants: 70 of 70 rows, 66
+killed, 4 proved, none waived or surviving. Coverage: 99.6% of lines
+(4,011 of 4,028) and 98.6% of branches (1,525 of 1,546). One cover bin was
+not hit, `r0=1 r1=1` of `top.litmus.SB.tso`, which the run of commit
+d9f280f hit. No two-core run of this commit was made, so the 100-minute
+figure rests on that estimate. The runs below are of older commits.
 
 A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
 environment into which the script installed the PyPI packages) of commit
@@ -286,8 +288,8 @@ commit 8c4a363, whose figures were not copied here.
 | Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`pair_sustained_loads`) |
 | Sustained loads on a conflict-free stream, variant B, bank of the pair chosen at issue | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
-| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,326 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
-| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.8% of 1,245 loads (stream seed 47); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,324 loads (stream seed 47, clean CI run of commit fb9f332); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.9% of 1,206 loads (stream seed 47, clean CI run of commit fb9f332); every miss is printed | `make test` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 3 over 12 (`switch_time`, both variants, where redispatch flushes moved the point back); the ctl unit test and `spike_misaligned_fencing` figures (at most 5 over 80 switches, at most 4 over 8) come from the run of commit f6e4f4d | `make test` |
 | Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 82 cycles (variant A) and 88 (variant B) over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
 | Load-to-use latency with SSBD on, isolated hits | 4 cycles | 4 cycles (48 of 48 loads), and 4 with SSBD off | `make test` (`ssbd_latency`) |
@@ -295,7 +297,7 @@ commit 8c4a363, whose figures were not copied here.
 | Bank prediction accuracy, one load PC with a fixed bank | none | 91.0% (182 of 200) | `make test` (`predicted_fixed_bank`) |
 | Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 16.9% (837 of 4,948), 0.810 loads a cycle | `make test` (`predicted_loop`) |
 | Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.5% (3,048 of 12,989), 0.552 loads a cycle; 49.5% (4,421 of 8,936) and 0.908 on variant B | `make test` (`predicted_stream`) |
-| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,306 loads (seed 51); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
+| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,313 loads (seed 51, clean CI run of commit fb9f332); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
 | Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 132 cycles (variant A) and 111 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
 | Line coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 99.5% (3,680 of 3,698 lines) | `make coverage` |
@@ -507,16 +509,17 @@ their test module, `formal/run_task.py` or the mutant table.
   so they miss again, which costs time only. The one-cycle margin of the
   probe hold assumes that a woken load reaches the arbiter four cycles after
   the fill's write, which an assertion checks.
-- The two-core CI time is not shown for the final commit. Its clean
-  eight-core run gives a two-core estimate of 67 minutes (the session's CPU
+- The two-core CI time is not shown for commit fb9f332. Its clean
+  eight-core run gives a two-core estimate of 72 minutes (the session's CPU
   seconds over two plus the longest test), but no run restricted to two
   cores was made, and an earlier two-core run of commit 8c4a363 on a
   shared machine took 111 minutes.
-- The cover bin `('stores', 'no_return')` of `top.forward.sources_x_check`
+- Two cover bins are reached by random timing only, and each was missed by
+  one clean run: `('stores', 'no_return')` of `top.forward.sources_x_check`
   (a load whose bytes come from two or more stores in flight and that
-  returns nothing in cycle 4) was hit in the clean runs that ran every test
-  on both variants and is not hit in the run of commit 8c4a363, after the
-  variant split. No directed test reaches it.
+  returns nothing in cycle 4) in the run of commit 8c4a363, and `r0=1 r1=1`
+  of `top.litmus.SB.tso` in the run of commit fb9f332. No directed test
+  reaches either.
 - The replay bound of the Design page counts the slots of store replays in
   *n*, because an aged STB2 replay takes its turn after each aged LQ grant
   (`c_run_turn`), so each such turn adds one cycle to the wait of a load
