@@ -894,12 +894,12 @@ reference model applies the write at that point of the program.
        written by the drain before that FILL, a READ through A1 while bank 2
        is kept busy, and a load of the store's bytes through A0, which must
        return them
-     - Fails (known issue)
+     - Passes
    * - m6_probe_over_write_buffer
      - A committed store held in the write buffer by a busy bank, its WRITE,
        a remote write of the same bytes, and a younger load of them, which
        must return the remote value
-     - Fails (known issue)
+     - Passes
    * - m7_writes_behind_read
      - A READ held on the port while two stores to its line commit and
        their WRITE queues behind it. The last load must return the stores'
