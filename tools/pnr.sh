@@ -19,6 +19,18 @@ cd "$root"
 rm -rf "$work"
 mkdir -p "$work/netlist"
 
+# Keep a record of the run for syn/pnr/summary.py: the commit, with a mark
+# when the sources differ from it, the router's DRC count, the equivalence
+# result and the wall time, which is written however the run ends
+record=$work/run.txt
+started=$(date +%s)
+commit=$(git rev-parse --short=12 HEAD)
+if [ -n "$(git status --porcelain -- rtl syn tools)" ]; then
+  commit="$commit+changes"
+fi
+echo "pnr: commit $commit" >"$record"
+trap 'echo "pnr: seconds $(( $(date +%s) - started ))" >>"$record"' EXIT
+
 # Synthesize the unit, and write its reference and stages for the check
 echo "pnr: $name: gatesyn ($top, variant $variant)"
 if ! gatesyn tools/pnr_synth.tcl "$top" "rtl/csl_lsu_$variant.f" "$work/synth" "$threads" \
@@ -44,6 +56,12 @@ echo "pnr: $name: the flow finished in $(( $(date +%s) - start )) s"
 results=$work/results/asap7/$name/base
 test -s "$results/6_final.v" || { echo "pnr: $name: no routed netlist"; exit 1; }
 
+# Count the router's DRC violations, one "violation type" entry each
+drc_report=$work/reports/asap7/$name/base/5_route_drc.rpt
+if [ -f "$drc_report" ]; then
+  echo "pnr: drc $(grep -c -i "violation type" "$drc_report" || true)" >>"$record"
+fi
+
 # Drop the databases, layouts and parasitics, which take several gigabytes
 # for the larger units, unless PNR_KEEP is set. The reports, the routed
 # netlist and its constraints stay.
@@ -63,6 +81,7 @@ golden_x=free
 if grep -q -E "^(x|undriven|full_case|parallel_case) " "$work/synth/ref.findings"; then
   golden_x=dont_care
   echo "pnr: $name: the reference holds x or undriven values, checked with golden_x: dont_care"
+  echo "pnr: reference x values taken as don't-care" >>"$record"
   grep -E "^(x|undriven|full_case|parallel_case) " "$work/synth/ref.findings" | sed "s/^/pnr: $name:   /"
 fi
 # The macro libraries are listed too, because the reference takes the macros
@@ -93,8 +112,10 @@ status=$?
 set -e
 rm -rf "$check/in/stages" "$work/synth/stages"
 if [ "$status" -ne 0 ]; then
+  echo "pnr: equivalence failed (exit $status)" >>"$record"
   tail -10 "$check/eqcheck.log"
   echo "pnr: $name: eqcheck exit $status, the routed netlist is not proved equal (log in $check/eqcheck.log)"
   exit 1
 fi
+echo "pnr: equivalence proved" >>"$record"
 echo "pnr: $name: routed netlist proved equal to the RTL ($(grep -m1 -i "equivalent" "$check/eqcheck.log" || true))"
