@@ -9,6 +9,11 @@ CORNERS = ("WC", "BC")
 FIGURES = ["cells", "macros", "area", "unrouted"] + [
     f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")
 ]
+DIRECTIONS = ("input", "output")
+TIMER_CHECKS = ("input_delays", "output_delays", "endpoints")
+PORT_COUNTS = ["port delays read"] + [f"data {direction}s" for direction in DIRECTIONS]
+MISSING_DELAYS = [f"{direction}s without {kind} delay"
+                  for direction in DIRECTIONS for kind in ("min", "max")]
 
 
 def read_signoff(path):
@@ -21,12 +26,48 @@ def read_signoff(path):
         match = re.match(r"signoff: (cells|macros|area|unrouted) ([\d.]+)$", line)
         if match:
             figures[match[1]] = float(match[2])
+            continue
+        match = re.match(r"signoff: (port delays read|data \w+s|\w+s without \w+ delay) (\d+)$",
+                         line)
+        if match:
+            figures[match[1]] = int(match[2])
+            continue
+        match = re.match(r"signoff: timer check of (\w+) (clean|failed)$", line)
+        if match:
+            figures[f"timer {match[1]}"] = match[2]
     return figures
 
 
-def count_drc(path):
-    # The router writes one "violation type" entry for each violation
-    return sum(1 for line in path.read_text().splitlines() if "violation type" in line.lower())
+def read_record(path):
+    record = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"pnr: (commit|seconds|drc) (\S+)$", line)
+        if match:
+            record[match[1]] = match[2]
+        elif line == "pnr: equivalence proved":
+            record["equivalence"] = "proved"
+        elif line.startswith("pnr: equivalence failed"):
+            record["equivalence"] = "failed"
+        elif line == "pnr: reference x values taken as don't-care":
+            record["x"] = "don't-care"
+    return record
+
+
+def check_ports(figures, problems):
+    for count in PORT_COUNTS:
+        if figures.get(count, 0) == 0:
+            problems.append(f"no {count}")
+    for count in MISSING_DELAYS:
+        if count not in figures:
+            problems.append(f"missing count of {count}")
+        elif figures[count] > 0:
+            problems.append(f"{figures[count]} {count}")
+    for check in TIMER_CHECKS:
+        result = figures.get(f"timer {check}")
+        if result is None:
+            problems.append(f"no timer check of {check}")
+        elif result != "clean":
+            problems.append(f"timer check of {check} failed")
 
 
 def unit_figures(folder):
@@ -34,19 +75,18 @@ def unit_figures(folder):
     reports = folder / "reports" / "asap7" / name / "base"
     problems = []
     signoff = reports / "6_signoff.rpt"
-    drc = reports / "5_route_drc.rpt"
     figures = {}
     if signoff.is_file():
         figures = read_signoff(signoff)
-        text = signoff.read_text()
-        if re.search(r"no (input|output) delay|unconstrained", text, re.IGNORECASE):
-            problems.append("ports or endpoints without delays")
+        check_ports(figures, problems)
     else:
         problems.append(f"no {signoff.name}")
-    if drc.is_file():
-        figures["drc"] = count_drc(drc)
-    else:
-        problems.append(f"no {drc.name}")
+    record_file = folder / "run.txt"
+    record = read_record(record_file) if record_file.is_file() else {}
+    if "drc" in record:
+        figures["drc"] = int(record["drc"])
+    if record.get("equivalence") != "proved":
+        problems.append("equivalence " + record.get("equivalence", "not run"))
     for figure in FIGURES + ["drc"]:
         if figure not in figures:
             problems.append(f"missing {figure}")
@@ -59,27 +99,41 @@ def unit_figures(folder):
         problems.append("router DRC violations")
     if figures.get("unrouted", 0) > 0:
         problems.append("unrouted nets")
-    return name, figures, problems
+    return name, figures, record, problems
 
 
 def cell(figures, key, form):
     return form.format(figures[key]) if key in figures else "missing"
 
 
+def wall_time(record):
+    if "seconds" not in record:
+        return "missing"
+    minutes, seconds = divmod(int(record["seconds"]), 60)
+    return f"{minutes}:{seconds:02d}"
+
+
+def equivalence(record):
+    result = record.get("equivalence", "not run")
+    return f"{result}, x don't-care" if "x" in record else result
+
+
 def main(folders):
-    header = ["Unit", "Cells", "Macros", "Area (um2)"]
+    header = ["Unit", "Commit", "Wall (min:s)", "Cells", "Macros", "Area (um2)"]
     header += [f"{kind} {corner} (ps)" for corner in CORNERS for kind in ("Setup", "Hold")]
-    header += ["DRC", "Unrouted", "Result"]
+    header += ["DRC", "Unrouted", "Equivalence", "Result"]
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
     failed = []
     for folder in folders:
-        name, figures, problems = unit_figures(Path(folder))
-        row = [name, cell(figures, "cells", "{:,.0f}"), cell(figures, "macros", "{:.0f}"),
+        name, figures, record, problems = unit_figures(Path(folder))
+        row = [name, record.get("commit", "missing"), wall_time(record),
+               cell(figures, "cells", "{:,.0f}"), cell(figures, "macros", "{:.0f}"),
                cell(figures, "area", "{:,.1f}")]
         row += [cell(figures, f"{kind} {corner}", "{:.1f}")
                 for corner in CORNERS for kind in ("setup", "hold")]
-        row += [cell(figures, "drc", "{:.0f}"), cell(figures, "unrouted", "{:.0f}")]
+        row += [cell(figures, "drc", "{:.0f}"), cell(figures, "unrouted", "{:.0f}"),
+                equivalence(record)]
         row.append("pass" if not problems else "FAIL: " + ", ".join(problems))
         print("| " + " | ".join(row) + " |")
         if problems:
