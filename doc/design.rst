@@ -136,7 +136,8 @@ Slice pipeline
    * - E1
      - 1
      - The page of each part is selected, the access is split at the 8-byte
-       granule boundary and the canonical-address check is made. Parts for
+       granule boundary and the canonical-address check is made while
+       translation is on. Parts for
        another bank go to that bank's reroute queue. Each bank arbitrates its
        slot for E2.
    * - E2
@@ -650,7 +651,12 @@ part that a flush of the same cycle removes. The part takes the
 lowest-numbered free entry if there is one. When all entries are valid it
 replaces the least recently allocated entry, whatever its state in STB2.
 A 16 × 16 recency matrix keeps the allocation order of all entries. An
-allocation marks its entry newer than every other entry.
+allocation marks its entry newer than every other entry. It also
+invalidates a valid entry of the same store part, which has the same SQ id
+and the same granule of the line, because the two parts of a store that lie
+in one bank lie in one line. A part that reaches E2 again while STB2 holds
+it (a pair copy that arrives after the replay of its part, for example)
+therefore holds one entry.
 
 The entry is written at the end of E2. In E3 the part's translation writes
 the PA granule and sets translated. A part that does not translate in E3
@@ -710,9 +716,10 @@ Invalidation
    * - The allocating part fails to translate in E3
      - Its own entry
 
-A valid entry therefore always holds a part that is still in STB2, which
-keeps its SQ id unique among the valid entries of all banks except for the
-two parts of a split store.
+With the rules for pair copies (see Variant B), a valid entry therefore
+always holds a part that is still in STB2, which keeps its SQ id unique
+among the valid entries of all banks except for the two parts of a split
+store and the upper half of a pair-issued store.
 
 The write-buffer port carries only the SQ id, so STB1 must tell the two
 parts of a split store in one bank apart. Both lie in one line, and STB2
@@ -751,6 +758,14 @@ store covers it. A load passes when all its bytes pass. A load that fails
 and was not issued with ``skip_stb1`` is not completed. The LQ asks the core
 to redispatch from it with ``skip_stb1`` set.
 
+An access that missed the cache is checked as well. When its check fails,
+the LQ halts the load in cycle 6 and the request comes in cycle 7, as for
+an access that hit. The part stays in its wait for the fill, a free MSHR or
+its replay, and a halted load neither replays nor takes a result, so a fill
+that arrives before or with the answer cannot complete it. A pass or a wait
+of a missed access is dropped. The part replays when its wait ends, and
+that access is checked again.
+
 A load issued with ``skip_stb1`` takes no byte from STB1 and never fails.
 When its check finds older stores that cover its bytes, it waits in the LQ on
 the youngest of them (``wait_sq_id``) and replays once ``visible_sq_id``
@@ -785,7 +800,8 @@ slice and cycle in each stage:
        that the load must wait on.
    * - C4
      - 6
-     - Pass decision. A load that passes completes in this cycle. The LQ
+     - Pass decision. A whole load that read the cache and passes
+       completes in this cycle. The LQ
        loads the request of a load that fails into its redispatch
        register, which presents it in cycle 7 (see Ordering). While the
        register holds an unaccepted request for a younger load, the
@@ -1045,8 +1061,9 @@ limit of five over both banks. The rest is the pipeline from the event to
 the offer, which includes the pick stage (two for a store replay), and from
 the grant to E2.
 
-An older load on offer that halts before its grant (a fault, or a failed
-check of its other part) is withdrawn. The port is then idle for a cycle and
+An older load on offer that halts before its grant (a fault, a failed check
+of its other part, or a failed check of the offered part's own access that
+missed the cache) is withdrawn. The port is then idle for a cycle and
 the next offer starts its aging again, so each such load adds at most five
 cycles to the bound of the loads behind it. The LQ's replay bound assertion
 allows for this.
@@ -1474,7 +1491,11 @@ boundary, so a flush of a younger load with the same boundary discards it in
 the slices although its record stays. The unit marks each AMO record from its
 accepted issue until its first part reaches E3. A flush that keeps a marked
 record flags the AMO for redispatch, as a DTLB miss does, and the
-AMO asks for it once it is at the head with ``go``. Its barrier waits until
+AMO asks for it once it is at the head with ``go``. A miss flags it when its
+walk ends without a fault, which may be in the cycle of the miss itself. A
+walk that ends with ``page_fault`` or ``access_fault`` installs nothing, so
+the AMO would miss again, and the unit completes it with a store page fault
+or access fault instead. Its barrier waits until
 the AMO is translated, so an AMO that is redispatched or faults leaves none.
 
 The unit watches every redispatch request that the core takes. When one
@@ -1634,6 +1655,30 @@ store enters the write buffers. A store that misses the DTLB loses both
 entries, because the STB1 drops an entry whose translation failed. Its
 replay from STB2 takes one slot in both banks, with the upper half again
 marked ``pair_copy``, so it writes both STB1s as the issue did.
+
+The upper half can reach its bank long after the lower half, because its
+second part waits for its own slot and its rerouted parts wait in the queue
+of another bank. By then the lower half may have completed the store, and
+the core may have committed it. Two rules keep such a copy from leaving an
+entry behind its store:
+
+* The upper bank writes a copy into STB1 only while STB2 holds its store
+  uncommitted under the copy's SQ id and wrap bit. ``csl_lsu`` looks the
+  SQ id of the copy in E2 up in STB2's registered valid, committed and wrap
+  bits (``copy_live_i``). A store enters the write buffers two cycles after
+  its commit at the earliest, so its write-out removes every entry written
+  up to the cycle of the commit.
+* A copy part that is still in its slice or in a reroute queue 32 cycles
+  after its issue is discarded, so every copy reaches E2 by cycle 33. The
+  SQ id with the same wrap bit is given out again only after the store and
+  the 112 stores behind it have left STB2, two a cycle, which is cycle 57 at
+  the earliest. The lookup therefore never finds a younger store under the
+  copy's SQ id.
+
+A copy that writes STB1 after its part was replayed replaces the entry of
+the replay, as any repeated allocation does. Assertions in ``csl_lsu``
+check that every STB1 allocation names a store that STB2 holds uncommitted
+under the same SQ id and wrap bit.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication
 (``pairs_replicated`` is false). A store can still be accepted there as a

@@ -171,6 +171,23 @@ assertions on. Random tests use fixed seeds.
        four a cycle
    * - check_latency
      - Random loads of cached lines
+   * - bare_high_addresses, m_mode_high_addresses
+     - With ``sv48`` off in S mode, and in M mode with ``sv48`` on, an
+       8-byte load of 0x0000_8000_0012_3470, stores between 2\ :sup:`47` and
+       2\ :sup:`56` each read back, accesses that cross a granule, a line, a
+       page and 2\ :sup:`47`, and loads of six lines above 2\ :sup:`47`
+       whose upper halves another agent writes. No access may fault, and
+       every READ and WRITE must name a line at VA[55:0]
+   * - top_byte_access_faults
+     - Loads and stores with VA[63:56] not zero, canonical or not, with
+       ``sv48`` off and then in M mode, between loads of a warm line. Each
+       must take an access fault (cause 5 or 7) with ``tval`` its address
+   * - sv48_noncanonical_faults
+     - Under Sv48 in S mode, loads and stores whose bits 63 to 47 are not all
+       equal, among accesses to mapped pages at both ends of the canonical
+       range. Each must take a page fault (cause 13 or 15), and an access
+       that crosses from a mapped page into 2\ :sup:`47` faults in its second
+       part
 
 Forwarding tests
 ----------------
@@ -770,6 +787,32 @@ because both banks hold the same lines.
        that is not cached. Both loads must return the store's value in
        cycle 4 without a redispatch, which only an STB1 entry in their own
        bank allows, so the replay must have written both STB1s
+   * - pair_late_upper_half
+     - Twenty-four loads at odd LQ indices wait for the FILL of one line of
+       pair 0. A store of 4 bytes at line offset 0x25 of a cached line is
+       offered on ports 0 and 1 at swept distances from that FILL, and a
+       round counts when a woken load takes bank 1's slot in the store's
+       cycle 3, seen as a replay return on port 1 in its cycle 5. An 8-byte
+       load of granule 0x28 on port 1 must then return data in cycle 4 and
+       never be named in a redispatch request. When the SQ id of a store of
+       a counted round comes round again, wrap bit included, a byte store of
+       0x5a with ``nfs`` set takes it on port 2, and a younger byte load on
+       port 1 must return 0x5a
+   * - pair_tlb_miss_stream
+     - 6,000 loads and stores under Sv48 over 96 pages, one to four
+       accesses to a page at a time, nearly all in pair 0, half of the
+       stores split, half of the µops issued on the ports of the other pair
+       and a walker delay of 20 to 60 cycles. Values and the write log are
+       checked against the model, and no assertion of the design may fire
+   * - pair_late_copy
+     - Two rounds of eight 4-byte stores at line offset 0x25 of cached lines
+       of pair 0, pair-issued one every other cycle from the FILL of a cold
+       line on, the rounds in cycles of opposite parity. Younger loads of the
+       cold line, issued first, wait for the FILL at odd LQ indices, so that
+       their wake-ups hold the upper bank's slots while the stores complete
+       and commit. Once every store has been committed for 60 cycles, a load
+       of granule 0x28 of each stored line on the upper port must hit in
+       cycle 4 without a redispatch, because no store is left in STB2
 
 The slot arbiter of one bank has a testbench of its own in
 ``dv/unit/arb``. It drives every source of ``csl_dbank_arb`` at random,
@@ -1058,6 +1101,15 @@ halted load.
      - Split loads whose second part is unmapped or reads a line whose
        FILL carries the error flag must report that part's first byte
      - Passes on both variants
+   * - miss_check_request
+     - A load of a granule that a store it must not take covers: a younger
+       store issued on the load's bank (both ports of its pair in variant B)
+       one cycle before the load, or an older store that 16 later stores of
+       the bank have replaced in STB1. Four rounds of each, with the load's
+       line cached and not cached. The first request naming the load must
+       carry ``skip_stb1`` = 1 and come in its cycle 7, or later only while
+       a request for another load is presented
+     - Passes on both variants
 
 Atomics, fences and the store/load race
 ---------------------------------------
@@ -1232,6 +1284,20 @@ the retry that the program would then take.
        AMOs must be flushed with their ``go`` held and no AMO request sent
      - Passes on both variants in both simulators (24 of 24 AMOs flushed
        with their ``go`` held, each redispatched once)
+   * - amo_walk_fault
+     - 24 rounds under Sv48 of an AMO (W or D) whose walk returns
+       ``page_fault`` (an invalid leaf, or W without R) or ``access_fault``
+       (a failed read of a level 0 or level 1 entry), issued at the head
+       after its ``go`` or before it, with the ``go`` then held 80 cycles.
+       Each must complete with cause 15 or 7 and ``tval`` its address within
+       300 cycles of reaching the head, and before its ``go`` when issued
+       first. No redispatch request may name it, and no AMO request or WRITE
+       may leave
+     - Passes on both variants
+   * - lr_sc_walk_fault
+     - The rounds of amo_walk_fault with an LR (cause 13 or 5) or an SC
+       (cause 15 or 7) in place of the AMO
+     - Passes on both variants (24 traps, 12 completions before the ``go``)
    * - store_load_race
      - 160 rounds of a store with ``nfs`` set on a port other than its
        bank's and a younger load of some of its bytes on the bank's port,
@@ -1530,8 +1596,13 @@ AMO from the request fields. The program starts with directed µops: LR and
 SC of one word, a FENCE rw,rw, an AMO whose line has an MSHR open, an SC
 without a reservation, an AMO with ``aq`` and ``rl`` behind a store, LR.aq
 and SC.rl of one doubleword, FENCE.TSO, FENCE w,w, an LR and SC with a probe
-of their line acknowledged in between, and a misaligned AMO and LR. Then
-come the directed cases for flushed fences and full queues:
+of their line acknowledged in between, a misaligned AMO and LR, and three
+AMOs that miss the DTLB: one whose walk ends with ``page_fault``, one whose
+walk ends with ``access_fault`` in the cycle of its miss, and one whose walk
+ends clean in that cycle. A quarter of the random AMOs that miss have a walk
+that faults, and a faulting walk is not installed, so the AMO misses again
+after a redispatch. Then come the directed cases for flushed fences and full
+queues:
 
 * five wrong-path fences that the core flushes, with their ROB ids given to
   µops outside the LSU, ahead of a FENCE w,w that must meet its bound after
@@ -1563,8 +1634,8 @@ count of the map in force. The run fails if the model saw no fence
 dispatched after a flush of two or more fences reach its ``go``, no fence
 flushed with boundaries equal to the flush identifiers, no fence flushed at
 the tail of a full LQ and of a full STB2, no AMO or FENCE with a full STB2
-in front at its ``go``, no AMO completing under the fenced map, or fewer
-than two map switches.
+in front at its ``go``, no AMO completing under the fenced map, no AMO
+completing with each walk fault, or fewer than two map switches.
 
 The same testbench runs on variant B as ``dv/unit/amo_b``. There the model
 clears the reservation on a fill into its set in either bank of its pair,
@@ -1609,12 +1680,16 @@ invalidated for an AMO.
        acknowledged two or more cycles after the read. A probe in the
        cycle of the read or of the completion may go either way.
    * - ``redispatch``
-     - Only for an LR probed after its read or an AMO that missed the DTLB,
-       after ``go``, with the µop's own identifiers.
+     - Only for an LR probed after its read or an AMO that missed the DTLB
+       and whose walk ended without a fault, after ``go``, with the µop's own
+       identifiers.
    * - ``exception``, ``exception_effect``
      - Misaligned µops complete with cause 4 or 6 and ``tval`` at their
-       address, translation faults with their cause, an AMO_RESP error with
-       cause 7, without waiting for ``go``, and with no other effect.
+       address, translation faults with their cause, an AMO whose walk ends
+       with ``page_fault`` or ``access_fault`` with cause 15 or 7, an
+       AMO_RESP error with cause 7, without waiting for ``go``, and with no
+       other effect. The first walk end with the walk id of an AMO's miss, in
+       the cycle of the miss or later, decides.
    * - ``fence``, ``fence_time``
      - A FENCE with W before and R after completes only after the older
        acknowledgements, and every fence is offered for completion within
@@ -1678,9 +1753,11 @@ The run goes through fixed phases: aligned hits, split loads, store
 ordering, misses and walks, a full queue, flushes to the tail of a full LQ
 and of a full STB2, random traffic with flushes, a reset under traffic,
 probes of split loads with one part faulted or failed, probes under RVWMO,
-probes with mode changes, and failed checks while the redispatch port holds
-a request for a younger load. Each phase requires the events it was written
-for, and every completion is checked against the model.
+probes with mode changes, failed checks while the redispatch port holds
+a request for a younger load, failed checks among other causes, split loads
+failing on both parts, and failed checks of accesses that missed the cache,
+followed by directed cases of single loads. Each phase requires the events
+it was written for, and every completion is checked against the model.
 
 ``+length=N`` runs each phase for N percent of its long form, and for
 1,000 cycles at least. CI runs the default of 40, and ``make regress``
@@ -1712,6 +1789,22 @@ failures come often, and it requires at least one of them. The model lets
 the held request stay until the core accepts it or give way to the older
 load, and once the register is free it expects the request for the older
 load.
+
+Failed checks of missed accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+STB2 answers the check of every translated access, and the model follows
+each one. A failed answer of an access that missed the cache halts its load
+whatever the part waits for, and a pass or a wait of such an access is
+dropped. The random phase requires failures of missed parts woken by their
+fill in cycle 5 or 6, granted a retry in cycle 6, and of loads with a fault.
+The directed cases issue one load at a time with the cache outcome and the
+check answer of each part set, and require the request exactly four cycles
+after the E3 of the first failing part (cycle 7): a hit, an allocated miss,
+a merged miss whose fill comes in cycle 5 or 6, or with an error in cycle
+6, a retried miss granted in cycle 6, and a split load with one part hit
+and the other missed, each way round. A miss that passes must complete
+without a request.
 
 Unit testbench of a bank
 ------------------------

@@ -106,10 +106,16 @@ of a split load through the load data port. Its data is aligned and extended
 by the LQ, and the bank passes it to ``e4_o.data`` unchanged.
 
 The address unit sets ``agu_fault`` when bits 63 to 47 of the address are
-not all equal (not canonical for Sv48). The DTLB turns it into the fault of
-the current translation mode (a page fault under Sv48) and the µop completes
-with that fault. In bare mode and in M mode the DTLB reports an access fault
-for an address with any of bits 63 to 56 set.
+not all equal (not canonical for Sv48) and translation is on. It takes the
+mode from ``translate_o`` of the DTLB, which is decoded from the DTLB's own
+registered copy of ``xlate_i``, in the cycle the part leaves E1. The DTLB
+answers a part with ``agu_fault`` with a page fault. It answers a part
+whose bits 63 to 47 are not all equal and that carries no ``agu_fault`` as
+in bare mode, whatever its own settings in E2, because such a part left E1
+with translation off or is a replay of one. A part therefore never sees the
+two units disagree about the mode when ``xlate_i`` changes while it is in
+flight. In bare mode and in M mode the DTLB reports an access fault for an
+address with any of bits 63 to 56 set.
 
 Replicated pairs
 ----------------
@@ -152,7 +158,12 @@ The address unit sets ``pair_copy`` on the parts of the upper half of a
 pair-issued store. The bank treats such a part as a store, allocates and
 translates its STB1 entry, and reports it in ``e3_o``. ``csl_lsu`` clears
 ``valid`` of such ``e3_o`` and ``e4_o`` records before STB2, the LQ, the
-predictors and the atomics unit see them.
+predictors and the atomics unit see them. STB2 shows its entries that hold a
+store not yet committed (``uncommitted_o``) and their wrap bits
+(``wrap_o``), and ``csl_lsu`` tells each upper bank whether the store of the
+copy in its E2 is among them (``copy_live_i``). The bank allocates an STB1
+entry for a copy only then. The address unit discards a copy part that has
+not left its slice or queue 32 cycles after its issue.
 
 Translation
 -----------
