@@ -32,6 +32,14 @@ export MACRO_PLACE_HALO = 2 2
 # the extracted parasitics of the detailed route replace the estimates
 export HOLD_SLACK_MARGIN ?= 10
 
+# Repair the bank for 50 ps of setup slack. Its input paths into the
+# write-buffer credit and the slot arbiter carry hundreds of picoseconds of
+# hold buffers against the 20 ps minimum input delay, and the detailed route
+# takes tens of picoseconds more on them than the global route's estimate.
+ifeq ($(DESIGN_NAME),csl_dbank)
+export SETUP_SLACK_MARGIN ?= 50
+endif
+
 # Hooks
 export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
 export POST_CTS_TCL = $(PNR_DIR)/repair_hold.tcl
