@@ -100,11 +100,11 @@ Viñals, Llabería), sections 2.3 and 5.
 - A register block with ID, configuration, status, MODE, sticky error and
   eight 64-bit event counters (`include/csl_regs.h`).
 
-Layout runs unit by unit (`make pnr`, see Layout below). This release is not
-release 1.0: the whole block still has endpoints below zero at 400 MHz on
-both variants, the units were not laid out again after the timing changes,
-and the last layouts of csl_dbank missed setup at the slow corner (variant
-A) and hold at the fast corner (variant B) (see Known issues).
+Layout runs unit by unit (`make pnr`, see Layout below), and every unit of
+both variants meets setup and hold at both corners on the current RTL. This
+release is not release 1.0: the whole block still has endpoints below zero
+at 400 MHz on both variants, and paths between units are not timed after
+layout (see Known issues).
 
 ## Building and testing
 
@@ -302,8 +302,8 @@ commit 8c4a363, whose figures were not copied here.
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
 | Line coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 99.5% (3,680 of 3,698 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 98.5% (1,422 of 1,444 arms) | `make coverage` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,824,267 cells (206,183 registers), area 298,867 µm², the layout estimate met with 2 ps to spare, 130 endpoints below zero, worst -238.8 ps, total -7.6 ns (RTL of commit d9f280f; see Known issues) | `make synth SYNTH_VARIANT=b` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,025,474 cells (217,607 registers), area 322,208 µm², the layout estimate met with 1 ps to spare, 200 endpoints below zero, worst -159.2 ps, total -7.4 ns (RTL of commit d9f280f; see Known issues) | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,826,598 cells (206,491 registers), area 299,241 µm², the layout estimate met with 5 ps to spare, 90 endpoints below zero, worst -117.3 ps, total -3.7 ns (RTL of commit 3994e31; see Known issues) | `make synth SYNTH_VARIANT=b` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,012,004 cells (217,792 registers), area 321,692 µm², the layout estimate met with 1 ps to spare, 59 endpoints below zero, worst -60.6 ps, total -1.5 ns (RTL of commit 3994e31; see Known issues) | `make synth` |
 
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
@@ -373,30 +373,38 @@ are in `syn/pnr`, and the constraints are `syn/csl_lsu.sdc`. csl_pred,
 csl_stb2 and csl_lq run at the reduced sizes of `CSL_CFG_LAYOUT` (STB2 and
 LQ 32 entries, bank and store-set tables 128, NFS table 64) because of their
 size at full configuration, and every other unit, csl_dbank with its nine
-macros included, at full size. Slacks are in ps, and every routed netlist
-below was proved equal to its RTL.
+macros included, at full size. csl_dbank is repaired for 50 ps of setup
+slack (`SETUP_SLACK_MARGIN` in `syn/pnr/config.mk`), because its
+hold-buffered input paths lose that much between the global and the
+detailed route. The sign-off hook (`syn/pnr/signoff.tcl`) counts the data
+ports without a minimum or without a maximum delay, each kind on its own,
+and `summary.py` fails a unit on any such port, on a failed constraint
+check of the timer and on a missing or failed equivalence result. Slacks are
+in ps, and every routed netlist below was proved equal to its RTL.
 
-| Unit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted |
-|---|---|---|---|---|---|---|---|---|
-| csl_l2_port, A / B | 12,956 / 13,390 | 1,238 / 1,256 | 527.7 / 505.9 | 30.2 / 30.2 | 748.6 / 736.1 | 10.6 / 10.5 | 0 | 0 |
-| csl_ctl, A / B | 4,931 / 4,993 | 690 / 700 | 178.9 / 220.2 | 75.6 / 75.3 | 775.2 / 774.8 | 9.6 / 9.8 | 0 | 0 |
-| csl_drain, A and B | 38,739 | 4,592 | 128.6 | 78.6 | 662.6 | 9.3 | 0 | 0 |
-| csl_mshr, A / B | 36,517 / 29,836 | 4,089 / 3,298 | 113.2 / 98.2 | 66.6 / 68.6 | 555.8 / 547.6 | 9.5 / 9.8 | 0 | 0 |
-| csl_dtlb, A and B | 76,495 | 9,160 | 102.4 | 78.2 | 961.6 | 9.6 | 0 | 0 |
-| csl_dbank, A / B | 117,660 / 104,879 | 27,025 / 26,131 | **-18.7** / 10.5 | 30.0 / 30.0 | 502.9 / 488.2 | 7.2 / **-6.4** | 0 | 0 |
-| csl_agu, A / B | 27,443 / 26,801 | 3,188 / 3,116 | 65.1 / 34.6 | 76.7 / 77.0 | 671.5 / 677.9 | 9.9 / 9.6 | 0 | 0 |
-| csl_amo, A / B | 53,790 / 54,034 | 6,385 / 6,371 | 267.8 / 193.1 | 59.3 / 60.4 | 651.7 / 588.5 | 10.8 / 10.3 | 0 | 0 |
-| csl_pred reduced, A / B | 70,339 / 49,012 | 8,314 / 5,914 | 245.1 / 358.1 | 75.8 / 76.3 | 1003.4 / 1054.1 | 8.2 / 8.6 | 0 | 0 |
-| csl_stb2 reduced, A | 237,806 | 27,751 | 20.2 | 70.5 | 528.1 | 6.5 | 0 | 0 |
-| csl_lq reduced, A | 156,320 | 18,663 | 69.5 | 61.8 | 541.0 | 8.8 | 0 | 0 |
+Every row comes from the RTL of commit 3994e31, which the later commits
+leave unchanged, laid out unit by unit with the script that `make pnr`
+calls (`tools/pnr.sh`), at most two runs at a time on four cores each. The
+whole list has not been run as one command.
+
+| Unit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Wall (min) |
+|---|---|---|---|---|---|---|---|---|---|
+| csl_l2_port, A / B | 12,956 / 13,390 | 1,238 / 1,256 | 527.7 / 505.9 | 30.2 / 30.2 | 748.6 / 736.1 | 10.6 / 10.5 | 0 | 0 | 1 / 1 |
+| csl_ctl, A / B | 5,222 / 5,217 | 689 / 690 | 610.5 / 598.1 | 74.3 / 76.7 | 782.2 / 781.5 | 8.3 / 9.0 | 0 | 0 | 1 / 1 |
+| csl_drain, A and B | 38,586 | 4,617 | 139.7 | 78.8 | 641.4 | 9.3 | 0 | 0 | 1 |
+| csl_mshr, A / B | 36,517 / 29,836 | 4,089 / 3,298 | 113.2 / 98.2 | 66.6 / 68.6 | 555.8 / 547.6 | 9.5 / 9.8 | 0 | 0 | 1 / 1 |
+| csl_dtlb, A and B | 76,788 | 9,215 | 138.8 | 79.1 | 977.0 | 11.0 | 0 | 0 | 4 |
+| csl_dbank, A / B | 116,049 / 117,091 | 27,076 / 27,133 | 68.4 / 3.9 | 30.0 / 30.0 | 516.9 / 514.2 | 3.7 / 7.3 | 0 | 0 | 5 / 5 |
+| csl_agu, A / B | 51,335 / 30,908 | 6,156 / 3,641 | 371.6 / 465.3 | 68.9 / 76.0 | 674.5 / 709.0 | 9.3 / 9.2 | 0 | 0 | 3 / 2 |
+| csl_amo, A / B | 51,822 / 52,864 | 6,222 / 6,294 | 270.4 / 241.4 | 58.6 / 63.0 | 684.1 / 669.4 | 10.4 / 11.2 | 0 | 0 | 3 / 3 |
+| csl_pred reduced, A / B | 70,476 / 50,291 | 8,305 / 6,026 | 468.8 / 364.5 | 76.1 / 74.1 | 1130.2 / 1083.7 | 9.5 / 8.0 | 0 | 0 | 2 / 2 |
+| csl_stb2 reduced, A / B | 290,848 / 280,171 | 32,904 / 32,095 | 37.4 / 159.7 | 69.3 / 61.4 | 566.3 / 610.7 | 6.4 / 0.5 | 0 | 0 | 13 / 9 |
+| csl_lq reduced, A / B | 166,170 / 159,425 | 19,777 / 19,039 | 45.6 / 19.7 | 67.9 / 73.6 | 542.7 / 502.1 | 8.6 / 10.4 | 0 | 0 | 7 / 6 |
 
 Cell counts leave out fill and tap cells and hold the hold buffers. The
-csl_dbank row was measured with `make pnr PNR_UNIT=csl_dbank` on commit
-feeea0c, one variant at a time, before the flush compare of the bank was
-moved ahead of the slot grant. The
-variant B runs of the reduced STB2 and LQ did not finish. The runs were made
-unit by unit with the script that `make pnr` calls, and the whole list has
-not been run as one command.
+first runs of csl_dbank, without the setup margin, missed setup at the slow
+corner by 28.0 ps (A, `read_sent_line_i` into the write buffer's
+`credit_q`) and 8.8 ps (B, the same port into `wait_q`).
 
 ## Known issues
 
@@ -407,20 +415,23 @@ their test module, `formal/run_task.py` or the mutant table.
 
 - 400 MHz is missed at a few endpoints of the whole block on both
   variants, although the layout estimate meets the clock on both. `make
-  synth` and `make synth SYNTH_VARIANT=b` of commit d9f280f leave these
-  endpoints below zero (grouped by `tools/endpoints.py`). The whole block
-  was not synthesized again after the later mends (see the next line):
+  synth` and `make synth SYNTH_VARIANT=b` of the RTL of commit 3994e31,
+  which later commits leave unchanged, leave these endpoints below zero
+  (grouped by `tools/endpoints.py`):
 
   | Variant | Ending unit | Starting unit | Endpoints | Worst (ps) | Worst path |
   |---|---|---|---|---|---|
-  | A | csl_lq | csl_lq | 200 | -159.2 | the LQ's registered E3 results through the entry state update into `state_q` |
-  | B | csl_stb2 | csl_dtlb | 58 | -238.8 | the DTLB answer of an E3 store through the part-state write into STB2's `state_q` |
-  | B | csl_lq | port | 27 | -111.6 | `l2_req_ready_i` through the probe acknowledgement into the probe search's registered prefix vectors (`older_line_q`) |
-  | B | csl_lq | csl_lq | 29 | -9.0 | the entry write into `granule_q` |
-  | B | csl_drain | csl_stb2 | 16 | -7.0 | STB2's write-out offer into the drain's `data_q` |
+  | A | csl_lq | csl_lq | 59 | -60.6 | the check follower's LQ id through the failed-check merge into the redispatch request register (`redispatch_q`), then the E3 results into an entry's `state_q` (-28.0) and `granule_q` (-25.5) |
+  | B | csl_lq | port | 35 | -117.3 | `l2_req_ready_i` through the probe acknowledgement into the probe search's registered prefix vectors (`older_line_q`) |
+  | B | csl_lq | csl_lq | 55 | -32.1 | the E3 results into an entry's `granule_q` |
 
-  A run of commit a65c37a, whose RTL differs only by one AND term of the
-  slice readiness, left 66 endpoints on A (worst -72.9 ps, the MSHR's READ
+  The total negative slack is -1.5 ns (A) and -3.7 ns (B). The run of
+  commit d9f280f, before the mends of the pair copy, the atomics walk
+  fault, the range check and the check of missed loads, left 200 endpoints
+  on A (worst -159.2 ps, into an LQ entry's `state_q`) and 130 on B (worst
+  -238.8 ps, the DTLB answer of an E3 store into STB2's part state).
+  A run of commit a65c37a, whose RTL differs from that of d9f280f only by
+  one AND term of the slice readiness, left 66 endpoints on A (worst -72.9 ps, the MSHR's READ
   selection from the atomics head record; -61.6 ps from `l2_req_ready_i`
   into the probe search; -44.0 ps into the LQ replay offer) and 310 on B
   (worst -99.3 ps into `granule_q`), so which paths miss changes from one
@@ -440,17 +451,13 @@ their test module, `formal/run_task.py` or the mutant table.
   see the Interface page), the address add and the store-set table read.
   The whole block went from 2,941 endpoints below zero, -364 ps and a
   122 ps miss by the estimate (A) and 2,700 endpoints and -438 ps (B) to
-  the table above. The paths left are the third set that the runs showed,
-  each new one appearing as the worse ones were removed.
-- The mends made since commit d9f280f were timed by unit synthesis only
-  (`make synth SYNTH_TOP=...`): the pair copy rule (csl_agu 25 ps and
-  csl_dbank 13 ps of slack on variant B), the range check with translation
-  off (csl_agu 30.8 ps, csl_dtlb 15.8 ps, variant B) and the check of
-  missed load accesses (csl_lq, variant A, no new logic on the entry state
-  path). The pair copy rule adds a path between units that no unit run
-  times: STB2's registered valid, committed and wrap bits through a 112-way
-  selection by the SQ id of the copy in E2 (in `csl_lsu`) into the STB1
-  write of each upper bank.
+  the figures of commit d9f280f. The paths left are the third set that the
+  runs showed, each new one appearing as the worse ones were removed.
+- The pair copy rule adds a path between units: STB2's registered valid,
+  committed and wrap bits through a 112-way selection by the SQ id of the
+  copy in E2 (in `csl_lsu`) into the STB1 write of each upper bank. The
+  whole-block synthesis of variant B times it and finds it above zero, and
+  no unit layout times it (see Layout below).
 - Parts of the timing changes were made after their review: the final
   form of the address add (byte carry flags registered at issue), the STB2
   commit point and pending completion id, the bank's delayed replacement
@@ -630,31 +637,31 @@ their test module, `formal/run_task.py` or the mutant table.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
   bank arbiters.
-- Layout (`make pnr PNR_UNIT=csl_dbank`, commit feeea0c): the variant A
-  layout misses setup at the slow corner by 18.7 ps, from `bank_map_i`
-  through the slot arbiter and the flush compare of the granted µop into
-  the bank's `e2_op_q`, and the variant B layout misses hold at the fast
-  corner by 6.4 ps, from `flush_i` into the same register. The clock reaches
-  the bank's registers 360 to 400 ps late at the slow corner while inputs
-  have a 20 ps minimum delay, so hold repair puts buffers in front of
-  `e2_op_q` that the long path also passes, and in variant B it ran out of
-  setup slack to add more. The write-buffer paths that missed before (into
-  `wait_q` and `line_q`) now meet. Since that run, the flush of each slot
-  source is computed before the grant selects one, which shortens the long
-  path into `e2_op_q`. That change has not been laid out, and no unit was laid out again
-  after the timing changes of the final commit (the bank slot path, the
-  LQ and STB2 replay picks and the others listed above), so the layout
-  table describes older RTL. `csl_stb2_b_reduced` and `csl_lq_b_reduced` did not finish,
-  csl_pred, csl_stb2 and csl_lq ran only at the reduced configuration, and
-  paths that cross units are covered only by the 30% port budgets of each
-  unit. The reduced whole block synthesizes with a worst endpoint slack of
-  -342.8 ps (STB2 `head_q` to a bank's write-buffer `alias_q`, STB2 to the
-  drain's `data_q`, a bank's `e2_idx_q` to an LQ entry's `state_q`). Hold
-  repair adds many buffers (9,722 in csl_l2_port). Some fast-corner arcs of
-  XOR2 and XNOR2 cells are missing from the libraries and are not timed.
-  The equivalence checks run with registers matched freely and, for most
-  units, with the X values that synthesis reports taken as don't-care. The
-  staging registers of banks 1 and 3 in the variant B MSHR are undriven.
+- Paths between units are not timed after layout. Every port of a
+  laid-out unit has a maximum input and output delay of 30% of the
+  2,500 ps cycle, so `make pnr` passes a path between two units of up to
+  3,400 ps (1,700 ps in each unit) against the 2,450 ps that the clock
+  leaves after its uncertainty. Only the whole-block synthesis times these
+  paths, and it leaves the endpoints from `l2_req_ready_i` into the LQ
+  probe search below zero (see the 400 MHz line above). csl_pred, csl_stb2
+  and csl_lq were laid out only at the reduced configuration.
+- The layout margins are thin: csl_dbank meets setup at the slow corner by
+  3.9 ps on variant B, and only with the 50 ps setup repair margin, and
+  hold at the fast corner is met by 0.5 ps in csl_stb2 (B) and 3.7 ps in
+  csl_dbank (A). The clock reaches the bank's registers 176 to 454 ps late
+  while inputs have a 20 ps minimum delay, so hold repair adds 40,000 to
+  55,000 buffers to the bank, on the nets of its long input paths (from
+  `read_sent_line_i` into the write buffer's `credit_q` and `wait_q`, and
+  from `lq_replay_valid_i` and `e1_valid_i` into `e2_tag_q` and
+  `e2_uop_q`). Their fix belongs in the RTL and was not made.
+  Some fast-corner arcs of XOR2 and XNOR2 cells are missing from the
+  libraries and are not timed. The equivalence checks run with registers
+  matched freely and, for most units, with the X values that synthesis
+  reports taken as don't-care. The staging registers of banks 1 and 3 in
+  the variant B MSHR are undriven. The sign-off hook's port check takes a
+  delay set without `-min` or `-max` as both kinds, and it was shown to
+  fail a unit with planted constraints by timing a routed unit again, not
+  in a full layout run.
 - The gate-level tests (`make gate GATE_CONFIG=layout`) ran on the reduced
   whole block only (756,606 cells), because the full-size netlist of about
   two million cells needs more memory than the machine leaves. The RAM
