@@ -300,8 +300,8 @@ commit 8c4a363, whose figures were not copied here.
 | STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,313 loads (seed 51, clean CI run of commit fb9f332); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
 | Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 132 cycles (variant A) and 111 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
-| Line coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 99.5% (3,680 of 3,698 lines) | `make coverage` |
-| Branch coverage of the RTL, unit and top-level tests, commit 8c4a363 | 90% | 98.5% (1,422 of 1,444 arms) | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests, clean CI run of commit fb9f332 | 90% | 99.6% (4,011 of 4,028 lines) | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests, clean CI run of commit fb9f332 | 90% | 98.6% (1,525 of 1,546 arms) | `make coverage` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,826,598 cells (206,491 registers), area 299,241 µm², the layout estimate met with 5 ps to spare, 90 endpoints below zero, worst -117.3 ps, total -3.7 ns (RTL of commit 3994e31; see Known issues) | `make synth SYNTH_VARIANT=b` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,012,004 cells (217,792 registers), area 321,692 µm², the layout estimate met with 1 ps to spare, 59 endpoints below zero, worst -60.6 ps, total -1.5 ns (RTL of commit 3994e31; see Known issues) | `make synth` |
 
