@@ -277,8 +277,8 @@ the tests and cover points.
 
 Every figure below names the make target that measured it. Targets are the
 requirements' figures. The test figures come from the clean CI run of commit
-c1b270d. Every test that measures them passed again in the clean run of
-commit 8c4a363, whose figures were not copied here.
+c1b270d where a row names no other run. Every test that measures them passed
+again in the clean runs of commits 8c4a363 and fb9f332.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
