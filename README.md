@@ -643,8 +643,12 @@ their test module, `formal/run_task.py` or the mutant table.
   3,400 ps (1,700 ps in each unit) against the 2,450 ps that the clock
   leaves after its uncertainty. Only the whole-block synthesis times these
   paths, and it leaves the endpoints from `l2_req_ready_i` into the LQ
-  probe search below zero (see the 400 MHz line above). csl_pred, csl_stb2
-  and csl_lq were laid out only at the reduced configuration.
+  probe search below zero (see the 400 MHz line above). The reduced whole
+  block of variant A (`make synth SYNTH_CONFIG=layout`, 752,558 cells)
+  leaves 179 endpoints from the LQ's registered replay offer into bank 3's
+  `e2_uop_q` below zero (worst -199.4 ps) and 42 inside the LQ (worst
+  -35.8 ps). csl_pred, csl_stb2 and csl_lq were laid out only at the
+  reduced configuration.
 - The layout margins are thin: csl_dbank meets setup at the slow corner by
   3.9 ps on variant B, and only with the 50 ps setup repair margin, and
   hold at the fast corner is met by 0.5 ps in csl_stb2 (B) and 3.7 ps in
@@ -663,10 +667,9 @@ their test module, `formal/run_task.py` or the mutant table.
   fail a unit with planted constraints by timing a routed unit again, not
   in a full layout run.
 - The gate-level tests (`make gate GATE_CONFIG=layout`) ran on the reduced
-  whole block only (756,606 cells), because the full-size netlist of about
+  whole block only (752,558 cells), because the full-size netlist of about
   two million cells needs more memory than the machine leaves. The RAM
   macro model turns an unknown enable, write enable or address into unknown
   read data and unknown array words. Both tests (`reset_from_x` and
-  `single_loads_and_stores`) passed on the reduced netlist of commit
-  a65c37a, which differs from the final commit only by the issue-readiness
-  rule that was taken out again (see `reroute_bound` above).
+  `single_loads_and_stores`) passed on the reduced netlist of the RTL of
+  commit 3994e31.
