@@ -261,7 +261,7 @@ and 1,644 s), units 1,661, mutants 827, proofs 1,376 and model and
 program checks 17. Half the sum, which is what two busy cores need, is
 5,488 s (91 minutes), and the pessimistic estimate that adds the longest
 test, a model build, is 7,132 s (119 minutes). Lint and elaboration add
-about 400 CPU seconds beside the session. Whether the final commit meets
+about 400 CPU seconds beside the session. Whether commit fb9f332 meets
 100 minutes on two cores is therefore not shown by a measured run, and it
 is near the limit (see Known issues).
 
