@@ -1679,10 +1679,10 @@ entry behind its store:
 A copy that writes STB1 after its part was replayed replaces the entry of
 the replay, as any repeated allocation does. The replacement takes place
 before the copy translates, so a copy that then misses the DTLB (after an
-SFENCE.VMA or a DTLB replacement between the replay and the copy) leaves the
-upper bank without an entry of that part, which costs time only. Assertions in ``csl_lsu``
-check that every STB1 allocation names a store that STB2 holds uncommitted
-under the same SQ id and wrap bit.
+SFENCE.VMA or a DTLB replacement between the replay and the copy) leaves
+the upper bank without an entry of that part, which costs time only.
+Assertions in ``csl_lsu`` check that every STB1 allocation names a store
+that STB2 holds uncommitted under the same SQ id and wrap bit.
 
 The fenced map of variant B keeps banks 0 and 2 and stops the replication
 (``pairs_replicated`` is false). A store can still be accepted there as a
