@@ -565,3 +565,42 @@ row whose feature is not in this release says so.
      - The Forwarding from STB1 text and its table name the exception.
      - not applicable
      - done
+   * - 42
+     - An aligned AMO whose walk returns ``page_fault`` or ``access_fault``
+       was flagged for redispatch whatever the walk's result. The faulting
+       walk installs nothing, so every new instance missed and walked again.
+       A walk that ended in the cycle of the AMO's miss was not seen at all.
+     - Hang
+     - The atomics queue takes the walk's fault flags and completes the AMO
+       with cause 15 or 7 and ``tval`` its address. A walk that ends in the
+       cycle of the miss is taken like any other.
+     - ``amo_walk_fault`` and ``lr_sc_walk_fault`` in
+       ``dv/tb/atomic_tests.py``, and the walk fault cases of the atomics
+       unit testbench
+     - run: ``amo_walk_fault`` and the unit cases fail before the fix and
+       pass after it
+   * - 43
+     - With translation off (``sv48`` = 0 or M mode), an access with a bit of
+       VA[62:47] set and VA[63:56] zero took a page fault, because the
+       address unit's range check ignored the mode.
+     - Data corruption (a legal access faults)
+     - The address unit sets ``agu_fault`` only while translation is on, from
+       the DTLB's register of the mode, and the DTLB answers an address
+       outside the Sv48 range by that flag, so both units see one mode.
+     - ``bare_high_addresses``, ``m_mode_high_addresses``,
+       ``top_byte_access_faults`` and ``sv48_noncanonical_faults`` in
+       ``dv/tb/top_tests.py``, and the mode cases of the address unit and
+       DTLB testbenches
+     - run: the first two fail before the fix, and all pass after it
+   * - 44
+     - A load that missed the L1 and failed its STB2 check was followed by
+       the LQ only when it hit, so the answer in cycle 6 was dropped and the
+       request came after the fill.
+     - Cost only
+     - The LQ follows every access that translated without a fault and
+       halts a load whose missed access fails, so the request comes in
+       cycle 7.
+     - ``miss_check_request`` in ``dv/tb/replay_tests.py``, the missed-access
+       cases of the LQ unit testbench and the ``lq cover_miss`` proof task
+     - run: the top-level and unit cases fail before the fix and pass after
+       it
