@@ -581,7 +581,7 @@ row whose feature is not in this release says so.
        pass after it
    * - 43
      - With translation off (``sv48`` = 0 or M mode), an access with a bit of
-       VA[62:47] set and VA[63:56] zero took a page fault, because the
+       VA[55:47] set and VA[63:56] zero took a page fault, because the
        address unit's range check ignored the mode.
      - Data corruption (a legal access faults)
      - The address unit sets ``agu_fault`` only while translation is on, from
