@@ -431,11 +431,11 @@ their test module, `formal/run_task.py` or the mutant table.
   on A (worst -159.2 ps, into an LQ entry's `state_q`) and 130 on B (worst
   -238.8 ps, the DTLB answer of an E3 store into STB2's part state).
   A run of commit a65c37a, whose RTL differs from that of d9f280f only by
-  one AND term of the slice readiness, left 66 endpoints on A (worst -72.9 ps, the MSHR's READ
-  selection from the atomics head record; -61.6 ps from `l2_req_ready_i`
-  into the probe search; -44.0 ps into the LQ replay offer) and 310 on B
-  (worst -99.3 ps into `granule_q`), so which paths miss changes from one
-  run to the next by more than 100 ps.
+  one AND term of the slice readiness, left 66 endpoints on A (worst
+  -72.9 ps, the MSHR's READ selection from the atomics head record;
+  -61.6 ps from `l2_req_ready_i` into the probe search; -44.0 ps into the
+  LQ replay offer) and 310 on B (worst -99.3 ps into `granule_q`), so which
+  paths miss changes from one run to the next by more than 100 ps.
 
   Two rounds of redesign moved work across registers in the LQ replay
   pick (one-hot offer register, µop read in the offer cycle, replay banks
