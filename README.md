@@ -222,8 +222,15 @@ the sum over two plus the longest test). Mutants: 70 of 70 rows, 66
 killed, 4 proved, none waived or surviving. Coverage: 99.6% of lines
 (4,011 of 4,028) and 98.6% of branches (1,525 of 1,546). One cover bin was
 not hit, `r0=1 r1=1` of `top.litmus.SB.tso`, which the run of commit
-d9f280f hit. No two-core run of this commit was made, so the 100-minute
-figure rests on that estimate. The runs below are of older commits.
+d9f280f hit.
+
+A clean run of `.ci/run` of commit 4e35a28, whose RTL and tests are those
+of fb9f332, restricted to two cores (`taskset -c 0,1`, so that `nproc`
+gives 2) on an otherwise idle machine, took 52 minutes from start to end
+(`make ci` 3,113 s) and ended `510 passed, 0 failed, 2 skipped`. Its
+pytest session counted 5,909 CPU seconds, with the same mutant, coverage
+and cover-bin results. This meets the limit of 100 minutes on two cores.
+The runs below are of older commits.
 
 A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
 environment into which the script installed the PyPI packages) of commit
@@ -261,9 +268,7 @@ and 1,644 s), units 1,661, mutants 827, proofs 1,376 and model and
 program checks 17. Half the sum, which is what two busy cores need, is
 5,488 s (91 minutes), and the pessimistic estimate that adds the longest
 test, a model build, is 7,132 s (119 minutes). Lint and elaboration add
-about 400 CPU seconds beside the session. Whether commit fb9f332 meets
-100 minutes on two cores is therefore not shown by a measured run, and it
-is near the limit (see Known issues).
+about 400 CPU seconds beside the session.
 
 ## Documents
 
@@ -516,11 +521,6 @@ their test module, `formal/run_task.py` or the mutant table.
   so they miss again, which costs time only. The one-cycle margin of the
   probe hold assumes that a woken load reaches the arbiter four cycles after
   the fill's write, which an assertion checks.
-- The two-core CI time is not shown for commit fb9f332. Its clean
-  eight-core run gives a two-core estimate of 72 minutes (the session's CPU
-  seconds over two plus the longest test), but no run restricted to two
-  cores was made, and an earlier two-core run of commit 8c4a363 on a
-  shared machine took 111 minutes.
 - Two cover bins are reached by random timing only, and each was missed by
   one clean run: `('stores', 'no_return')` of `top.forward.sources_x_check`
   (a load whose bytes come from two or more stores in flight and that
