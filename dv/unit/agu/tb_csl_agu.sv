@@ -157,6 +157,16 @@ module tb_csl_agu;
     return (int'(is_store) << 12) | (int'(copy) << 11) | (int'(id) << 1) | part;
   endfunction
 
+  // Key a part seen at an output of the address unit
+  function automatic int key_of_uop(csl_uop_t uop);
+    return key_of(
+        uop.kind == UOP_STORE,
+        uop.kind == UOP_STORE ? 9'(uop.sq_id) : uop.lq_id,
+        int'(uop.part),
+        uop.pair_copy
+    );
+  endfunction
+
   function automatic logic [63:0] random64();
     return {$urandom(), $urandom()};
   endfunction
@@ -438,12 +448,7 @@ module tb_csl_agu;
       // Parts that left E1 for a reroute queue
       for (int s = 0; s < Slices; s++) begin
         if (ev_reroute[s]) begin
-          key = key_of(
-            e1_uop[s].kind == UOP_STORE,
-            e1_uop[s].kind == UOP_STORE ? 9'(e1_uop[s].sq_id) : e1_uop[s].lq_id,
-            int'(e1_uop[s].part),
-            e1_uop[s].pair_copy
-          );
+          key = key_of_uop(e1_uop[s]);
           if (expect_parts.exists(key)) leave_e1(key);
         end
       end
@@ -463,12 +468,7 @@ module tb_csl_agu;
         end
         if (e1_valid[s]) begin
           if (!allow_prev[s]) $fatal(1, "cycle %0d: slice %0d presented without slot", cycle, s);
-          key = key_of(
-            e1_uop[s].kind == UOP_STORE,
-            e1_uop[s].kind == UOP_STORE ? 9'(e1_uop[s].sq_id) : e1_uop[s].lq_id,
-            int'(e1_uop[s].part),
-            e1_uop[s].pair_copy
-          );
+          key = key_of_uop(e1_uop[s]);
           if (!expect_parts.exists(key)) begin
             $fatal(1, "cycle %0d: slice %0d presented an unexpected part va %h", cycle, s,
                    e1_uop[s].va);
@@ -494,12 +494,7 @@ module tb_csl_agu;
       // Parts taken from the reroute queues
       for (int b = 0; b < Slices; b++) begin
         if (reroute_pop[b]) begin
-          key = key_of(
-            reroute_uop[b].kind == UOP_STORE,
-            reroute_uop[b].kind == UOP_STORE ? 9'(reroute_uop[b].sq_id) : reroute_uop[b].lq_id,
-            int'(reroute_uop[b].part),
-            reroute_uop[b].pair_copy
-          );
+          key = key_of_uop(reroute_uop[b]);
           if (!expect_parts.exists(key)) begin
             $display("  kind %0d lq %h sq %h part %0d, last flush lq %h sq %h seq %0d",
                      reroute_uop[b].kind, reroute_uop[b].lq_id, reroute_uop[b].sq_id,
