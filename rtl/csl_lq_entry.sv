@@ -133,6 +133,8 @@ module csl_lq_entry
   logic [SLICES-1:0] result_hit;
   logic [SLICES-1:0] check_hit;
   logic [SLICES-1:0] miss_failed;
+  logic check_failed;
+  logic fault_allowed;
   sq_id_t sq_id_now;
   logic new_exception;
   logic [CAUSE_W-1:0] new_cause;
@@ -196,6 +198,14 @@ module csl_lq_entry
     end
   end
 
+  // Merge the failed answers of this cycle
+  always_comb begin
+    check_failed = 1'b0;
+    for (int b = 0; b < SLICES; b++) begin
+      check_failed |= (check_hit[b] && check_i[b].fail) || miss_failed[b];
+    end
+  end
+
   // Decode the replay grants of this cycle
   always_comb begin
     granted = '0;
@@ -241,6 +251,11 @@ module csl_lq_entry
   assign new_exception = |part_fault;
   assign new_part = !part_fault[0];
   assign new_cause = part_fault[0] ? part_cause[0] : part_cause[1];
+
+  // A failed answer wins over a fault of the same cycle. The load is then
+  // requested and never completes, and it meets the fault again after its
+  // redispatch.
+  assign fault_allowed = !halted_q && !check_failed;
 
   // Next state before the grants
   always_comb begin
@@ -315,20 +330,20 @@ module csl_lq_entry
       if (check_hit[b]) begin
         state_next[check_i[b].part] = check_i[b].state;
       end
-      if ((check_hit[b] && check_i[b].fail) || miss_failed[b]) begin
-        cause_d = 1'b1;
-        skip_cause_d = 1'b1;
-        halted_d = 1'b1;
-      end
+    end
+    if (check_failed) begin
+      cause_d = 1'b1;
+      skip_cause_d = 1'b1;
+      halted_d = 1'b1;
     end
 
     // Complete with the first fault. A fault of the second part is held at
     // least a cycle, and until the first part has read the bank or faulted
     // itself, because the fault of the first part is the one reported when
     // both fault. The cycle keeps the E3 result off the address register.
-    if (new_exception && !halted_q && new_part) begin
+    if (new_exception && fault_allowed && new_part) begin
       deferred_d = 1'b1;
-    end else if ((new_exception || (deferred_q && first_settled)) && !halted_q) begin
+    end else if ((new_exception || (deferred_q && first_settled)) && fault_allowed) begin
       exception_d = 1'b1;
       halted_d = 1'b1;
       pending_d = 1'b1;
@@ -382,7 +397,7 @@ module csl_lq_entry
     end
   end
 
-  assign take_fault = new_exception && !halted_q;
+  assign take_fault = new_exception && fault_allowed;
 
   // Apply the grants last. The grant comes late through the bank arbiter,
   // which also sees the flush, so nothing else may follow it. A granted part
@@ -640,6 +655,23 @@ module csl_lq_entry
         miss_failed[b] |-> state_q[check_i[b].part] inside {PART_IDLE, PART_WAIT_FILL,
         PART_WAIT_MSHR, PART_READY});
   end
+
+  // A load halted by a failed answer is requested and never completes
+  logic check_failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_failed_q <= 1'b0;
+    end else if (remove || alloc) begin
+      check_failed_q <= 1'b0;
+    end else if (check_failed) begin
+      check_failed_q <= 1'b1;
+    end
+  end
+
+  a_failed_not_completed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_failed_q |-> !pending_q && !exception_q);
 `endif
 
 endmodule
