@@ -87,7 +87,8 @@ module csl_lq_ref
     output int unsigned miss_fails_o,
     output int unsigned miss_fail_woken_o,
     output int unsigned miss_fail_granted_o,
-    output int unsigned miss_fail_fault_o
+    output int unsigned miss_fail_fault_o,
+    output int unsigned fail_fault_o
 );
 
   localparam int N = Cfg.lq_entries;
@@ -388,6 +389,7 @@ module csl_lq_ref
     miss_fail_woken_o = 0;
     miss_fail_granted_o = 0;
     miss_fail_fault_o = 0;
+    fail_fault_o = 0;
     cycle = 0;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = '1;
     reset_model();
@@ -519,6 +521,7 @@ module csl_lq_ref
     bit start_settled[N];
     bit check_hit[N][2];
     bit miss_fail[N][2];
+    bit answer_failed[N];
     pstate_e miss_state[N][2];
     bit miss_woken[N][2];
     bit fast_due[N];
@@ -832,6 +835,7 @@ module csl_lq_ref
       new_cause[i] = '0;
       new_part[i] = 0;
       start_settled[i] = m_state[i][0] inside {S_DONE, S_CHECK};
+      answer_failed[i] = 0;
       new_viol[i] = 0;
     end
 
@@ -1143,6 +1147,7 @@ module csl_lq_ref
           m_fail_seen[i] = 1;
           m_failed[i][p] = 1;
           m_halted[i] = 1;
+          answer_failed[i] = 1;
         end
       end
     end
@@ -1158,6 +1163,7 @@ module csl_lq_ref
         m_fail[i] = 1;
         m_fail_seen[i] = 1;
         m_halted[i] = 1;
+        answer_failed[i] = 1;
         miss_fails_o++;
         if ((miss_state[i][p] == S_READY && miss_woken[i][p]) ||
             (miss_state[i][p] == S_FILL && m_state[i][p] == S_READY))
@@ -1170,13 +1176,20 @@ module csl_lq_ref
     // First fault completes the load. When the second part faults first, the
     // first part may still fault and is then the one reported, so the fault
     // is held for at least a cycle and until the first part has read the bank.
+    // A failed answer of the same cycle wins over a new or held fault. The
+    // load is then requested and never completes, and it meets the fault
+    // again after its redispatch.
     for (int i = 0; i < N; i++) begin
-      if (new_exc[i] && !start_halted[i] && new_part[i]) begin
+      bit takes_fault;
+      takes_fault = !start_halted[i] && !answer_failed[i];
+      if (!start_halted[i] && answer_failed[i] && (new_exc[i] || (m_held[i] && start_settled[i])))
+        fail_fault_o++;
+      if (new_exc[i] && takes_fault && new_part[i]) begin
         m_held[i] = 1;
         m_cause[i] = new_cause[i];
         m_exc_part[i] = 1;
         m_state[i][1] = S_IDLE;
-      end else if ((new_exc[i] || (m_held[i] && start_settled[i])) && !start_halted[i]) begin
+      end else if ((new_exc[i] || (m_held[i] && start_settled[i])) && takes_fault) begin
         if (new_exc[i]) begin
           m_cause[i] = new_cause[i];
           m_exc_part[i] = new_part[i];

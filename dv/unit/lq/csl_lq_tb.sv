@@ -121,6 +121,7 @@ module csl_lq_tb;
   int unsigned                             miss_fail_woken;
   int unsigned                             miss_fail_granted;
   int unsigned                             miss_fail_fault;
+  int unsigned                             fail_fault;
 
   csl_lq #(
       .Cfg        (Cfg),
@@ -245,7 +246,8 @@ module csl_lq_tb;
       .miss_fails_o         (miss_fails),
       .miss_fail_woken_o    (miss_fail_woken),
       .miss_fail_granted_o  (miss_fail_granted),
-      .miss_fail_fault_o    (miss_fail_fault)
+      .miss_fail_fault_o    (miss_fail_fault),
+      .fail_fault_o         (fail_fault)
   );
 
   initial clk = 1'b0;
@@ -267,6 +269,8 @@ module csl_lq_tb;
   int              p_flush;
   int              p_redispatch_ready;
   int              p_walk_error;
+  int              p_walk_page;
+  int              walk_delay;
   int              p_fill_error;
   int              p_retry;
   int              p_merge;
@@ -543,7 +547,8 @@ module csl_lq_tb;
       w = $urandom_range(Walks - 1, 0);
       if (!walk_busy[w]) begin
         walk_busy[w] = 1;
-        walk_due[w]  = longint'(cycle) + longint'($urandom_range(12, 0));
+        if (walk_delay >= 0) walk_due[w] = longint'(cycle) + longint'(walk_delay);
+        else walk_due[w] = longint'(cycle) + longint'($urandom_range(12, 0));
       end
       st.tlb.miss = 1;
       st.tlb.walk_id = walk_id_t'(w);
@@ -651,7 +656,7 @@ module csl_lq_tb;
       walk_done_valid = 1;
       walk_done_id = walk_id_t'(chosen);
       if (percent() < p_walk_error) begin
-        if (percent() < 50) walk_done_fault = 1;
+        if (percent() < p_walk_page) walk_done_fault = 1;
         else walk_done_access = 1;
       end
       walk_busy[chosen] = 0;
@@ -1037,6 +1042,8 @@ module csl_lq_tb;
     p_flush = 1;
     p_redispatch_ready = 70;
     p_walk_error = 10;
+    p_walk_page = 50;
+    walk_delay = -1;
     p_fill_error = 3;
     p_retry = 5;
     p_merge = 40;
@@ -1115,12 +1122,25 @@ module csl_lq_tb;
     $display("lq tb: %s drained at cycle %0d", name, cycle);
   endtask
 
+  // Let the queue drain and every walk and fill end before a load issued alone
+  task automatic settle_alone(string name);
+    for (int c = 0; c < 4000 && lq_head != lq_tail; c++) run_cycle();
+    repeat (40) run_cycle();
+    for (int m = 0; m < MshrCount; m++) begin
+      if (mshr_busy[m]) $fatal(1, "lq tb: %s: MSHR %0d still busy", name, m);
+    end
+    for (int w = 0; w < Walks; w++) begin
+      if (walk_busy[w]) $fatal(1, "lq tb: %s: walk %0d still busy", name, w);
+    end
+  endtask
+
   // Issue one 8-byte load alone, part by part in consecutive cycles, with the
   // cache outcome and check answer of each part given. A miss merges into an
   // MSHR that fills in the given cycle after the first E3 when that is above
   // zero, and is told to retry when it is below. The request for a failed
   // check must come four cycles after the E3 of the first failing part, which
-  // is cycle 7 after issue, and a load whose checks pass must complete.
+  // is cycle 7 after issue, and then the load must not complete. A load whose
+  // checks pass must complete.
   task automatic missed_check_case(string name, va_t addr, bit miss0, bit fail0, bit miss1,
                                    bit fail1, int fill_at, bit fill_error);
     int load;
@@ -1154,11 +1174,7 @@ module csl_lq_tb;
     p_redispatch_ready = 100;
     p_retry = fill_at < 0 ? 100 : 0;
     p_merge = fill_at > 0 ? 100 : 0;
-    for (int c = 0; c < 4000 && lq_head != lq_tail; c++) run_cycle();
-    repeat (40) run_cycle();
-    for (int m = 0; m < MshrCount; m++) begin
-      if (mshr_busy[m]) $fatal(1, "lq tb: %s: MSHR %0d still busy", name, m);
-    end
+    settle_alone(name);
 
     woken_before   = miss_fail_woken;
     granted_before = miss_fail_granted;
@@ -1236,6 +1252,7 @@ module csl_lq_tb;
     if (expected < 0 && seen >= 0)
       $fatal(1, "lq tb: %s: request in cycle %0d for a passing load", name, seen);
     if (expected < 0 && !done) $fatal(1, "lq tb: %s: the passing load did not complete", name);
+    if (expected >= 0 && done) $fatal(1, "lq tb: %s: the requested load also completed", name);
 
     // Confirm that the failing miss met the fill, error or grant it was set up for
     if (expected >= 0 && fill_at > 0 && !fill_error && miss_fail_woken == woken_before)
@@ -1246,6 +1263,156 @@ module csl_lq_tb;
       $fatal(1, "lq tb: %s: the retry was not granted in the answer cycle", name);
     if (expected >= 0) $display("lq tb: %s: request in cycle 7", name);
     else $display("lq tb: %s: completed without a request", name);
+  endtask
+
+  // Issue one split 8-byte load alone and let the check of one part fail in
+  // the cycle in which the load faults, cycle 6 after the failing part's
+  // issue. The fault comes from a walk that ends with a page or access fault,
+  // a FILL with error, a fault in E3, or is the held fault of part 1, taken
+  // because part 0 has read the bank. The failing access hits the cache, or
+  // misses and is told to retry. A failing access that misses can also meet
+  // the FILL error of its own line. The failed answer wins, so the request must
+  // come in the next cycle and the load must never complete. The core holds
+  // the request for eight cycles, in which a completion would show.
+  typedef enum int {
+    MEET_WALK_PAGE,
+    MEET_WALK_ACCESS,
+    MEET_FILL_ERROR,
+    MEET_E3_FAULT,
+    MEET_HELD
+  } meet_e;
+
+  task automatic fault_meet_case(string name, meet_e meet, int fail_part, int fault_part,
+                                 bit fail_missed);
+    va_t addr;
+    int load;
+    lq_id_t id;
+    int bank[2];
+    int issue_at[2];
+    bit tlb_miss[2];
+    bit tlb_fault[2];
+    bit cache_miss[2];
+    bit failing[2];
+    longint start;
+    longint e3_at[2];
+    longint answer_at;
+    longint seen;
+    bit done;
+    int unsigned meets_before;
+
+    addr = 64'h0000_0000_1000_003c;
+    if (fault_part == fail_part ? !(meet == MEET_FILL_ERROR && fail_missed) :
+        (meet == MEET_HELD && fail_part != 0) || (meet == MEET_FILL_ERROR && fail_missed))
+      $fatal(1, "lq tb: %s: no such case", name);
+
+    // Give each part its issue cycle and outcome
+    issue_at = '{0, 1};
+    tlb_miss = '{0, 0};
+    tlb_fault = '{0, 0};
+    cache_miss = '{0, 0};
+    failing = '{0, 0};
+    failing[fail_part] = 1;
+    cache_miss[fail_part] = fail_missed;
+    unique case (meet)
+      MEET_WALK_PAGE, MEET_WALK_ACCESS: tlb_miss[fault_part] = 1;
+      MEET_FILL_ERROR: cache_miss[fault_part] = 1;
+      MEET_E3_FAULT: begin
+        tlb_fault[fault_part] = 1;
+        issue_at[fail_part]   = 0;
+        issue_at[fault_part]  = 2;
+      end
+      MEET_HELD: tlb_fault[fault_part] = 1;
+      default: ;
+    endcase
+
+    // Settle with no other work in flight
+    set_defaults();
+    p_dispatch = 0;
+    p_issue = 0;
+    p_flush = 0;
+    p_tlb_miss = 0;
+    p_tlb_fault = 0;
+    p_check_wait = 0;
+    p_check_fail = 0;
+    p_cache_miss = 0;
+    p_fill_error = 0;
+    p_grant = 100;
+    p_redispatch_ready = 100;
+    p_retry = fail_missed && meet != MEET_FILL_ERROR ? 100 : 0;
+    p_merge = 100;
+    settle_alone(name);
+    p_redispatch_ready = 0;
+
+    meets_before = fail_fault;
+    offer_group(MEM_LOAD, 1, addr);
+    load = int'(lq_add(lq_tail, N - 1) & lq_id_t'(LQ_IDX_W'('1)));
+    id = l_id[load];
+    l_skip[load] = 0;
+    for (int p = 0; p < 2; p++) bank[p] = int'(bank_of(load_part(load, p).va, Cfg.banks));
+
+    // Time the walk or the FILL to end in the answer cycle
+    start = longint'(cycle);
+    for (int p = 0; p < 2; p++) e3_at[p] = start + 2 + longint'(issue_at[p]);
+    answer_at = e3_at[fail_part] + 3;
+    walk_delay = int'(answer_at - e3_at[fault_part]);
+    p_walk_error = 100;
+    p_walk_page = meet == MEET_WALK_PAGE ? 100 : 0;
+    if (meet == MEET_FILL_ERROR) begin
+      mshr_busy[0] = 1;
+      mshr_tag[0]  = mshr_id_t'($urandom_range(3, 0));
+      mshr_due[0]  = answer_at;
+      p_fill_error = 100;
+    end
+
+    // Issue each part in its cycle and set the knobs that its E3 and answer read
+    seen = -1;
+    done = 0;
+    for (int c = 0; c <= 5; c++) begin
+      longint next;
+      for (int p = 0; p < 2; p++) begin
+        if (longint'(cycle) != start + longint'(issue_at[p])) continue;
+        if (arb[bank[p]].valid) $fatal(1, "lq tb: %s: bank %0d slot taken", name, bank[p]);
+        arb[bank[p]] = '0;
+        arb[bank[p]].valid = 1;
+        arb[bank[p]].uop = load_part(load, p);
+        l_issued[load][p] = 1;
+      end
+      next = longint'(cycle) + 1;
+      for (int p = 0; p < 2; p++) begin
+        if (next == e3_at[p]) begin
+          p_tlb_miss   = tlb_miss[p] ? 100 : 0;
+          p_tlb_fault  = tlb_fault[p] ? 100 : 0;
+          p_cache_miss = cache_miss[p] ? 100 : 0;
+        end
+        if (next == e3_at[p] + 1) p_check_fail = failing[p] ? 100 : 0;
+      end
+      run_cycle();
+    end
+
+    // Watch for the request, and take it eight cycles after it comes
+    p_tlb_miss   = 0;
+    p_tlb_fault  = 0;
+    p_cache_miss = 0;
+    p_check_fail = 0;
+    for (int c = 0; c < 300 && l_valid[load] && l_id[load] == id; c++) begin
+      p_redispatch_ready = longint'(cycle) + 1 >= answer_at + 9 ? 100 : 0;
+      if (redispatch_valid && redispatch.lq_id == id && seen < 0) begin
+        seen = longint'(cycle);
+        if (!redispatch.skip_stb1) $fatal(1, "lq tb: %s: request without skip_stb1", name);
+      end
+      if (l_done[load]) done = 1;
+      run_cycle();
+    end
+    walk_delay = -1;
+    if (fail_fault == meets_before)
+      $fatal(
+          1, "lq tb: %s: the fault did not meet the failed answer in cycle %0d", name, answer_at
+      );
+    if (seen != answer_at + 1)
+      $fatal(1, "lq tb: %s: request in cycle %0d, expected %0d", name, seen, answer_at + 1);
+    if (done) $fatal(1, "lq tb: %s: the requested load also completed", name);
+    $display("lq tb: %s: request in cycle %0d after the issue of the failing part, no completion",
+             name, seen - (start + longint'(issue_at[fail_part]) - 1));
   endtask
 
   initial begin
@@ -1573,6 +1740,24 @@ module csl_lq_tb;
                       1, 0, 0);
     missed_check_case("split load, miss failing and hit passing", 64'h0000_0000_1000_003c, 1, 1, 0,
                       0, 0, 0);
+
+    // One split load at a time: a fault of the load in the cycle in which the
+    // check of a part fails leaves the request alone
+    for (int fail_part = 0; fail_part < 2; fail_part++) begin
+      string part_name;
+      part_name = $sformatf("part %0d failing", fail_part);
+      fault_meet_case({"walk page fault, ", part_name}, MEET_WALK_PAGE, fail_part, 1 - fail_part,
+                      0);
+      fault_meet_case({"walk access fault, ", part_name}, MEET_WALK_ACCESS, fail_part,
+                      1 - fail_part, 0);
+      fault_meet_case({"fill error, ", part_name}, MEET_FILL_ERROR, fail_part, 1 - fail_part, 0);
+      fault_meet_case({"E3 fault, ", part_name}, MEET_E3_FAULT, fail_part, 1 - fail_part, 0);
+      fault_meet_case({"fill error of its own line, missed ", part_name}, MEET_FILL_ERROR,
+                      fail_part, fail_part, 1);
+    end
+    fault_meet_case("held fault of part 1, part 0 failing", MEET_HELD, 0, 1, 0);
+    fault_meet_case("walk page fault, missed part 1 failing", MEET_WALK_PAGE, 1, 0, 1);
+    fault_meet_case("E3 fault, missed part 1 failing", MEET_E3_FAULT, 1, 0, 1);
 
     $display("lq tb: %0d completions, %0d returns, %0d replays, %0d violations, %0d redispatches",
              completions, returns, replays, violations, redispatches);
