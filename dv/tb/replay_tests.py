@@ -13,7 +13,7 @@ from .directed_tests import Trace, gated, line_of
 from .env import Component
 from .l2 import L2Config
 from .reconfig import Reconfigurer, check_write_log
-from .structs import COMMIT, L2_FILL, L2_PROBE, L2_RSP, LOAD_DATA, PTW_RSP, REDISPATCH, SLICES, unpack_array, unpack_complete
+from .structs import COMMIT, L2_FILL, L2_PROBE, L2_RSP, LOAD_DATA, PTW_REQ, PTW_RSP, REDISPATCH, SLICES, unpack_array, unpack_complete
 from .top_tests import RemoteAgent, drain, finish, make, start, until, warm
 from .walker import WalkerConfig
 
@@ -1292,6 +1292,238 @@ async def miss_check_request(dut):
         raise AssertionError("; ".join(texts[0] for texts in failures.values()))
 
 
+# Failed checks meeting the walk fault of the other part
+
+WALK_BASE = 0x30_0000_0000
+# Cycle after the load's issue in which the forwarding part's check answers, by the part on the unmapped page.
+# A check answers four cycles after its bank access, which is cycle 2 for a first part on the issue port's
+# bank and cycle 3 for a second part there, because the first part's E1 forms it.
+CHECK_ANSWER = {"first": 7, "second": 6}
+# Cycles after the load's issue for which the core keeps redispatch_ready_i low
+READY_HELD = 24
+
+
+class WalkWatch:
+    """Walk requests, walk answers and load completions at the ports, with their cycles."""
+
+    def __init__(self, harness):
+        self.env = harness.env
+        self.pages = {}
+        self.accepts = []
+        self.answers = []
+        self.completions = []
+        harness.env.cycle_hooks.append(self.tick)
+
+    def tick(self):
+        bus = self.env.bus
+        if self.env.in_reset:
+            return
+        if bus.get("ptw_rsp_valid_i"):
+            answer = PTW_RSP.unpack(bus.get("ptw_rsp_i"))
+            self.answers.append((self.env.cycle, self.pages.get(answer.id), answer.page_fault, answer.access_fault))
+        if bus.get("ptw_req_valid_o") and bus.get("ptw_req_ready_i"):
+            request = PTW_REQ.unpack(bus.get("ptw_req_o"))
+            self.pages[request.id] = request.vpn
+            self.accepts.append((self.env.cycle, request.vpn))
+        word = bus.get("complete_o")
+        if word:
+            loads, _ = unpack_complete(word)
+            for slot in loads:
+                if slot.valid:
+                    self.completions.append((self.env.cycle, slot.rob_id, slot.exception, slot.cause, slot.tval))
+
+
+def walk_pages(index):
+    """The mapped page below, the unmapped page and the mapped page above of one round."""
+    base = WALK_BASE + 0x1_0000 * index
+    return base + 0x1000, base + 0x2000, base + 0x3000
+
+
+def walk_ports(va, index):
+    """Issue port of a load of its own bank, either port of its pair in turn in variant B, and the port of a store."""
+    if VARIANT == "b":
+        pair = (va >> 6) & 1
+        return 2 * pair + index % 2, 2 * pair
+    bank = (va >> 6) & 3
+    return bank, bank
+
+
+async def walk_fault_round(harness, requests, watch, plan, index, rng):
+    """One split load L whose part on the unmapped page walks while its other part takes a younger store S from STB1.
+
+    In the first shape part 0 lies on the unmapped page, in the second part 1 does. S is issued on the bank
+    of the forwarding part one cycle before L, and L on the same bank. With a lead, a younger load of the
+    unmapped page is issued that many cycles before L, so that L's part merges into a walk that started earlier.
+    The walker answers delay cycles after it accepts a walk. Returns the cycles after L's issue in which the
+    unmapped page's walk answered while L was in flight, and the failure, if any.
+    """
+    shape, fault, delay, lead = plan
+    below, unmapped, above = walk_pages(index)
+    if shape == "first":
+        load = MemOp(LOAD, unmapped + 0xFFC, 8)
+        store = MemOp(STORE, above, 4, rng.getrandbits(32))
+    else:
+        load = MemOp(LOAD, below + 0xFFC, 8)
+        store = MemOp(STORE, below + 0xFFC, 4, rng.getrandbits(32))
+    load_port, store_port = walk_ports(store.va, index)
+    # Put the younger load in the other pair than S, so that variant B can issue it beside S's pair issue
+    younger = unmapped + (0x80 if (store.va >> 6) & 1 else 0x40)
+    program = [load, store]
+    offsets = {0: 0, 1: -1}
+    if lead is not None:
+        program.append(MemOp(LOAD, younger, 8))
+        offsets[2] = -lead
+    ports = {0: load_port, 1: store_port, 2: walk_ports(younger, index)[0]}
+    anchor = min(offsets, key=lambda seq: (offsets[seq], seq != 1))
+    await warm(harness, [below + 0xFC0, above])
+
+    harness.walker.config.delay = (delay, delay)
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, redispatch_ready=0.0, offset_mode="zero", group_sizes=(4,))
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    env = harness.env
+    issued = {}
+    final = []
+
+    def port_of(core, uop, port):
+        return ports[uop.seq]
+
+    # Issue each µop at its offset from the first, until L has issued
+    def on_time(core, uop):
+        if 0 in issued or offsets[uop.seq] == offsets[anchor]:
+            return True
+        return anchor in issued and env.cycle >= issued[anchor][0] + offsets[uop.seq] - offsets[anchor]
+
+    # Note the first issues, L's completions and the first flush that removes L
+    def on_core(event, uop, detail):
+        if event == "issue" and uop.seq not in issued:
+            issued[uop.seq] = (env.cycle, detail, uop.rob_id)
+        elif event == "complete" and uop.seq == 0:
+            final.append((env.cycle, uop.exception, uop.cause, uop.tval))
+        elif event == "flush" and 0 in issued and "removed" not in issued:
+            if core.index_of(uop) <= core.index_of(core._find_seq(0)):
+                issued["removed"] = (env.cycle, detail)
+
+    # Raise redispatch_ready_i once L has waited
+    def on_cycle():
+        if 0 in issued and env.cycle >= issued[0][0] + READY_HELD:
+            core.config.redispatch_ready = 1.0
+
+    core.port_filter = port_of
+    core.issue_filter = on_time
+    core.listeners.append(on_core)
+    env.cycle_hooks.append(on_cycle)
+    await until(harness, core.done, 5000, f"retirement of round {index}")
+    core.listeners.remove(on_core)
+    env.cycle_hooks.remove(on_cycle)
+    await drain(harness)
+
+    # Take L's requests and completions from its first issue until the flush that removed it, which voids its own cycle
+    issue, port, rob_id = issued[0]
+    removed, kind = issued["removed"]
+    named = [entry for entry in requests.between(issue, removed - 1) if entry[1] == rob_id]
+    done = [entry for entry in watch.completions if issue <= entry[0] < removed and entry[1] == rob_id]
+    vpn = (unmapped >> 12) & ((1 << 36) - 1)
+    flag = 2 if fault == "page" else 3
+    first = issue - (lead or 0)
+    accepts = [entry[0] - issue for entry in watch.accepts if first <= entry[0] < removed and entry[1] == vpn]
+    answers = [entry[0] - issue for entry in watch.answers if first < entry[0] < removed and entry[1] == vpn and entry[flag]]
+    expected = harness.outcomes[0]
+    timing = {seq: issued[seq][0] - issue for seq in offsets}
+    text = (
+        f"{shape} part on the unmapped page, {fault} fault, walker delay {delay}, "
+        f"{'no younger load' if lead is None else f'younger load of the page {lead} cycles ahead'}: "
+        f"L issued on port {port} in cycle {issue}, S on port {issued[1][1]} in L's cycle {timing[1]}"
+        f"{'' if lead is None else f', the younger load on port {issued[2][1]} in cycle {timing[2]}'}; "
+        f"walks of the page accepted in L's cycles {accepts} and answered with the fault in {answers}; "
+        f"requests naming L in cycles {sorted({entry[0] - issue for entry in named})}, "
+        f"completions in cycles {[(entry[0] - issue, entry[3]) for entry in done]}; removed in cycle {removed - issue} by {kind}"
+    )
+    harness.log.info("round %d: %s", index, text)
+
+    # Judge the stimulus, then the outcomes of L's first dispatch, then L's end
+    wrong = None
+    last = final[-1] if final else None
+    if timing != offsets or any(issued[seq][1] != ports[seq] for seq in offsets) or not answers:
+        wrong = f"the stimulus missed the case: {text}"
+    elif named and done:
+        wrong = f"L was named in a redispatch request and completed: {text}"
+    elif not named and not done:
+        wrong = f"L neither was named in a request nor completed before its flush: {text}"
+    elif named and named[0][0] - issue != CHECK_ANSWER[shape] + 1:
+        wrong = f"the first request naming L came in its cycle {named[0][0] - issue}, not in cycle {CHECK_ANSWER[shape] + 1}: {text}"
+    elif any(not entry[2] for entry in named):
+        wrong = f"a request naming L has skip_stb1 = 0: {text}"
+    elif done and (not done[0][2] or done[0][3] != expected.cause or done[0][4] not in expected.tvals):
+        wrong = f"L completed with cause {done[0][3]} and tval {done[0][4]:#x}, the model expects cause {expected.cause}: {text}"
+    elif last is None or not last[1] or last[2] != expected.cause or last[3] not in expected.tvals:
+        wrong = f"L ended with {last}, the model expects cause {expected.cause} and tval {expected.tvals[0]:#x}: {text}"
+    return answers, wrong
+
+
+async def walk_fault_sweep(dut, name, number, plans):
+    """Run the rounds of plans and require that a walk fault met the failed check in some round of each fault kind."""
+    rng = random.Random(seed_for(number))
+    tables = PageTables()
+    physical = REGION + 0xE0_0000
+    for index, (_, fault, _, _) in enumerate(plans):
+        below, unmapped, above = walk_pages(index)
+        tables.map(1, below, physical + 0x4000 * index, PAGE_4K, FLAGS)
+        tables.map(1, above, physical + 0x4000 * index + 0x1000, PAGE_4K, FLAGS)
+        if fault == "access":
+            tables.poison(1, unmapped, 0)
+    harness = make(
+        dut,
+        seed_for(number),
+        [],
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=tables,
+        walker=WalkerConfig(delay=(1, 1), request_ready=1.0),
+        core=CoreConfig(mispredict=0.0),
+    )
+    requests = RequestWatch(harness)
+    watch = WalkWatch(harness)
+    ports = PortWatch(harness)
+    await start(dut, harness)
+    harness.log.info("%s: %d rounds, the core holds redispatch_ready_i low for %d cycles after each load's issue", name, len(plans), READY_HELD)
+    failures = []
+    met = {}
+    for index, plan in enumerate(plans):
+        answers, wrong = await walk_fault_round(harness, requests, watch, plan, index, rng)
+        shape, fault = plan[:2]
+        if CHECK_ANSWER[shape] in answers:
+            met.setdefault(fault, []).append(index)
+        if wrong:
+            failures.append(wrong)
+    ports.judge(name)
+    finish(harness, name)
+    harness.log.info("%s: the walk fault met the failed check answer in rounds %s", name, met)
+    for text in failures:
+        harness.log.error(text)
+    missed = sorted({plan[1] for plan in plans} - set(met))
+    if missed:
+        failures.append(f"stimulus missed the case: no walk with a {' or '.join(missed)} fault answered in the cycle of the failed check")
+    if failures:
+        raise AssertionError(f"{len(failures)} failures in {len(plans)} rounds: " + "; ".join(failures[:2]))
+
+
+@cocotb.test()
+async def split_check_walk_fault(dut):
+    """Split loads whose part 0 walks to a fault while part 1 takes a younger store from STB1 and fails its check."""
+    timings = [(1, None), (2, None), (3, None), (4, None), (1, 1), (1, 0)]
+    plans = [("first", fault, delay, lead) for fault in ("page", "access") for delay, lead in timings]
+    await walk_fault_sweep(dut, "split_check_walk_fault", 9, plans)
+
+
+@cocotb.test()
+async def split_check_walk_fault_second(dut):
+    """The mirror case, with part 1 on the unmapped page and part 0 failing its check."""
+    # Part 1 reaches its bank after part 0, so its own walk answers after part 0's check. A younger load of
+    # the page starts the walk earlier, and part 1 merges into it.
+    timings = [(1, None), (1, 1), (1, 0), (2, 0), (3, 0), (4, 0)]
+    plans = [("second", fault, delay, lead) for fault in ("page", "access") for delay, lead in timings]
+    await walk_fault_sweep(dut, "split_check_walk_fault_second", 10, plans)
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "flush_between_pick_and_offer",
@@ -1302,6 +1534,8 @@ TESTS = [
     "completion_flush_wrap",
     "split_fault_tval",
     "miss_check_request",
+    "split_check_walk_fault",
+    "split_check_walk_fault_second",
 ]
 
 KNOWN_FAILURES = {}

@@ -83,6 +83,8 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "top_tests.bare_high_addresses",
     "top_tests.m_mode_high_addresses",
     "replay_tests.miss_check_request",
+    "replay_tests.split_check_walk_fault",
+    "replay_tests.split_check_walk_fault_second",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 
