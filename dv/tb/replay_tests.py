@@ -1366,7 +1366,7 @@ async def walk_fault_round(harness, requests, watch, plan, index, rng):
         load = MemOp(LOAD, below + 0xFFC, 8)
         store = MemOp(STORE, below + 0xFFC, 4, rng.getrandbits(32))
     load_port, store_port = walk_ports(store.va, index)
-    # Put the younger load in the other pair than S, so that variant B can issue it beside S's pair issue
+    # Put the younger load in the pair that S does not use, so that variant B can issue it beside the pair issue of S
     younger = unmapped + (0x80 if (store.va >> 6) & 1 else 0x40)
     program = [load, store]
     offsets = {0: 0, 1: -1}
