@@ -1110,6 +1110,30 @@ halted load.
        carry ``skip_stb1`` = 1 and come in its cycle 7, or later only while
        a request for another load is presented
      - Passes on both variants
+   * - split_check_walk_fault
+     - Under Sv48, a split load whose first part lies on a page without a
+       valid leaf, while its second part takes the bytes of a younger store
+       from STB1 and fails its check. The store is issued on the same bank
+       one cycle before the load, and the core holds ``redispatch_ready_i``
+       low for 24 cycles after the load's issue. The walker answers 1 to 4
+       cycles after it accepts the walk, and in two rounds a younger load of
+       the page starts the walk earlier, so the answers fall in cycles 4 to
+       9 after the issue, around the check answer in cycle 7. Six rounds end
+       the walk with a page fault and six with an access fault. Until its
+       flush the load must either be named in a request with ``skip_stb1`` =
+       1 from cycle 8 or complete with the model's fault, never both, and
+       it must end with the model's cause and ``tval``. For each fault, some
+       walk must answer in cycle 7
+     - Passes on both variants
+   * - split_check_walk_fault_second
+     - Rounds of the same kind with the parts swapped. The second part lies
+       on the unmapped page and the first part takes the younger store's
+       bytes, so the check answers in cycle 6 and the request comes from
+       cycle 7. The second part reaches its bank a cycle after the first, so
+       its own walk answers too late to meet the check. In five rounds of
+       each six a younger load of the page therefore starts the walk, and
+       the answers fall in cycles 4 to 8
+     - Passes on both variants
 
 Atomics, fences and the store/load race
 ---------------------------------------
