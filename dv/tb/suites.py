@@ -83,6 +83,9 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "top_tests.bare_high_addresses",
     "top_tests.m_mode_high_addresses",
     "replay_tests.miss_check_request",
+    "top_tests.split_check_fill_error",
+    "top_tests.miss_check_fill_error",
+    "top_tests.split_check_e3_fault",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 

@@ -26,12 +26,13 @@ from ..model.sv48 import (
     Xlate,
 )
 from . import coverage, streams
-from .core import CoreConfig
+from .core import PENDING, CoreConfig
+from .env import Component
 from .harness import Harness
 from .l2 import L2Config
 from .registers import COUNTER_BASE, ID_ADDRESS, ID_VALUE
 from .signals import CocotbBus
-from .structs import INPUTS, L2_PROBE, PORT_WIDTHS
+from .structs import INPUTS, L2_FILL, L2_PROBE, PORT_WIDTHS, REDISPATCH, unpack_complete
 from .walker import WalkerConfig
 
 # Profile the testbench's Python with CSL_PROFILE=1, one stats file a run in build/tb/profile
@@ -835,6 +836,583 @@ async def check_latency(dut):
     finish(harness, "check_latency")
 
 
+# Failed checks that meet a fault of the same load
+
+# Cycles after the issue of the load under test in which the core holds
+# redispatch_ready_i low and commits nothing, so that a second outcome has
+# time to show before a flush removes the load
+OUTCOME_HOLD = 24
+
+VARIANT = os.environ.get("CSL_VARIANT", "a")
+SEED = int(os.environ.get("CSL_SEED", "1"))
+
+
+class OutcomeWatch(Component):
+    """Redispatch requests and load completions that name the followed loads, by dispatch.
+
+    It samples ahead of the core model, so it sees each flush in its own
+    cycle and leaves out the outputs that the flush makes void.
+    """
+
+    def __init__(self, harness):
+        super().__init__(harness.env)
+        self.harness = harness
+        self.epochs = {}
+        harness.env.components.insert(0, self)
+
+    def follow(self, seqs):
+        self.epochs = {seq: {} for seq in seqs}
+
+    def first(self, seq):
+        """The requests and completions of the first dispatch of seq."""
+        epochs = self.epochs.get(seq) or {}
+        return epochs[min(epochs)] if epochs else {"requests": [], "completions": []}
+
+    def doubled(self, seq):
+        """Dispatches of seq that were both named in a request and completed."""
+        return [cycle for cycle, epoch in sorted(self.epochs.get(seq, {}).items()) if epoch["requests"] and epoch["completions"]]
+
+    def sample(self):
+        if self.env.in_reset or not self.epochs:
+            return
+        core = self.harness.core
+        bus = self.bus
+        request = REDISPATCH.unpack(bus.get("redispatch_o")) if bus.get("redispatch_valid_o") else None
+        word = bus.get("complete_o")
+        slots = [slot for slot in unpack_complete(word)[0] if slot.valid] if word else []
+        for index, uop in enumerate(core.window):
+            if uop.seq not in self.epochs or uop.state == PENDING:
+                continue
+
+            # Skip the outputs that this cycle's flush makes void
+            if core.flush_now is not None and core.flush_index is not None and index >= core.flush_index:
+                continue
+            epoch = self.epochs[uop.seq].setdefault(uop.dispatch_cycle, {"requests": [], "completions": []})
+            if request is not None and request.rob_id == uop.rob_id:
+                epoch["requests"].append((self.env.cycle, request.skip_stb1))
+            for slot in slots:
+                if slot.rob_id == uop.rob_id:
+                    epoch["completions"].append((self.env.cycle, slot.exception, slot.cause, slot.tval))
+
+
+async def outcome_round(harness, watch, program, ports, order, gates=None, error_lines=(), xlate=None, hold=OUTCOME_HOLD):
+    """Run one program whose first µop is the load under test, and return what its first dispatch showed.
+
+    The µops of order issue in that order, each on its port of ports, one
+    cycle or more after the one before it and once its gate holds. From the
+    issue of the load the core holds redispatch_ready_i low and commits
+    nothing for hold cycles.
+    """
+    config = CoreConfig(
+        mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, commit_rate=1.0, redispatch_ready=0.0, offset_mode="zero", group_sizes=(4,)
+    )
+    core = harness.new_phase(program, streams.plain_stream(program), core=config, xlate=xlate, error_lines=error_lines)
+    harness.l2.fill_error_lines |= set(error_lines)
+    watch.follow([seq for seq, op in enumerate(program) if not op.is_store])
+    gates = gates or {}
+    issued = {}
+    plan = {}
+    traps = []
+
+    def opened():
+        return "open" in plan and harness.env.cycle >= plan["open"]
+
+    def port_of(core, uop, port):
+        return ports.get(uop.seq, port)
+
+    def in_order(core, uop):
+        if opened() or uop.seq not in order:
+            return True
+        earlier = order[: order.index(uop.seq)]
+        if any(seq not in issued or issued[seq] >= harness.env.cycle for seq in earlier):
+            return False
+        gate = gates.get(uop.seq)
+        return gate is None or gate()
+
+    def held(core, uop):
+        return opened()
+
+    def on_core(event, uop, detail):
+        if event == "issue" and uop.seq in order and uop.seq not in issued:
+            issued[uop.seq] = harness.env.cycle
+            if uop.seq == 0:
+                plan["open"] = harness.env.cycle + hold
+                plan["port"] = detail
+        elif event == "flush" and detail == "trap" and uop.seq == 0:
+            traps.append((harness.env.cycle, uop.cause, uop.tval))
+
+    # Let the core take a request and commit once the hold ends
+    def release():
+        if opened():
+            core.config.redispatch_ready = 1.0
+
+    core.port_filter = port_of
+    core.issue_filter = in_order
+    core.commit_filter = held
+    core.listeners.append(on_core)
+    harness.env.cycle_hooks.append(release)
+    await until(harness, core.done, 5000, "retirement of the round")
+    core.listeners.remove(on_core)
+    harness.env.cycle_hooks.remove(release)
+    await drain(harness)
+    return {
+        "issue": issued[0],
+        "port": plan["port"],
+        "issues": issued,
+        "load": watch.first(0),
+        "first": {seq: watch.first(seq) for seq in watch.epochs},
+        "doubled": watch.doubled(0),
+        "traps": traps,
+        "expected": harness.outcomes[0],
+    }
+
+
+def judge_outcome(record):
+    """The outcome of the first dispatch of the load ("request" or "fault"), or None with the reason."""
+    first = record["load"]
+    issue = record["issue"]
+    expected = record["expected"]
+    requests = first["requests"]
+    completions = first["completions"]
+    if record["doubled"]:
+        seen = f"a request from its cycle {requests[0][0] - issue}" if requests else "a request"
+        done = f"a completion in its cycle {completions[0][0] - issue} with cause {completions[0][2]}" if completions else "a completion"
+        return None, f"both outcomes, {seen} and {done}"
+    if requests:
+        if requests[0][1] != 1:
+            return None, f"a request from its cycle {requests[0][0] - issue} without skip_stb1"
+        return "request", None
+    if completions:
+        _, exception, cause, tval = completions[0]
+        if not exception or cause != expected.cause or tval not in expected.tvals:
+            return None, f"a completion with exception {exception}, cause {cause} and tval {tval:#x} against cause {expected.cause}"
+        return "fault", None
+    return None, "neither a request nor a completion"
+
+
+def describe_round(record):
+    issue = record["issue"]
+    first = record["load"]
+    final = record["traps"][-1] if record["traps"] else None
+    return (
+        f"load issued on port {record['port']} in cycle {issue}, first dispatch named from its cycle "
+        f"{first['requests'][0][0] - issue if first['requests'] else None} and completed in its cycles "
+        f"{[(entry[0] - issue, entry[2]) for entry in first['completions']]}, {record['outcome'] or record['wrong']}, "
+        f"{f'trapped with cause {final[1]} and tval {final[2]:#x}' if final else 'no trap'}"
+    )
+
+
+def port_of_bank(va, index, store=False):
+    """The issue port of an access's bank, or a port of its pair in variant B (the lower one for a store)."""
+    if VARIANT == "b":
+        return 2 * ((va >> 6) & 1) + (0 if store else index // 2 % 2)
+    return (va >> 6) & 3
+
+
+class FillRelease:
+    """Holds the FILLs of planned lines at the L2 and lets each reach the channel in its planned cycle."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.due = {}
+        harness.l2.hold_response = self.holds
+        harness.env.cycle_hooks.append(self.tick)
+
+    def holds(self, response):
+        return response.op == L2_FILL and response.line in self.due
+
+    def tick(self):
+        now = self.harness.env.cycle
+        for line, cycle in list(self.due.items()):
+            if cycle is not None and now >= cycle - 1:
+                del self.due[line]
+                self.harness.l2.release_responses(lambda response, line=line: response.op == L2_FILL and response.line == line)
+
+    def close(self):
+        self.due = {}
+        self.harness.l2.hold_response = None
+        self.harness.l2.release_responses()
+        self.harness.env.cycle_hooks.remove(self.tick)
+
+
+async def fill_error_round(harness, watch, trace, shape, offset, index, rng, control=False):
+    """One round of the load L (seq 0), a younger load M on L's error line (seq 1) and a younger store S (seq 2).
+
+    M issues first and its READ waits at the L2, so L's access to the error
+    line merges into M's MSHR. In the miss shape L is not split, S covers
+    some of its bytes and issues before it, and the FILL of the error line
+    comes offset cycles after L's issue. In a control round S writes
+    another granule, so L passes its check and waits. In the low and high
+    shapes L is split, one part on the error line and the other on an
+    uncached line, and S covers that other part but issues after L. That
+    part's first access waits for its own FILL, and its replay after that
+    FILL takes S's bytes from STB1 and fails. The FILL of the error line
+    comes offset cycles after that FILL.
+    """
+    base = streams.DATA_BASE + 0x180_0000
+    bank = index % 4 if VARIANT == "a" else 2 * (index % 2)
+    first = base + 0x1000 * index + 0x40 * bank
+    second = first + 0x40
+    granules = rng.sample(range(8), 3)
+    if shape == "miss":
+        error, other = first, None
+        load = MemOp(LOAD, error + 8 * granules[0], 8)
+        written = error + (8 * granules[2] if control else 8 * granules[0] + 4 * rng.randrange(2))
+        lead = MemOp(LOAD, error + 8 * granules[1], 8)
+    elif shape == "low":
+        error, other = first, second
+        load = MemOp(LOAD, error + 60, 8)
+        written = other
+        lead = MemOp(LOAD, error + 8 * rng.randrange(7), 8)
+    else:
+        other, error = first, second
+        load = MemOp(LOAD, other + 60, 8)
+        written = other + 60
+        lead = MemOp(LOAD, error + 8 * rng.randrange(1, 8), 8)
+    store = MemOp(STORE, written, 4, rng.getrandbits(32))
+    program = [load, lead, store]
+    ports = {0: port_of_bank(load.va, index), 1: port_of_bank(lead.va, index), 2: port_of_bank(store.va, index, store=True)}
+    lines = [error // 64] + ([other // 64] if other is not None else [])
+    start_cycle = harness.env.cycle
+    release = FillRelease(harness)
+    release.due = {line: None for line in lines}
+    plan = {}
+
+    def lead_read():
+        return any(entry[0] > start_cycle for entry in trace.of("read", lines[0]))
+
+    # Offer L from a planned cycle, far enough ahead for a FILL planned before it
+    def load_gate():
+        if not lead_read():
+            return False
+        if "go" not in plan:
+            plan["go"] = harness.env.cycle + 12
+            if shape == "miss":
+                release.due[lines[0]] = plan["go"] + offset
+            else:
+                release.due[lines[1]] = plan["go"] + 12
+                release.due[lines[0]] = plan["go"] + 12 + offset
+        return harness.env.cycle >= plan["go"]
+
+    def store_gate():
+        return harness.env.cycle >= plan["go"] + 3
+
+    if shape == "miss":
+        order, gates = [1, 2, 0], {2: lead_read, 0: load_gate}
+    else:
+        order, gates = [1, 0, 2], {0: load_gate, 2: store_gate}
+
+    # Hold the request past the lead's fault in every round
+    hold = OUTCOME_HOLD + (0 if shape == "miss" else 12 + offset)
+    record = await outcome_round(harness, watch, program, ports, order, gates=gates, error_lines=[lines[0]], hold=hold)
+    release.close()
+
+    # Place the FILLs, the lead's fault and the load's outcome against the load's issue
+    issue = record["issue"]
+    fills = {line: [entry[0] - issue for entry in trace.of("fill", line) if entry[0] > start_cycle] for line in lines}
+    reads = [entry[0] - issue for entry in trace.of("read", lines[0]) if entry[0] > issue]
+    faults = [entry[0] - issue for entry in record["first"][1]["completions"] if entry[1]]
+    load_faults = [entry[0] - issue for entry in record["load"]["completions"] if entry[1]]
+    requests = record["load"]["requests"]
+    record.update(
+        shape=shape,
+        control=control,
+        error_fill=fills[lines[0]][0] if fills[lines[0]] else None,
+        other_fill=fills[lines[1]][0] if len(lines) > 1 and fills[lines[1]] else None,
+        lead_fault=faults[0] if faults else None,
+        load_fault=load_faults[0] if load_faults else None,
+        answer=requests[0][0] - 1 - issue if requests else None,
+    )
+
+    # Count L as merged when it sent no READ of the error line before the error FILL
+    record["own_read"] = bool(record["error_fill"] is None or [cycle for cycle in reads if cycle < record["error_fill"]])
+    outcome, wrong = judge_outcome(record)
+    if wrong is None and not record["traps"]:
+        wrong = "the load did not end with the fault of the model"
+    record.update(outcome=outcome, wrong=wrong)
+    harness.log.info(
+        "round %d, %s shape%s: FILL of the error line in cycle %s of the load, of its other line in cycle %s, lead load "
+        "faulted in cycle %s, READs of the error line in its cycles %s; %s",
+        index, shape, " (control)" if control else "", record["error_fill"], record["other_fill"], record["lead_fault"],
+        reads[:2], describe_round(record),
+    )
+    return record
+
+
+def split_misses(name, harness, records):
+    """Why the sweep did not make the FILL error and the failed check answer of a split load meet, or None.
+
+    The lead load completes with its fault one cycle or more after the
+    error reaches the loads of its MSHR, so the error reaches them d cycles
+    after the FILL, for some d from 0 to that distance less one. The failed
+    check of the replay is answered one cycle before the request, a fixed
+    number of cycles after the FILL of the other line. For every such d a
+    round in which L merged must place the FILL of the error line d cycles
+    before the answer.
+    """
+    answers = sorted({record["answer"] - record["other_fill"] for record in records if record["answer"] is not None})
+    distances = [record["lead_fault"] - record["error_fill"] for record in records if record["lead_fault"] is not None]
+    if len(answers) != 1 or not distances:
+        return f"check answers {answers} cycles after the other FILL, lead faults {distances} cycles after the error FILL"
+    placed = sorted({record["error_fill"] - record["other_fill"] - answers[0] for record in records if not record["own_read"]})
+    needed = list(range(1 - min(distances), 1))
+    harness.log.info(
+        "%s: check answer %d cycles after the other FILL, error FILLs placed %s cycles from the answer with L merged, %s needed",
+        name, answers[0], placed, needed,
+    )
+    missing = sorted(set(needed) - set(placed))
+    return f"no round with L merged placed the error FILL {missing} cycles from the answer" if missing else None
+
+
+def merged_misses(name, harness, cases, controls):
+    """Why the sweep did not reach the failed answer of an unsplit load while it waits on the lead's MSHR, or None.
+
+    L waits on the lead's MSHR only when its miss merges into it, which the
+    control rounds show at the ports: L then faults in the same cycle as the
+    lead. The error can reach L only in such a round, so the sweep must
+    place the FILL in every cycle from the first one that lets L merge up
+    to the cycle of the failed answer, that cycle included.
+    """
+    answers = sorted({record["answer"] for record in cases if record["answer"] is not None})
+    merged = sorted(
+        record["error_fill"] for record in controls if record["load_fault"] is not None and record["load_fault"] == record["lead_fault"]
+    )
+    if len(answers) != 1 or not merged:
+        return f"check answers in cycles {answers}, L merged with FILLs in cycles {merged}"
+    placed = {record["error_fill"] for record in cases}
+    needed = set(range(merged[0], answers[0] + 1))
+    harness.log.info(
+        "%s: check answer in cycle %d of the load, L merged with the FILL in cycles %s, FILLs placed in cycles %s, %s needed",
+        name, answers[0], merged, sorted(placed), sorted(needed),
+    )
+    missing = sorted(needed - (placed & set(merged)))
+    return f"no round with L merged placed the FILL in cycles {missing}" if missing else None
+
+
+async def fill_error_sweep(dut, name, number, shapes, offsets):
+    harness = make(dut, 1000 * SEED + number, [], l2=L2Config(latency=2, request_ready=1.0), core=CoreConfig(mispredict=0.0))
+    rng = random.Random(1000 * SEED + number)
+    watch = OutcomeWatch(harness)
+
+    # Import here, because the directed tests import this module
+    from .directed_tests import Trace
+
+    trace = Trace(harness)
+    await start(dut, harness)
+    wrong = []
+    missed = []
+    index = 0
+    for shape in shapes:
+        cases = []
+        controls = []
+        for offset in offsets:
+            for control in (False, True) if shape == "miss" else (False,):
+                record = await fill_error_round(harness, watch, trace, shape, offset, index, rng, control)
+                (controls if control else cases).append(record)
+                if record["wrong"]:
+                    wrong.append(f"{shape} shape, error FILL in cycle {record['error_fill']} of the load: {record['wrong']}")
+                index += 1
+        outcomes = {}
+        for record in cases:
+            outcomes.setdefault(record["outcome"] or "wrong", []).append(record["error_fill"])
+        harness.log.info("%s: %s shape, error FILL cycles of each outcome %s", name, shape, outcomes)
+        reason = merged_misses(name, harness, cases, controls) if shape == "miss" else split_misses(name, harness, cases)
+        if reason:
+            missed.append(f"{shape} shape: {reason}")
+    finish(harness, name)
+    if wrong:
+        raise AssertionError(f"{len(wrong)} rounds without exactly one outcome: " + "; ".join(wrong[:3]))
+    if missed:
+        raise AssertionError("stimulus missed the case: " + "; ".join(missed))
+
+
+@cocotb.test()
+async def split_check_fill_error(dut):
+    """A split load whose one part waits on an error FILL while its other part fails its check shows one outcome."""
+    await fill_error_sweep(dut, "split_check_fill_error", 26, ("low", "high"), range(3, 17))
+
+
+@cocotb.test()
+async def miss_check_fill_error(dut):
+    """A load that misses on an error line and fails its check as the error arrives shows one outcome."""
+    await fill_error_sweep(dut, "miss_check_fill_error", 27, ("miss",), range(-2, 9))
+
+
+# Pages of the split loads that fault in E3, mapped in ASID 1 below 2^47
+E3_PAGES = 0x0071_0000
+E3_TOP = (1 << 47) - 0x1000
+E3_BARE = 0x00FF_FFFF_FFFF_F000
+
+
+def e3_shapes():
+    """Split loads with one part faulting in E3 and the other on a cached line.
+
+    Each shape gives the load, the store of the case (over the bytes of the
+    part that does not fault), a spare store in the same bank that covers
+    none of the load's bytes, a load and store of the same form whose parts
+    both translate, and the lines to load first.
+    """
+    good = E3_PAGES
+    sv48 = Xlate(sv48=True, asid=1, priv=PRIV_S)
+    bare = Xlate(sv48=False, asid=1, priv=PRIV_S)
+    return [
+        {
+            "name": "permission fault of part 1",
+            "xlate": sv48,
+            "load": good + 0x3FFC,
+            "store": good + 0x3FFC,
+            "spare": good + 0x3FC0,
+            "check": good + 0x0FFC,
+            "check_store": good + 0x0FFC,
+            "warm": [good + 0x3FC0, good + 0x4000, good + 0x0FC0, good + 0x1000],
+        },
+        {
+            "name": "permission fault of part 0",
+            "xlate": sv48,
+            "load": good + 0x6FFC,
+            "store": good + 0x7000,
+            "spare": good + 0x7100,
+            "check": good + 0x0FFC,
+            "check_store": good + 0x1000,
+            "warm": [good + 0x6FC0, good + 0x7000, good + 0x0FC0, good + 0x1000],
+        },
+        {
+            "name": "non-canonical part 1",
+            "xlate": sv48,
+            "load": E3_TOP + 0xFFC,
+            "store": E3_TOP + 0xFFC,
+            "spare": E3_TOP + 0xFC0,
+            "check": E3_TOP - 0x4,
+            "check_store": E3_TOP - 0x4,
+            "warm": [E3_TOP + 0xFC0, E3_TOP - 0x40, E3_TOP],
+        },
+        {
+            "name": "top-byte access fault of part 1",
+            "xlate": bare,
+            "load": E3_BARE + 0xFFC,
+            "store": E3_BARE + 0xFFC,
+            "spare": E3_BARE + 0xFC0,
+            "check": E3_BARE - 0x4,
+            "check_store": E3_BARE - 0x4,
+            "warm": [E3_BARE + 0xFC0, E3_BARE - 0x40, E3_BARE],
+        },
+    ]
+
+
+def e3_tables():
+    """Pages 0, 1, 3 and 7 of E3_PAGES, user pages 4 and 6, and the two pages below 2^47."""
+    tables = PageTables()
+    flags = PTE_R | PTE_W | PTE_A | PTE_D
+    physical = streams.DATA_BASE + 0xE0_0000
+    for page in (0, 1, 3, 4, 6, 7):
+        user = PTE_U if page in (4, 6) else 0
+        tables.map(1, E3_PAGES + 0x1000 * page, physical + 0x1000 * page, PAGE_4K, flags | user)
+    tables.map(1, E3_TOP - 0x1000, physical + 0x8000, PAGE_4K, flags)
+    tables.map(1, E3_TOP, physical + 0x9000, PAGE_4K, flags)
+    return tables
+
+
+async def e3_round(harness, watch, shape, kind, crossed, index, rng):
+    """One round of a split load and a younger store issued one cycle or more before it.
+
+    In the case round the load faults in one part and takes the store's
+    bytes in the other. The fault control keeps the fault and moves the
+    store off the load's bytes, and the check control keeps the store and
+    moves the load to pages that translate. The load is issued on the port
+    of its part 0, or crossed on the port of its part 1.
+    """
+    load_va = shape["check"] if kind == "check" else shape["load"]
+    store_va = {"case": shape["store"], "fault": shape["spare"], "check": shape["check_store"]}[kind]
+    load = MemOp(LOAD, load_va, 8)
+    store = MemOp(STORE, store_va, 4, rng.getrandbits(32))
+    program = [load, store]
+    ports = {0: port_of_bank(load_va + (4 if crossed else 0), index), 1: port_of_bank(store_va, index, store=True)}
+    walks = len(harness.walker.walks)
+    record = await outcome_round(harness, watch, program, ports, [1, 0], xlate=shape["xlate"])
+    issue = record["issue"]
+    walked = [entry[0] - issue for entry in harness.walker.walks[walks:] if entry[0] <= issue + OUTCOME_HOLD]
+    requests = record["load"]["requests"]
+    completions = record["load"]["completions"]
+    outcome, wrong = judge_outcome(record)
+    record.update(
+        shape=shape["name"],
+        kind=kind,
+        crossed=crossed,
+        walked=walked,
+        outcome=outcome,
+        wrong=wrong,
+        answer=requests[0][0] - 1 - issue if requests else None,
+        completion=completions[0][0] - issue if completions else None,
+        store_issue=record["issues"][1] - issue,
+    )
+    harness.log.info(
+        "round %d, %s, %s%s: store issued in cycle %d of the load, walks in its cycles %s; %s",
+        index, shape["name"], kind, ", crossed" if crossed else "", record["store_issue"], walked, describe_round(record),
+    )
+    return record
+
+
+@cocotb.test()
+async def split_check_e3_fault(dut):
+    """A split load whose one part faults in E3 while its other part fails its check shows one outcome."""
+    name = "split_check_e3_fault"
+    harness = make(
+        dut,
+        1000 * SEED + 28,
+        [],
+        tables=e3_tables(),
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S, sum=True),
+        walker=WalkerConfig(delay=(5, 10), request_ready=1.0),
+        core=CoreConfig(mispredict=0.0),
+    )
+    rng = random.Random(1000 * SEED + 28)
+    watch = OutcomeWatch(harness)
+    await start(dut, harness)
+    shapes = e3_shapes()
+
+    # Load every line of the shapes once, the user pages with SUM set, so that the rounds hit the DTLB and the L1
+    for xlate in (harness.xlate, shapes[3]["xlate"]):
+        program = [MemOp(LOAD, va, 8) for shape in shapes if shape["xlate"].sv48 == xlate.sv48 for va in shape["warm"]]
+        core = harness.new_phase(program, streams.plain_stream(program), xlate=xlate)
+        await until(harness, core.done, 20000, "warm-up")
+        harness.log.info("%s: %d lines loaded with sv48 %d, %d walks so far", name, len(program), xlate.sv48, len(harness.walker.walks))
+
+    # Measure each outcome alone in the controls, then run the case
+    wrong = []
+    met = []
+    index = 0
+    for shape in shapes:
+        for crossed in (False, True):
+            rounds = {}
+            for kind in ("fault", "check", "case"):
+                record = await e3_round(harness, watch, shape, kind, crossed, index, rng)
+                rounds[kind] = record
+                index += 1
+                where = f"{shape['name']}{', crossed' if crossed else ''}, {kind}"
+                if record["wrong"]:
+                    wrong.append(f"{where}: {record['wrong']}")
+                elif record["walked"]:
+                    wrong.append(f"{where}: stimulus missed the case, walks in cycles {record['walked']} of the load")
+                elif kind != "case" and record["outcome"] != ("fault" if kind == "fault" else "request"):
+                    wrong.append(f"{where}: stimulus missed the case, the control gave a {record['outcome']}")
+                elif kind != "check" and not record["traps"]:
+                    wrong.append(f"{where}: the load did not end with the fault of the model")
+            fault, check = rounds["fault"]["completion"], rounds["check"]["answer"]
+            if fault is not None and check is not None:
+                harness.log.info(
+                    "%s: %s%s, fault completed alone in cycle %d of the load, request alone from cycle %d, case gave a %s",
+                    name, shape["name"], ", crossed" if crossed else "", fault, check + 1, rounds["case"]["outcome"] or rounds["case"]["wrong"],
+                )
+                if fault == check + 1:
+                    met.append(f"{shape['name']}{', crossed' if crossed else ''}")
+    finish(harness, name)
+    if wrong:
+        raise AssertionError(f"{len(wrong)} rounds failed: " + "; ".join(wrong[:3]))
+    if not met:
+        raise AssertionError("stimulus missed the case: in no shape did the fault alone and the request alone come in one cycle")
+    harness.log.info("%s: fault and request alone in one cycle for %s", name, ", ".join(met))
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "single_loads_and_stores",
@@ -862,6 +1440,9 @@ TESTS = [
     "m_mode_high_addresses",
     "top_byte_access_faults",
     "sv48_noncanonical_faults",
+    "split_check_fill_error",
+    "miss_check_fill_error",
+    "split_check_e3_fault",
 ]
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
