@@ -188,6 +188,42 @@ assertions on. Random tests use fixed seeds.
        range. Each must take a page fault (cause 13 or 15), and an access
        that crosses from a mapped page into 2\ :sup:`47` faults in its second
        part
+   * - split_check_fill_error
+     - A split load L with one part on a line whose FILL carries the error
+       flag and the other on an uncached line. A younger load of the error
+       line misses first, so L's part merges into its MSHR, and a younger
+       store covering L's other part issues after L. That part's replay after
+       its own FILL takes the store's bytes from STB1 and fails its check.
+       The error FILL is held at the L2 and released 3 to 16 cycles after
+       the other FILL, with either part on the error line. The core holds
+       ``redispatch_ready_i`` low and commits nothing until the error has
+       reached the lead load. Each round must show either a request for L or
+       its completion with cause 5, never both, and L must then end with
+       the model's fault. The FILLs must be placed so that the error reaches
+       the MSHR's loads in the cycle of the failed answer in some round, for
+       every delay up to the lead load's fault completion
+   * - miss_check_fill_error
+     - An unsplit load L that misses on an error line and takes the bytes of
+       a younger store from STB1, so its missed access fails its check. A
+       younger load of the line misses first, and its error FILL is released
+       from 2 cycles before L's issue to 8 after it. A control round with
+       the store on another granule follows each, in which L passes its
+       check and, when it merged, faults in the same cycle as the lead load.
+       Each round must show one outcome as above, and the merged rounds must
+       place the FILL in every cycle from the first that lets L merge to
+       the cycle of the failed answer
+   * - split_check_e3_fault
+     - A split load with one part that faults in E3 without a walk and a
+       younger store, issued one cycle or more before it, covering the
+       other part. The faults are a permission fault of a page that the
+       DTLB holds (a user page in S mode with SUM clear, in part 0 or part
+       1), a non-canonical part 1 under Sv48, and part 1 above
+       2\ :sup:`56` with translation off. The load is issued on the port of
+       each part in turn. Two controls of each measure the fault alone
+       (the store on other bytes) and the failed check alone (pages that
+       translate). The case must show one outcome and end with the model's
+       fault, no walk may be sent, and in one shape at least the two
+       controls must put the completion and the request in one cycle
 
 Forwarding tests
 ----------------
