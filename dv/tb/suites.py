@@ -85,6 +85,9 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "replay_tests.miss_check_request",
     "replay_tests.split_check_walk_fault",
     "replay_tests.split_check_walk_fault_second",
+    "top_tests.split_check_fill_error",
+    "top_tests.miss_check_fill_error",
+    "top_tests.split_check_e3_fault",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 
