@@ -486,12 +486,6 @@ their test module, `formal/run_task.py` or the mutant table.
   part 1 takes a page fault, the LQ reports part 0, as the Interface page
   asks, while the LQ unit testbench's model would report part 1. No test
   reaches that case.
-- A FILL with `error` that reaches a load in the cycle in which a failed
-  check of its missed access is answered both completes the load with an
-  access fault and names it in a redispatch request, as a split load whose
-  one part fails and whose other part faults already does. The LQ unit
-  testbench's model expects the same. The Interface page does not say which
-  outcome the core must take.
 - `pair_tests.pair_tlb_miss_stream` finds the late copies of pair-issued
   stores only through the design's own STB1 assertion (the scoreboard saw
   no wrong value before the mend), and its stream meets the case about once
@@ -607,13 +601,13 @@ their test module, `formal/run_task.py` or the mutant table.
   than one that the core has taken before the flush of that request,
   which the pages leave open. The squash-hold check is skipped in flush
   cycles.
-- A FILL error that reaches a load whose check has already failed is
-  ignored by the LQ, because that load is redispatched and takes no
-  exception, while the LQ testbench's model marks the part faulted and
-  counts it on every line. They can then differ on the squash of a younger
-  load, which no port shows, because the older load is requested first
-  and its flush removes the younger one. `doc/interface.rst` does not say
-  whether such a part has faulted.
+- A fault that reaches a load whose check has failed, in an earlier cycle
+  or in the same one, is ignored by the LQ, because that load is
+  redispatched and takes no exception, while the LQ testbench's model marks
+  the part faulted and counts it on every line. They can then differ on
+  the squash of a younger load, which no port shows, because the older load
+  is requested first and its flush removes the younger one.
+  `doc/interface.rst` does not say whether such a part has faulted.
 - `r2=0 r0=0 r1=0` of SB+amo under RVWMO is taken out of the cover points,
   because the probe squash rule prevents it (see the test plan). A litmus
   test fails if it appears.
