@@ -14,8 +14,8 @@ slot path), made on the written changes before their RTL. Row 30 was found
 by a directed test written from the Interface and Design pages. Rows 31 to
 37 come from a review of the third round (the flush paths of the LQ, its
 failed-check redispatch, and the drain's progress with split stores), made
-in the same way. Row 38 is a fault reproduced at the ports of ``csl_lsu``
-after the units were laid out. Every fix is part of the
+in the same way. Rows 38 and 45 are faults reproduced at the ports of
+``csl_lsu`` after the units were laid out. Every fix is part of the
 Design and Interface pages.
 
 Tests named below are directed top-level tests in ``dv/tb`` and unit tests
@@ -604,3 +604,23 @@ row whose feature is not in this release says so.
        cases of the LQ unit testbench and the ``lq cover_miss`` proof task
      - run: the top-level and unit cases fail before the fix and pass after
        it
+   * - 45
+     - A split load whose one part failed its STB2 check in the cycle in
+       which a fault of its other part was taken (a walk fault, a FILL with
+       ``error``, a fault in E3 or a held fault of part 1) was both named
+       for redispatch and completed with the fault. A whole load whose
+       missed access failed in the cycle of its FILL with ``error`` did the
+       same.
+     - Interface break (both outcomes for one load, with the right cause)
+     - The failed answer wins for every fault source. The entry takes no
+       fault in the cycle in which a failed answer reaches it, so the load
+       is halted, requested and never completed before the flush.
+     - ``split_check_walk_fault`` in ``dv/tb/replay_tests.py`` on both
+       variants, ``split_check_fill_error`` and ``miss_check_fill_error`` in
+       ``dv/tb/top_tests.py``, the LQ unit testbench's cases of a failed
+       answer that meets each fault source, and an entry assertion that a
+       load halted by a failed answer never has a pending completion or an
+       exception
+     - run: the LQ unit testbench (seed 1) stops on that assertion when the
+       fault is taken as before, and passes with the fix. The top-level
+       tests are added with the fix and have not been run
