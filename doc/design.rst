@@ -757,6 +757,11 @@ Any other byte fails, and so does a byte that STB1 supplied when no older
 store covers it. A load passes when all its bytes pass. A load that fails
 and was not issued with ``skip_stb1`` is not completed. The LQ asks the core
 to redispatch from it with ``skip_stb1`` set.
+A fault of the load that reaches the LQ in the cycle of the failed answer
+(from a walk, a FILL with ``error``, E3 or the held fault of part 1) is not
+taken, and the load meets it again after the redispatch. A fault taken in an
+earlier cycle halts the load, which completes with it, and the answer is
+dropped.
 
 An access that missed the cache is checked as well. When its check fails,
 the LQ halts the load in cycle 6 and the request comes in cycle 7, as for

@@ -611,16 +611,17 @@ row whose feature is not in this release says so.
        for redispatch and completed with the fault. A whole load whose
        missed access failed in the cycle of its FILL with ``error`` did the
        same.
-     - Interface break (both outcomes for one load, with the right cause)
+     - High (two outcomes for one load)
      - The failed answer wins for every fault source. The entry takes no
        fault in the cycle in which a failed answer reaches it, so the load
        is halted, requested and never completed before the flush.
-     - ``split_check_walk_fault`` in ``dv/tb/replay_tests.py`` on both
-       variants, ``split_check_fill_error`` and ``miss_check_fill_error`` in
-       ``dv/tb/top_tests.py``, the LQ unit testbench's cases of a failed
-       answer that meets each fault source, and an entry assertion that a
-       load halted by a failed answer never has a pending completion or an
-       exception
-     - run: the LQ unit testbench (seed 1) stops on that assertion when the
-       fault is taken as before, and passes with the fix. The top-level
-       tests are added with the fix and have not been run
+     - ``split_check_walk_fault`` and ``split_check_walk_fault_second`` in
+       ``dv/tb/replay_tests.py``, ``split_check_fill_error``,
+       ``miss_check_fill_error`` and ``split_check_e3_fault`` in
+       ``dv/tb/top_tests.py``, all on both variants, the LQ unit testbench's
+       cases of a failed answer that meets each fault source, and an entry
+       assertion that a load halted by a failed answer never has a pending
+       completion or an exception
+     - run: ``split_check_walk_fault`` and ``split_check_fill_error`` fail
+       before the fix on both variants and pass after it, as do the LQ unit
+       cases. The other top-level tests pass before and after it

@@ -1791,6 +1791,11 @@ outcome may be observed, and a test must accept both.
    * - Load and younger store to the same byte, the store executed first
      - The load may read the store's byte from STB1. It never completes
        with it (see Forwarding from STB1).
+   * - Failed STB2 check of one part of a load and a fault of the load
+       (a walk fault, a FILL with ``error`` or a fault in E3)
+     - Either the load is named in a redispatch request with ``skip_stb1``
+       set and never completes, or it completes with the fault and is not
+       named for the check. The order is free, and it never does both.
    * - Store leaving STB2 while a load of its bank is in E2
      - A load in E2 in the cycle in which the store enters the write buffer
        takes the byte from STB1. A load in E2 later takes it from the write

@@ -1866,6 +1866,15 @@ a merged miss whose fill comes in cycle 5 or 6, or with an error in cycle
 and the other missed, each way round. A miss that passes must complete
 without a request.
 
+Further directed cases time a fault of the load into the cycle in which a
+check of one of its parts fails: a walk page fault, a walk access fault, a
+FILL with ``error`` and a fault in E3 of the other part, each with either
+part failing, the FILL error of a failing missed part's own line, the held
+fault of part 1 taken as part 0 fails, and a walk or E3 fault of part 0
+while a missed part 1 fails. The core holds the request for eight cycles.
+Each case requires that the meeting happened, that the request comes in
+cycle 7 and that the load never completes.
+
 Unit testbench of a bank
 ------------------------
 

@@ -307,8 +307,8 @@ again in the clean runs of commits 8c4a363 and fb9f332.
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
 | Line coverage of the RTL, unit and top-level tests, clean CI run of commit fb9f332 | 90% | 99.6% (4,011 of 4,028 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, clean CI run of commit fb9f332 | 90% | 98.6% (1,525 of 1,546 arms) | `make coverage` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,826,598 cells (206,491 registers), area 299,241 µm², the layout estimate met with 5 ps to spare, 90 endpoints below zero, worst -117.3 ps, total -3.7 ns (RTL of commit 3994e31; see Known issues) | `make synth SYNTH_VARIANT=b` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,012,004 cells (217,792 registers), area 321,692 µm², the layout estimate met with 1 ps to spare, 59 endpoints below zero, worst -60.6 ps, total -1.5 ns (RTL of commit 3994e31; see Known issues) | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,818,174 cells (206,511 registers), area 298,304 µm², the layout estimate met with 9 ps to spare, 276 endpoints below zero, worst -179.0 ps, total -13.0 ns (RTL of commit 041fd1f; see Known issues) | `make synth SYNTH_VARIANT=b` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,013,912 cells (217,798 registers), area 321,940 µm², the layout estimate met with 6 ps to spare, 35 endpoints below zero, worst -63.5 ps, total -0.4 ns (RTL of commit 041fd1f; see Known issues) | `make synth` |
 
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
@@ -387,10 +387,12 @@ and `summary.py` fails a unit on any such port, on a failed constraint
 check of the timer and on a missing or failed equivalence result. Slacks are
 in ps, and every routed netlist below was proved equal to its RTL.
 
-Every row comes from the RTL of commit 3994e31, which the later commits
-leave unchanged, laid out unit by unit with the script that `make pnr`
-calls (`tools/pnr.sh`), at most two runs at a time on four cores each. The
-whole list has not been run as one command.
+The csl_lq row comes from the RTL of commit 041fd1f and every other row
+from that of commit 3994e31. The two commits differ in the RTL of csl_lq
+alone, and later commits leave the RTL unchanged. Each unit was laid out on
+its own with the script that `make pnr` calls (`tools/pnr.sh`), at most two
+runs at a time on four cores each. The whole list has not been run as one
+command.
 
 | Unit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Wall (min) |
 |---|---|---|---|---|---|---|---|---|---|
@@ -404,7 +406,7 @@ whole list has not been run as one command.
 | csl_amo, A / B | 51,822 / 52,864 | 6,222 / 6,294 | 270.4 / 241.4 | 58.6 / 63.0 | 684.1 / 669.4 | 10.4 / 11.2 | 0 | 0 | 3 / 3 |
 | csl_pred reduced, A / B | 70,476 / 50,291 | 8,305 / 6,026 | 468.8 / 364.5 | 76.1 / 74.1 | 1130.2 / 1083.7 | 9.5 / 8.0 | 0 | 0 | 2 / 2 |
 | csl_stb2 reduced, A / B | 290,848 / 280,171 | 32,904 / 32,095 | 37.4 / 159.7 | 69.3 / 61.4 | 566.3 / 610.7 | 6.4 / 0.5 | 0 | 0 | 13 / 9 |
-| csl_lq reduced, A / B | 166,170 / 159,425 | 19,777 / 19,039 | 45.6 / 19.7 | 67.9 / 73.6 | 542.7 / 502.1 | 8.6 / 10.4 | 0 | 0 | 7 / 6 |
+| csl_lq reduced, A / B | 164,668 / 161,028 | 19,622 / 19,201 | 181.0 / 90.0 | 67.4 / 67.0 | 586.1 / 538.0 | 10.7 / 7.7 | 0 | 0 | 5 / 5 |
 
 Cell counts leave out fill and tap cells and hold the hold buffers. The
 first runs of csl_dbank, without the setup margin, missed setup at the slow
@@ -418,29 +420,42 @@ is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
 their test module, `formal/run_task.py` or the mutant table.
 
-- 400 MHz is missed at a few endpoints of the whole block on both
-  variants, although the layout estimate meets the clock on both. `make
-  synth` and `make synth SYNTH_VARIANT=b` of the RTL of commit 3994e31,
-  which later commits leave unchanged, leave these endpoints below zero
-  (grouped by `tools/endpoints.py`):
+- 400 MHz is missed at endpoints of the whole block on both variants,
+  although the layout estimate meets the clock on both. `make synth` and
+  `make synth SYNTH_VARIANT=b` of the RTL of commit 041fd1f, which later
+  commits leave unchanged, leave these endpoints below zero (grouped by
+  `tools/endpoints.py`):
 
   | Variant | Ending unit | Starting unit | Endpoints | Worst (ps) | Worst path |
   |---|---|---|---|---|---|
-  | A | csl_lq | csl_lq | 59 | -60.6 | the check follower's LQ id through the failed-check merge into the redispatch request register (`redispatch_q`), then the E3 results into an entry's `state_q` (-28.0) and `granule_q` (-25.5) |
-  | B | csl_lq | port | 35 | -117.3 | `l2_req_ready_i` through the probe acknowledgement into the probe search's registered prefix vectors (`older_line_q`) |
-  | B | csl_lq | csl_lq | 55 | -32.1 | the E3 results into an entry's `granule_q` |
+  | A | csl_lq | csl_lq | 24 | -63.5 | slice 2's registered E3 LQ id into an entry's `state_q`, and into `granule_q` |
+  | A | csl_lq | port | 1 | -14.0 | the operation field of a dispatch slot into the allocation's `ready_q` |
+  | A | csl_pred | port | 10 | -0.6 | the same field into the predictors' `lq_trace` |
+  | B | csl_lq | csl_lq | 254 | -179.0 | the E3 LQ id into an entry's `tag_q`, and into `granule_q` (-151.8) |
+  | B | csl_pred | port | 18 | -60.5 | the operation field of a dispatch slot into `lq_trace` |
+  | B | csl_amo | port | 3 | -26.1 | the same field into the atomics queue's `record_q` |
+  | B | csl_stb2 | csl_stb2 | 1 | -7.3 | `head_q` into the output register's `payload_q` |
 
-  The total negative slack is -1.5 ns (A) and -3.7 ns (B). The run of
-  commit d9f280f, before the mends of the pair copy, the atomics walk
-  fault, the range check and the check of missed loads, left 200 endpoints
-  on A (worst -159.2 ps, into an LQ entry's `state_q`) and 130 on B (worst
-  -238.8 ps, the DTLB answer of an E3 store into STB2's part state).
-  A run of commit a65c37a, whose RTL differs from that of d9f280f only by
+  The total negative slack is -0.4 ns (A) and -13.0 ns (B). The run of
+  commit 3994e31, before the failed check of a load was made to win over a
+  fault of the same cycle in the LQ entry, left 59 endpoints on A (worst
+  -60.6 ps, the check follower's LQ id into the redispatch request
+  register) and 90 on B (worst -117.3 ps, `l2_req_ready_i` into the probe
+  search's `older_line_q`), and a second run of that commit gave the same
+  figures. That change does not touch the matches of the E3 results and
+  check answers that select the writes of `tag_q` and `granule_q`, so the
+  B figures moved with the synthesis of the new RTL, and the same RTL gives
+  the same figures. The run of commit d9f280f, before the mends of the pair
+  copy, the atomics walk fault, the range check and the check of missed
+  loads, left 200 endpoints on A (worst -159.2 ps, into an LQ entry's
+  `state_q`) and 130 on B (worst -238.8 ps, the DTLB answer of an E3 store
+  into STB2's part state). A run of commit a65c37a, whose RTL differs from that of d9f280f only by
   one AND term of the slice readiness, left 66 endpoints on A (worst
   -72.9 ps, the MSHR's READ selection from the atomics head record;
   -61.6 ps from `l2_req_ready_i` into the probe search; -44.0 ps into the
   LQ replay offer) and 310 on B (worst -99.3 ps into `granule_q`), so which
-  paths miss changes from one run to the next by more than 100 ps.
+  paths miss changes from one version of the RTL to the next by more than
+  100 ps.
 
   Two rounds of redesign moved work across registers in the LQ replay
   pick (one-hot offer register, µop read in the offer cycle, replay banks
@@ -636,13 +651,16 @@ their test module, `formal/run_task.py` or the mutant table.
   2,500 ps cycle, so `make pnr` passes a path between two units of up to
   3,400 ps (1,700 ps in each unit) against the 2,450 ps that the clock
   leaves after its uncertainty. Only the whole-block synthesis times these
-  paths, and it leaves the endpoints from `l2_req_ready_i` into the LQ
-  probe search below zero (see the 400 MHz line above). The reduced whole
-  block of variant A (`make synth SYNTH_CONFIG=layout`, 752,558 cells)
-  leaves 179 endpoints from the LQ's registered replay offer into bank 3's
-  `e2_uop_q` below zero (worst -199.4 ps) and 42 inside the LQ (worst
-  -35.8 ps). csl_pred, csl_stb2 and csl_lq were laid out only at the
-  reduced configuration.
+  paths, and it leaves the endpoints from the dispatch port into the
+  predictors and the atomics queue below zero (see the 400 MHz line
+  above). The reduced whole block of variant A (`make synth
+  SYNTH_CONFIG=layout`, 754,816 cells, RTL of commit 041fd1f) leaves 30
+  endpoints from `l2_req_ready_i` into the LQ probe search's
+  `older_line_q` below zero (worst -267.0 ps), 62 from the operation field
+  of a dispatch slot into the predictors' `lq_trace` (worst -82.2 ps) and 8
+  inside the LQ, from an entry's `halted_q` into the replay offer register
+  (worst -61.3 ps). csl_pred, csl_stb2 and csl_lq were laid out only at
+  the reduced configuration.
 - The layout margins are thin: csl_dbank meets setup at the slow corner by
   3.9 ps on variant B, and only with the 50 ps setup repair margin, and
   hold at the fast corner is met by 0.5 ps in csl_stb2 (B) and 3.7 ps in
@@ -661,9 +679,9 @@ their test module, `formal/run_task.py` or the mutant table.
   fail a unit with planted constraints by timing a routed unit again, not
   in a full layout run.
 - The gate-level tests (`make gate GATE_CONFIG=layout`) ran on the reduced
-  whole block only (752,558 cells), because the full-size netlist of about
+  whole block only (754,816 cells), because the full-size netlist of about
   two million cells needs more memory than the machine leaves. The RAM
   macro model turns an unknown enable, write enable or address into unknown
   read data and unknown array words. Both tests (`reset_from_x` and
   `single_loads_and_stores`) passed on the reduced netlist of the RTL of
-  commit 3994e31.
+  commit 041fd1f.
