@@ -4,6 +4,7 @@ import fcntl
 import hashlib
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import xml.etree.ElementTree as ElementTree
@@ -177,7 +178,9 @@ def run_verilator(variant, module, name, seed):
             test_module=f"dv.tb.{module}",
             hdl_toplevel="csl_lsu_tb",
             hdl_toplevel_lang="verilog",
-            testcase=name,
+            # Match the whole name, as the runner's own testcase filter takes
+            # every test whose name ends with it
+            test_filter=rf"\.{re.escape(name)}$",
             seed=seed,
             build_dir=build_dir(variant),
             test_dir=BUILD / "run" / f"{variant}_{module}.{name}.s{seed}",
