@@ -211,18 +211,17 @@ the machine, and `.ci/run` fails when one is missing.
 CI must finish within 100 minutes on a machine of two cores and aims at 30
 minutes on eight.
 
-A clean run of `.ci/run` of commit fb9f332, the last commit that changes
+A clean run of `.ci/run` of commit 86b22c4, the last commit that changes
 RTL or tests (fresh clone, empty home folder, a fresh Python environment
-into which the script installed the PyPI packages), on all eight cores
-while layout runs shared the machine, took 25 minutes for `make ci`
-(1,496 s) and ended `510 passed, 0 failed, 2 skipped` (the two skipped
-runs are the expected failures of `reroute_bound`). Its pytest session
-counted 6,824 CPU seconds with a two-core estimate of 4,307 s (72 minutes,
-the sum over two plus the longest test). Mutants: 70 of 70 rows, 66
-killed, 4 proved, none waived or surviving. Coverage: 99.6% of lines
-(4,011 of 4,028) and 98.6% of branches (1,525 of 1,546). One cover bin was
-not hit, `r0=1 r1=1` of `top.litmus.SB.tso`, which the run of commit
-d9f280f hit.
+into which the script installed the PyPI packages), on all eight cores of
+an otherwise idle machine, took 20 minutes from start to end (`make ci`
+1,174 s) and ended `520 passed, 0 failed, 2 skipped` (the two skipped runs
+are the expected failures of `reroute_bound`). Its pytest session counted
+6,097 CPU seconds with a two-core estimate of 3,904 s (65 minutes, the sum
+over two plus the longest test). Mutants: 70 of 70 rows, 66 killed, 4
+proved, none waived or surviving. Coverage: 99.6% of lines (4,022 of
+4,039) and 98.6% of branches (1,529 of 1,550). One cover bin was not hit,
+`r0=1 r1=1` of `top.litmus.SB.tso`, which the run of commit d9f280f hit.
 
 A clean run of `.ci/run` of commit 4e35a28, whose RTL and tests are those
 of fb9f332, restricted to two cores (`taskset -c 0,1`, so that `nproc`
@@ -283,7 +282,7 @@ the tests and cover points.
 Every figure below names the make target that measured it. Targets are the
 requirements' figures. The test figures come from the clean CI run of commit
 c1b270d where a row names no other run. Every test that measures them passed
-again in the clean runs of commits 8c4a363 and fb9f332.
+again in the clean runs of commits 8c4a363, fb9f332 and 86b22c4.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -293,8 +292,8 @@ again in the clean runs of commits 8c4a363 and fb9f332.
 | Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`pair_sustained_loads`) |
 | Sustained loads on a conflict-free stream, variant B, bank of the pair chosen at issue | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
-| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,324 loads (stream seed 47, clean CI run of commit fb9f332); every miss is printed | `make test` (`stb1_coverage`) |
-| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.9% of 1,206 loads (stream seed 47, clean CI run of commit fb9f332); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,324 loads (stream seed 47, clean CI runs of commits fb9f332 and 86b22c4); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.9% of 1,206 loads (stream seed 47, clean CI runs of commits fb9f332 and 86b22c4); every miss is printed | `make test` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 3 over 12 (`switch_time`, both variants, where redispatch flushes moved the point back); the ctl unit test and `spike_misaligned_fencing` figures (at most 5 over 80 switches, at most 4 over 8) come from the run of commit f6e4f4d | `make test` |
 | Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 82 cycles (variant A) and 88 (variant B) over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
 | Load-to-use latency with SSBD on, isolated hits | 4 cycles | 4 cycles (48 of 48 loads), and 4 with SSBD off | `make test` (`ssbd_latency`) |
@@ -302,11 +301,11 @@ again in the clean runs of commits 8c4a363 and fb9f332.
 | Bank prediction accuracy, one load PC with a fixed bank | none | 91.0% (182 of 200) | `make test` (`predicted_fixed_bank`) |
 | Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 16.9% (837 of 4,948), 0.810 loads a cycle | `make test` (`predicted_loop`) |
 | Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.5% (3,048 of 12,989), 0.552 loads a cycle; 49.5% (4,421 of 8,936) and 0.908 on variant B | `make test` (`predicted_stream`) |
-| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,313 loads (seed 51, clean CI run of commit fb9f332); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
+| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,313 loads (seed 51, clean CI runs of commits fb9f332 and 86b22c4); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
 | Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 132 cycles (variant A) and 111 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
-| Line coverage of the RTL, unit and top-level tests, clean CI run of commit fb9f332 | 90% | 99.6% (4,011 of 4,028 lines) | `make coverage` |
-| Branch coverage of the RTL, unit and top-level tests, clean CI run of commit fb9f332 | 90% | 98.6% (1,525 of 1,546 arms) | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests, clean CI run of commit 86b22c4 | 90% | 99.6% (4,022 of 4,039 lines) | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests, clean CI run of commit 86b22c4 | 90% | 98.6% (1,529 of 1,550 arms) | `make coverage` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,818,174 cells (206,511 registers), area 298,304 µm², the layout estimate met with 9 ps to spare, 276 endpoints below zero, worst -179.0 ps, total -13.0 ns (RTL of commit 041fd1f; see Known issues) | `make synth SYNTH_VARIANT=b` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,013,912 cells (217,798 registers), area 321,940 µm², the layout estimate met with 6 ps to spare, 35 endpoints below zero, worst -63.5 ps, total -0.4 ns (RTL of commit 041fd1f; see Known issues) | `make synth` |
 
@@ -439,23 +438,22 @@ their test module, `formal/run_task.py` or the mutant table.
   The total negative slack is -0.4 ns (A) and -13.0 ns (B). The run of
   commit 3994e31, before the failed check of a load was made to win over a
   fault of the same cycle in the LQ entry, left 59 endpoints on A (worst
-  -60.6 ps, the check follower's LQ id into the redispatch request
-  register) and 90 on B (worst -117.3 ps, `l2_req_ready_i` into the probe
-  search's `older_line_q`), and a second run of that commit gave the same
-  figures. That change does not touch the matches of the E3 results and
-  check answers that select the writes of `tag_q` and `granule_q`, so the
-  B figures moved with the synthesis of the new RTL, and the same RTL gives
-  the same figures. The run of commit d9f280f, before the mends of the pair
-  copy, the atomics walk fault, the range check and the check of missed
-  loads, left 200 endpoints on A (worst -159.2 ps, into an LQ entry's
-  `state_q`) and 130 on B (worst -238.8 ps, the DTLB answer of an E3 store
-  into STB2's part state). A run of commit a65c37a, whose RTL differs from that of d9f280f only by
-  one AND term of the slice readiness, left 66 endpoints on A (worst
-  -72.9 ps, the MSHR's READ selection from the atomics head record;
-  -61.6 ps from `l2_req_ready_i` into the probe search; -44.0 ps into the
-  LQ replay offer) and 310 on B (worst -99.3 ps into `granule_q`), so which
-  paths miss changes from one version of the RTL to the next by more than
-  100 ps.
+  -60.6 ps, the check follower's LQ id into the redispatch request register)
+  and 90 on B (worst -117.3 ps, `l2_req_ready_i` into the probe search's
+  `older_line_q`), and a second run of that commit gave the same figures.
+  That change does not touch the matches of the E3 results and check answers
+  that select the writes of `tag_q` and `granule_q`, so the B figures moved
+  with the synthesis of the new RTL, and the same RTL gives the same
+  figures. The run of commit d9f280f, before the mends of the pair copy, the
+  atomics walk fault, the range check and the check of missed loads, left
+  200 endpoints on A (worst -159.2 ps, into an LQ entry's `state_q`) and 130
+  on B (worst -238.8 ps, the DTLB answer of an E3 store into STB2's part
+  state). A run of commit a65c37a, whose RTL differs from that of d9f280f
+  only by one AND term of the slice readiness, left 66 endpoints on A (worst
+  -72.9 ps, the MSHR's READ selection from the atomics head record; -61.6 ps
+  from `l2_req_ready_i` into the probe search; -44.0 ps into the LQ replay
+  offer) and 310 on B (worst -99.3 ps into `granule_q`), so which paths miss
+  changes from one version of the RTL to the next by more than 100 ps.
 
   Two rounds of redesign moved work across registers in the LQ replay
   pick (one-hot offer register, µop read in the offer cycle, replay banks
@@ -530,12 +528,12 @@ their test module, `formal/run_task.py` or the mutant table.
   so they miss again, which costs time only. The one-cycle margin of the
   probe hold assumes that a woken load reaches the arbiter four cycles after
   the fill's write, which an assertion checks.
-- Two cover bins are reached by random timing only, and each was missed by
-  one clean run: `('stores', 'no_return')` of `top.forward.sources_x_check`
+- Two cover bins are reached by random timing only, and clean runs have
+  missed each: `('stores', 'no_return')` of `top.forward.sources_x_check`
   (a load whose bytes come from two or more stores in flight and that
   returns nothing in cycle 4) in the run of commit 8c4a363, and `r0=1 r1=1`
-  of `top.litmus.SB.tso` in the run of commit fb9f332. No directed test
-  reaches either.
+  of `top.litmus.SB.tso` in the runs of commits fb9f332 and 86b22c4. No
+  directed test reaches either.
 - The replay bound of the Design page counts the slots of store replays in
   *n*, because an aged STB2 replay takes its turn after each aged LQ grant
   (`c_run_turn`), so each such turn adds one cycle to the wait of a load
@@ -646,21 +644,19 @@ their test module, `formal/run_task.py` or the mutant table.
 - Room that a pop frees in a reroute queue reaches issue readiness one cycle
   later, because readiness is registered and the pops come late from the
   bank arbiters.
-- Paths between units are not timed after layout. Every port of a
-  laid-out unit has a maximum input and output delay of 30% of the
-  2,500 ps cycle, so `make pnr` passes a path between two units of up to
-  3,400 ps (1,700 ps in each unit) against the 2,450 ps that the clock
-  leaves after its uncertainty. Only the whole-block synthesis times these
-  paths, and it leaves the endpoints from the dispatch port into the
-  predictors and the atomics queue below zero (see the 400 MHz line
-  above). The reduced whole block of variant A (`make synth
-  SYNTH_CONFIG=layout`, 754,816 cells, RTL of commit 041fd1f) leaves 30
-  endpoints from `l2_req_ready_i` into the LQ probe search's
+- Paths between units are not timed after layout. Every port of a laid-out
+  unit has a maximum input and output delay of 30% of the 2,500 ps cycle, so
+  `make pnr` passes a path between two units of up to 3,400 ps (1,700 ps in
+  each unit) against the 2,450 ps that the clock leaves after its
+  uncertainty. Only the whole-block synthesis times these paths (see the 400
+  MHz line above for the full-size runs). The reduced whole block of variant
+  A (`make synth SYNTH_CONFIG=layout`, 754,816 cells, RTL of commit 041fd1f)
+  leaves 30 endpoints from `l2_req_ready_i` into the LQ probe search's
   `older_line_q` below zero (worst -267.0 ps), 62 from the operation field
   of a dispatch slot into the predictors' `lq_trace` (worst -82.2 ps) and 8
   inside the LQ, from an entry's `halted_q` into the replay offer register
-  (worst -61.3 ps). csl_pred, csl_stb2 and csl_lq were laid out only at
-  the reduced configuration.
+  (worst -61.3 ps). csl_pred, csl_stb2 and csl_lq were laid out only at the
+  reduced configuration.
 - The layout margins are thin: csl_dbank meets setup at the slow corner by
   3.9 ps on variant B, and only with the 50 ps setup repair margin, and
   hold at the fast corner is met by 0.5 ps in csl_stb2 (B) and 3.7 ps in
