@@ -223,12 +223,12 @@ proved, none waived or surviving. Coverage: 99.6% of lines (4,022 of
 4,039) and 98.6% of branches (1,529 of 1,550). One cover bin was not hit,
 `r0=1 r1=1` of `top.litmus.SB.tso`, which the run of commit d9f280f hit.
 
-A clean run of `.ci/run` of commit 4e35a28, whose RTL and tests are those
-of fb9f332, restricted to two cores (`taskset -c 0,1`, so that `nproc`
-gives 2) on an otherwise idle machine, took 52 minutes from start to end
-(`make ci` 3,113 s) and ended `510 passed, 0 failed, 2 skipped`. Its
-pytest session counted 5,909 CPU seconds, with the same mutant, coverage
-and cover-bin results. This meets the limit of 100 minutes on two cores.
+A clean run of `.ci/run` of the same commit restricted to two cores
+(`taskset -c 0,1`, so that `nproc` gives 2) on an otherwise idle machine
+took 56 minutes from start to end (`make ci` 3,363 s) and ended `520
+passed, 0 failed, 2 skipped`. Its pytest session counted 6,349 CPU
+seconds, with the same mutant, coverage and cover-bin results. This meets
+the limit of 100 minutes on two cores.
 The runs below are of older commits.
 
 A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
