@@ -1122,8 +1122,23 @@ module csl_lq_tb;
     $display("lq tb: %s drained at cycle %0d", name, cycle);
   endtask
 
-  // Let the queue drain and every walk and fill end before a load issued alone
-  task automatic settle_alone(string name);
+  // Quiet every random source but grants, retries and merges, and let the
+  // queue drain and every walk and fill end before a load issued alone
+  task automatic settle_alone(string name, int retry, int merge);
+    set_defaults();
+    p_dispatch = 0;
+    p_issue = 0;
+    p_flush = 0;
+    p_tlb_miss = 0;
+    p_tlb_fault = 0;
+    p_check_wait = 0;
+    p_check_fail = 0;
+    p_cache_miss = 0;
+    p_fill_error = 0;
+    p_grant = 100;
+    p_redispatch_ready = 100;
+    p_retry = retry;
+    p_merge = merge;
     for (int c = 0; c < 4000 && lq_head != lq_tail; c++) run_cycle();
     repeat (40) run_cycle();
     for (int m = 0; m < MshrCount; m++) begin
@@ -1131,6 +1146,26 @@ module csl_lq_tb;
     end
     for (int w = 0; w < Walks; w++) begin
       if (walk_busy[w]) $fatal(1, "lq tb: %s: walk %0d still busy", name, w);
+    end
+  endtask
+
+  // Run a load issued alone until it leaves, noting the first request that
+  // names it and whether it completed. The core accepts requests from cycle
+  // ready_from on.
+  task automatic watch_request(string name, int load, lq_id_t id, longint ready_from,
+                               output longint seen, output bit done);
+    p_cache_miss = 0;
+    p_check_fail = 0;
+    seen = -1;
+    done = 0;
+    for (int c = 0; c < 300 && l_valid[load] && l_id[load] == id; c++) begin
+      p_redispatch_ready = longint'(cycle) + 1 >= ready_from ? 100 : 0;
+      if (redispatch_valid && redispatch.lq_id == id && seen < 0) begin
+        seen = longint'(cycle);
+        if (!redispatch.skip_stb1) $fatal(1, "lq tb: %s: request without skip_stb1", name);
+      end
+      if (l_done[load]) done = 1;
+      run_cycle();
     end
   endtask
 
@@ -1160,21 +1195,7 @@ module csl_lq_tb;
     csl_uop_t part_uop;
 
     // Settle with no other work in flight
-    set_defaults();
-    p_dispatch = 0;
-    p_issue = 0;
-    p_flush = 0;
-    p_tlb_miss = 0;
-    p_tlb_fault = 0;
-    p_check_wait = 0;
-    p_check_fail = 0;
-    p_cache_miss = 0;
-    p_fill_error = 0;
-    p_grant = 100;
-    p_redispatch_ready = 100;
-    p_retry = fill_at < 0 ? 100 : 0;
-    p_merge = fill_at > 0 ? 100 : 0;
-    settle_alone(name);
+    settle_alone(name, fill_at < 0 ? 100 : 0, fill_at > 0 ? 100 : 0);
 
     woken_before   = miss_fail_woken;
     granted_before = miss_fail_granted;
@@ -1203,8 +1224,6 @@ module csl_lq_tb;
     l_issued[load][0] = 1;
 
     // Set the knobs that the translation and the answer of each part read
-    seen = -1;
-    done = 0;
     for (int c = 1; c <= parts + 4; c++) begin
       longint next;
       next = longint'(cycle) + 1;
@@ -1226,20 +1245,11 @@ module csl_lq_tb;
     end
 
     // Let replays hit and pass, and watch for the request
-    p_cache_miss = 0;
-    p_check_fail = 0;
     expected = -1;
     for (int p = parts - 1; p >= 0; p--) begin
       if (failing[p]) expected = e3_at[p] + 4;
     end
-    for (int c = 0; c < 300 && l_valid[load] && l_id[load] == id; c++) begin
-      if (redispatch_valid && redispatch.lq_id == id && seen < 0) begin
-        seen = longint'(cycle);
-        if (!redispatch.skip_stb1) $fatal(1, "lq tb: %s: request without skip_stb1", name);
-      end
-      if (l_done[load]) done = 1;
-      run_cycle();
-    end
+    watch_request(name, load, id, 0, seen, done);
     if (expected >= 0 && seen != expected)
       $fatal(
           1,
@@ -1326,21 +1336,7 @@ module csl_lq_tb;
     endcase
 
     // Settle with no other work in flight
-    set_defaults();
-    p_dispatch = 0;
-    p_issue = 0;
-    p_flush = 0;
-    p_tlb_miss = 0;
-    p_tlb_fault = 0;
-    p_check_wait = 0;
-    p_check_fail = 0;
-    p_cache_miss = 0;
-    p_fill_error = 0;
-    p_grant = 100;
-    p_redispatch_ready = 100;
-    p_retry = fail_missed && meet != MEET_FILL_ERROR ? 100 : 0;
-    p_merge = 100;
-    settle_alone(name);
+    settle_alone(name, fail_missed && meet != MEET_FILL_ERROR ? 100 : 0, 100);
     p_redispatch_ready = 0;
 
     meets_before = fail_fault;
@@ -1365,8 +1361,6 @@ module csl_lq_tb;
     end
 
     // Issue each part in its cycle and set the knobs that its E3 and answer read
-    seen = -1;
-    done = 0;
     for (int c = 0; c <= 5; c++) begin
       longint next;
       for (int p = 0; p < 2; p++) begin
@@ -1390,19 +1384,9 @@ module csl_lq_tb;
     end
 
     // Watch for the request, and take it eight cycles after it comes
-    p_tlb_miss   = 0;
-    p_tlb_fault  = 0;
-    p_cache_miss = 0;
-    p_check_fail = 0;
-    for (int c = 0; c < 300 && l_valid[load] && l_id[load] == id; c++) begin
-      p_redispatch_ready = longint'(cycle) + 1 >= answer_at + 9 ? 100 : 0;
-      if (redispatch_valid && redispatch.lq_id == id && seen < 0) begin
-        seen = longint'(cycle);
-        if (!redispatch.skip_stb1) $fatal(1, "lq tb: %s: request without skip_stb1", name);
-      end
-      if (l_done[load]) done = 1;
-      run_cycle();
-    end
+    p_tlb_miss  = 0;
+    p_tlb_fault = 0;
+    watch_request(name, load, id, answer_at + 9, seen, done);
     walk_delay = -1;
     if (fail_fault == meets_before)
       $fatal(
