@@ -211,24 +211,26 @@ the machine, and `.ci/run` fails when one is missing.
 CI must finish within 100 minutes on a machine of two cores and aims at 30
 minutes on eight.
 
-A clean run of `.ci/run` of commit 86b22c4, the last commit that changes
+A clean run of `.ci/run` of commit d16e262, the last commit that changes
 RTL or tests (fresh clone, empty home folder, a fresh Python environment
 into which the script installed the PyPI packages), on all eight cores of
 an otherwise idle machine, took 20 minutes from start to end (`make ci`
-1,174 s) and ended `520 passed, 0 failed, 2 skipped` (the two skipped runs
+1,191 s) and ended `520 passed, 0 failed, 2 skipped` (the two skipped runs
 are the expected failures of `reroute_bound`). Its pytest session counted
-6,097 CPU seconds with a two-core estimate of 3,904 s (65 minutes, the sum
+6,055 CPU seconds with a two-core estimate of 3,938 s (66 minutes, the sum
 over two plus the longest test). Mutants: 70 of 70 rows, 66 killed, 4
 proved, none waived or surviving. Coverage: 99.6% of lines (4,022 of
 4,039) and 98.6% of branches (1,529 of 1,550). One cover bin was not hit,
 `r0=1 r1=1` of `top.litmus.SB.tso`, which the run of commit d9f280f hit.
 
-A clean run of `.ci/run` of the same commit restricted to two cores
-(`taskset -c 0,1`, so that `nproc` gives 2) on an otherwise idle machine
-took 56 minutes from start to end (`make ci` 3,363 s) and ended `520
-passed, 0 failed, 2 skipped`. Its pytest session counted 6,349 CPU
-seconds, with the same mutant, coverage and cover-bin results. This meets
-the limit of 100 minutes on two cores.
+A clean run of `.ci/run` of commit 86b22c4, whose tests differ from those
+of d16e262 only in two tasks that the LQ unit testbench now shares between
+its lone-load cases, restricted to two cores (`taskset -c 0,1`, so that
+`nproc` gives 2) on an otherwise idle machine, took 56 minutes from start
+to end (`make ci` 3,363 s) and ended `520 passed, 0 failed, 2 skipped`.
+Its pytest session counted 6,349 CPU seconds, with the same mutant,
+coverage and cover-bin results. This meets the limit of 100 minutes on
+two cores.
 The runs below are of older commits.
 
 A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
