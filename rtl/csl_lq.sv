@@ -112,6 +112,14 @@ module csl_lq
     return valid && !lq_entry_older(id, flush_lq_id);
   endfunction
 
+  function automatic logic [Entries-1:0] entry_select(lq_idx_t index);
+    logic [Entries-1:0] select;
+    for (int i = 0; i < Entries; i++) begin
+      select[i] = index == LQ_IDX_W'(i);
+    end
+    return select;
+  endfunction
+
   logic [LQ_IDX_W-1:0] head;
 
   // Entry state seen by the submodules
@@ -157,6 +165,7 @@ module csl_lq
   // Slice results in cycle 4
   logic [SLICES-1:0] e3_valid_q;
   csl_e3_t [SLICES-1:0] e3_q;
+  logic [SLICES-1:0][Entries-1:0] e3_select_q;
   logic [SLICES-1:0] walk_seen_q;
   logic [SLICES-1:0] walk_fault_q;
   logic [SLICES-1:0] walk_access_q;
@@ -248,8 +257,11 @@ module csl_lq
       end
     end
 
+    // Decode the LQ entry ahead of the register, so that the entries match a
+    // result without an index compare
     always_ff @(posedge clk_i) begin
       e3_q[b] <= e3_i[b];
+      e3_select_q[b] <= entry_select(e3_i[b].uop.lq_id[LQ_IDX_W-1:0]);
       walk_seen_q[b] <= walk_hit;
       walk_fault_q[b] <= walk_done_fault_i;
       walk_access_q[b] <= walk_done_access_i;
@@ -281,8 +293,8 @@ module csl_lq
 
     assign e3 = e3_q[b];
     assign index = e3.uop.lq_id[LQ_IDX_W-1:0];
-    // An entry that the flush of this cycle removes may take its result, because
-    // allocation sets its state again. This keeps the flush off the entry state.
+
+    // Read the named entry for the release, the check and the ordering search
     assign present = e3_valid_q[b] && (index < LQ_IDX_W'(Entries)) && entry_valid[index] &&
         (entry_wrap[index] == e3.uop.lq_id[LQ_ID_W-1]);
     assign live = present && !entry_halted[index];
@@ -307,10 +319,13 @@ module csl_lq
     assign first_bytes = size_bytes(e3.uop.size) - count_ones(e3.uop.mask);
     assign offset = e3.uop.part ? 3'(4'd8 - first_bytes) : e3.uop.va[2:0];
 
+    // Each entry matches the result itself. An entry that the flush of this
+    // cycle removes may take it, because allocation sets its state again. This
+    // keeps the flush off the entry state.
     always_comb begin
       result[b] = '0;
-      result[b].valid = live && (is_load || is_return);
-      result[b].index = index;
+      result[b].valid = e3_valid_q[b] && (is_load || is_return);
+      result[b].wrap = e3.uop.lq_id[LQ_ID_W-1];
       result[b].is_return = is_return;
       result[b].part = e3.uop.part;
       result[b].split = e3.uop.split;
@@ -390,9 +405,11 @@ module csl_lq
   // Entries
   for (genvar i = 0; i < Entries; i++) begin : g_entry
     logic [SLICES-1:0] entry_grant;
+    logic [SLICES-1:0] entry_result;
 
     for (genvar b = 0; b < SLICES; b++) begin : g_grant
-      assign entry_grant[b] = grant_fire[b] && grant[b][i];
+      assign entry_grant[b]  = grant_fire[b] && grant[b][i];
+      assign entry_result[b] = e3_select_q[b][i];
     end
 
     csl_lq_entry #(
@@ -420,6 +437,7 @@ module csl_lq
         .grant_part_i        (grant_part),
         .grant_return_i      (grant_return),
         .result_i            (result),
+        .result_select_i     (entry_result),
         .check_i             (check),
         .fast_sent_i         (fast_sent[i]),
         .order_i             (violation[i]),
@@ -602,6 +620,7 @@ module csl_lq
       .slot_alloc_i   (slot_alloc),
       .slot_id_i      (slot_id),
       .result_i       (result),
+      .result_select_i(e3_select_q),
       .e3_i           (e3_q),
       .head_i         (head),
       .valid_i        (entry_valid),
@@ -703,6 +722,27 @@ module csl_lq
         entry_valid[i] |-> flushed[i] == flushes(
         entry_id[i], flush_valid_i, flush_i.lq_id
     ));
+  end
+
+  // Slice results and the entries that take them
+  for (genvar b = 0; b < SLICES; b++) begin : g_result_check
+    logic [Entries-1:0] named;
+    logic [Entries-1:0] taken;
+
+    assign named = entry_select(e3_q[b].uop.lq_id[LQ_IDX_W-1:0]);
+
+    for (genvar i = 0; i < Entries; i++) begin : g_taken
+      assign taken[i] = g_entry[i].u_entry.result_hit[b];
+    end
+
+    // The one-hot entry and the E3 record come from the same input
+    a_select_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) e3_valid_q[b] |-> e3_select_q[b] == named);
+
+    // Only the named entry takes a result, and only while it is live
+    a_result_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        taken == ({Entries{result[b].valid && g_result[b].live}} & named));
   end
 
   // Retire only completed entries

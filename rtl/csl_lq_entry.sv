@@ -34,6 +34,7 @@ module csl_lq_entry
     input logic       [SLICES-1:0] grant_part_i,
     input logic       [SLICES-1:0] grant_return_i,
     input lq_result_t [SLICES-1:0] result_i,
+    input logic       [SLICES-1:0] result_select_i,
     input lq_check_t  [SLICES-1:0] check_i,
     input logic                    fast_sent_i,
 
@@ -180,7 +181,10 @@ module csl_lq_entry
   always_comb begin
     sq_id_now = sq_id_q;
     for (int b = 0; b < SLICES; b++) begin
-      result_hit[b] = result_i[b].valid && (result_i[b].index == EntryIndex);
+      // Match the result with the registered one-hot entry and the entry's
+      // own state, which keeps the read of 160 entries off the entry state
+      result_hit[b] = result_i[b].valid && result_select_i[b] && (result_i[b].wrap == wrap_q) &&
+          valid_q && !halted_q;
       if (result_hit[b] && !result_i[b].is_return) begin
         sq_id_now = result_i[b].sq_id;
       end
@@ -479,10 +483,13 @@ module csl_lq_entry
     carry_q <= carry_d;
   end
 
-  // Replace the address with the first byte of part 1 when the load
-  // completes with the fault of that part, which keeps the carry flip off the
-  // completion pick. Part 0 has settled, so the address and carry run already
-  // stand, and the halted entry never replays.
+  // Replace the address with the first byte of part 1 when the held fault of
+  // that part is due, which keeps the carry flip off the completion pick. Part
+  // 0 has settled, so the address and carry run already stand. A failed answer
+  // of the same cycle halts the load without the fault, and the address is
+  // replaced all the same to keep the answer off the address and bank
+  // registers. A halted entry never replays, and a load without an exception
+  // shows no tval.
   assign second_faulted = valid_q && !halted_q && first_settled && deferred_q;
 
   // Take the address and its carry run from either part

@@ -30,26 +30,27 @@ package csl_lq_pkg;
     PART_CHECK      = 4'd8
   } part_state_e;
 
-  // Result of one slice in cycle 4
+  // Result of one slice in cycle 4. Each entry matches it with the one-hot
+  // entry registered beside the E3 record and its own state.
   typedef struct packed {
-    logic                valid;
-    logic [LQ_IDX_W-1:0] index;
-    logic                is_return;
-    logic                part;
-    part_state_e         state;
-    wait_tag_t           tag;
-    logic                exception;
-    logic [CAUSE_W-1:0]  cause;
-    logic                complete;
-    logic                split;
-    va_t                 addr;
-    sq_id_t              sq_id;
-    logic                skip_stb1;
-    granule_t            granule;
-    carry_t              carry;
-    byte_mask_t          mask;
-    byte_mask_t          data_enable;
-    granule_data_t       data;
+    logic               valid;
+    logic               wrap;
+    logic               is_return;
+    logic               part;
+    part_state_e        state;
+    wait_tag_t          tag;
+    logic               exception;
+    logic [CAUSE_W-1:0] cause;
+    logic               complete;
+    logic               split;
+    va_t                addr;
+    sq_id_t             sq_id;
+    logic               skip_stb1;
+    granule_t           granule;
+    carry_t             carry;
+    byte_mask_t         mask;
+    byte_mask_t         data_enable;
+    granule_data_t      data;
   } lq_result_t;
 
   // Entry fields that a replay reads

@@ -24,11 +24,12 @@ module csl_lq_snoop
     input logic          [DISPATCH_WIDTH-1:0] slot_alloc_i,
     input lq_id_t        [DISPATCH_WIDTH-1:0] slot_id_i,
 
-    // Slice results of cycle 4
-    input lq_result_t [SLICES-1:0] result_i,
+    // Slice results of cycle 4, with the one-hot entry of each
+    input lq_result_t [SLICES-1:0]                     result_i,
+    input logic       [SLICES-1:0][Cfg.lq_entries-1:0] result_select_i,
     // Only the translation outcome of the E3 record is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_e3_t    [SLICES-1:0] e3_i,
+    input csl_e3_t    [SLICES-1:0]                     e3_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Entry views
@@ -112,8 +113,8 @@ module csl_lq_snoop
     always_comb begin
       known_d = known_q[i];
       for (int b = 0; b < SLICES; b++) begin
-        if (result_i[b].valid && !result_i[b].is_return &&
-            (result_i[b].index == LQ_IDX_W'(i))) begin
+        if (result_i[b].valid && !result_i[b].is_return && result_select_i[b][i] &&
+            (result_i[b].wrap == id_i[i][LQ_ID_W-1]) && valid_i[i] && !halted_i[i]) begin
           known_d[result_i[b].part] = translated[b];
         end
       end
