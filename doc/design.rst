@@ -1141,7 +1141,11 @@ the head once. An entry is removed when its distance is not below the
 flush's. The redispatch pick and the probe search take this flag of each
 entry, so no entry identifier or wrap bit lies between the flush and them. A load's E3 result may still be written into an entry
 that the flush of the same cycle removes, because allocation sets every
-state bit of the entry again.
+state bit of the entry again. Each entry decides by itself whether the E3
+result of a slice is its own. The LQ registers a one-hot of the result's LQ
+index beside the E3 record, and the entry combines its bit with its own
+valid, wrap and halted bits, so no read of the 160 entries lies in front of
+the entry state. The probe search matches the results in the same way.
 
 ``csl_lq`` holds the tail and the next three ids in registers. The id of a
 slot is chosen from these four by the number of LQ operations ahead of it

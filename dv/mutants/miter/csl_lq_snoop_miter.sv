@@ -138,6 +138,7 @@ module csl_lq_snoop_miter
       .slot_alloc_i   (u_lq.u_snoop.slot_alloc_i),
       .slot_id_i      (u_lq.u_snoop.slot_id_i),
       .result_i       (u_lq.u_snoop.result_i),
+      .result_select_i(u_lq.u_snoop.result_select_i),
       .e3_i           (u_lq.u_snoop.e3_i),
       .head_i         (u_lq.u_snoop.head_i),
       .valid_i        (u_lq.u_snoop.valid_i),
