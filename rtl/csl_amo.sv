@@ -485,7 +485,9 @@ module csl_amo
   assign inval_valid_o = state_q == EXEC_INVAL;
   assign inval_o.line = head_line;
   assign inval_o.alias_bits = alias_q;
-  assign snoop_line_o = head_line;
+  // Take the search line of the SC from the reservation, which equals the head line in
+  // EXEC_WRITE, to keep the head select of the queue off the LQ search
+  assign snoop_line_o = resv_line_q;
 
   // Hold younger loads from the success decision of an SC until it completes, so that its
   // own LQ search squashes them. The head is the oldest record, so its bound comes first.
@@ -586,6 +588,10 @@ module csl_amo
   a_amo_response_expected :
   assert property (@(posedge clk_i) disable iff (reset_active)
     amo_rsp_valid_i |-> state_q == EXEC_RESP);
+
+  a_snoop_line_reserved :
+  assert property (@(posedge clk_i) disable iff (reset_active)
+    (state_q == EXEC_WRITE) |-> resv_line_q == head_line);
 
   a_one_ack_pending :
   assert property (@(posedge clk_i) disable iff (reset_active)

@@ -147,12 +147,14 @@ module csl_lq_snoop
     assign open_any[i] = |open_part;
     assign open_line[i] = |(open_part & (~known_q[i] | on_line |{LQ_PARTS{faulted_i[i]}}));
 
+    // Load the search registers in every cycle to keep the late search valid
+    // off their enables. Only the cycle under search_q reads them.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hit_q[i] <= 1'b0;
         strict_q[i] <= 1'b0;
         hold_q[i] <= 1'b0;
-      end else if (probe_valid_i) begin
+      end else begin
         hit_q[i] <= hit && !flushed_i[i] && !retire_i[i];
         strict_q[i] <= tso_q[i] || tso_i;
         hold_q[i] <= hold_valid_i && !lq_entry_older(id_i[i], hold_lq_id_i);
@@ -185,10 +187,8 @@ module csl_lq_snoop
       older_line_q <= '0;
     end else begin
       search_q <= probe_valid_i;
-      if (probe_valid_i) begin
-        older_any_q  <= older_any;
-        older_line_q <= older_line;
-      end
+      older_any_q <= older_any;
+      older_line_q <= older_line;
     end
   end
 
@@ -209,7 +209,7 @@ module csl_lq_snoop
     if (!rst_ni) begin
       open_any_q  <= '0;
       open_line_q <= '0;
-    end else if (probe_valid_i) begin
+    end else begin
       open_any_q  <= open_any;
       open_line_q <= open_line;
     end
@@ -226,9 +226,7 @@ module csl_lq_snoop
   entry_vector_t faulted_q;
 
   always_ff @(posedge clk_i) begin
-    if (probe_valid_i) begin
-      faulted_q <= valid_i & load_q & faulted_i;
-    end
+    faulted_q <= valid_i & load_q & faulted_i;
   end
 
   a_fault_every_line :

@@ -584,7 +584,8 @@ module csl_lsu
   always_comb begin
     probe_snoop = 1'b0;
     snoop_valid = 1'b0;
-    snoop_line  = '0;
+    // Pick the atomics line without its valid, which follows the L2 ready late in the cycle
+    snoop_line  = sc_snoop_pending_q ? sc_snoop_line_q : amo_snoop_line;
     for (int bank = 0; bank < Banks; bank++) begin
       if (port_probe_done[bank]) begin
         probe_snoop = 1'b1;
@@ -592,22 +593,20 @@ module csl_lsu
         snoop_line  = port_probe[bank].line;
       end
     end
-    if (!probe_snoop && sc_snoop_pending_q) begin
+    if (!probe_snoop && (sc_snoop_pending_q || amo_snoop_valid)) begin
       snoop_valid = 1'b1;
-      snoop_line  = sc_snoop_line_q;
-    end else if (!probe_snoop && amo_snoop_valid) begin
-      snoop_valid = 1'b1;
-      snoop_line  = amo_snoop_line;
     end
   end
 
+  // Load the SC line in every cycle without a waiting search, to keep the late valid off
+  // the enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sc_snoop_pending_q <= 1'b0;
       sc_snoop_line_q <= '0;
     end else begin
       sc_snoop_pending_q <= probe_snoop && (amo_snoop_valid || sc_snoop_pending_q);
-      if (amo_snoop_valid) begin
+      if (!sc_snoop_pending_q) begin
         sc_snoop_line_q <= amo_snoop_line;
       end
     end
