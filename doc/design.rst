@@ -1321,6 +1321,13 @@ registered vectors and joins the store ordering causes at the entries, so
 the prefix OR stays off the redispatch pick. The probe is acknowledged in
 the same cycle.
 
+The search registers load in every cycle, and only a one-bit search flag
+follows the search valid. The squash is formed only while that flag is set.
+The valid of an SC search follows the L2 ready input late in the cycle, so
+it reaches only the flag. For the same reason the LQ takes the line of the
+atomics unit whenever neither a probe nor a waiting SC search supplies one,
+whether or not that valid is asserted.
+
 The squash must be on the redispatch port by cycle *p* + 4 because an older
 load that performs in cycle *p* can complete in cycle *p* + 3 and be
 committed in cycle *p* + 4, together with the squashed load. The core may
