@@ -120,7 +120,8 @@ module csl_lq
     return select;
   endfunction
 
-  logic [LQ_IDX_W-1:0] head;
+  logic [Entries-1:0] from_head;
+  logic [Entries-1:0] head_onehot;
 
   // Entry state seen by the submodules
   logic [Entries-1:0] entry_valid;
@@ -228,7 +229,8 @@ module csl_lq
       .commit_loads_i  (commit_loads_i),
       .flush_valid_i   (flush_valid_i),
       .flush_lq_id_i   (flush_i.lq_id),
-      .head_o          (head),
+      .from_head_o     (from_head),
+      .head_onehot_o   (head_onehot),
       .retire_id_o     (retire_id),
       .retiring_o      (retiring),
       .flushed_o       (flushed),
@@ -554,23 +556,23 @@ module csl_lq
         .Cfg (Cfg),
         .Bank(b)
     ) u_replay (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .head_i    (head),
-        .ready_i   (part_ready),
-        .woken_i   (part_woken),
-        .bank_i    (part_bank),
-        .return_i  (return_ready),
-        .source_i  (replay_source),
-        .bank_map_i(bank_map_q),
-        .hide_i    (map_changed),
-        .valid_o   (replay_valid_o[b]),
-        .uop_o     (replay_uop_o[b]),
-        .wake_o    (replay_wake_o[b]),
-        .taken_i   (replay_ready_i[b]),
-        .grant_o   (grant[b]),
-        .part_o    (grant_part[b]),
-        .return_o  (grant_return[b])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .from_head_i(from_head),
+        .ready_i    (part_ready),
+        .woken_i    (part_woken),
+        .bank_i     (part_bank),
+        .return_i   (return_ready),
+        .source_i   (replay_source),
+        .bank_map_i (bank_map_q),
+        .hide_i     (map_changed),
+        .valid_o    (replay_valid_o[b]),
+        .uop_o      (replay_uop_o[b]),
+        .wake_o     (replay_wake_o[b]),
+        .taken_i    (replay_ready_i[b]),
+        .grant_o    (grant[b]),
+        .part_o     (grant_part[b]),
+        .return_o   (grant_return[b])
     );
 
     assign grant_fire[b] = replay_valid_o[b] && replay_ready_i[b];
@@ -622,7 +624,7 @@ module csl_lq
       .result_i       (result),
       .result_select_i(e3_select_q),
       .e3_i           (e3_q),
-      .head_i         (head),
+      .from_head_i    (from_head),
       .valid_i        (entry_valid),
       .id_i           (entry_id),
       .halted_i       (entry_halted),
@@ -661,7 +663,8 @@ module csl_lq
       .info_i           (redispatch_info),
       .fail_valid_i     (check_fail_valid),
       .fail_i           (check_fail),
-      .head_i           (head),
+      .from_head_i      (from_head),
+      .head_onehot_i    (head_onehot),
       .commit_loads_i   (commit_loads_i),
       .flush_valid_i    (flush_valid_i),
       .flush_lq_id_i    (flush_i.lq_id),

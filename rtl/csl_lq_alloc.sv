@@ -23,7 +23,8 @@ module csl_lq_alloc
     input  logic   [             2:0] commit_loads_i,
     input  logic                      flush_valid_i,
     input  lq_id_t                    flush_lq_id_i,
-    output logic   [    LQ_IDX_W-1:0] head_o,
+    output logic   [     Entries-1:0] from_head_o,
+    output logic   [     Entries-1:0] head_onehot_o,
     output lq_id_t [COMMIT_LOADS-1:0] retire_id_o,
     output logic   [     Entries-1:0] retiring_o,
     output logic   [     Entries-1:0] flushed_o,
@@ -37,9 +38,11 @@ module csl_lq_alloc
   localparam int unsigned CountW = LQ_IDX_W + 1;
   localparam int unsigned AheadW = $clog2(DISPATCH_WIDTH);
   localparam int unsigned Sums = 2 * DISPATCH_WIDTH;
+  localparam int unsigned CountValues = 2 ** $bits(commit_loads_i);
 
   typedef logic [LQ_IDX_W-1:0] lq_idx_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [Entries-1:0] entry_mask_t;
 
   function automatic lq_id_t lq_add(lq_id_t id, logic [2:0] amount);
     count_t sum;
@@ -62,6 +65,10 @@ module csl_lq_alloc
   lq_id_t [DISPATCH_WIDTH-1:0] tail_q;
   lq_id_t [DISPATCH_WIDTH-1:0] tail_d;
   lq_id_t [Sums-1:0] tail_sum;
+  entry_mask_t from_head_q;
+  entry_mask_t from_head_d;
+  entry_mask_t [COMMIT_LOADS:0] from_head_after;
+  entry_mask_t [CountValues-1:0] from_head_by_count;
   lq_idx_t [Entries-1:0] age_q;
   lq_idx_t [Entries-1:0] age_d;
   logic [DISPATCH_WIDTH-1:0][AheadW-1:0] ahead;
@@ -148,6 +155,53 @@ module csl_lq_alloc
     end
   end
 
+  // Keep the entries at and above the head index as a mask. The mask after
+  // k retirements is the held mask moved up by k entries, or filled above
+  // entry k when the head wraps, so the retire count only chooses one.
+  assign from_head_after[0] = from_head_q;
+
+  for (genvar k = 1; k <= COMMIT_LOADS; k++) begin : g_after
+    logic wrap;
+
+    assign wrap = !from_head_q[Entries-1-k];
+
+    for (genvar i = 0; i < Entries; i++) begin : g_entry
+      if (i < k) begin : g_low
+        assign from_head_after[k][i] = wrap && from_head_q[i+Entries-k];
+      end else begin : g_high
+        assign from_head_after[k][i] = wrap || from_head_q[i-k];
+      end
+    end
+  end
+
+  // Select by the bits of the count, as a mux tree, to keep the load on
+  // commit_i.loads low, because the redispatch take also waits for it.
+  for (genvar c = 0; c < CountValues; c++) begin : g_count
+    localparam int unsigned Steps = (c < COMMIT_LOADS) ? c : COMMIT_LOADS;
+    assign from_head_by_count[c] = from_head_after[Steps];
+  end
+
+  assign from_head_d = from_head_by_count[commit_loads_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      from_head_q <= '1;
+    end else begin
+      from_head_q <= from_head_d;
+    end
+  end
+
+  // Mark the head entry as the lowest bit of the mask
+  for (genvar i = 0; i < Entries; i++) begin : g_head_onehot
+    if (i == 0) begin : g_first
+      assign head_onehot_o[i] = from_head_q[i];
+    end else begin : g_rest
+      assign head_onehot_o[i] = from_head_q[i] && !from_head_q[i-1];
+    end
+  end
+
+  assign from_head_o = from_head_q;
+
   // Keep each entry's distance from the next head
   for (genvar i = 0; i < Entries; i++) begin : g_age
     always_comb begin
@@ -169,8 +223,6 @@ module csl_lq_alloc
     // Flush every entry at or past the flush point
     assign flushed_o[i] = flush_valid_i && (CountW'(age_q[i]) >= flush_distance);
   end
-
-  assign head_o = head_q[LQ_IDX_W-1:0];
 
   // Assertions
 
@@ -208,6 +260,13 @@ module csl_lq_alloc
   for (genvar j = 1; j < DISPATCH_WIDTH; j++) begin : g_tail_check
     a_tail_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q[j] == lq_add(tail_q[0], 3'(j)));
+  end
+
+  // The head mask follows the head index
+  for (genvar i = 0; i < Entries; i++) begin : g_from_head_check
+    a_from_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        from_head_q[i] == (lq_idx_t'(i) >= head_q[LQ_IDX_W-1:0]));
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_age_check

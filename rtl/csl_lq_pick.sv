@@ -1,22 +1,19 @@
 // Cassiar-LSU load queue age picker
 
-module csl_lq_pick
-  import csl_pkg::*;
-#(
+module csl_lq_pick #(
     parameter int unsigned Entries = 160
 ) (
     // The assertions sample the clock and reset
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic               clk_i,
+    input  logic               rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [ Entries-1:0] request_i,
-    input  logic [LQ_IDX_W-1:0] head_i,
-    output logic                valid_o,
-    output logic [ Entries-1:0] grant_o
+    input  logic [Entries-1:0] request_i,
+    input  logic [Entries-1:0] from_head_i,
+    output logic               valid_o,
+    output logic [Entries-1:0] grant_o
 );
 
-  logic [Entries-1:0] from_head;
   logic [Entries-1:0] masked;
   logic [Entries-1:0] first_masked;
   logic [Entries-1:0] first_any;
@@ -33,13 +30,8 @@ module csl_lq_pick
     return span << 1;
   endfunction
 
-  // Split requests at the head
-  for (genvar i = 0; i < Entries; i++) begin : g_from_head
-    assign from_head[i] = (LQ_IDX_W'(i) >= head_i);
-  end
-
-  // Isolate the lowest set bit
-  assign masked = request_i & from_head;
+  // Isolate the lowest set bit, at or above the head first
+  assign masked = request_i & from_head_i;
   assign first_masked = masked & ~above_set(masked);
   assign first_any = request_i & ~above_set(request_i);
 

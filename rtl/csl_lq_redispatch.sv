@@ -5,30 +5,30 @@ module csl_lq_redispatch
 #(
     parameter int unsigned Entries = 160
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic            [ Entries-1:0] cause_i,
-    input  csl_redispatch_t [ Entries-1:0] info_i,
-    input  logic            [  SLICES-1:0] fail_valid_i,
-    input  csl_redispatch_t [  SLICES-1:0] fail_i,
-    input  logic            [LQ_IDX_W-1:0] head_i,
-    input  logic            [         2:0] commit_loads_i,
-    input  logic                           flush_valid_i,
-    input  lq_id_t                         flush_lq_id_i,
-    input  logic                           last_sent_valid_i,
-    input  lq_id_t                         last_sent_i,
-    output logic                           valid_o,
-    input  logic                           ready_i,
-    output csl_redispatch_t                redispatch_o,
-    output logic                           void_o,
-    output logic                           take_o,
-    output logic            [ Entries-1:0] take_grant_o,
-    output lq_id_t                         take_id_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic            [Entries-1:0] cause_i,
+    input  csl_redispatch_t [Entries-1:0] info_i,
+    input  logic            [ SLICES-1:0] fail_valid_i,
+    input  csl_redispatch_t [ SLICES-1:0] fail_i,
+    input  logic            [Entries-1:0] from_head_i,
+    input  logic            [Entries-1:0] head_onehot_i,
+    input  logic            [        2:0] commit_loads_i,
+    input  logic                          flush_valid_i,
+    input  lq_id_t                        flush_lq_id_i,
+    input  logic                          last_sent_valid_i,
+    input  lq_id_t                        last_sent_i,
+    output logic                          valid_o,
+    input  logic                          ready_i,
+    output csl_redispatch_t               redispatch_o,
+    output logic                          void_o,
+    output logic                          take_o,
+    output logic            [Entries-1:0] take_grant_o,
+    output lq_id_t                        take_id_o
 );
 
   logic                                            any_cause;
   logic            [     Entries-1:0]              grant;
-  logic            [     Entries-1:0]              head_onehot;
   logic            [COMMIT_LOADS-1:0][Entries-1:0] near;
   logic            [     Entries-1:0]              near_any;
   logic            [COMMIT_LOADS-1:0]              near_cause;
@@ -37,7 +37,6 @@ module csl_lq_redispatch
   logic                                            far_cause;
   logic            [     Entries-1:0]              far_grant;
   csl_redispatch_t                                 pick;
-  logic            [     Entries-1:0]              from_head;
   logic            [      SLICES-1:0]              candidate;
   logic            [      SLICES-1:0]              older_cause;
   logic            [      SLICES-1:0]              beaten;
@@ -56,14 +55,9 @@ module csl_lq_redispatch
 
   // Mark the entries that commit_i.loads can retire in this cycle, from the
   // registered head
-  always_comb begin
-    head_onehot = '0;
-    head_onehot[head_i] = 1'b1;
-  end
-
   for (genvar k = 0; k < COMMIT_LOADS; k++) begin : g_near
     if (k == 0) begin : g_head
-      assign near[k] = head_onehot;
+      assign near[k] = head_onehot_i;
     end else begin : g_rotate
       assign near[k] = {near[k-1][Entries-2:0], near[k-1][Entries-1]};
     end
@@ -87,12 +81,12 @@ module csl_lq_redispatch
   csl_lq_pick #(
       .Entries(Entries)
   ) u_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(cause_i & ~near_any),
-      .head_i   (head_i),
-      .valid_o  (far_cause),
-      .grant_o  (far_grant)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .request_i  (cause_i & ~near_any),
+      .from_head_i(from_head_i),
+      .valid_o    (far_cause),
+      .grant_o    (far_grant)
   );
 
   // Never request a load that retires in this cycle
@@ -117,15 +111,13 @@ module csl_lq_redispatch
   // Failed checks of this cycle join after the pick. Everything but the
   // answer itself comes from registers, so the check result only passes the
   // few gates of the win and the take.
-  for (genvar i = 0; i < Entries; i++) begin : g_from_head
-    assign from_head[i] = LQ_IDX_W'(i) >= head_i;
-  end
-
   for (genvar b = 0; b < SLICES; b++) begin : g_fail
     logic [LQ_IDX_W-1:0] index;
+    logic                index_from_head;
     logic [ Entries-1:0] older;
 
     assign index = fail_i[b].lq_id[LQ_IDX_W-1:0];
+    assign index_from_head = |(fail_onehot[b] & from_head_i);
 
     // Drop a load not older than the last request, as the entries do
     assign candidate[b] = fail_valid_i[b] && !(last_sent_valid_i && !lq_entry_older(
@@ -136,7 +128,7 @@ module csl_lq_redispatch
     for (genvar i = 0; i < Entries; i++) begin : g_older
       logic below;
       assign below = LQ_IDX_W'(i) < index;
-      assign older[i] = (index >= head_i) ? (from_head[i] && below) : (from_head[i] || below);
+      assign older[i] = index_from_head ? (from_head_i[i] && below) : (from_head_i[i] || below);
       assign fail_onehot[b][i] = LQ_IDX_W'(i) == index;
     end
 

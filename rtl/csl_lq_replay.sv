@@ -11,7 +11,7 @@ module csl_lq_replay
     input logic rst_ni,
 
     // Entry views
-    input logic              [      LQ_IDX_W-1:0]                            head_i,
+    input logic              [Cfg.lq_entries-1:0]                            from_head_i,
     input logic              [Cfg.lq_entries-1:0][LQ_PARTS-1:0]              ready_i,
     input logic              [Cfg.lq_entries-1:0][LQ_PARTS-1:0]              woken_i,
     input logic              [Cfg.lq_entries-1:0][LQ_PARTS-1:0][SLICE_W-1:0] bank_i,
@@ -52,7 +52,6 @@ module csl_lq_replay
   logic [Entries-1:0] woken_part1;
   logic [Entries-1:0] other_part1;
   logic [Entries-1:0] other_return;
-  logic [Entries-1:0] from_head;
   logic [Entries-1:0] below_offer;
   logic [Entries-1:0] ahead;
   logic offer_from_head;
@@ -99,7 +98,6 @@ module csl_lq_replay
   // Rank each entry against the offered one from the head and the one-hot
   // alone, so that no identifier is read behind the search
   for (genvar i = 0; i < Entries; i++) begin : g_age
-    assign from_head[i] = LQ_IDX_W'(i) >= head_i;
     if (i == Entries - 1) begin : g_last
       assign below_offer[i] = 1'b0;
     end else begin : g_below
@@ -107,34 +105,34 @@ module csl_lq_replay
     end
 
     // Part 0 ranks above part 1 of the same load
-    assign ahead[i] = (offer_from_head ? (from_head[i] && below_offer[i]) :
-        (from_head[i] || below_offer[i])) ||
+    assign ahead[i] = (offer_from_head ? (from_head_i[i] && below_offer[i]) :
+        (from_head_i[i] || below_offer[i])) ||
         (offer_entry_q[i] && offer_part_q && !offer_return_q);
   end
 
-  assign offer_from_head = |(offer_entry_q & from_head);
+  assign offer_from_head = |(offer_entry_q & from_head_i);
 
   // Search the woken parts and the rest side by side
   csl_lq_pick #(
       .Entries(Entries)
   ) u_woken_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(woken_request),
-      .head_i   (head_i),
-      .valid_o  (woken_valid),
-      .grant_o  (woken_grant)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .request_i  (woken_request),
+      .from_head_i(from_head_i),
+      .valid_o    (woken_valid),
+      .grant_o    (woken_grant)
   );
 
   csl_lq_pick #(
       .Entries(Entries)
   ) u_other_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(other_request),
-      .head_i   (head_i),
-      .valid_o  (other_valid),
-      .grant_o  (other_grant)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .request_i  (other_request),
+      .from_head_i(from_head_i),
+      .valid_o    (other_valid),
+      .grant_o    (other_grant)
   );
 
   // Serve loads woken by a fill ahead of the rest

@@ -33,7 +33,7 @@ module csl_lq_snoop
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Entry views
-    input logic     [      LQ_IDX_W-1:0]               head_i,
+    input logic     [Cfg.lq_entries-1:0]               from_head_i,
     input logic     [Cfg.lq_entries-1:0]               valid_i,
     input lq_id_t   [Cfg.lq_entries-1:0]               id_i,
     input logic     [Cfg.lq_entries-1:0]               halted_i,
@@ -70,7 +70,6 @@ module csl_lq_snoop
   // First step
   entry_vector_t open_any;
   entry_vector_t open_line;
-  entry_vector_t from_head;
   entry_vector_t older_any;
   entry_vector_t older_line;
 
@@ -165,20 +164,16 @@ module csl_lq_snoop
   // Find the entries with an older open load, oldest first from the head. The
   // prefix runs before the register, from the head of the same cycle as the
   // open vectors, so the second step only gates it into the squash.
-  for (genvar i = 0; i < Entries; i++) begin : g_from_head
-    assign from_head[i] = LQ_IDX_W'(i) >= head_i;
-  end
-
-  assign older_any = from_head & set_below(
-      open_any & from_head
-  ) | ~from_head & (set_below(
+  assign older_any = from_head_i & set_below(
+      open_any & from_head_i
+  ) | ~from_head_i & (set_below(
       open_any
-  ) | {Entries{|(open_any & from_head)}});
-  assign older_line = from_head & set_below(
-      open_line & from_head
-  ) | ~from_head & (set_below(
+  ) | {Entries{|(open_any & from_head_i)}});
+  assign older_line = from_head_i & set_below(
+      open_line & from_head_i
+  ) | ~from_head_i & (set_below(
       open_line
-  ) | {Entries{|(open_line & from_head)}});
+  ) | {Entries{|(open_line & from_head_i)}});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
