@@ -715,6 +715,10 @@ module csl_lq_formal
     h_age :
     assert property (@(posedge clk_i) !rst_ni || (u_lq.u_alloc.age_q[i] == LQ_IDX_W'(rank)));
 
+    h_from_head :
+    assert property (@(posedge clk_i) !rst_ni || (u_lq.u_alloc.from_head_q[i] ==
+        (LQ_IDX_W'(i) >= head_q[LQ_IDX_W-1:0])));
+
     h_live :
     assert property (@(posedge clk_i) !rst_ni || ((live_q[i] == u_lq.entry_valid[i]) &&
         (!live_q[i] || (id_q[i] == u_lq.entry_id[i]))));

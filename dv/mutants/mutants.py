@@ -41,7 +41,7 @@ TOP_TESTS = {
 TOP_DEFAULT = "dv/tb/test_top.py::test_top[a-spike_tests.spike_memcpy]"
 HEADER = (
     "# Deliberate test bugs for mutation testing, drawn by dv/mutants/mutants.py except rows 80 to 83 and 85 "
-    "to 90, which carry the faults of rewritten lines again (Mutant table in the test plan). "
+    "to 92, which carry the faults of rewritten lines again (Mutant table in the test plan). "
     "Each is applied only to a copy of the tree."
 )
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "class", "operator", "waiver"]

@@ -140,7 +140,7 @@ module csl_lq_snoop_miter
       .result_i       (u_lq.u_snoop.result_i),
       .result_select_i(u_lq.u_snoop.result_select_i),
       .e3_i           (u_lq.u_snoop.e3_i),
-      .head_i         (u_lq.u_snoop.head_i),
+      .from_head_i    (u_lq.u_snoop.from_head_i),
       .valid_i        (u_lq.u_snoop.valid_i),
       .id_i           (u_lq.u_snoop.id_i),
       .halted_i       (u_lq.u_snoop.halted_i),
