@@ -956,6 +956,11 @@ first granule into its second, which the E3 result of either part gives. The
 woken parts and the others are searched side by side. Whether the winner
 ranks above the offered part is found from the requests and from the ages
 of the entries against the head and the offered entry, beside the search.
+The LQ keeps the entries at and above its head index as a registered mask,
+which the replay pickers, the redispatch pick and the probe search take in
+place of a compare with the head. The mask for each number of retiring
+loads is formed from the held mask, and ``commit_i.loads`` only chooses
+one.
 The offer register holds only the one-hot entry, the part and the return
 and wake bits. The µop is read from the offered entry in the offer cycle,
 and the second part's address is formed there by flipping the bits of the

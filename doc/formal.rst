@@ -827,7 +827,8 @@ The harness reads the offer register of each bank's replay picker
 identifier that the picker reads from the offered entry (``offer_source``),
 so it must follow that register if the picker changes. The ``lq_bound``
 task also reads the rest of that register and the pointers, the held tail
-window, the dispatch ready register and the entry ages of ``csl_lq_alloc``.
+window, the dispatch ready register, the entry ages and the head mask of
+``csl_lq_alloc``.
 
 The ``lq_bound`` task proves the replay properties by k-induction at
 k = 6. Its ``h_`` assertions are helper invariants, which are proved with
@@ -843,10 +844,11 @@ them:
      - The head and tail of the core model are those of ``csl_lq_alloc``,
        both index an entry, and the held tail window counts up from the
        tail.
-   * - ``h_occupancy``, ``h_ranked``, ``h_live``, ``h_age``
+   * - ``h_occupancy``, ``h_ranked``, ``h_live``, ``h_age``, ``h_from_head``
      - The entries from the head up to the tail, and only those, are live,
        each with the id of its position, in the core model and in the LQ,
-       and every entry age is the distance from the head.
+       every entry age is the distance from the head, and the head mask
+       marks the entries at and above the head index.
    * - ``h_ready``
      - Dispatch is ready only while a full dispatch group fits.
    * - ``h_counts``

@@ -2046,9 +2046,9 @@ surviving. You can run a few rows outside pytest with::
 
    python3 dv/mutants/mutants.py run 79 80 --jobs 2
 
-Rows 80 to 83 and 85 to 90 carry the faults of rows 25, 27, 33, 54, 51,
-12, 19, 72, 24 and 73 again, whose lines were rewritten by later design
-changes. Each fault sits on the line that does the job of its first line
+Rows 80 to 83 and 85 to 92 carry the faults of rows 25, 27, 33, 54, 51,
+12, 19, 72, 24, 73, 52 and 53 again, whose lines were rewritten by later
+design changes. Each fault sits on the line that does the job of its first line
 today, with the same operator on the same logic where that logic is still
 there. Rows 79 and 84 first carried the faults of rows 24 and 73 and left
 the table when the completion path was rewritten, so rows 89 and 90 carry
@@ -2125,11 +2125,26 @@ them now. The rows were committed before they were run.
        of a pending completion that the flush of its cycle removes
      - ``&&`` to ``||``
      - Assertion of ``csl_lq_complete`` on the completion slots
+   * - 91
+     - 52
+     - The wrap of the head mask in ``csl_lq_alloc``, which now gives the
+       entries at and above the head in place of the compare of each entry
+       index with the head in ``csl_lq_pick``
+     - Wrap bit ``Entries-1-k`` to ``Entries-2-k``, a boundary one entry
+       off as the first fault left the head entry out
+     - Assertion ``a_from_head`` of ``csl_lq_alloc``
+   * - 92
+     - 53
+     - The requests at and above the head in ``csl_lq_pick``, now masked
+       with the head mask from ``csl_lq_alloc``
+     - Drop the mask
+     - Assertion ``a_rank_matches_ids`` of ``csl_lq_replay``
 
-Two of these lines moved with their job. The write-out stage took the check
-window from ``csl_stb2`` into ``csl_stb2_out``, and the probe search now
+Three of these lines moved with their job. The write-out stage took the
+check window from ``csl_stb2`` into ``csl_stb2_out``, the probe search now
 takes the flush removal of each entry from ``csl_lq_alloc`` instead of
-comparing entry ids itself. Row 25 first tested whether the write buffer
+comparing entry ids itself, and the age pickers take the head mask from
+``csl_lq_alloc`` instead of comparing each entry index with the head. Row 25 first tested whether the write buffer
 covered a load. That rule was removed, because a remote write may
 invalidate the line after the buffered store, and the same test now asks
 whether STB1 covers the load, so row 80 is placed there.
