@@ -8,7 +8,7 @@ import cocotb
 from ..model.refmodel import LOAD, STORE, MemOp
 from ..model.sv48 import PAGE_4K, PRIV_S, PTE_A, PTE_D, PTE_R, PTE_W, PageTables, Xlate
 from . import streams
-from .core import COMPLETED, ISSUED, PENDING, CoreConfig
+from .core import COMPLETED, DISPATCHED, ISSUED, PENDING, CoreConfig
 from .directed_tests import Trace, gated, line_of
 from .env import Component
 from .l2 import L2Config
@@ -1524,6 +1524,1187 @@ async def split_check_walk_fault_second(dut):
     await walk_fault_sweep(dut, "split_check_walk_fault_second", 10, plans)
 
 
+# Load results reaching their loads
+
+
+class LoadLedger(Component):
+    """Returns, completions and redispatch requests of every LQ operation, kept by dispatch.
+
+    It samples ahead of the core model, so it sees each flush in its own cycle
+    and leaves out the outputs that the flush makes void. Two rules of the
+    Interface page fail at once: two non-cancelled returns that name one LQ id
+    in one cycle, and a request that names no µop in flight or carries other
+    identifiers than the µop it names.
+    """
+
+    def __init__(self, harness):
+        super().__init__(harness.env)
+        self.harness = harness
+        self.records = []
+        self.current = {}
+        self.failures = []
+        self.issues_by_cycle = {}
+        harness.env.components.insert(0, self)
+        harness.core.listeners.append(self.on_core)
+
+    def fail(self, text):
+        text = f"cycle {self.env.cycle}: {text}"
+        self.failures.append(text)
+        self.harness.log.error(text)
+
+    def record(self, uop):
+        entry = self.current.get(id(uop))
+        if entry is None or entry["uop"] is not uop or entry["dispatch"] != uop.dispatch_cycle:
+            entry = {
+                "uop": uop,
+                "seq": uop.seq,
+                "dispatch": uop.dispatch_cycle,
+                "lq_id": uop.lq_id,
+                "issues": [],
+                "returns": [],
+                "completions": [],
+                "requests": [],
+                "removed": None,
+            }
+            self.current[id(uop)] = entry
+            self.records.append(entry)
+        return entry
+
+    def on_core(self, event, uop, detail):
+        now = self.env.cycle
+        if event == "issue":
+            self.record(uop)["issues"].append((now, detail))
+            if uop.is_load:
+                self.issues_by_cycle[now] = self.issues_by_cycle.get(now, 0) + 1
+        elif event == "flush":
+            core = self.harness.core
+            for each in core.window[core.index_of(uop) :]:
+                if each.state != PENDING:
+                    self.record(each)["removed"] = now
+
+    def sample(self):
+        if self.env.in_reset:
+            return
+        bus = self.bus
+        valid = bus.get("load_data_valid_o")
+        word = bus.get("complete_o")
+        asked = bus.get("redispatch_valid_o")
+        if not (valid or word or asked):
+            return
+        core = self.harness.core
+        by_lq = {}
+        by_rob = {}
+        for uop in core.window:
+            if uop.state != PENDING:
+                by_rob[uop.rob_id] = uop
+                if uop.is_lq:
+                    by_lq[uop.lq_id] = uop
+        flushed = set()
+        if core.flush_now is not None and core.flush_index is not None:
+            flushed = {id(uop) for uop in core.window[core.flush_index :]}
+        now = self.env.cycle
+
+        # Record returns, and allow one non-cancelled return an LQ id a cycle
+        if valid:
+            words = unpack_array(bus.get("load_data_o"), LOAD_DATA.width, SLICES)
+            named = {}
+            for port in range(SLICES):
+                if not (valid >> port) & 1:
+                    continue
+                data = LOAD_DATA.unpack(words[port])
+                uop = by_lq.get(data.lq_id)
+                if uop is None or id(uop) in flushed:
+                    continue
+                self.record(uop)["returns"].append((now, port, data.cancel, data.data))
+                if not data.cancel:
+                    named.setdefault(data.lq_id, []).append(port)
+            for lq_id, ports in named.items():
+                if len(ports) > 1:
+                    self.fail(f"non-cancelled returns on ports {ports} all name lq {lq_id:#x}")
+
+        # Record load completions
+        if word:
+            loads, _ = unpack_complete(word)
+            for slot in loads:
+                uop = by_rob.get(slot.rob_id) if slot.valid else None
+                if uop is not None and id(uop) not in flushed:
+                    self.record(uop)["completions"].append((now, slot.exception, slot.cause, slot.tval))
+
+        # Check that a request names a µop in flight by all its identifiers
+        if asked:
+            request = REDISPATCH.unpack(bus.get("redispatch_o"))
+            uop = by_rob.get(request.rob_id)
+            if uop is None:
+                self.fail(f"request for rob id {request.rob_id}, lq {request.lq_id:#x}, which no µop in flight holds")
+            elif id(uop) in flushed:
+                pass
+            elif not uop.is_lq or uop.lq_id != request.lq_id or uop.sq_id != request.sq_id:
+                self.fail(f"request with lq {request.lq_id:#x} sq {request.sq_id:#x} names {uop.describe()}")
+            else:
+                ready = bool(bus.get("redispatch_ready_i"))
+                self.record(uop)["requests"].append((now, ready, request.skip_stb1))
+
+    def of_seq(self, seq):
+        return [entry for entry in self.records if entry["seq"] == seq]
+
+    def judge(self, name):
+        self.harness.log.info("%s: %d dispatches of LQ operations followed", name, len(self.records))
+        if self.failures:
+            raise AssertionError(f"{len(self.failures)} failures at the load ports: " + "; ".join(self.failures[:4]))
+
+
+def whole_on_own_bank(uop, port):
+    """A load that lies in one granule and was issued on a port of its own bank or pair."""
+    va, size = uop.op.va, uop.op.size
+    if va >> 3 != (va + size - 1) >> 3:
+        return False
+    if VARIANT == "b":
+        return port >> 1 == (va >> 6) & 1
+    return port == (va >> 6) & 3
+
+
+def hit_timing(entries, stores=False):
+    """Hold every whole load whose cycle-4 return carried data to its completion in cycle 6.
+
+    Only plain loads count, and a load removed by a flush in cycle 6 or earlier
+    is left out. With stores in flight, the data may have come from STB1 and
+    the check may fail, so a load may instead never complete in that
+    dispatch, and must then be named in a request with skip_stb1 set or be
+    removed by a flush. Returns (loads held, failures).
+    """
+    held = 0
+    wrong = []
+    for entry in entries:
+        uop = entry["uop"]
+        if not uop.is_load or len(entry["issues"]) != 1:
+            continue
+        issue, port = entry["issues"][0]
+        if not whole_on_own_bank(uop, port):
+            continue
+        first = [item for item in entry["returns"] if item[0] == issue + 4 and item[1] == port and not item[2]]
+        if not first or entry["removed"] is not None and entry["removed"] <= issue + 6:
+            continue
+        held += 1
+        done = [(cycle - issue, exception) for cycle, exception, _, _ in entry["completions"]]
+        failed = not done and (any(item[2] for item in entry["requests"]) or entry["removed"] is not None)
+        if done != [(6, 0)] and not (stores and failed):
+            wrong.append(f"{uop.describe()} issued on port {port} in cycle {issue} returned data in its cycle 4 and completed in its cycles {done}")
+    return held, wrong
+
+
+def longest_run(cycles):
+    """The longest run of consecutive cycles in a sorted list."""
+    best = run = 0
+    last = None
+    for cycle in cycles:
+        run = run + 1 if last is not None and cycle == last + 1 else 1
+        best = max(best, run)
+        last = cycle
+    return best
+
+
+RESULT_VA = 0x0000_0020_0000_0000
+RESULT_PA = REGION + 0x100_0000
+AREA = 0x4000
+
+
+class ResultSpace:
+    """Pages and lines under Sv48 for the result tests, one 16 KiB area a role.
+
+    Area 0 holds the warm lines, in sets 0 to 15 of each bank. Cold lines and
+    lines of fresh pages use sets 16 to 63 only, so no miss evicts a warm line.
+    Keys are banks in variant A and pairs in variant B, and a slot s (an issue
+    port) draws the lines of its own key.
+    """
+
+    def __init__(self, rng, cold_areas=4, walk_areas=8):
+        self.rng = rng
+        self.tables = PageTables()
+        self.cold_bases = [RESULT_VA + AREA * (1 + index) for index in range(cold_areas)]
+        self.walk_bases = [RESULT_VA + AREA * (1 + cold_areas + index) for index in range(walk_areas)]
+        self.unmapped_base = RESULT_VA + AREA * (1 + cold_areas + walk_areas)
+        self.poisoned_base = self.unmapped_base + AREA
+        for base in [RESULT_VA] + self.cold_bases + self.walk_bases:
+            for page in range(AREA // 0x1000):
+                va = base + 0x1000 * page
+                self.tables.map(1, va, RESULT_PA + va - RESULT_VA, PAGE_4K, FLAGS)
+        for page in range(AREA // 0x1000):
+            self.tables.poison(1, self.poisoned_base + 0x1000 * page, 0)
+        keys = range(4) if VARIANT == "a" else range(0, 4, 2)
+        self.warm_lines = [bank_line(key, index, RESULT_VA) for key in keys for index in range(16)]
+
+        # Pool cold lines by key, and give one line of each cold page to the DTLB warm-up
+        self.cold = {}
+        touched = {}
+        for key in keys:
+            lines = [bank_line(key, index, base) for base in self.cold_bases for index in range(16, 64)]
+            rng.shuffle(lines)
+            self.cold[key] = lines
+        for key in keys:
+            for line in list(self.cold[key]):
+                if line & ~0xFFF not in touched:
+                    touched[line & ~0xFFF] = line
+                    self.cold[key].remove(line)
+        self.warm_lines += sorted(touched.values())
+        self.recent = {key: [] for key in keys}
+
+        # Group the lines of each fresh page by key
+        self.fresh = []
+        for base in self.walk_bases:
+            for page in range(AREA // 0x1000):
+                va = base + 0x1000 * page
+                lines = {key: [bank_line(key, index, base) for index in range(16, 64) if bank_line(key, index, base) & ~0xFFF == va] for key in keys}
+                if all(lines.values()):
+                    self.fresh.append(lines)
+
+    @staticmethod
+    def key(slot):
+        return slot if VARIANT == "a" else slot & 2
+
+    def load(self, va, size=None):
+        size = size or self.rng.choice((1, 2, 4, 8))
+        return MemOp(LOAD, va, size, is_unsigned=self.rng.random() < 0.5)
+
+    def hit(self, slot):
+        size = self.rng.choice((1, 2, 4, 8))
+        line = bank_line(self.key(slot), self.rng.randrange(16), RESULT_VA)
+        return self.load(line + 8 * self.rng.randrange(8) + size * self.rng.randrange(8 // size), size)
+
+    def miss(self, slot):
+        key = self.key(slot)
+        line = self.cold[key].pop()
+        self.recent[key] = (self.recent[key] + [line])[-6:]
+        return self.load(line + 8 * self.rng.randrange(8), 8), line
+
+    def merge(self, slot):
+        key = self.key(slot)
+        if not self.recent[key]:
+            return self.miss(slot)[0]
+        line = self.rng.choice(self.recent[key])
+        return self.load(line + 8 * self.rng.randrange(8), 8)
+
+    def walk(self, slot):
+        lines = self.fresh.pop(0)[self.key(slot)]
+        return self.load(self.rng.choice(lines) + 8 * self.rng.randrange(8), 8)
+
+    def fault(self, slot, number):
+        """A load that faults: an unmapped page, a walk access fault, or an address that is not canonical."""
+        key = self.key(slot)
+        index = self.rng.randrange(16, 64)
+        choice = number % 3
+        if choice == 0:
+            return self.load(bank_line(key, index, self.unmapped_base) + 8 * self.rng.randrange(8), 8)
+        if choice == 1:
+            return self.load(bank_line(key, index, self.poisoned_base) + 8 * self.rng.randrange(8), 8)
+        return self.load(bank_line(key, self.rng.randrange(16), RESULT_VA) + 8 * self.rng.randrange(8) | 1 << 47, 8)
+
+    def split(self, slot):
+        """A load that crosses into the next line, so its parts lie in two banks (two pairs in variant B)."""
+        line = bank_line(self.key(slot), self.rng.randrange(16), RESULT_VA)
+        size = self.rng.choice((2, 4, 8))
+        return self.load(line + 64 - self.rng.randrange(1, size), size)
+
+
+def result_harness(dut, number, space, **options):
+    return make(
+        dut,
+        seed_for(number),
+        [],
+        xlate=Xlate(sv48=True, asid=1, priv=PRIV_S),
+        tables=space.tables,
+        **options,
+    )
+
+
+def outstanding_reads(trace):
+    """The cycles in which 16 READs were outstanding, from the READs and FILLs on the L2 channels."""
+    events = sorted([(entry[0], 1) for entry in trace.of("read")] + [(entry[0], -1) for entry in trace.of("fill")])
+    full = set()
+    count = 0
+    last = None
+    for cycle, step in events:
+        if last is not None and count >= 16:
+            full.update(range(last, cycle))
+        count += step
+        last = cycle
+    return full
+
+
+@cocotb.test()
+async def result_fanout(dut):
+    """Four slices report loads of four LQ entries in the same cycle, in long runs.
+
+    Groups of four loads, one a bank (two a pair in variant B), mix hits, new
+    misses, misses that merge into an open MSHR, walks of fresh pages and
+    faults, with bursts of new misses that find every MSHR busy. Values and
+    faults must match the model and every load must complete once. A whole
+    load that returned data in cycle 4 must complete in cycle 6, and every
+    completion must keep the replay bound.
+    """
+    name = "result_fanout"
+    rng = random.Random(seed_for(11))
+    space = ResultSpace(rng, walk_areas=12)
+    program = []
+    kinds = []
+    groups = 300
+    for group in range(groups):
+        burst = group % 50 in range(20, 28)
+        for slot in range(SLICES):
+            kind = "miss" if burst else rng.choices(("hit", "miss", "merge", "walk", "fault"), (70, 10, 10, 3, 1.5))[0]
+            if kind == "walk" and not space.fresh:
+                kind = "hit"
+            if kind == "hit":
+                op = space.hit(slot)
+            elif kind == "miss":
+                op = space.miss(slot)[0]
+            elif kind == "merge":
+                op = space.merge(slot)
+            elif kind == "walk":
+                op = space.walk(slot)
+            else:
+                op = space.fault(slot, len(kinds))
+            program.append(op)
+            kinds.append(kind)
+    harness = result_harness(
+        dut,
+        11,
+        space,
+        walker=WalkerConfig(delay=(8, 24), request_ready=1.0),
+        l2=L2Config(latency=24, fill_jitter=8, request_ready=1.0),
+        core=CoreConfig(mispredict=0.0),
+    )
+    await start(dut, harness)
+    await warm(harness, space.warm_lines)
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, commit_rate=1.0, issue_window=48, group_sizes=(4,), load_commit_limits=(4,))
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    ledger = LoadLedger(harness)
+    watch = PortWatch(harness)
+    bound = ReplayBound(harness)
+    trace = Trace(harness)
+    counts = {kind: kinds.count(kind) for kind in sorted(set(kinds))}
+    harness.log.info("%s: %d loads in groups of four, by kind %s", name, len(program), counts)
+    await until(harness, core.done, 40000, "retirement of the loads")
+    await drain(harness)
+
+    # Judge the ports, then the cycle-6 rule of whole loads that returned data in cycle 4
+    ledger.judge(name)
+    watch.judge(name)
+    bound.report(name)
+    held, wrong = hit_timing(ledger.records)
+    harness.log.info("%d whole loads returned data in cycle 4 and were held to completion in cycle 6", held)
+    for text in wrong[:5]:
+        harness.log.error(text)
+    if wrong:
+        raise AssertionError(f"{len(wrong)} loads with data in cycle 4 did not complete in cycle 6: " + "; ".join(wrong[:3]))
+
+    # Require long runs of four load results a cycle from the stimulus, with every kind among them
+    four = sorted(cycle for cycle, count in ledger.issues_by_cycle.items() if count == SLICES)
+    full = outstanding_reads(trace)
+    among = {}
+    refused = 0
+    for entry in ledger.records:
+        if entry["seq"] is None or not entry["issues"]:
+            continue
+        cycle = entry["issues"][0][0]
+        kind = kinds[entry["seq"]]
+        if cycle in ledger.issues_by_cycle and ledger.issues_by_cycle[cycle] == SLICES:
+            among[kind] = among.get(kind, 0) + 1
+        refused += kind == "miss" and cycle in full
+    causes = sorted(set(core.trap_causes))
+    harness.log.info(
+        "%d cycles with four load issues, %d in a row at most; loads of those cycles by kind %s; %d new misses issued while 16 READs "
+        "were outstanding; %d READs, %d walks, trap causes %s",
+        len(four), longest_run(four), among, refused, harness.l2.stats["reads"], len(harness.walker.walks), causes,
+    )
+    assert len(four) >= 200 and longest_run(four) >= 12, "too few runs of four load issues in one cycle"
+    missing = [kind for kind in ("hit", "miss", "merge", "walk", "fault") if among.get(kind, 0) < 8]
+    assert not missing, f"too few loads of kinds {missing} in cycles with four load issues"
+    assert refused >= 8, f"only {refused} new misses were issued while every MSHR was busy"
+    assert 5 in causes and 13 in causes, f"trap causes {causes}, expected load access faults (5) and load page faults (13)"
+    finish(harness, name)
+
+
+# Kinds of the four wrong-path loads of a round, one a slot, rotated from round to round
+REUSE_QUADS = (
+    ("hit", "miss", "fault", "fwdfail"),
+    ("merge", "walk", "split", "hit"),
+    ("fwdfail", "split", "miss", "fault"),
+)
+# Cycles from the issue of the wrong-path loads to the flush that removes them
+REUSE_OFFSETS = tuple(range(1, 9))
+
+
+def build_reuse_rounds(rng, space, start):
+    """The stream of the reuse test: a round is an optional anchor, a wrong-path block, four loads and filler hits.
+
+    start is the number of LQ ids allocated before the stream. Whenever the
+    wrap of the LQ index is in reach, the filler is sized so that the next
+    block takes indices 157 to 159 and 0, or 158, 159, 0 and 1.
+    """
+    program = []
+    stream = []
+    rounds = []
+    roles = {}
+
+    def add(op, role, number, slot=None):
+        seq = len(program)
+        program.append(op)
+        stream.append((op, seq, None))
+        roles[id(op)] = (number, role, slot)
+        return seq
+
+    plans = [(offset, quad) for offset in REUSE_OFFSETS for quad in REUSE_QUADS]
+    turns = [quad[number % SLICES :] + quad[: number % SLICES] for number, (_, quad) in enumerate(plans)]
+    position = start
+    for number, (offset, quad) in enumerate(plans):
+        begin = len(stream)
+        kinds = turns[number]
+        info = {"offset": offset, "kinds": kinds, "anchor": None, "loads": [], "wrong": [None] * SLICES, "store": None}
+
+        # Open the MSHR that the merging load will join with an older load of the same line
+        merged = None
+        if "merge" in kinds:
+            op, line = space.miss(kinds.index("merge"))
+            info["anchor"] = add(op, "anchor", number)
+            merged = MemOp(LOAD, line + 8 * ((op.va // 8 + 1 + rng.randrange(7)) % 8), 8)
+
+        # Place four wrong-path loads on the four ports, and a younger store for the load that must fail its check
+        block = []
+        store = None
+        for slot, kind in enumerate(kinds):
+            if kind == "hit":
+                op = space.hit(slot)
+            elif kind == "miss":
+                op = space.miss(slot)[0]
+            elif kind == "merge":
+                op = merged
+            elif kind == "walk":
+                op = space.walk(slot)
+            elif kind == "fault":
+                op = space.fault(slot, number)
+            elif kind == "split":
+                op = space.split(slot)
+            else:
+                op = space.hit(slot)
+                op = MemOp(LOAD, op.va & ~7, 8)
+                store = MemOp(STORE, op.va + 4 * rng.randrange(2), 4, rng.getrandbits(32))
+            block.append(op)
+            roles[id(op)] = (number, "wrong", slot)
+        if store is not None:
+            block.append(store)
+            roles[id(store)] = (number, "store", kinds.index("fwdfail"))
+        stream += [(op, None, number) for op in block]
+
+        # Add the loads that take the LQ ids of the block, one a miss, and filler hits
+        for slot in range(SLICES):
+            op = space.miss(slot)[0] if slot == number % SLICES else space.hit(slot)
+            info["loads"].append(add(op, "load", number, slot))
+        position += SLICES + ("merge" in kinds)
+        filler = rng.randrange(0, 25)
+        if number + 1 < len(plans):
+            ahead = (LQ_ENTRIES - 3 + number % 2 - position - ("merge" in turns[number + 1])) % LQ_ENTRIES
+            filler = ahead if ahead <= 40 else filler
+        for _ in range(filler):
+            add(space.hit(rng.randrange(SLICES)), "filler", number)
+        position += filler
+        info["entries"] = stream[begin:]
+        rounds.append(info)
+    return program, stream, rounds, roles
+
+
+@cocotb.test()
+async def result_after_flush_reuse(dut):
+    """Loads flushed while their accesses are in flight, and new loads that take their LQ ids at once.
+
+    In each round four wrong-path loads are issued together on the four
+    ports: hits, new misses, a miss that merges into an open MSHR, a walk, a
+    fault, a split load and a load that takes a younger store's bytes from
+    STB1 and fails its check. The core flushes them 1 to 8 cycles after
+    their issue and dispatches four loads in the next cycle, which receive the
+    same LQ ids and issue from the cycle after. No load of the correct path
+    has a cause for a redispatch, so the core never takes a request. The old
+    results must not reach the new loads: each new load must complete once,
+    with the model's value and no exception, never be named in a redispatch
+    request, and complete in cycle 6 if it returned data in cycle 4.
+    """
+    name = "result_after_flush_reuse"
+    rng = random.Random(seed_for(12))
+    space = ResultSpace(rng, walk_areas=4)
+    program, stream, rounds, roles = build_reuse_rounds(rng, space, len(space.warm_lines))
+    harness = result_harness(
+        dut,
+        12,
+        space,
+        walker=WalkerConfig(delay=(6, 16), request_ready=1.0),
+        l2=L2Config(latency=24, fill_jitter=6, request_ready=1.0),
+        core=CoreConfig(mispredict=0.0),
+    )
+    await start(dut, harness)
+    await warm(harness, space.warm_lines)
+    config = CoreConfig(
+        mispredict=0.0,
+        dispatch_rate=1.0,
+        issue_rate=1.0,
+        commit_rate=1.0,
+        issue_window=48,
+        group_sizes=(4,),
+        await_prediction=False,
+        redispatch_ready=0.0,
+        wrong_path_flush_delay=(10**6, 10**6),
+    )
+    # Give the core each round once the round before has been flushed, because the core drops a wrong-path
+    # block that an older flush removes, and would then never issue it
+    core = harness.new_phase(program, stream, core=config)
+    core.stream = list(rounds[0]["entries"])
+    ledger = LoadLedger(harness)
+    watch = PortWatch(harness)
+    env = harness.env
+    for info in rounds:
+        info.update(issued=[None] * SLICES, store_issue=None, flushed=None, first=None)
+    cache = {"cycle": None, "uops": {}}
+
+    def uop_of(op):
+        if cache["cycle"] != env.cycle:
+            cache["cycle"] = env.cycle
+            cache["uops"] = {id(uop.op): uop for uop in core.window}
+        return cache["uops"].get(id(op))
+
+    def completed(seq):
+        uop = core._find_seq(seq)
+        return uop is not None and uop.state == COMPLETED
+
+    blocks = {}
+    for op, seq, block in stream:
+        if seq is None:
+            blocks.setdefault(block, []).append(op)
+
+    # Hold each round behind the flush of the round before, and its block until it can go as planned
+    def allow(core, uop):
+        number, role, _ = roles[id(uop.op)]
+        info = rounds[number]
+        if role in ("load", "filler"):
+            return info["flushed"] is not None
+        if number and not all(completed(seq) for seq in rounds[number - 1]["loads"]):
+            return False
+        if role == "anchor":
+            return True
+        if any(each is not None and not each.wrong_path for each in core.ports):
+            return False
+        if any(each.state == DISPATCHED and not each.wrong_path and roles[id(each.op)][0] < number for each in core.window[: core.dispatch_ptr]):
+            return False
+        if info["anchor"] is not None:
+            anchor = core._find_seq(info["anchor"])
+            if anchor.issue_cycle is None or env.cycle < anchor.issue_cycle + 6:
+                return False
+        members = [uop_of(op) for op in blocks[number]]
+        if any(member is None or member.state == PENDING for member in members):
+            return False
+        if role == "store":
+            return True
+        return info["store_issue"] is not None or all(roles[id(member.op)][1] != "store" for member in members)
+
+    def port_of(core, uop, port):
+        number, role, slot = roles[id(uop.op)]
+        return port if slot is None else slot
+
+    # Flush the block a planned number of cycles after its first load issues
+    def on_core(event, uop, detail):
+        role = roles.get(id(uop.op))
+        if role is None:
+            return
+        number, kind, slot = role
+        info = rounds[number]
+        if event == "issue" and kind == "wrong":
+            if all(cycle is None for cycle in info["issued"]):
+                first = uop_of(blocks[number][0])
+                core.pending_flushes.append((first, False, "wrong_path", env.cycle + info["offset"]))
+                info["first"] = env.cycle
+            info["issued"][slot] = (env.cycle, detail, uop.lq_id)
+        elif event == "issue" and kind == "store":
+            info["store_issue"] = env.cycle
+        elif event == "flush" and kind == "wrong" and slot == 0:
+            info["flushed"] = env.cycle
+            if number + 1 < len(rounds):
+                core.stream += rounds[number + 1]["entries"]
+
+    core.issue_filter = allow
+    core.port_filter = port_of
+    core.listeners.append(on_core)
+    harness.log.info("%s: %d rounds of four flushed loads, %d operations on the correct path", name, len(rounds), len(program))
+    await until(harness, core.done, 40000, "retirement of the rounds")
+    await drain(harness)
+    ledger.judge(name)
+    watch.judge(name)
+
+    # Judge the new loads of every round, also of a round in which a port held a wrong-path load back
+    wrong = []
+    missed = []
+    planned = []
+    straddled = 0
+    for number, info in enumerate(rounds):
+        issued = info["issued"]
+        text = f"round {number}, kinds {info['kinds']}, flush {info['offset']} cycles after the issue"
+        if None in issued or info["flushed"] is None:
+            wrong.append(f"{text}: the wrong-path loads issued as {issued} and were flushed in cycle {info['flushed']}")
+            continue
+        if len({entry[0] for entry in issued}) != 1 or [entry[1] for entry in issued] != list(range(SLICES)):
+            missed.append(f"{text}: the wrong-path loads issued as {issued}")
+        elif info["flushed"] - info["first"] != info["offset"]:
+            missed.append(f"{text}: flushed in cycle {info['flushed']}, issued in {info['first']}")
+        else:
+            planned.append(info["offset"])
+        straddled += len({entry[2] >> 8 for entry in issued}) == 2
+        for slot, seq in enumerate(info["loads"]):
+            entries = [entry for entry in ledger.of_seq(seq) if entry["dispatch"] > info["flushed"]]
+            entry = entries[0] if entries else None
+            if entry is None or entry["lq_id"] != issued[slot][2]:
+                wrong.append(f"{text}: load #{seq} did not take lq {issued[slot][2]:#x}")
+                continue
+            uop = entry["uop"]
+            if entry["requests"]:
+                wrong.append(f"{text}: {uop.describe()} was named in redispatch requests in cycles {[item[0] for item in entry['requests']][:4]}")
+            done = [(cycle, exception) for cycle, exception, _, _ in entry["completions"]]
+            if len(done) != 1 or done[0][1]:
+                wrong.append(f"{text}: {uop.describe()} completed as {done}")
+    held, late = hit_timing([entry for entry in ledger.records if entry["seq"] is not None and roles[id(entry["uop"].op)][1] == "load"])
+    wrong += late
+
+    # Count what the wrong-path loads showed before their flush
+    shown = {"data": 0, "completed": 0, "faulted": 0, "named": 0}
+    for entry in ledger.records:
+        if entry["seq"] is not None or not entry["uop"].is_load:
+            continue
+        shown["data"] += any(not item[2] for item in entry["returns"])
+        shown["completed"] += any(not item[1] for item in entry["completions"])
+        shown["faulted"] += any(item[1] for item in entry["completions"])
+        shown["named"] += bool(entry["requests"])
+    harness.log.info("wrong-path loads before their flush: %s", shown)
+    harness.log.info(
+        "%d rounds as planned, offsets %s, %d with LQ ids across the wrap; %d new loads with data in cycle 4 held to completion in cycle 6",
+        len(planned), sorted(planned), straddled, held,
+    )
+    for text in missed[:4]:
+        harness.log.warning(text)
+    for text in wrong[:6]:
+        harness.log.error(text)
+    if wrong:
+        raise AssertionError(f"{len(wrong)} failures of the new loads: " + "; ".join(wrong[:3]))
+    thin = [offset for offset in REUSE_OFFSETS if planned.count(offset) < 2]
+    assert len(planned) >= 0.9 * len(rounds) and not thin, f"{len(missed)} rounds missed the plan, offsets {thin} have fewer than two"
+    assert straddled >= 2, f"only {straddled} rounds had LQ ids across the wrap"
+    assert min(shown.values()) >= 2, f"the wrong-path loads showed too few results before their flush: {shown}"
+    assert held >= 2 * len(rounds), f"only {held} new loads returned data in cycle 4"
+    finish(harness, name)
+
+
+# Halted loads and the results of their other parts and replays
+
+HALT_BASE = REGION + 0x180_0000
+# Cycles after the load's issue for which the core keeps redispatch_ready_i low
+HALT_HOLD = 30
+# Cycle after the issue in which the request for the failed check is first presented, by shape
+HALT_REQUEST = {"first_fails": (7,), "whole_fails": (7,), "granule_fails": (8,), "second_fails": tuple(range(7, 12))}
+
+
+def halt_plans():
+    """(shape, the other part's line, L2 latency, cycles of younger loads on the other part's port)."""
+    plans = [("first_fails", "warm", 20, busy) for busy in (0, 2, 4, 6)]
+    plans += [("first_fails", "cold", latency, 0) for latency in (1, 4, 10, 40)]
+    plans += [("second_fails", "cold", latency, 0) for latency in (1, 4, 10, 40)]
+    plans += [("whole_fails", "cold", latency, 0) for latency in (1, 2, 4, 10, 40)]
+    plans += [("granule_fails", "cold", latency, 0) for latency in (1, 10)]
+    return plans
+
+
+def bank_port(va, index):
+    """The issue port of an access's bank, a port of its pair in variant B chosen by index."""
+    if VARIANT == "b":
+        return 2 * ((va >> 6) & 1) + index % 2
+    return (va >> 6) & 3
+
+
+async def halt_round(harness, ledger, trace, plan, index, rng):
+    """One load L whose check fails while its other part or its replay waits for a result.
+
+    A store S younger than L covers bytes of the failing part and is issued on
+    that part's bank one cycle or more before L, so the part takes them from
+    STB1. The core holds redispatch_ready_i low for HALT_HOLD cycles after
+    L's issue. Returns the failure, if any, and the cycles of the FILL of the
+    missed line after L's issue.
+    """
+    shape, other, latency, busy = plan
+    key = index % 4 if VARIANT == "a" else 2 * (index % 2)
+    first = bank_line(key, 2 * index % 64, HALT_BASE + 0x10_0000 * (index // 32))
+    second = first + 64
+    if shape == "first_fails":
+        load = MemOp(LOAD, first + 60, 8)
+        store = MemOp(STORE, first + 60, 4, rng.getrandbits(32))
+        cold = second if other == "cold" else None
+        warm_lines = [first] + ([] if cold else [second])
+    elif shape == "second_fails":
+        load = MemOp(LOAD, first + 60, 8)
+        store = MemOp(STORE, second, 4, rng.getrandbits(32))
+        cold = first
+        warm_lines = [second]
+    elif shape == "whole_fails":
+        granule = first + 8 * rng.randrange(8)
+        load = MemOp(LOAD, granule, 8, is_unsigned=rng.random() < 0.5)
+        store = MemOp(STORE, granule + 4 * rng.randrange(2), 4, rng.getrandbits(32))
+        cold = first
+        warm_lines = []
+    else:
+        granule = first + 8 * rng.randrange(7)
+        load = MemOp(LOAD, granule + 4, 8)
+        store = MemOp(STORE, granule + 8, 4, rng.getrandbits(32))
+        cold = first
+        warm_lines = []
+    program = [load, store]
+    ports = {0: bank_port(load.va, index), 1: bank_port(store.va, index)}
+
+    # Add younger loads on the port of the other part's bank, which in variant B has the low bit of L's port
+    other_port = bank_port(second, index)
+    fillers = [MemOp(LOAD, bank_line(other_port if VARIANT == "a" else other_port & 2, 20 + step, HALT_BASE + 0x80_0000) + 8 * step, 8) for step in range(busy)]
+    for step, op in enumerate(fillers):
+        ports[2 + step] = other_port
+    program += fillers
+    if warm_lines or fillers:
+        await warm(harness, warm_lines + sorted({op.va & ~63 for op in fillers}))
+
+    harness.l2.config.latency = latency
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, redispatch_ready=0.0, offset_mode="zero", group_sizes=(4,), await_prediction=False)
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    env = harness.env
+    issued = {}
+
+    def port_of(core, uop, port):
+        return ports.get(uop.seq, port)
+
+    # Issue S, then L a cycle later or more, and the younger loads one a cycle from L's issue on
+    def in_order(core, uop):
+        if uop.seq == 1:
+            return True
+        if uop.seq <= 2:
+            return 1 in issued
+        return uop.seq - 1 in issued
+
+    def on_core(event, uop, detail):
+        if event == "issue" and uop.seq not in issued:
+            issued[uop.seq] = (env.cycle, detail)
+
+    def release():
+        if 0 in issued and env.cycle >= issued[0][0] + HALT_HOLD:
+            core.config.redispatch_ready = 1.0
+
+    core.port_filter = port_of
+    core.issue_filter = in_order
+    core.listeners.append(on_core)
+    env.cycle_hooks.append(release)
+    await until(harness, core.done, 5000, f"retirement of halted round {index}")
+    core.listeners.remove(on_core)
+    env.cycle_hooks.remove(release)
+    await drain(harness)
+
+    # Judge L's first dispatch: no completion, and one request presented from its cycle until it was taken
+    issue, port = issued[0]
+    entry = next(item for item in ledger.of_seq(0) if item["issues"] and item["issues"][0][0] == issue)
+    requests = entry["requests"]
+    taken = [cycle - issue for cycle, ready, _ in requests if ready]
+    shown = [cycle - issue for cycle, _, _ in requests]
+    fills = [item[0] - issue for item in trace.of("fill", line_of(cold)) if item[0] >= issue] if cold else []
+    text = (
+        f"{shape} with the other part's line {other}, L2 latency {latency}, {busy} younger loads on port {other_port}: "
+        f"L issued on port {port} in cycle {issue}, S on port {issued[1][1]} in L's cycle {issued[1][0] - issue}; "
+        f"requests naming L in its cycles {shown[:1]} to {shown[-1:]}, taken in {taken}; completions {[(item[0] - issue, item[1]) for item in entry['completions']]}; "
+        f"FILLs of the missed line in its cycles {fills}; removed in its cycle {None if entry['removed'] is None else entry['removed'] - issue}"
+    )
+    harness.log.info("halted round %d: %s", index, text)
+    store_port = ports[1] & 2 if VARIANT == "b" else ports[1]
+    if port != ports[0] or issued[1][1] != store_port or issued[1][0] >= issue:
+        return f"the stimulus missed the case: {text}", fills
+    if entry["completions"]:
+        return f"L completed after its check failed: {text}", fills
+    if not requests or any(not skip for _, _, skip in requests):
+        return f"L was not named in a request with skip_stb1 = 1: {text}", fills
+    if shown[0] not in HALT_REQUEST[shape]:
+        return f"the first request naming L came in its cycle {shown[0]}, expected {HALT_REQUEST[shape]}: {text}", fills
+    if len(taken) != 1 or shown != list(range(shown[0], taken[0] + 1)):
+        return f"L was not named in one request held until it was taken: {text}", fills
+    return None, fills
+
+
+@cocotb.test()
+async def result_of_halted_load(dut):
+    """Loads whose check fails while another part or a replay reports a result.
+
+    A split load's part takes a younger store's bytes from STB1 and fails its
+    check, while the other part hits behind younger loads of its bank or
+    misses with L2 latencies of 1 to 40 cycles. A whole load fails its check
+    and misses, so its fill comes while it is halted. The core holds
+    redispatch_ready_i low for 30 cycles after the load's issue. The load must
+    never complete in that dispatch and must be named in exactly one request,
+    with skip_stb1 set, presented from its cycle 7 (cycle 8 when the failing
+    part follows the first in one bank) until the core takes it. Dispatched
+    again, it must complete with the model's value.
+    """
+    name = "result_of_halted_load"
+    rng = random.Random(seed_for(13))
+    harness = make(dut, seed_for(13), [], l2=L2Config(latency=20, request_ready=1.0), core=CoreConfig(mispredict=0.0))
+    ledger = LoadLedger(harness)
+    watch = PortWatch(harness)
+    trace = Trace(harness)
+    await start(dut, harness)
+    plans = halt_plans()
+    failures = []
+    early = 0
+    for index, plan in enumerate(plans):
+        wrong, fills = await halt_round(harness, ledger, trace, plan, index, rng)
+        early += bool(fills) and fills[0] <= HALT_HOLD
+        if wrong:
+            failures.append(wrong)
+    ledger.judge(name)
+    watch.judge(name)
+    finish(harness, name)
+    harness.log.info("%s: %d rounds, %d with the missed line filled while the request waited", name, len(plans), early)
+    for text in failures:
+        harness.log.error(text)
+    if failures:
+        raise AssertionError(f"{len(failures)} failures in {len(plans)} rounds: " + "; ".join(failures[:2]))
+    assert early >= 10, f"only {early} rounds filled the missed line while the request waited"
+
+
+# Parts of split loads on two slices in one cycle
+
+SPLIT_BASE = REGION + 0x200_0000
+
+
+def split_roles(pattern):
+    """The role of each issue port in one wave: a load that crosses into the next bank or pair, one that
+    crosses a granule inside its line, a whole load, or none."""
+    crossing = (0, 2) if VARIANT == "a" else (0, 1)
+    others = [port for port in range(SLICES) if port not in crossing]
+    if pattern == "crossing_idle":
+        return {port: "line" for port in crossing}
+    if pattern == "crossing_busy":
+        return {**{port: "line" for port in crossing}, **{port: "whole" for port in others}}
+    if pattern == "granule":
+        return {port: "granule" for port in range(SLICES)}
+    return {port: "line" for port in range(SLICES)}
+
+
+def split_plans():
+    """(pattern, waves, option) for every round; the option adds older stores or cold second lines."""
+    plans = []
+    for option in ("plain", "stores", "cold"):
+        for pattern in ("crossing_idle", "crossing_busy", "granule", "chain"):
+            plans.append((pattern, 1, option))
+        plans.append(("chain", 6, option))
+    return plans
+
+
+async def split_round(harness, plan, index, rng):
+    """One round of waves of loads issued together; returns the stimulus failure, if any."""
+    pattern, waves, option = plan
+    base = SPLIT_BASE + 0x4000 * index
+    roles = split_roles(pattern)
+    loads = []
+    warm_lines = set()
+    stores = []
+    for wave in range(waves):
+        for port, role in sorted(roles.items()):
+            key = port if VARIANT == "a" else port & 2
+            line = bank_line(key, 8 * wave + port + 4 * (role == "whole"), base)
+            size = rng.choice((2, 4, 8))
+            if role == "line":
+                va = line + 64 - rng.randrange(1, size)
+                lines = (line, line + 64)
+            elif role == "granule":
+                va = line + 8 * rng.randrange(7) + 8 - rng.randrange(1, size)
+                lines = (line,)
+            else:
+                va = line + size * rng.randrange(64 // size)
+                lines = (line,)
+            loads.append((wave, port, MemOp(LOAD, va, size, is_unsigned=rng.random() < 0.5)))
+            warm_lines.add(lines[0])
+            if len(lines) == 2 and option != "cold":
+                warm_lines.add(lines[1])
+
+            # Older stores to one byte or more of each part
+            if option == "stores" and role != "whole":
+                cut = (va | 7) + 1
+                for start, end in ((va, cut), (cut, va + size)):
+                    width = min(end - start, rng.choice((1, 2)))
+                    at = start if rng.random() < 0.5 else end - width
+                    stores.append(MemOp(STORE, at, width, rng.getrandbits(8 * width)))
+    await warm(harness, sorted(warm_lines))
+
+    program = stores + [op for _, _, op in loads]
+    first = len(stores)
+    ports = {first + number: port for number, (_, port, _) in enumerate(loads)}
+    for seq, op in enumerate(stores):
+        ports[seq] = bank_port(op.va, 0) & (2 if VARIANT == "b" else 3)
+    wave_of = {first + number: wave for number, (wave, _, _) in enumerate(loads)}
+    config = CoreConfig(mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, offset_mode="zero", group_sizes=(4,), await_prediction=False)
+    core = harness.new_phase(program, streams.plain_stream(program), core=config)
+    env = harness.env
+    issued = {}
+
+    def port_of(core, uop, port):
+        return ports.get(uop.seq, port)
+
+    # Issue the stores, then each wave in one cycle, two cycles after the last store and one after the wave before
+    def allow(core, uop):
+        if uop.seq < first:
+            return True
+        wave = wave_of[uop.seq]
+        if any(seq not in issued or issued[seq][0] > env.cycle - 2 for seq in range(first)):
+            return False
+        members = [seq for seq, number in wave_of.items() if number == wave]
+        earlier = [seq for seq, number in wave_of.items() if number == wave - 1]
+        if any(seq not in issued for seq in earlier):
+            return False
+        return all((each := core._find_seq(seq)) is not None and each.state != PENDING for seq in members)
+
+    def on_core(event, uop, detail):
+        if event == "issue" and uop.seq not in issued:
+            issued[uop.seq] = (env.cycle, detail)
+
+    core.port_filter = port_of
+    core.issue_filter = allow
+    core.listeners.append(on_core)
+    await until(harness, core.done, 5000, f"retirement of split round {index}")
+    core.listeners.remove(on_core)
+    await drain(harness)
+
+    # Require a lone wave to issue in one cycle on its ports. Back-to-back waves send eight parts a cycle into
+    # four banks, so the ports hold parts of waves back, and two waves must go whole or all within six cycles each.
+    whole = []
+    for wave in range(waves):
+        members = [seq for seq, number in wave_of.items() if number == wave]
+        seen = sorted({issued[seq][0] for seq in members})
+        if any(issued[seq][1] != ports[seq] for seq in members):
+            return f"round {index} {plan}: wave {wave} issued as {[issued[seq] for seq in members]}"
+        if len(seen) == 1:
+            whole.append(seen[0])
+    cycles = [issued[seq][0] for seq in wave_of]
+    harness.log.info(
+        "split round %d %s: %d loads issued in cycles %d to %d, %d of %d waves whole, %d older stores",
+        index, plan, len(loads), min(cycles), max(cycles), len(whole), waves, len(stores),
+    )
+    if waves == 1 and not whole or waves > 1 and len(whole) < 2 and max(cycles) - min(cycles) >= 6 * waves:
+        return f"round {index} {plan}: loads issued in cycles {min(cycles)} to {max(cycles)}, {len(whole)} waves whole"
+    return None
+
+
+@cocotb.test()
+async def split_parts_same_cycle(dut):
+    """The two parts of split loads reach two slices in one cycle, or in adjacent cycles.
+
+    Loads that cross into the next bank (pair in variant B) are issued
+    together on two ports with the other two idle, so that their second parts
+    take the idle banks in the same cycle, or with whole loads on those ports,
+    so that the second parts follow a cycle later. Loads that cross a granule
+    inside a line keep both parts in one bank on adjacent cycles, and a chain
+    of four crossing loads, alone or six cycles in a row, sends a first and a
+    second part into every bank. Each round runs once plainly, once with older
+    stores to bytes of both parts in STB1 and once with the second lines cold.
+    Every value must match the model, every load must complete once, and no
+    cycle may carry two non-cancelled returns for one LQ id.
+    """
+    name = "split_parts_same_cycle"
+    rng = random.Random(seed_for(14))
+    harness = make(dut, seed_for(14), [], l2=L2Config(latency=20, request_ready=1.0), core=CoreConfig(mispredict=0.0))
+    ledger = LoadLedger(harness)
+    watch = PortWatch(harness)
+    await start(dut, harness)
+    plans = split_plans()
+    missed = []
+    for index, plan in enumerate(plans):
+        wrong = await split_round(harness, plan, index, rng)
+        if wrong:
+            missed.append(wrong)
+    ledger.judge(name)
+    watch.judge(name)
+
+    # Require every split load to complete once in its last dispatch, without an exception
+    wrong = []
+    splits = 0
+    for entry in ledger.records:
+        uop = entry["uop"]
+        if not uop.is_load or not entry["issues"] or uop.op.va >> 3 == (uop.op.va + uop.op.size - 1) >> 3:
+            continue
+        splits += 1
+        if entry["removed"] is None and [item[1] for item in entry["completions"]] != [0]:
+            wrong.append(f"{uop.describe()} completed as {entry['completions']}")
+    redispatches = sum(core.stats["redispatches"] for core in harness.phases + [harness.core])
+    harness.log.info("%s: %d rounds, %d split load dispatches, %d redispatches", name, len(plans), splits, redispatches)
+    finish(harness, name)
+    if wrong:
+        raise AssertionError(f"{len(wrong)} split loads did not complete once: " + "; ".join(wrong[:3]))
+    assert not missed, f"{len(missed)} rounds missed the plan: " + "; ".join(missed[:2])
+
+
+# A nearly full LQ across many wraps of its ids
+
+WRAP_WARM = [REGION + 0x280_0000 + 64 * index for index in range(32)]
+WRAP_COLD = REGION + 0x290_0000
+# Lines that only wrong-path µops read, and the cycles for which the L2 holds their FILLs
+WRAP_SLOW = [REGION + 0x2A0_0000 + 64 * index for index in range(4)]
+WRAP_SLOW_FILL = 400
+# Live LQ entries below which the core stops committing while it has more to dispatch
+WRAP_FILL = 150
+
+
+class LapCount:
+    """Laps of the LQ ids allocated by dispatch, and the live LQ entries in each cycle."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.position = 0
+        self.furthest = 0
+        self.last = None
+        self.occupancy = []
+        harness.env.cycle_hooks.append(self.tick)
+
+    def tick(self):
+        core = self.harness.core
+        if self.harness.env.in_reset:
+            return
+        current = (core.next_lq >> 8) * LQ_ENTRIES + (core.next_lq & 0xFF)
+        if self.last is not None:
+            step = (current - self.last) % (2 * LQ_ENTRIES)
+            self.position += step if step < LQ_ENTRIES else step - 2 * LQ_ENTRIES
+            self.furthest = max(self.furthest, self.position)
+        self.last = current
+        self.occupancy.append(sum(1 for uop in core.window if uop.state != PENDING and uop.is_lq))
+
+    @property
+    def laps(self):
+        return self.furthest // LQ_ENTRIES
+
+
+@cocotb.test()
+async def lq_wrap_pressure(dut):
+    """The LQ stays nearly full across many wraps of its ids while flushes land at random points.
+
+    The core commits only while 150 or more LQ entries are live, until its
+    stream is dispatched, so the LQ refills at once behind every commit and
+    every flush. Loads hit, miss with a long latency, split, fault and read
+    the bytes of stores in flight, wrong-path blocks come and go, and the
+    core flushes from one of the 32 youngest µops in flight about once in 30
+    cycles. The L2 holds the FILLs of the lines that only wrong-path loads
+    read for 400 cycles, so that the LQ ids of those loads come round with
+    the other wrap while their READ is outstanding, and this must happen to
+    four of them or more. Every committed value and every fault must match
+    the model, every output must name a µop in flight, and a whole load that
+    returned data in cycle 4 must complete in cycle 6, unless it took bytes
+    from STB1 and failed its check, and is then named in a request with
+    skip_stb1 set or flushed without completing.
+    """
+    name = "lq_wrap_pressure"
+    rng = random.Random(seed_for(15))
+    program = []
+    for index in range(1500):
+        draw = rng.random()
+        if draw < 0.06:
+            program.append(MemOp(LOAD, WRAP_COLD + 64 * index + 8 * rng.randrange(8), 8))
+        elif draw < 0.064:
+            program.append(MemOp(LOAD, 1 << 60 | rng.choice(WRAP_WARM) + 8 * rng.randrange(8), 8))
+        elif draw < 0.15:
+            size = rng.choice((4, 8))
+            program.append(MemOp(STORE, rng.choice(WRAP_WARM) + size * rng.randrange(64 // size), size, rng.getrandbits(8 * size)))
+        else:
+            size = rng.choice((1, 2, 4, 8))
+            offset = rng.randrange(64 - size + 1) if rng.random() < 0.1 else size * rng.randrange(64 // size)
+            program.append(MemOp(LOAD, rng.choice(WRAP_WARM) + offset, size, is_unsigned=rng.random() < 0.5))
+    harness = make(dut, seed_for(15), [], l2=L2Config(latency=40, fill_jitter=20, request_ready=1.0), core=CoreConfig(mispredict=0.0))
+    await start(dut, harness)
+    await warm(harness, WRAP_WARM)
+    stream = streams.with_wrong_path(rng, program, 0.05, WRAP_WARM[:4] + WRAP_SLOW)
+    config = CoreConfig(mispredict=0.03, dispatch_rate=1.0, issue_rate=0.9, commit_rate=1.0, issue_window=48, group_sizes=(4,), window_limit=220)
+    core = harness.new_phase(program, stream, core=config)
+    ledger = LoadLedger(harness)
+    watch = PortWatch(harness)
+    laps = LapCount(harness)
+    env = harness.env
+
+    # Commit only while the LQ is nearly full, unless a trap waits or the stream is dispatched
+    def hold(core, uop):
+        if uop.exception or core.stream_pos == len(core.stream) and core.dispatch_ptr == len(core.window):
+            return True
+        return laps.occupancy[-1] >= WRAP_FILL if laps.occupancy else False
+
+    # Flush from one of the 32 youngest µops in flight about once in 30 cycles
+    def flush_now():
+        if env.in_reset or flush_pending(core) or rng.random() >= 1 / 30:
+            return
+        live = [uop for uop in core.window[: core.dispatch_ptr] if uop.state != PENDING and not uop.wrong_path]
+        if live:
+            schedule_flush(core, rng.choice(live[-32:]), env.cycle + rng.randint(0, 2))
+
+    # Hold each FILL of a wrong-path line for 400 cycles, so that the LQ ids of its flushed loads come round
+    # with the other wrap while their READ is still outstanding
+    slow = {line_of(line) for line in WRAP_SLOW}
+    due = {}
+    harness.l2.hold_response = lambda response: response.op == L2_FILL and response.line in slow
+    trace = Trace(harness)
+
+    def on_read(event, *args):
+        if event == "read" and args[0] in slow:
+            due.setdefault(args[0], env.cycle + WRAP_SLOW_FILL)
+
+    def release():
+        for line, cycle in list(due.items()):
+            if env.cycle >= cycle:
+                del due[line]
+                harness.l2.release_responses(lambda response, line=line: response.line == line)
+
+    harness.l2.listeners.append(on_read)
+    core.commit_filter = hold
+    env.cycle_hooks += [flush_now, release]
+    harness.log.info("%s: %d operations, commits held until %d LQ entries are live", name, len(program), WRAP_FILL)
+    await until(harness, core.done, 60000, "retirement of the stream")
+    env.cycle_hooks.remove(flush_now)
+    await drain(harness)
+    ledger.judge(name)
+    watch.judge(name)
+    held, wrong = hit_timing(ledger.records, stores=True)
+
+    # Count the flushed loads of a held line whose LQ index was issued again with the other wrap before the FILL
+    fills = {}
+    for entry in trace.of("fill"):
+        fills.setdefault(entry[2], []).append(entry[0])
+    issues = {}
+    for entry in ledger.records:
+        for cycle, _ in entry["issues"]:
+            issues.setdefault(entry["lq_id"], []).append(cycle)
+    lapped = 0
+    for entry in ledger.records:
+        line = line_of(entry["uop"].op.va)
+        if entry["seq"] is not None or line not in slow or not entry["issues"] or entry["removed"] is None:
+            continue
+        fill = min([cycle for cycle in fills.get(line, []) if cycle > entry["issues"][0][0]], default=None)
+        again = [cycle for cycle in issues.get(entry["lq_id"] ^ 0x100, []) if entry["removed"] < cycle < (fill or env.cycle)]
+        lapped += bool(again)
+    busy = laps.occupancy[len(laps.occupancy) // 10 : -len(laps.occupancy) // 10]
+    near = sum(1 for count in busy if count >= WRAP_FILL - 10)
+    flushes = sum(1 for _, kind, _, _ in watch.flushes if kind == TEST_FLUSH)
+    harness.log.info(
+        "%d laps of the LQ ids, %d of %d cycles in the middle of the run with %d or more live LQ entries (mean %.1f), "
+        "%d test flushes, %d flushes in all, %d loads with data in cycle 4 held to completion in cycle 6, %d traps, "
+        "%d flushed loads of held lines whose LQ index came round with the other wrap before their FILL",
+        laps.laps, near, len(busy), WRAP_FILL - 10, sum(busy) / max(1, len(busy)), flushes, len(watch.flushes), held, core.stats["traps"], lapped,
+    )
+    for text in wrong[:5]:
+        harness.log.error(text)
+    if wrong:
+        raise AssertionError(f"{len(wrong)} loads with data in cycle 4 did not complete in cycle 6: " + "; ".join(wrong[:3]))
+    assert laps.laps >= 7, f"the LQ ids lapped only {laps.laps} times"
+    assert lapped >= 4, f"only {lapped} flushed loads of held lines saw their LQ index come round before their FILL"
+    assert near >= 0.4 * len(busy), f"the LQ was nearly full in only {near} of {len(busy)} cycles"
+    assert flushes >= 30, f"only {flushes} flushes of the test"
+    finish(harness, name)
+
+
 # Tests of this module, in the order that gives each its simulator seed
 TESTS = [
     "flush_between_pick_and_offer",
@@ -1536,6 +2717,11 @@ TESTS = [
     "miss_check_request",
     "split_check_walk_fault",
     "split_check_walk_fault_second",
+    "result_fanout",
+    "result_after_flush_reuse",
+    "result_of_halted_load",
+    "split_parts_same_cycle",
+    "lq_wrap_pressure",
 ]
 
 KNOWN_FAILURES = {}

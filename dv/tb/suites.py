@@ -88,6 +88,9 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "top_tests.split_check_fill_error",
     "top_tests.miss_check_fill_error",
     "top_tests.split_check_e3_fault",
+    "replay_tests.result_fanout",
+    "replay_tests.result_after_flush_reuse",
+    "replay_tests.lq_wrap_pressure",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 
