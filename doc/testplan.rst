@@ -1082,7 +1082,10 @@ any port but the one that its pair and LQ index parity give. Completions
 are held to the replay bound from the latest FILL, PROBE, walk answer or
 store commit, with *n* counted from the fills, probes, commits and returns
 on the ports of the load's bank, and five cycles added for each flush or
-halted load.
+halted load. A second monitor keeps the returns, completions and requests of
+every load by dispatch, and fails a cycle in which two non-cancelled returns
+name one LQ id, and a request that names no µop in flight or carries other
+identifiers than the µop it names.
 
 .. list-table::
    :header-rows: 1
@@ -1169,6 +1172,57 @@ halted load.
        its own walk answers too late to meet the check. In five rounds of
        each six a younger load of the page therefore starts the walk, and
        the answers fall in cycles 4 to 8
+     - Passes on both variants
+   * - result_fanout
+     - Under Sv48, 1,200 loads in groups of four, one a bank (two a pair
+       in variant B), so that four slices report loads of four LQ entries in
+       the same cycle, in runs of twelve cycles or more. Hits, new misses,
+       misses that merge into an open MSHR, walks of fresh pages and page and
+       access faults are mixed, with bursts of new misses while all 16 MSHRs
+       are busy. Values and faults must match the model, every load must
+       complete once within the replay bound, and a whole load that returned
+       data in cycle 4 must complete in cycle 6
+     - Passes on both variants
+   * - result_after_flush_reuse
+     - 24 rounds of four wrong-path loads issued together on the four ports
+       (hits, new misses, a merging miss, a walk, a fault, a split load and
+       a load that fails its check on a younger store from STB1), flushed 1
+       to 8 cycles after their issue. Four loads dispatched in the next
+       cycle take the same LQ ids and issue at once, across the index wrap
+       in some rounds. Each new load must complete once with the model's
+       value, without an exception or a redispatch request, and in cycle 6
+       when it returned data in cycle 4
+     - Passes on both variants
+   * - result_of_halted_load
+     - A load whose part takes a younger store's bytes from STB1 and fails
+       its check, while the other part of a split load hits behind younger
+       loads of its bank or misses, or the load itself misses, with L2
+       latencies of 1 to 40 cycles. The core holds ``redispatch_ready_i``
+       low for 30 cycles. The load must not complete, and must be named in
+       exactly one request with ``skip_stb1`` = 1, held from cycle 7 until
+       it is taken (from cycle 8 when the failing part follows the first in
+       its bank, and from cycle 7 to 11 when it was rerouted). Dispatched
+       again, it must return the model's value
+     - Passes on both variants
+   * - split_parts_same_cycle
+     - Split loads issued together so that their parts reach two banks in the
+       same cycle (the other ports idle) or in adjacent cycles (whole loads
+       on the other ports), loads that cross a granule inside a line, and a
+       chain of four line-crossing loads, once and six cycles in a row. Each
+       round runs plainly, with older stores to bytes of both parts and with
+       cold second lines. Values must match the model and each load must
+       complete once
+     - Passes on both variants
+   * - lq_wrap_pressure
+     - 1,500 operations with hits, long misses, split loads, faults, stores
+       and wrong-path blocks. The core commits only while 150 or more LQ
+       entries are live and flushes from one of the 32 youngest µops about
+       once in 30 cycles, so the LQ stays nearly full over seven or more laps
+       of its ids. The L2 holds the FILLs of lines that only wrong-path loads
+       read for 400 cycles, so that the ids of at least four flushed loads
+       come round with the other wrap while their READ is outstanding. Values
+       and faults must match the model, and a whole load that returned data
+       in cycle 4 without a failed check must complete in cycle 6
      - Passes on both variants
 
 Atomics, fences and the store/load race
