@@ -4,6 +4,7 @@ import collections
 import os
 import random
 import zlib
+from dataclasses import dataclass, field
 
 import cocotb
 
@@ -41,6 +42,7 @@ from ..model.sv48 import (
 from . import coverage, streams
 from .core import COMPLETED, ISSUED, PENDING, CoreConfig
 from .directed_tests import Trace, expect_with_remote, gated, value_bytes
+from .env import Component
 from .l2 import OP_NAMES, L2Config, RemoteStep, RemoteThread
 from .litmus_tests import (
     MODE_ADDRESS,
@@ -53,7 +55,20 @@ from .litmus_tests import (
     pattern,
 )
 from .reconfig import MODE_SSBD, STATUS_SSBD, Reconfigurer
-from .structs import L2_PROBE, L2_READ, L2_REQ, L2_WRITE_ACK, REDISPATCH
+from .structs import (
+    L2_FILL,
+    L2_PROBE,
+    L2_READ,
+    L2_REQ,
+    L2_RSP,
+    L2_WRITE,
+    L2_WRITE_ACK,
+    LINE_BYTES,
+    LOAD_DATA,
+    REDISPATCH,
+    SLICES,
+    unpack_array,
+)
 from .top_tests import STATUS, cycles, finish, make, register, run_program, start, until
 from .walker import WalkerConfig
 
@@ -84,9 +99,19 @@ TESTS = [
     "amo_go_pending_flush",
     "amo_walk_fault",
     "lr_sc_walk_fault",
+    "sc_write_backpressure",
+    "probe_and_sc_search_same_cycle",
+    "probe_back_to_back",
+    "withheld_ack_probe",
+    "probe_beside_pending_sc",
+    "no_search_no_squash",
 ]
 
-KNOWN_FAILURES = {}
+# Tests that fail on the design as it stands, each listed in the README's known issues
+KNOWN_FAILURES = {
+    "probe_beside_pending_sc": "a successful SC without aq holds probe searches like an acquire until it completes, "
+    "so a probe squashes younger performed loads that the rules of the Interface page spare",
+}
 
 
 def seed_of(name):
@@ -1541,3 +1566,997 @@ async def amo_walk_fault(dut):
 async def lr_sc_walk_fault(dut):
     """LRs and SCs whose walk returns page_fault or access_fault complete with causes 13 and 5, or 15 and 7."""
     await walk_fault_rounds(dut, "lr_sc_walk_fault", ("lr", "sc"))
+
+
+# Probe and SC searches of the LQ under L2 back-pressure
+
+MUST = "must"
+MAY = "may"
+NEVER = "never"
+HELD = float("inf")
+
+# Lines from SEARCH_BASE on, each in a set of its own in both variants
+SEARCH_BASE = BASE + 0x20_0000
+SEARCH_LINES = 128
+
+# The word of a line that only another agent writes
+REMOTE_WORD = 7
+
+
+def search_line(index):
+    return SEARCH_BASE + LINE_BYTES * index
+
+
+def all_of(statuses):
+    """Three-valued AND."""
+    statuses = list(statuses)
+    if NEVER in statuses:
+        return NEVER
+    return MUST if all(status == MUST for status in statuses) else MAY
+
+
+def any_of(statuses):
+    """Three-valued OR."""
+    statuses = list(statuses)
+    if MUST in statuses:
+        return MUST
+    return NEVER if all(status == NEVER for status in statuses) else MAY
+
+
+def in_every(statuses):
+    """The status of a search whose judge cycle lies somewhere in a window."""
+    statuses = list(statuses)
+    for status in (MUST, NEVER):
+        if all(each == status for each in statuses):
+            return status
+    return MAY
+
+
+@dataclass
+class LoadEpoch:
+    """One dispatch of an LQ operation as the ports showed it."""
+
+    seq: int
+    kind: str
+    line: int
+    dispatch: int
+    issue: int | None = None
+    returns: list = field(default_factory=list)
+    complete: int | None = None
+    commit: int | None = None
+    end: int | None = None
+    flushed_by: int | None = None
+    named: list = field(default_factory=list)
+
+    def describe(self):
+        return f"{self.kind} #{self.seq} of line {self.line:#x} dispatched in cycle {self.dispatch}"
+
+    def performed_by(self, cycle):
+        return any(at <= cycle and not cancel for at, cancel in self.returns)
+
+    def presence(self, cycle):
+        """Whether the LQ holds the entry in a cycle; MAY one cycle either side of a dispatch, flush or retirement."""
+        gone = [each for each in (self.end, self.commit) if each is not None]
+        if self.dispatch >= cycle + 1 or any(each <= cycle - 2 for each in gone):
+            return NEVER
+        if self.dispatch <= cycle - 2 and all(each >= cycle + 1 for each in gone):
+            return MUST
+        return MAY
+
+    def openness(self, judge):
+        """Whether a part is open in the judge cycle: closed once the check passed by judge - 1.
+
+        The check comes two cycles after the return, so a load with no return
+        by judge - 3 is open, and one that completed by judge - 1 is closed.
+        """
+        done = [each for each in (self.complete, self.commit) if each is not None]
+        if any(each <= judge - 1 for each in done):
+            return NEVER
+        if not any(at <= judge - 3 and not cancel for at, cancel in self.returns):
+            return MUST
+        return MAY
+
+    def relevance(self, line, judge):
+        """Whether an open part counts for a probe of line under RVWMO: its line, or a line not yet known."""
+        if self.line == line or self.issue is None or self.issue >= judge - 1:
+            return MUST
+        reached = any(at == self.issue + 4 for at, _ in self.returns)
+        if self.issue <= judge - 5 and (reached or self.issue <= judge - 30):
+            return NEVER
+        return MAY
+
+
+@dataclass
+class Search:
+    """A search of the LQ for loads of line, judged in one cycle of first to last."""
+
+    kind: str
+    line: int
+    first: int
+    last: int
+    sc_seq: int | None = None
+    timed: bool = True
+    holds: tuple = ()
+
+    def describe(self):
+        when = f"cycle {self.first}" if self.first == self.last else f"cycles {self.first} to {self.last}"
+        return f"{self.kind} search of line {self.line:#x} judged in {when}"
+
+
+class SearchWatch(Component):
+    """Returns, redispatch requests, probes and WRITEs of one round, judged by the squash rules.
+
+    It samples ahead of the core model, so it sees each flush in its own cycle
+    and leaves out the outputs that the flush makes void.
+    """
+
+    def __init__(self, harness):
+        super().__init__(harness.env)
+        self.harness = harness
+        harness.env.components.insert(0, self)
+        harness.core.listeners.append(self.on_core)
+        harness.l2.listeners.append(self.on_l2)
+        self.begin()
+
+    def begin(self):
+        self.current = {}
+        self.epochs = []
+        self.cycles = {}
+        self.strays = []
+        self.taken = collections.deque()
+        self.probes = []
+        self.writes = []
+        self.active = True
+
+    def sample(self):
+        env = self.env
+        if env.in_reset or not self.active:
+            return
+        core = self.harness.core
+        bus = self.bus
+        now = env.cycle
+
+        # Open an epoch for each dispatch of an LQ operation
+        for uop in core.window:
+            if uop.state == PENDING or not uop.is_lq or uop.seq is None:
+                continue
+            epoch = self.current.get(id(uop))
+            if epoch is None or epoch.dispatch != uop.dispatch_cycle:
+                epoch = LoadEpoch(uop.seq, uop.kind, uop.op.va // LINE_BYTES, uop.dispatch_cycle)
+                self.current[id(uop)] = epoch
+                self.epochs.append(epoch)
+        removed = set()
+        if core.flush_now is not None and core.flush_index is not None:
+            removed = {id(uop) for uop in core.window[core.flush_index :]}
+
+        # Record the returns
+        valid = bus.get("load_data_valid_o")
+        if valid:
+            words = unpack_array(bus.get("load_data_o"), LOAD_DATA.width, SLICES)
+            for slice_index in range(SLICES):
+                if not (valid >> slice_index) & 1:
+                    continue
+                data = LOAD_DATA.unpack(words[slice_index])
+                uop = core.find_load(data.lq_id)
+                if uop is not None and id(uop) not in removed and id(uop) in self.current:
+                    self.current[id(uop)].returns.append((now, bool(data.cancel)))
+
+        # Record the request and whether the core owes a flush
+        owed = any(entry[2] == "redispatch" for entry in core.pending_flushes)
+        owed = owed or (core.flush_now is not None and core.flush_now[2] == "redispatch")
+        shown = bool(bus.get("redispatch_valid_o"))
+        self.cycles[now] = (shown, owed)
+        if not shown:
+            return
+        request = REDISPATCH.unpack(bus.get("redispatch_o"))
+        uop = core.find_rob(request.rob_id)
+        if uop is not None and id(uop) in removed:
+            return
+        epoch = self.current.get(id(uop)) if uop is not None else None
+        if epoch is None:
+            self.strays.append(f"cycle {now}: redispatch request names rob id {request.rob_id}, no dispatched load")
+            return
+        epoch.named.append((now, request.skip_stb1))
+
+    def on_core(self, event, uop, detail):
+        if not self.active:
+            return
+        now = self.env.cycle
+        epoch = self.current.get(id(uop))
+        if event == "issue" and epoch is not None:
+            epoch.issue = now
+        elif event == "complete" and epoch is not None:
+            epoch.complete = now
+        elif event == "commit" and epoch is not None:
+            epoch.commit = now
+        elif event == "flush":
+            core = self.harness.core
+            index = core.index_of(uop)
+            for each in core.window[index or 0 :]:
+                removed = self.current.get(id(each))
+                if each.state != PENDING and removed is not None and removed.end is None:
+                    removed.end = now
+                    removed.flushed_by = uop.seq
+
+    def on_l2(self, event, *args):
+        if not self.active:
+            return
+        now = self.env.cycle
+        if event == "probe":
+            self.taken.append((now, args[0]))
+        elif event == "probe_ack" and self.taken:
+            taken, line = self.taken.popleft()
+            self.probes.append((line, taken, now))
+        elif event == "write":
+            self.writes.append((now, args[0]))
+
+    # Rules
+    def status_at(self, search, load, judge):
+        """MUST, MAY or NEVER: the search judged in cycle judge squashes the load."""
+        if load.line != search.line or load.kind != "load":
+            return NEVER
+        performed = MUST if load.performed_by(judge - 1) else NEVER
+        retired = NEVER if load.commit is not None and load.commit <= judge + 1 else MUST
+        candidate = all_of((load.presence(judge), performed, retired))
+        if search.kind == "sc":
+            return all_of((candidate, MUST if load.seq > search.sc_seq else NEVER))
+        older = [each for each in self.epochs if each.seq < load.seq]
+        reasons = [all_of((each.presence(judge), each.openness(judge), each.relevance(search.line, judge))) for each in older]
+
+        # Count an older acquire until it completes, and leave the cycle of its completion open
+        for seq, complete in search.holds:
+            if seq < load.seq:
+                reasons.append(MUST if complete is None or complete >= judge + 1 else NEVER if complete <= judge - 1 else MAY)
+        return all_of((candidate, any_of(reasons)))
+
+    def status(self, search, load):
+        return in_every(self.status_at(search, load, judge) for judge in range(search.first, search.last + 1))
+
+    def judge(self, searches, label):
+        """Failures of the round: loads named without a rule, and squashes that never showed."""
+        self.active = False
+        failures = list(self.strays)
+        table = {id(load): [self.status(search, load) for search in searches] for load in self.epochs}
+        for load in self.epochs:
+            statuses = table[id(load)]
+            for cycle, skip in load.named:
+                if skip:
+                    failures.append(f"{label}: cycle {cycle}: request with skip_stb1 set names {load.describe()}")
+                    break
+                causes = [search for search, status in zip(searches, statuses) if status != NEVER and cycle >= search.first + 2]
+                if not causes:
+                    failures.append(
+                        f"{label}: cycle {cycle}: request names {load.describe()}, returns {load.returns}, which no search "
+                        f"squashes by then ({'; '.join(search.describe() for search in searches) or 'no search'})"
+                    )
+                    break
+        counts = collections.Counter()
+        for position, search in enumerate(searches):
+            squashed = [load for load in self.epochs if table[id(load)][position] == MUST]
+            counts["may"] += sum(1 for load in self.epochs if table[id(load)][position] == MAY)
+            if not squashed:
+                continue
+            oldest = min(squashed, key=lambda load: load.seq)
+            named = [cycle for cycle, _ in oldest.named if cycle >= search.first + 2]
+            removed = oldest.end is not None and oldest.flushed_by is not None
+            removed = removed and (oldest.flushed_by < oldest.seq or oldest.flushed_by == oldest.seq and oldest.named)
+            if named:
+                counts["named"] += 1
+            elif removed:
+                counts["removed"] += 1
+            else:
+                failures.append(
+                    f"{label}: the {search.describe()} squashes {oldest.describe()} (returns {oldest.returns}), "
+                    f"but no request named it and no older flush removed it"
+                )
+                continue
+
+            # From a + 1 the request must be up unless the core owes a flush
+            check = search.last + 2
+            present = oldest.end is None or oldest.end >= check
+            shown, owed = self.cycles.get(check, (False, False))
+            if search.timed and present and not owed and not shown:
+                failures.append(
+                    f"{label}: the {search.describe()} squashes {oldest.describe()}, but no request is up in cycle {check}"
+                )
+        return failures, counts
+
+    def squashed(self, search):
+        return sorted(load.seq for load in self.epochs if self.status(search, load) == MUST)
+
+
+ROUND_CORE = dict(
+    mispredict=0.0, dispatch_rate=1.0, issue_rate=1.0, commit_rate=1.0, redispatch_ready=1.0, group_sizes=(4,), go_delay=(0, 0)
+)
+
+
+def planned(plan):
+    """Issue filter: a µop with a planned cycle issues from that cycle on, the others at once."""
+
+    def allow(core, uop):
+        rule = plan.get(uop.seq)
+        if rule is None:
+            return True
+        if callable(rule):
+            return rule()
+        return core.env.cycle >= rule
+
+    return allow
+
+
+async def warm_lines(harness, lines):
+    """Load every line once in a phase of its own and wait until the drain is empty."""
+    program = [MemOp(LOAD, line, 8) for line in lines]
+    phase = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(**ROUND_CORE))
+    await until(harness, phase.done, 20000, "warm-up loads")
+    await drained(harness)
+
+
+def round_phase(harness, program, **options):
+    for op in program:
+        assert op.kind in (LOAD, LR, SC) and not op.aq and not op.rl, "a search round holds no fence, AMO or acquire"
+    return harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(**dict(ROUND_CORE, **options)))
+
+
+def remote_word(harness, line, rng):
+    """Another agent writes the remote word of a line; its PROBE is queued at once."""
+    pa = line + 8 * REMOTE_WORD
+    values = value_bytes(pa, 8, rng.getrandbits(64))
+    for address, value in values.items():
+        harness.model.remote_write(address, value)
+    return harness.l2.remote_write(values)
+
+
+def offered_write(harness, line):
+    """The L2 request port offers a WRITE of line."""
+    bus = harness.env.bus
+    if not bus.get("l2_req_valid_o"):
+        return False
+    request = L2_REQ.unpack(bus.get("l2_req_o"))
+    return request.op == L2_WRITE and request.line == line // LINE_BYTES
+
+
+async def settle_round(harness, phase, what):
+    try:
+        await until(harness, phase.done, 20000, what)
+    except AssertionError:
+        dump_head(harness)
+        raise
+    await drained(harness)
+    harness.check_memory()
+
+
+async def start_rounds(dut, name):
+    """A harness with no program yet, out of reset with RVWMO in force."""
+    harness = watch(make(dut, seed_of(name), [], l2=L2Config(latency=8, request_ready=1.0)))
+    await start(dut, harness)
+    await enter_mode(harness, RVWMO)
+    return harness, SearchWatch(harness)
+
+
+@cocotb.test()
+async def sc_write_backpressure(dut):
+    """A successful SC whose WRITE the L2 holds for 0 to 10 cycles while younger loads perform.
+
+    Each round has an LR and SC of line X, loads of three other lines and four
+    loads of other words of X, which issue in reverse program order around
+    the cycle W in which the L2 accepts the WRITE. The SC searches the LQ in
+    cycle W or W + 1, so a load of X whose return came by W - 1 must be
+    squashed, one whose return came in W may be, and a later one or a load of
+    another line must not be. The oldest load that must be squashed must be
+    named in a redispatch request from W + 2, unless the flush of an older one
+    removes it, no other load may be named, and the request must be up in
+    cycle W + 3. Loads of X must return in W - 1 and in W + 1 in at least a
+    third of the rounds each, and the WRITE must be accepted exactly the held
+    number of cycles after its offer.
+    """
+    name = "sc_write_backpressure"
+    rng = random.Random(seed_of(name))
+    harness, searches = await start_rounds(dut, name)
+    l2 = harness.l2
+    rounds = 22
+    holds = [index % 11 for index in range(rounds)]
+    rng.shuffle(holds)
+    delay = 3
+    failures = []
+    edges = collections.Counter()
+    for index, hold in enumerate(holds):
+        x, *others = (search_line(each) for each in rng.sample(range(SEARCH_LINES), 4))
+        words = rng.sample(range(REMOTE_WORD), 5)
+        program = [word_op(rng, LR, x + 8 * words[0], 8), word_op(rng, SC, x + 8 * words[0], 8)]
+        x_loads = []
+        y_loads = []
+        for position in range(4):
+            if position < 3:
+                y_loads.append(len(program))
+                program.append(MemOp(LOAD, others[position] + 8 * rng.randrange(8), 8))
+            x_loads.append(len(program))
+            program.append(MemOp(LOAD, x + 8 * words[position + 1], rng.choice((4, 8))))
+        await warm_lines(harness, [x] + others)
+        phase = round_phase(harness, program)
+        plan = {seq: HELD for seq in x_loads + y_loads}
+        state = {}
+        phase.issue_filter = planned(plan)
+        phase.go_filter = lambda core, uop: uop.seq != 1 or core.env.cycle >= state.get("go", HELD)
+        l2.hold_requests = hold > 0
+        searches.begin()
+
+        # Plan the go once the SC is at the head, and the loads of X around the expected W
+        def arm():
+            core = harness.core
+            now = harness.env.cycle
+            if "go" not in state and core.window and core.window[0].seq == 1 and core.window[0].state == ISSUED:
+                state["go"] = now + 10
+                expected = state["go"] + delay + hold
+                first = expected - 4 - rng.choice((1, 2, 2, 3))
+                for position, seq in enumerate(reversed(x_loads)):
+                    plan[seq] = first + position
+                for seq in y_loads:
+                    plan[seq] = rng.randint(now + 3, expected + 6)
+            if "offer" not in state and offered_write(harness, x):
+                state["offer"] = now
+            if "offer" in state and now >= state["offer"] + hold - 1:
+                l2.hold_requests = False
+
+        harness.env.cycle_hooks.append(arm)
+        await settle_round(harness, phase, f"round {index}")
+        harness.env.cycle_hooks.remove(arm)
+        l2.hold_requests = False
+
+        accepted = [cycle for cycle, line in searches.writes if line == x // LINE_BYTES]
+        label = f"round {index} (hold {hold})"
+        if not accepted or "offer" not in state:
+            failures.append(f"{label}: the SC's WRITE was not seen offered and accepted")
+            continue
+        write = accepted[0]
+        delay = state["offer"] - state["go"]
+        if write - state["offer"] != hold:
+            failures.append(f"{label}: WRITE offered in cycle {state['offer']} and accepted in {write}, {hold} cycles expected")
+        search = Search("sc", x // LINE_BYTES, write, write + 1, sc_seq=1)
+        found, counts = searches.judge([search], label)
+        failures += found
+        firsts = [min((e for e in searches.epochs if e.seq == seq), key=lambda e: e.dispatch) for seq in x_loads]
+        returned = [next((at for at, cancel in load.returns if not cancel), None) for load in firsts]
+        offsets = sorted(at - write for at in returned if at is not None)
+        edges.update({"W-1": -1 in offsets, "W": 0 in offsets, "W+1": 1 in offsets})
+        named = sorted({load.seq for load in searches.epochs if load.named})
+        harness.log.info(
+            "%s: go %d, WRITE offered %d and accepted %d, returns of X at W%s, must squash %s, named %s, %s",
+            label, state["go"], state["offer"], write, offsets, searches.squashed(search), named, dict(counts),
+        )
+    finish(harness, name)
+    harness.log.info("%s: rounds with a return of X at W - 1, W and W + 1: %d, %d, %d of %d",
+                     name, edges["W-1"], edges["W"], edges["W+1"], rounds)
+    for edge in ("W-1", "W+1"):
+        if edges[edge] < rounds // 3:
+            failures.append(f"only {edges[edge]} rounds had a return of X in cycle {edge}, {rounds // 3} needed")
+    if failures:
+        raise AssertionError(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def probe_and_sc_search_same_cycle(dut):
+    """A PROBE of line Y judged in or near the cycle W in which the L2 accepts a successful SC's WRITE of line X.
+
+    While the WRITE waits on the request port, another agent writes a word of
+    Y that the hart never reads, and W is set from the cycle in which the
+    LSU takes the PROBE, so that the probe's judge cycle falls in W in most
+    rounds and up to two cycles either side in the others. Younger than the
+    SC are a load of another line held until the end of the round, and
+    behind it loads of X and of Y, all performed long before W, and one more
+    load of X that issues so that it returns in W, W + 1 or W + 2. The group
+    whose search comes first is the younger one, so that the flush of its
+    request leaves the other. The probe must squash the loads of Y, and the
+    SC's search, judged in W or W + 1, the loads of X that returned by W - 1.
+    The oldest load of each search must be named from two cycles after its
+    judge cycle, no other load may be named, and the probe's judge cycle
+    must equal W in at least a third of the rounds.
+    """
+    name = "probe_and_sc_search_same_cycle"
+    rng = random.Random(seed_of(name))
+    harness, searches = await start_rounds(dut, name)
+    l2 = harness.l2
+    rounds = 24
+    skews = [(0, 0, 0, 1, -1, 2, -2)[index % 7] for index in range(rounds)]
+    rng.shuffle(skews)
+    lead = 4
+    failures = []
+    met = 0
+    for index, skew in enumerate(skews):
+        x, y, z = (search_line(each) for each in rng.sample(range(SEARCH_LINES), 3))
+        words = rng.sample(range(REMOTE_WORD), 4)
+        program = [
+            word_op(rng, LR, x + 8 * words[0], 8),
+            word_op(rng, SC, x + 8 * words[0], 8),
+            MemOp(LOAD, z + 8 * rng.randrange(8), 8),
+        ]
+        x_group = [MemOp(LOAD, x + 8 * word, 8) for word in words[1:]]
+        y_group = [MemOp(LOAD, y + 8 * rng.randrange(REMOTE_WORD), 8) for _ in range(2)]
+
+        # Put the group whose search comes first behind the other, so that the flush of its request spares the other
+        program += x_group + y_group if skew >= 0 else y_group + x_group
+        late = 3 + (0 if skew >= 0 else len(y_group))
+        await warm_lines(harness, [x, y, z])
+        phase = round_phase(harness, program)
+        plan = {2: HELD, late: HELD}
+        state = {}
+        phase.issue_filter = planned(plan)
+        l2.hold_requests = True
+        searches.begin()
+
+        # Start the remote write two cycles after the WRITE is offered, and plan W and the late load of X from it
+        def steps():
+            now = harness.env.cycle
+            if "offer" not in state and offered_write(harness, x):
+                state["offer"] = now
+                state["start"] = now + 2
+                state["write"] = state["start"] + lead + skew
+                plan[late] = state["write"] - 4 + rng.randrange(3)
+            if now == state.get("start"):
+                remote_word(harness, y, rng)
+            if "write" in state and now >= state["write"] - 1:
+                l2.hold_requests = False
+            if "write" in state and now >= state["write"] + 12 and plan[2] == HELD:
+                plan[2] = now
+
+        harness.env.cycle_hooks.append(steps)
+        await settle_round(harness, phase, f"round {index}")
+        harness.env.cycle_hooks.remove(steps)
+        l2.hold_requests = False
+
+        label = f"round {index} (skew {skew})"
+        accepted = [cycle for cycle, line in searches.writes if line == x // LINE_BYTES]
+        acks = [ack for line, _, ack in searches.probes if line == y // LINE_BYTES]
+        if not accepted or not acks:
+            failures.append(f"{label}: WRITEs {searches.writes}, probes {searches.probes}: the WRITE or the probe is missing")
+            continue
+        write = accepted[0]
+        judge = acks[0] - 1
+        lead = judge - state["start"]
+        met += judge == write
+        both = [Search("probe", y // LINE_BYTES, judge, judge), Search("sc", x // LINE_BYTES, write, write + 1, sc_seq=1)]
+        found, counts = searches.judge(both, label)
+        failures += found
+        late_load = min((e for e in searches.epochs if e.seq == late), key=lambda e: e.dispatch)
+        returned = next((at for at, cancel in late_load.returns if not cancel), None)
+        harness.log.info(
+            "%s: WRITE accepted %d, SC completed %s, probe judged %d, late load of X returned at W%+d (named %s), "
+            "probe squashes %s, SC squashes %s, named %s, %s",
+            label, write, uop_of(harness, 1).complete_cycle, judge, (returned or write) - write, bool(late_load.named),
+            searches.squashed(both[0]), searches.squashed(both[1]), sorted({e.seq for e in searches.epochs if e.named}),
+            dict(counts),
+        )
+    finish(harness, name)
+    harness.log.info("%s: the probe was judged in the cycle of the WRITE's acceptance in %d of %d rounds", name, met, rounds)
+    if met < rounds // 3:
+        failures.append(f"the probe was judged in the cycle of the WRITE's acceptance in only {met} rounds, {rounds // 3} needed")
+    if failures:
+        raise AssertionError(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def probe_back_to_back(dut):
+    """PROBEs of three lines queued together, so that their searches follow each other as closely as the LSU allows.
+
+    Each round loads each probed line once, then a load of another line, and
+    behind it a load of an unprobed line and two loads of each probed line,
+    the loads of the line probed last being the oldest. Commits are held until
+    the last acknowledgement, so every load but the one behind which the
+    others wait has performed and none has retired when the probes are
+    judged. In half of the rounds that load is held at the issue port, so it
+    is untranslated and every probe must squash the loads of its own line
+    behind it. In the others it is issued first and misses, and its FILL is
+    held, so its line is known and no probe may squash anything. The loads in
+    front of it and the loads of the unprobed line must never be named. The
+    oldest load that a probe squashes must be named from a + 1, unless the
+    flush of an older one removes it. A PROBE must wait on the response
+    channel in every cycle from the first take to the last, so that the
+    probes follow each other as closely as the LSU takes them, and the gaps
+    between acknowledgements are printed.
+    """
+    name = "probe_back_to_back"
+    rng = random.Random(seed_of(name))
+    harness, searches = await start_rounds(dut, name)
+    l2 = harness.l2
+    rounds = 20
+    failures = []
+    gaps = collections.Counter()
+    for index in range(rounds):
+        untranslated = index % 2 == 0
+        probed = [search_line(each) for each in rng.sample(range(SEARCH_LINES), 5)]
+        spare, other = probed.pop(), probed.pop()
+        program = [MemOp(LOAD, line + 8 * rng.randrange(REMOTE_WORD), 8) for line in probed]
+        waiting = len(program)
+        program.append(MemOp(LOAD, other + 8 * rng.randrange(8), 8))
+        for _ in range(2):
+            program.append(MemOp(LOAD, spare + 8 * rng.randrange(8), 8))
+            for line in reversed(probed):
+                program.append(MemOp(LOAD, line + 8 * rng.randrange(REMOTE_WORD), 8))
+        await warm_lines(harness, probed + [spare] + ([other] if untranslated else []))
+        phase = round_phase(harness, program)
+        plan = {waiting: HELD if untranslated else None}
+        if not untranslated:
+            first = lambda: harness.core._find_seq(waiting).issue_cycle is not None
+            plan.update({seq: first for seq in range(waiting + 1, len(program))})
+        state = {}
+        phase.issue_filter = planned(plan)
+        phase.commit_filter = lambda core, uop: "release" in state and core.env.cycle >= state["release"]
+        if not untranslated:
+            l2.hold_response = lambda response: response.op == L2_FILL and response.line == other // LINE_BYTES
+        searches.begin()
+
+        # Write the probed lines once every load but the waiting one has data, and release the round after the last ack
+        state["offered"] = set()
+
+        def steps():
+            core = harness.core
+            now = harness.env.cycle
+            bus = harness.env.bus
+            if bus.get("l2_rsp_valid_i") and L2_RSP.unpack(bus.get("l2_rsp_i")).op == L2_PROBE:
+                state["offered"].add(now)
+            if "start" not in state:
+                loads = [core._find_seq(seq) for seq in range(len(program)) if seq != waiting]
+                if all(uop is not None and uop.data is not None for uop in loads):
+                    state["start"] = now
+                    for line in probed:
+                        remote_word(harness, line, rng)
+            acks = [ack for line, _, ack in searches.probes if line * LINE_BYTES in probed]
+            if "release" not in state and len(acks) == len(probed):
+                state["release"] = now + 12
+            if "release" in state and now >= state["release"]:
+                plan[waiting] = None
+                l2.hold_response = None
+                l2.release_responses()
+
+        harness.env.cycle_hooks.append(steps)
+        await settle_round(harness, phase, f"round {index}")
+        harness.env.cycle_hooks.remove(steps)
+        l2.hold_response = None
+
+        label = f"round {index} ({'untranslated' if untranslated else 'known'} load in front)"
+        probes = [(line, ack) for line, _, ack in searches.probes if line * LINE_BYTES in probed]
+        if len(probes) != len(probed):
+            failures.append(f"{label}: {len(probes)} of {len(probed)} probes acknowledged")
+            continue
+        checks = [Search("probe", line, ack - 1, ack - 1) for line, ack in probes]
+        found, counts = searches.judge(checks, label)
+        failures += found
+        gaps.update(later[1] - earlier[1] for earlier, later in zip(probes, probes[1:]))
+        takes = [taken for line, taken, _ in searches.probes if line * LINE_BYTES in probed]
+        idle = [cycle for cycle in range(takes[0], takes[-1]) if cycle not in state["offered"]]
+        if idle:
+            failures.append(f"{label}: no PROBE on the response channel in cycles {idle[:4]} between the takes {takes}")
+        must = [searches.squashed(check) for check in checks]
+        if not untranslated and any(must):
+            failures.append(f"{label}: the rules squash {must} behind a load of a known line")
+        harness.log.info(
+            "%s: PROBEs taken %s and acknowledged %s, squashed %s, named %s, %s",
+            label, takes, [ack for _, ack in probes], must, sorted({e.seq for e in searches.epochs if e.named}), dict(counts),
+        )
+    finish(harness, name)
+    harness.log.info("%s: gaps between acknowledgements %s", name, dict(sorted(gaps.items())))
+    if failures:
+        raise AssertionError(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def withheld_ack_probe(dut):
+    """A PROBE of line X while a successful SC of X waits for the L2 to accept its WRITE, and a PROBE of Y behind it.
+
+    Once the WRITE is offered, another agent writes a word of X that the hart
+    never reads, and when the LSU has taken that PROBE, a word of Y. The L2
+    accepts the WRITE 4 to 30 cycles after the PROBE of X was taken. Until
+    then no acknowledgement may be given, and l2_rsp_ready_o must be low
+    while the PROBE of Y waits, which the LSU may take only from the cycle of
+    the held acknowledgement on. Younger than the SC are a load of Y, a load
+    of another line held until the end of the round, and behind it two loads
+    of Y and two of X, which perform before the PROBE of X, and a third load
+    of X issued after it. The SC's search, judged in W or W + 1, must squash
+    the loads of X that returned by W - 1, the PROBE of Y the loads of Y
+    behind the held load, and nothing may squash the load of Y in front of
+    it. The oldest load of each search must be named, and no other load.
+    """
+    name = "withheld_ack_probe"
+    rng = random.Random(seed_of(name))
+    harness, searches = await start_rounds(dut, name)
+    l2 = harness.l2
+    rounds = 20
+    waits = [4 + (26 * index) // (rounds - 1) for index in range(rounds)]
+    rng.shuffle(waits)
+    failures = []
+    for index, wait in enumerate(waits):
+        x, y, z = (search_line(each) for each in rng.sample(range(SEARCH_LINES), 3))
+        words = rng.sample(range(REMOTE_WORD), 4)
+        program = [
+            word_op(rng, LR, x + 8 * words[0], 8),
+            word_op(rng, SC, x + 8 * words[0], 8),
+            MemOp(LOAD, y + 8 * rng.randrange(REMOTE_WORD), 8),
+            MemOp(LOAD, z + 8 * rng.randrange(8), 8),
+            MemOp(LOAD, y + 8 * rng.randrange(REMOTE_WORD), 8),
+            MemOp(LOAD, y + 8 * rng.randrange(REMOTE_WORD), 8),
+            MemOp(LOAD, x + 8 * words[1], 8),
+            MemOp(LOAD, x + 8 * words[2], 8),
+            MemOp(LOAD, x + 8 * words[3], 8),
+        ]
+        await warm_lines(harness, [x, y, z])
+        phase = round_phase(harness, program)
+        state = {"presented": set(), "ready": set(), "acks": []}
+        plan = {3: HELD, 8: HELD}
+        phase.issue_filter = planned(plan)
+        l2.hold_requests = True
+        searches.begin()
+
+        # Write X once the WRITE is offered and Y once the LSU has taken the PROBE of X
+        def steps():
+            bus = harness.env.bus
+            now = harness.env.cycle
+            if "offer" not in state and offered_write(harness, x):
+                state["offer"] = now
+                remote_word(harness, x, rng)
+            taken = [cycle for cycle, line in searches.taken if line == x // LINE_BYTES]
+            taken += [cycle for line, cycle, _ in searches.probes if line == x // LINE_BYTES]
+            if "taken" not in state and taken:
+                state["taken"] = taken[0]
+                state["write"] = taken[0] + wait
+                plan[8] = now + 2
+                remote_word(harness, y, rng)
+            if bus.get("l2_rsp_valid_i") and L2_RSP.unpack(bus.get("l2_rsp_i")).op == L2_PROBE:
+                state["presented"].add(now)
+                if bus.get("l2_rsp_ready_o"):
+                    state["ready"].add(now)
+            if bus.get("probe_ack_o"):
+                state["acks"].append(now)
+            if "write" in state and now >= state["write"] - 1:
+                l2.hold_requests = False
+            if "write" in state and now >= state["write"] + 20 and plan[3] == HELD:
+                plan[3] = now
+
+        harness.env.cycle_hooks.append(steps)
+        await settle_round(harness, phase, f"round {index}")
+        harness.env.cycle_hooks.remove(steps)
+        l2.hold_requests = False
+
+        label = f"round {index} (wait {wait})"
+        accepted = [cycle for cycle, line in searches.writes if line == x // LINE_BYTES]
+        probes = {line: (taken, ack) for line, taken, ack in searches.probes}
+        if not accepted or x // LINE_BYTES not in probes or y // LINE_BYTES not in probes:
+            failures.append(f"{label}: WRITEs {searches.writes}, probes {searches.probes}: the WRITE or a probe is missing")
+            continue
+        write = accepted[0]
+        x_taken, x_ack = probes[x // LINE_BYTES]
+        y_taken, y_ack = probes[y // LINE_BYTES]
+
+        # No acknowledgement and no take of the next PROBE while the WRITE waits
+        early = [cycle for cycle in state["acks"] if x_taken < cycle < write]
+        if early:
+            failures.append(f"{label}: probe_ack_o in cycles {early}, before the WRITE was accepted in {write}")
+        if x_ack < write or y_taken < x_ack:
+            failures.append(
+                f"{label}: PROBE of X taken {x_taken} and acknowledged {x_ack}, PROBE of Y taken {y_taken}, WRITE {write}"
+            )
+        taken_early = sorted(cycle for cycle in state["ready"] if x_taken < cycle < x_ack)
+        if taken_early:
+            failures.append(
+                f"{label}: l2_rsp_ready_o high for a waiting PROBE in cycles {taken_early}, "
+                f"before the acknowledgement in {x_ack}"
+            )
+        waited = len([cycle for cycle in state["presented"] if x_taken < cycle < x_ack])
+
+        # The held probe of X is judged somewhere between its take and its acknowledgement
+        checks = [
+            Search("sc", x // LINE_BYTES, write, write + 1, sc_seq=1),
+            Search("probe", x // LINE_BYTES, x_taken + 3, x_ack - 1, timed=False),
+            Search("probe", y // LINE_BYTES, y_ack - 1, y_ack - 1),
+        ]
+        found, counts = searches.judge(checks, label)
+        failures += found
+        harness.log.info(
+            "%s: WRITE offered %d and accepted %d, PROBE of X taken %d and acknowledged %d, PROBE of Y waited %d cycles, "
+            "taken %d and acknowledged %d, SC squashes %s, probe of Y squashes %s, named %s, %s",
+            label, state["offer"], write, x_taken, x_ack, waited, y_taken, y_ack, searches.squashed(checks[0]),
+            searches.squashed(checks[2]), sorted({e.seq for e in searches.epochs if e.named}), dict(counts),
+        )
+    finish(harness, name)
+    if failures:
+        raise AssertionError(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def probe_beside_pending_sc(dut):
+    """A PROBE judged while a successful SC waits for its WRITE or just after, with nothing else to hold the loads.
+
+    Each round has an LR and SC of line X and, younger than the SC, two loads
+    of one line that perform long before the PROBE and no load in front of
+    them. In the rounds of another line, another agent writes a word of line
+    Y, and the PROBE of Y is judged from six cycles before the cycle W in
+    which the L2 accepts the WRITE to two cycles after it. An SC with aq set
+    counts as an acquire until it completes, so the loads of Y must be
+    squashed while it is incomplete. An SC without it is no FENCE, AMO or
+    acquire, so no load of Y may be named. In the rounds of the SC's own
+    line, another agent writes a word of X while the WRITE waits, the PROBE of
+    X is held until W, and the loads are of X. The probe has no cause to
+    squash them, and the SC's search, judged in W or W + 1, must, so they may
+    be named only from W + 2.
+    """
+    name = "probe_beside_pending_sc"
+    rng = random.Random(seed_of(name))
+    harness, searches = await start_rounds(dut, name)
+    l2 = harness.l2
+    kinds = [("other", False, skew) for skew in (6, 4, 2, 1, 0, 0, -1, -2)]
+    kinds += [("other", True, skew) for skew in (4, 1, 0, -2)]
+    kinds += [("own", False, wait) for wait in (6, 9, 12, 15, 18, 21)]
+    rng.shuffle(kinds)
+    lead = 4
+    failures = []
+    for index, (kind, acquire, skew) in enumerate(kinds):
+        x, y = (search_line(each) for each in rng.sample(range(SEARCH_LINES), 2))
+        probed = y if kind == "other" else x
+        word = rng.randrange(REMOTE_WORD)
+        program = [word_op(rng, LR, x + 8 * word, 8), word_op(rng, SC, x + 8 * word, 8, aq=acquire)]
+        for other in rng.sample([each for each in range(REMOTE_WORD) if each != word], 2):
+            program.append(MemOp(LOAD, probed + 8 * other, 8))
+        await warm_lines(harness, [x, y])
+        phase = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig(**ROUND_CORE))
+        state = {}
+        l2.hold_requests = True
+        searches.begin()
+
+        # Start the remote write two cycles after the WRITE is offered, and set W from the start or from the take
+        def steps():
+            now = harness.env.cycle
+            if "offer" not in state and offered_write(harness, x):
+                state["offer"] = now
+                state["start"] = now + 2
+                if kind == "other":
+                    state["write"] = state["start"] + lead + skew
+            if now == state.get("start"):
+                remote_word(harness, probed, rng)
+            if kind == "own" and "write" not in state:
+                taken = [cycle for cycle, line in searches.taken if line == x // LINE_BYTES]
+                if taken:
+                    state["write"] = taken[0] + skew
+            if "write" in state and now >= state["write"] - 1:
+                l2.hold_requests = False
+
+        harness.env.cycle_hooks.append(steps)
+        await settle_round(harness, phase, f"round {index}")
+        harness.env.cycle_hooks.remove(steps)
+        l2.hold_requests = False
+
+        label = f"round {index} ({kind} line, {'aq' if acquire else 'no aq'}, {'skew' if kind == 'other' else 'wait'} {skew})"
+        accepted = [cycle for cycle, line in searches.writes if line == x // LINE_BYTES]
+        probes = {line: (taken, ack) for line, taken, ack in searches.probes}
+        if not accepted or probed // LINE_BYTES not in probes:
+            failures.append(f"{label}: WRITEs {searches.writes}, probes {searches.probes}: the WRITE or the probe is missing")
+            continue
+        write = accepted[0]
+        taken, ack = probes[probed // LINE_BYTES]
+        completed_at = uop_of(harness, 1).complete_cycle
+        holds = ((1, completed_at),) if acquire else ()
+        checks = [Search("sc", x // LINE_BYTES, write, write + 1, sc_seq=1)]
+        if kind == "other":
+            lead = ack - 1 - state["start"]
+            checks.append(Search("probe", y // LINE_BYTES, ack - 1, ack - 1, holds=holds))
+        else:
+            checks.append(Search("probe", x // LINE_BYTES, taken + 3, ack - 1, timed=False, holds=holds))
+        found, counts = searches.judge(checks, label)
+        failures += found
+        harness.log.info(
+            "%s: WRITE accepted %d, SC completed %d, probe taken %d and judged by %d, probe squashes %s, SC squashes %s, "
+            "named %s",
+            label, write, completed_at, taken, ack - 1, searches.squashed(checks[1]), searches.squashed(checks[0]),
+            [(e.seq, e.named[0][0]) for e in searches.epochs if e.named],
+        )
+    finish(harness, name)
+    if failures:
+        raise AssertionError(f"{len(failures)} failures: " + "; ".join(failures[:6]))
+
+
+@cocotb.test()
+async def no_search_no_squash(dut):
+    """Stretches of loads and stores with no PROBE, AMO or SC, while l2_req_ready_i toggles at random.
+
+    Each stretch follows one search of a warm line P, a successful SC in even
+    stretches and a PROBE in odd ones, made while no load is in flight, so
+    that the search state names P. In the stretch, loads of P and of other
+    warm lines hit behind older loads that miss on cold lines or are held at
+    the issue port for 20 to 60 cycles, and stores to lines that no load
+    reads send WRITEs, while the L2 takes a request in about half of the
+    cycles and stalls for up to 30 cycles at a time. No redispatch request
+    may be made in the whole run, every value must match the reference
+    model, and memory must match at the end of each stretch. At least 300
+    cycles must hold a performed load of P behind an open older load, and
+    l2_req_ready_i must change at least 300 times while a request waits.
+    """
+    name = "no_search_no_squash"
+    rng = random.Random(seed_of(name))
+    harness, searches = await start_rounds(dut, name)
+    searches.active = False
+    l2 = harness.l2
+    stretches = 5
+    counts = collections.Counter()
+    previous = {"ready": None}
+
+    # Fail on any request, and count exposed loads of P and the toggles of the L2's readiness
+    def hook():
+        env = harness.env
+        bus = env.bus
+        if env.in_reset:
+            return
+        if bus.get("redispatch_valid_o"):
+            request = REDISPATCH.unpack(bus.get("redispatch_o"))
+            uop = harness.core.find_rob(request.rob_id)
+            named = uop.describe() if uop is not None else f"rob id {request.rob_id}"
+            env.error(f"redispatch request for {named} (skip_stb1 {request.skip_stb1}) with no probe, AMO or SC in flight")
+        ready = bus.get("l2_req_ready_i")
+        if bus.get("l2_req_valid_o") and previous["ready"] is not None and ready != previous["ready"]:
+            counts["toggles"] += 1
+        previous["ready"] = ready
+        target = previous.get("line")
+        if target is None:
+            return
+        open_before = False
+        for uop in harness.core.window:
+            if uop.state == PENDING:
+                break
+            if uop.kind == "load" and uop.op.va // LINE_BYTES == target and uop.data is not None and open_before:
+                counts["exposed"] += 1
+                break
+            if uop.is_lq and uop.state != COMPLETED:
+                open_before = True
+
+    harness.env.cycle_hooks.append(hook)
+    for index in range(stretches):
+        home = rng.randrange(SEARCH_LINES)
+        line = search_line(home)
+        warm = [search_line(each) for each in rng.sample([each for each in range(SEARCH_LINES) if each != home], 6)]
+        await warm_lines(harness, [line] + warm)
+
+        # Search P once, with nothing in flight
+        l2.config.request_ready = 1.0
+        l2.config.stall_start = 0.0
+        previous["line"] = None
+        if index % 2 == 0:
+            word = rng.randrange(REMOTE_WORD)
+            prime = [word_op(rng, LR, line + 8 * word, 8), word_op(rng, SC, line + 8 * word, 8)]
+            phase = round_phase(harness, prime)
+            await settle_round(harness, phase, f"SC before stretch {index}")
+        else:
+            write = remote_word(harness, line, rng)
+            await until(harness, lambda: write.line not in l2.remote_active, 2000, f"probe before stretch {index}")
+            await drained(harness)
+
+        # Run the stretch behind back-pressure
+        cold = SEARCH_BASE + 0x20_0000 + 0x2000 * index
+        cold_lines = [cold + LINE_BYTES * each for each in range(SEARCH_LINES) if each != home]
+        store_lines = [cold + 0x10_0000 + LINE_BYTES * each for each in range(SEARCH_LINES) if each != home]
+        program = []
+        for _ in range(200):
+            roll = rng.random()
+            if roll < 0.4:
+                program.append(MemOp(LOAD, line + 8 * rng.randrange(REMOTE_WORD), rng.choice((4, 8))))
+            elif roll < 0.6:
+                program.append(MemOp(LOAD, rng.choice(warm) + 8 * rng.randrange(8), 8))
+            elif roll < 0.75:
+                program.append(MemOp(LOAD, rng.choice(cold_lines) + 8 * rng.randrange(8), 8))
+            else:
+                size = rng.choice((1, 2, 4, 8))
+                program.append(word_op(rng, STORE, rng.choice(store_lines) + size * rng.randrange(64 // size), size))
+        held = {seq: rng.randint(20, 60) for seq, op in enumerate(program) if op.kind == LOAD and rng.random() < 0.1}
+        l2.config.request_ready = 0.5
+        l2.config.stall_start = 0.02
+        l2.config.stall_length = (4, 30)
+        previous["line"] = line // LINE_BYTES
+        phase = harness.new_phase(program, streams.plain_stream(program), core=CoreConfig())
+        phase.issue_filter = lambda core, uop: uop.seq not in held or core.env.cycle >= uop.dispatch_cycle + held[uop.seq]
+        await settle_round(harness, phase, f"stretch {index}")
+        harness.log.info(
+            "%s: stretch %d after %s of line %#x done at cycle %d, %d cycles with an exposed load of the line so far, "
+            "%d readiness changes under a waiting request",
+            name, index, "an SC" if index % 2 == 0 else "a probe", line, harness.env.cycle, counts["exposed"], counts["toggles"],
+        )
+    finish(harness, name)
+    if counts["exposed"] < 300 or counts["toggles"] < 300:
+        raise AssertionError(
+            f"{counts['exposed']} exposed cycles (300 needed) and {counts['toggles']} readiness changes (300 needed)"
+        )

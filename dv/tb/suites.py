@@ -91,6 +91,8 @@ BOTH_VARIANTS = FOUR_STATE_ALWAYS | {
     "replay_tests.result_fanout",
     "replay_tests.result_after_flush_reuse",
     "replay_tests.lq_wrap_pressure",
+    "atomic_tests.sc_write_backpressure",
+    "atomic_tests.no_search_no_squash",
 }
 BOTH_MODULES = {"cover_tests", "release_tests"}
 
