@@ -1427,6 +1427,51 @@ the retry that the program would then take.
        misses cycle 4, or when a load behind a store without an address
        returns in cycle 4 with SSBD on
      - Passes (see below)
+   * - sc_write_backpressure
+     - 22 rounds of an LR and a successful SC of line X whose WRITE the L2
+       holds for 0 to 10 cycles, with loads of three other lines and four
+       loads of X that issue in reverse program order so that their returns
+       straddle the cycle W in which the WRITE is accepted. The loads of X
+       that returned by W - 1 must be squashed, those that returned after W
+       and the loads of other lines must not be
+     - Passes on both variants (returns of X in W - 1 and W + 1 in 22 and
+       16 or more rounds)
+   * - probe_and_sc_search_same_cycle
+     - 24 rounds of a successful SC of X whose WRITE is accepted in the
+       judge cycle of a PROBE of Y, or up to two cycles either side of it,
+       with performed loads of X and of Y behind a held load. Both searches
+       must squash the loads of their own line
+     - Passes on both variants (11 of 24 rounds in the same cycle)
+   * - probe_back_to_back
+     - 20 rounds of PROBEs of three lines queued together, with performed
+       loads of each line and of an unprobed line behind a load that is
+       held at the issue port (every probe squashes the loads of its own
+       line) or that misses with its FILL held (no probe squashes anything)
+     - Passes on both variants (acknowledgements 5 cycles apart, on B
+       sometimes 6 or 7)
+   * - withheld_ack_probe
+     - 20 rounds of a PROBE of X taken while a successful SC of X waits 4 to
+       30 cycles for its WRITE to be accepted, and a PROBE of Y behind it.
+       No acknowledgement may come and the PROBE of Y may not be taken
+       before the WRITE is accepted. The SC's search, the held probe and the
+       probe of Y must squash the performed loads of their lines behind a
+       held load, and no load in front of it
+     - Passes on both variants
+   * - probe_beside_pending_sc
+     - 18 rounds of a PROBE judged up to six cycles before the WRITE of a
+       successful SC is accepted or two cycles after, of another line or of
+       the SC's own line, with performed loads of the probed line younger
+       than the SC and no open load in front of them. With ``aq`` on the SC
+       they must be squashed while it is incomplete, and without it only
+       by the SC's own search
+     - Fails on both variants (known failure). The SC without ``aq``
+       holds the probe's search like an acquire
+   * - no_search_no_squash
+     - Five stretches of 200 loads and stores, each after one SC or PROBE of
+       a line P made while nothing is in flight, with loads of P performed
+       behind missing or held loads and the L2 taking about half of the
+       requests. No redispatch request may appear
+     - Passes on both variants
    * - spike_amo, spike_lrsc (``spike_tests``)
      - ``amo.S`` runs every AMO operation in both sizes with ordering bits
        and fences, ``lrsc.S`` runs LR/SC increment and compare-and-swap
@@ -1434,7 +1479,17 @@ the retry that the program would then take.
        must match Spike, and so must the final memory
      - Pass
 
-No test of ``dv/tb/atomic_tests.py`` is listed under ``KNOWN_FAILURES``.
+The squash tests compute the loads that each search must squash from the
+rules under Probes and squashes on the Interface page, using the cycles of
+the returns, completions, commits and flushes seen at the ports, the
+probe's acknowledgement and the WRITE's acceptance. A load whose status the
+ports leave open, such as one that returned in the cycle W, may be named or
+not. The oldest load that a search must squash must be named from two
+cycles after the judge cycle, unless the flush of an older request removes
+it first, and a request naming any other load fails the test.
+
+``probe_beside_pending_sc`` is listed under ``KNOWN_FAILURES`` of
+``dv/tb/atomic_tests.py``. No other test of the module is listed there.
 
 The load-to-use latency with SSBD off and on, measured by ``ssbd_latency``
 (``make test``) from issue acceptance to the first return that is not

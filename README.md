@@ -554,6 +554,14 @@ their test module, `formal/run_task.py` or the mutant table.
   rule that kept the slice closed while its queue held reroutes met the
   bound but starved the bank's own port when other slices kept the queue
   filled, and was taken out.
+- `atomic_tests.probe_beside_pending_sc` fails on both variants. A
+  successful SC without `aq` holds probe searches like an acquire until it
+  completes, so a PROBE judged while the SC waits for its WRITE, or in the
+  cycle of its completion, squashes the younger performed loads of its
+  line, also of the SC's own line while its acknowledgement is held. The
+  Interface page counts only a FENCE, an AMO and an LR, SC or AMO with `aq`
+  set as such a hold, and spares these loads. Only time is lost, because a
+  squashed load is dispatched again.
 - `release_tests.alias_progress` checks each completion against a bound
   taken from the latest event the load could have waited for, which is
   weaker than the design's bound. If the core never issues an older load of
