@@ -1434,21 +1434,24 @@ the retry that the program would then take.
        straddle the cycle W in which the WRITE is accepted. The loads of X
        that returned by W - 1 must be squashed, those that returned after W
        and the loads of other lines must not be
-     - Passes on both variants (returns of X in W - 1 and W + 1 in 22 and
-       16 or more rounds)
+     - Passes on both variants (returns of X in W - 1 in 22 rounds and in
+       W + 1 in 14). A load that returned in W was never named
    * - probe_and_sc_search_same_cycle
      - 24 rounds of a successful SC of X whose WRITE is accepted in the
        judge cycle of a PROBE of Y, or up to two cycles either side of it,
        with performed loads of X and of Y behind a held load. Both searches
        must squash the loads of their own line
-     - Passes on both variants (11 of 24 rounds in the same cycle)
+     - Passes on both variants (11 of 24 rounds in the same cycle on A,
+       10 on B). A load of X that returned in W was named in those rounds
+       and in no other, so the SC searched one cycle later there
    * - probe_back_to_back
      - 20 rounds of PROBEs of three lines queued together, with performed
        loads of each line and of an unprobed line behind a load that is
        held at the issue port (every probe squashes the loads of its own
        line) or that misses with its FILL held (no probe squashes anything)
-     - Passes on both variants (acknowledgements 5 cycles apart, on B
-       sometimes 6 or 7)
+     - Passes on both variants. The LSU takes each PROBE in the cycle of
+       the previous acknowledgement, so acknowledgements come 5 cycles
+       apart (6 or 7 in 3 of 40 gaps), never 3
    * - withheld_ack_probe
      - 20 rounds of a PROBE of X taken while a successful SC of X waits 4 to
        30 cycles for its WRITE to be accepted, and a PROBE of Y behind it.
