@@ -1459,7 +1459,10 @@ the retry that the program would then take.
        before the WRITE is accepted. The SC's search, the held probe and the
        probe of Y must squash the performed loads of their lines behind a
        held load, and no load in front of it
-     - Passes on both variants
+     - Passes on both variants. The held probe squashes the loads of X
+       itself, so the SC's search still finds them in 3 of 20 rounds only.
+       The held acknowledgement came in the cycle of the WRITE's acceptance
+       in 19 rounds and one cycle later in the other
    * - probe_beside_pending_sc
      - 18 rounds of a PROBE judged up to six cycles before the WRITE of a
        successful SC is accepted or two cycles after, of another line or of
