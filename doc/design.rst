@@ -1149,8 +1149,10 @@ that the flush of the same cycle removes, because allocation sets every
 state bit of the entry again. Each entry decides by itself whether the E3
 result of a slice is its own. The LQ registers a one-hot of the result's LQ
 index beside the E3 record, and the entry combines its bit with its own
-valid, wrap and halted bits, so no read of the 160 entries lies in front of
-the entry state. The probe search matches the results in the same way.
+valid, wrap and halted bits, so the result reaches the entry state without
+a read of the other entries. The release, the check and the ordering search
+still read the named entry. The probe search matches the results in the
+same way.
 
 ``csl_lq`` holds the tail and the next three ids in registers. The id of a
 slot is chosen from these four by the number of LQ operations ahead of it

@@ -182,7 +182,7 @@ module csl_lq_entry
     sq_id_now = sq_id_q;
     for (int b = 0; b < SLICES; b++) begin
       // Match the result with the registered one-hot entry and the entry's
-      // own state, which keeps the read of 160 entries off the entry state
+      // own state, which keeps the read of the entries off the result write
       result_hit[b] = result_i[b].valid && result_select_i[b] && (result_i[b].wrap == wrap_q) &&
           valid_q && !halted_q;
       if (result_hit[b] && !result_i[b].is_return) begin
@@ -483,13 +483,11 @@ module csl_lq_entry
     carry_q <= carry_d;
   end
 
-  // Replace the address with the first byte of part 1 when the held fault of
-  // that part is due, which keeps the carry flip off the completion pick. Part
-  // 0 has settled, so the address and carry run already stand. A failed answer
-  // of the same cycle halts the load without the fault, and the address is
-  // replaced all the same to keep the answer off the address and bank
-  // registers. A halted entry never replays, and a load without an exception
-  // shows no tval.
+  // Replace the address with the first byte of part 1 when its held fault is
+  // due, to keep the carry flip off the completion pick. The address is also
+  // replaced when a failed answer halts the load in that cycle, to keep the
+  // answer off the address and bank registers, and the halted load never
+  // replays or shows a tval.
   assign second_faulted = valid_q && !halted_q && first_settled && deferred_q;
 
   // Take the address and its carry run from either part

@@ -1010,6 +1010,10 @@ module csl_lsu
   a_sc_snoop_once :
   assert property (@(posedge clk_i) disable iff (reset_active) sc_snoop_pending_q |-> !probe_snoop);
 
+  // The waiting SC line is loaded only while no search waits, so no second SC search may come then
+  a_sc_snoop_single :
+  assert property (@(posedge clk_i) disable iff (reset_active) sc_snoop_pending_q |-> !amo_snoop_valid);
+
   // Count each dispatched µop until it completes or a flush removes it
   localparam int unsigned RobIds = 1 << $bits(rob_id_t);
 
