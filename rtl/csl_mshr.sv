@@ -60,7 +60,23 @@ module csl_mshr
   localparam int unsigned FreeW = $clog2(Entries + 1);
   localparam int unsigned IndexW = (Entries > 1) ? $clog2(Entries) : 1;
 
+  localparam int unsigned Span = 1 << IndexW;
+
   typedef logic [IndexW-1:0] index_t;
+
+  // Count the set bits by a tree of pairwise sums
+  function automatic logic [IndexW:0] count_ones(logic [Span-1:0] bits);
+    logic [Span-1:0][IndexW:0] sum;
+    for (int i = 0; i < Span; i++) begin
+      sum[i] = (IndexW + 1)'(bits[i]);
+    end
+    for (int width = Span; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        sum[i] = sum[2*i] + sum[2*i+1];
+      end
+    end
+    return sum[0];
+  endfunction
 
   typedef enum logic [1:0] {
     MSHR_FREE  = 2'd0,
@@ -127,6 +143,9 @@ module csl_mshr
   index_t [Ports-1:0] allocate_id;
   index_t [Ports-1:0] free_pick;
   logic [FreeW-1:0] free_count;
+  logic [Entries-1:0][IndexW:0] free_below;
+  logic [Ports-1:0][Entries-1:0] pick_entry;
+  logic [Ports-1:0][Entries-1:0] entry_alloc;
   logic [Ports-1:0] miss_rsp_valid_q;
   csl_miss_rsp_t [Ports-1:0] miss_rsp_q;
   csl_miss_rsp_t [Ports-1:0] miss_rsp_d;
@@ -144,22 +163,22 @@ module csl_mshr
     end
   end
 
-  // Pick the first free entries
+  // Pick the first free entries. Each free entry counts the free entries below
+  // it in a tree, so the picks of all ports form side by side instead of one
+  // priority search after another.
   always_comb begin
-    logic [Entries-1:0] remaining;
-    remaining  = ~busy;
-    free_count = '0;
+    free_count = FreeW'(count_ones(Span'(~busy)));
     for (int i = 0; i < Entries; i++) begin
-      free_count = free_count + FreeW'(~busy[i]);
+      free_below[i] = count_ones(Span'(~busy & ((Entries'(1) << i) - Entries'(1))));
     end
     for (int p = 0; p < Ports; p++) begin
       free_pick[p] = '0;
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (remaining[i]) begin
-          free_pick[p] = index_t'(i);
+      for (int i = 0; i < Entries; i++) begin
+        pick_entry[p][i] = !busy[i] && (free_below[i] == (IndexW + 1)'(p));
+        if (pick_entry[p][i]) begin
+          free_pick[p] = free_pick[p] | index_t'(i);
         end
       end
-      remaining[free_pick[p]] = 1'b0;
     end
   end
 
@@ -203,6 +222,7 @@ module csl_mshr
       end
       allocate[p] = leader[p] && (FreeW'(rank[p]) < free_count);
       allocate_id[p] = free_pick[rank[p]];
+      entry_alloc[p] = {Entries{allocate[p]}} & pick_entry[rank[p]];
     end
   end
 
@@ -388,8 +408,10 @@ module csl_mshr
       state_q <= '{default: MSHR_FREE};
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        if (allocate[p]) begin
-          state_q[allocate_id[p]] <= MSHR_QUERY;
+        for (int i = 0; i < Entries; i++) begin
+          if (entry_alloc[p][i]) begin
+            state_q[i] <= MSHR_QUERY;
+          end
         end
       end
       if (read_fire) begin
@@ -408,9 +430,11 @@ module csl_mshr
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Ports; p++) begin
-      if (allocate[p]) begin
-        line_q[allocate_id[p]]  <= miss_req_i[p].line;
-        alias_q[allocate_id[p]] <= miss_req_i[p].alias_bits;
+      for (int i = 0; i < Entries; i++) begin
+        if (entry_alloc[p][i]) begin
+          line_q[i]  <= miss_req_i[p].line;
+          alias_q[i] <= miss_req_i[p].alias_bits;
+        end
       end
     end
   end
@@ -461,6 +485,31 @@ module csl_mshr
         end
       end
     end
+  end
+
+  // The tree picks equal the lowest free entries taken one after another
+  index_t [Ports-1:0] serial_pick;
+
+  always_comb begin
+    logic [Entries-1:0] remaining;
+    remaining = ~busy;
+    for (int p = 0; p < Ports; p++) begin
+      serial_pick[p] = '0;
+      for (int i = Entries - 1; i >= 0; i--) begin
+        if (remaining[i]) begin
+          serial_pick[p] = index_t'(i);
+        end
+      end
+      remaining[serial_pick[p]] = 1'b0;
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_assert_pick
+    a_free_pick :
+    assert property (@(posedge clk_i) disable iff (reset_active)
+      (FreeW'(p) < free_count) |-> (free_pick[p] == serial_pick[p]) && $onehot(
+        pick_entry[p]
+    ));
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_assert_entry
