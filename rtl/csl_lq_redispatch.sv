@@ -27,31 +27,34 @@ module csl_lq_redispatch
     output lq_id_t                        take_id_o
 );
 
-  logic                                            any_cause;
-  logic            [     Entries-1:0]              grant;
-  logic            [COMMIT_LOADS-1:0][Entries-1:0] near;
-  logic            [     Entries-1:0]              near_any;
-  logic            [COMMIT_LOADS-1:0]              near_cause;
-  logic            [     Entries-1:0]              retire_now;
-  logic            [     Entries-1:0]              eligible;
-  logic                                            far_cause;
-  logic            [     Entries-1:0]              far_grant;
-  csl_redispatch_t                                 pick;
-  logic            [      SLICES-1:0]              candidate;
-  logic            [      SLICES-1:0]              older_cause;
-  logic            [      SLICES-1:0]              beaten;
-  logic            [      SLICES-1:0]              win;
-  logic            [      SLICES-1:0][Entries-1:0] fail_onehot;
-  logic                                            fail_taken;
-  csl_redispatch_t                                 fail_pick;
-  logic            [     Entries-1:0]              fail_grant;
-  csl_redispatch_t                                 request;
-  logic                                            dropped;
-  logic                                            valid_q;
-  logic                                            took_q;
-  logic                                            flush_valid_q;
-  lq_id_t                                          flush_lq_id_q;
-  csl_redispatch_t                                 redispatch_q;
+  logic                                                 any_cause;
+  logic            [     Entries-1:0]                   grant;
+  logic            [COMMIT_LOADS-1:0][     Entries-1:0] near;
+  logic            [     Entries-1:0]                   near_any;
+  logic            [COMMIT_LOADS-1:0]                   near_cause;
+  logic            [COMMIT_LOADS-1:0]                   near_kept;
+  logic            [COMMIT_LOADS-1:0]                   near_chosen;
+  csl_redispatch_t [COMMIT_LOADS-1:0]                   near_pick;
+  csl_redispatch_t                                      far_pick;
+  logic            [      SLICES-1:0][COMMIT_LOADS-1:0] near_older;
+  logic                                                 far_cause;
+  logic            [     Entries-1:0]                   far_grant;
+  csl_redispatch_t                                      pick;
+  logic            [      SLICES-1:0]                   candidate;
+  logic            [      SLICES-1:0]                   older_cause;
+  logic            [      SLICES-1:0]                   beaten;
+  logic            [      SLICES-1:0]                   win;
+  logic            [      SLICES-1:0][     Entries-1:0] fail_onehot;
+  logic                                                 fail_taken;
+  csl_redispatch_t                                      fail_pick;
+  logic            [     Entries-1:0]                   fail_grant;
+  csl_redispatch_t                                      request;
+  logic                                                 dropped;
+  logic                                                 valid_q;
+  logic                                                 took_q;
+  logic                                                 flush_valid_q;
+  lq_id_t                                               flush_lq_id_q;
+  csl_redispatch_t                                      redispatch_q;
 
   // Mark the entries that commit_i.loads can retire in this cycle, from the
   // registered head
@@ -65,15 +68,11 @@ module csl_lq_redispatch
   end
 
   always_comb begin
-    near_any   = '0;
-    retire_now = '0;
+    near_any = '0;
     for (int k = 0; k < COMMIT_LOADS; k++) begin
       near_any = near_any | near[k];
-      if (3'(k) < commit_loads_i) retire_now = retire_now | near[k];
     end
   end
-
-  assign eligible = cause_i & ~retire_now;
 
   // Pick the oldest cause beyond the entries that can retire now. The retire
   // count then only chooses among the four oldest entries, which keeps
@@ -89,22 +88,36 @@ module csl_lq_redispatch
       .grant_o    (far_grant)
   );
 
-  // Never request a load that retires in this cycle
+  // Read the far pick and each near entry before the retire count chooses
   always_comb begin
-    grant = far_grant;
-    any_cause = far_cause;
-    for (int k = COMMIT_LOADS - 1; k >= 0; k--) begin
-      if (near_cause[k] && (3'(k) >= commit_loads_i)) begin
-        grant = near[k];
-        any_cause = 1'b1;
+    far_pick  = '0;
+    near_pick = '0;
+    for (int i = 0; i < Entries; i++) begin
+      far_pick = far_pick | (info_i[i] & {$bits(csl_redispatch_t) {far_grant[i]}});
+      for (int k = 0; k < COMMIT_LOADS; k++) begin
+        near_pick[k] = near_pick[k] | (info_i[i] & {$bits(csl_redispatch_t) {near[k][i]}});
       end
     end
   end
 
+  // Never request a load that retires in this cycle
   always_comb begin
-    pick = '0;
-    for (int i = 0; i < Entries; i++) begin
-      pick = pick | (info_i[i] & {$bits(csl_redispatch_t) {grant[i]}});
+    near_chosen = '0;
+    for (int k = 0; k < COMMIT_LOADS; k++) begin
+      near_kept[k] = near_cause[k] && (3'(k) >= commit_loads_i);
+    end
+    for (int k = COMMIT_LOADS - 1; k >= 0; k--) begin
+      if (near_kept[k]) begin
+        near_chosen = '0;
+        near_chosen[k] = 1'b1;
+      end
+    end
+    any_cause = far_cause || (|near_kept);
+    grant = (|near_kept) ? '0 : far_grant;
+    pick = (|near_kept) ? '0 : far_pick;
+    for (int k = 0; k < COMMIT_LOADS; k++) begin
+      grant = grant | (near[k] & {Entries{near_chosen[k]}});
+      pick  = pick | (near_pick[k] & {$bits(csl_redispatch_t) {near_chosen[k]}});
     end
   end
 
@@ -115,6 +128,7 @@ module csl_lq_redispatch
     logic [LQ_IDX_W-1:0] index;
     logic                index_from_head;
     logic [ Entries-1:0] older;
+    logic                far_older;
 
     assign index = fail_i[b].lq_id[LQ_IDX_W-1:0];
     assign index_from_head = |(fail_onehot[b] & from_head_i);
@@ -132,7 +146,20 @@ module csl_lq_redispatch
       assign fail_onehot[b][i] = LQ_IDX_W'(i) == index;
     end
 
-    assign older_cause[b] = |(eligible & older);
+    // Split the older causes at the entries that can retire now, so that the
+    // retire count only gates a few terms at the end
+    for (genvar k = 0; k < COMMIT_LOADS; k++) begin : g_near_older
+      assign near_older[b][k] = |(cause_i & near[k] & older);
+    end
+
+    assign far_older = |(cause_i & ~near_any & older);
+
+    always_comb begin
+      older_cause[b] = far_older;
+      for (int k = 0; k < COMMIT_LOADS; k++) begin
+        older_cause[b] |= near_older[b][k] && (3'(k) >= commit_loads_i);
+      end
+    end
 
     // Lose to an older failing load, or to a lower slice with the same load
     always_comb begin
@@ -248,6 +275,33 @@ module csl_lq_redispatch
       take_o && last_sent_valid_i |-> lq_entry_older(
       request.lq_id, last_sent_i
   ));
+
+  // The split at the entries that can retire now gives the search of the
+  // whole queue without them
+  logic [Entries-1:0] retire_now;
+  csl_redispatch_t grant_info;
+
+  always_comb begin
+    retire_now = '0;
+    grant_info = '0;
+    for (int k = 0; k < COMMIT_LOADS; k++) begin
+      if (3'(k) < commit_loads_i) retire_now = retire_now | near[k];
+    end
+    for (int i = 0; i < Entries; i++) begin
+      grant_info = grant_info | (info_i[i] & {$bits(csl_redispatch_t) {grant[i]}});
+    end
+  end
+
+  a_pick_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      grant
+  ) && (any_cause == |grant) && (pick == grant_info) && ((grant & retire_now) == '0));
+
+  for (genvar b = 0; b < SLICES; b++) begin : g_split_check
+    a_older_split :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        older_cause[b] == |(cause_i & ~retire_now & g_fail[b].older));
+  end
 
   a_fail_skip :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fail_taken |-> fail_pick.skip_stb1);
