@@ -886,6 +886,10 @@ allocated a free MSHR, merged into the MSHR already open for its line,
 refused because all 16 are busy (it waits for one to free), or told to
 replay at once because its line is being written into the bank.
 
+The new misses of a cycle take the lowest free entries in slot order. Each
+free entry counts the free entries below it, so the entry for every slot is
+found at once rather than one search after another.
+
 Before an MSHR sends its READ, it asks the drain whether it holds stores to
 the line that the L2 has not accepted. The drain then writes them first, and
 the READ waits. The FILL therefore carries every committed store to the
@@ -1302,6 +1306,13 @@ then only chooses between the pick and the oldest failing load. When both
 parts of a split load fail in one cycle, the lower slice names it. A failing
 load also sets its own cause, so a failure that loses is picked in a later
 cycle.
+
+A load that ``commit_i.loads`` retires in the same cycle is never
+requested. Only the four entries from the head can retire, so the pick
+searches the other entries alone, and the older causes of each failing
+load are counted apart for those four. The retire count then chooses
+among these few results at the end, and it never reaches the search over
+the whole queue.
 
 Neither the pick nor the take looks at the flush of the same cycle. When
 that flush removes the request just taken, it also removes every younger
