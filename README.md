@@ -308,8 +308,8 @@ again in the clean runs of commits 8c4a363, fb9f332 and 86b22c4.
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
 | Line coverage of the RTL, unit and top-level tests, clean CI run of commit 86b22c4 | 90% | 99.6% (4,022 of 4,039 lines) | `make coverage` |
 | Branch coverage of the RTL, unit and top-level tests, clean CI run of commit 86b22c4 | 90% | 98.6% (1,529 of 1,550 arms) | `make coverage` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,818,174 cells (206,511 registers), area 298,304 µm², the layout estimate met with 9 ps to spare, 276 endpoints below zero, worst -179.0 ps, total -13.0 ns (RTL of commit 041fd1f; see Known issues) | `make synth SYNTH_VARIANT=b` |
-| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,013,912 cells (217,798 registers), area 321,940 µm², the layout estimate met with 6 ps to spare, 35 endpoints below zero, worst -63.5 ps, total -0.4 ns (RTL of commit 041fd1f; see Known issues) | `make synth` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,838,213 cells (207,288 registers), area 301,094 µm², the layout estimate met with 6 ps to spare, 2 endpoints below zero, worst -75.2 ps, total -0.09 ns (RTL of commit 54428e5; see Known issues) | `make synth SYNTH_VARIANT=b` |
+| Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,028,860 cells (218,594 registers), area 323,167 µm², the layout estimate met with 6 ps to spare, 4 endpoints below zero, worst -31.9 ps, total -0.07 ns (RTL of commit 54428e5; see Known issues) | `make synth` |
 
 `make formal` runs in CI at the formal sizes of `CslCfgFormal` (two banks,
 a 4-entry STB1 and an 8-entry STB2). Invariant 1 is checked by bounded model
@@ -388,26 +388,27 @@ and `summary.py` fails a unit on any such port, on a failed constraint
 check of the timer and on a missing or failed equivalence result. Slacks are
 in ps, and every routed netlist below was proved equal to its RTL.
 
-The csl_lq row comes from the RTL of commit 041fd1f and every other row
-from that of commit 3994e31. The two commits differ in the RTL of csl_lq
-alone, and later commits leave the RTL unchanged. Each unit was laid out on
-its own with the script that `make pnr` calls (`tools/pnr.sh`), at most two
-runs at a time on four cores each. The whole list has not been run as one
-command.
+The csl_lq and csl_mshr rows come from the RTL of commit 54428e5, the
+csl_amo row from that of commit a09dfda and every other row from that of
+commit 3994e31. The RTL of each unit is unchanged between the commit of its
+row and 54428e5, and later commits leave the RTL unchanged. Each unit was
+laid out on its own with the script that `make pnr` calls (`tools/pnr.sh`),
+at most two runs at a time on four cores each. The whole list has not been
+run as one command.
 
 | Unit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Wall (min) |
 |---|---|---|---|---|---|---|---|---|---|
 | csl_l2_port, A / B | 12,956 / 13,390 | 1,238 / 1,256 | 527.7 / 505.9 | 30.2 / 30.2 | 748.6 / 736.1 | 10.6 / 10.5 | 0 | 0 | 1 / 1 |
 | csl_ctl, A / B | 5,222 / 5,217 | 689 / 690 | 610.5 / 598.1 | 74.3 / 76.7 | 782.2 / 781.5 | 8.3 / 9.0 | 0 | 0 | 1 / 1 |
 | csl_drain, A and B | 38,586 | 4,617 | 139.7 | 78.8 | 641.4 | 9.3 | 0 | 0 | 1 |
-| csl_mshr, A / B | 36,517 / 29,836 | 4,089 / 3,298 | 113.2 / 98.2 | 66.6 / 68.6 | 555.8 / 547.6 | 9.5 / 9.8 | 0 | 0 | 1 / 1 |
+| csl_mshr, A / B | 36,955 / 30,994 | 4,140 / 3,400 | 141.2 / 136.3 | 77.0 / 69.1 | 575.3 / 571.1 | 9.0 / 9.6 | 0 | 0 | 2 / 2 |
 | csl_dtlb, A and B | 76,788 | 9,215 | 138.8 | 79.1 | 977.0 | 11.0 | 0 | 0 | 4 |
 | csl_dbank, A / B | 116,049 / 117,091 | 27,076 / 27,133 | 68.4 / 3.9 | 30.0 / 30.0 | 516.9 / 514.2 | 3.7 / 7.3 | 0 | 0 | 5 / 5 |
 | csl_agu, A / B | 51,335 / 30,908 | 6,156 / 3,641 | 371.6 / 465.3 | 68.9 / 76.0 | 674.5 / 709.0 | 9.3 / 9.2 | 0 | 0 | 3 / 2 |
-| csl_amo, A / B | 51,822 / 52,864 | 6,222 / 6,294 | 270.4 / 241.4 | 58.6 / 63.0 | 684.1 / 669.4 | 10.4 / 11.2 | 0 | 0 | 3 / 3 |
+| csl_amo, A / B | 51,978 / 51,992 | 6,200 / 6,216 | 219.5 / 255.1 | 58.9 / 59.2 | 699.6 / 692.4 | 10.8 / 10.5 | 0 | 0 | 4 / 4 |
 | csl_pred reduced, A / B | 70,476 / 50,291 | 8,305 / 6,026 | 468.8 / 364.5 | 76.1 / 74.1 | 1130.2 / 1083.7 | 9.5 / 8.0 | 0 | 0 | 2 / 2 |
 | csl_stb2 reduced, A / B | 290,848 / 280,171 | 32,904 / 32,095 | 37.4 / 159.7 | 69.3 / 61.4 | 566.3 / 610.7 | 6.4 / 0.5 | 0 | 0 | 13 / 9 |
-| csl_lq reduced, A / B | 164,668 / 161,028 | 19,622 / 19,201 | 181.0 / 90.0 | 67.4 / 67.0 | 586.1 / 538.0 | 10.7 / 7.7 | 0 | 0 | 5 / 5 |
+| csl_lq reduced, A / B | 171,795 / 161,776 | 20,366 / 19,397 | 120.8 / 49.6 | 77.4 / 77.9 | 573.2 / 519.1 | 10.2 / 9.9 | 0 | 0 | 11 / 10 |
 
 Cell counts leave out fill and tap cells and hold the hold buffers. The
 first runs of csl_dbank, without the setup margin, missed setup at the slow
@@ -421,58 +422,23 @@ is not built, with its reason. Failing tests stay in the suite and are
 listed under `KNOWN_FAILURES` (or `KNOWN_FAILURES_B` for variant B only) in
 their test module, `formal/run_task.py` or the mutant table.
 
-- 400 MHz is missed at endpoints of the whole block on both variants,
-  although the layout estimate meets the clock on both. `make synth` and
-  `make synth SYNTH_VARIANT=b` of the RTL of commit 041fd1f, which later
-  commits leave unchanged, leave these endpoints below zero (grouped by
-  `tools/endpoints.py`):
+- 400 MHz is missed at a few endpoints of the whole block on both
+  variants, although the layout estimate meets the clock on both. `make
+  synth` and `make synth SYNTH_VARIANT=b` of the RTL of commit 54428e5,
+  which later commits leave unchanged, leave these endpoints below zero
+  (grouped by `tools/endpoints.py`):
 
   | Variant | Ending unit | Starting unit | Endpoints | Worst (ps) | Worst path |
   |---|---|---|---|---|---|
-  | A | csl_lq | csl_lq | 24 | -63.5 | slice 2's registered E3 LQ id into an entry's `state_q`, and into `granule_q` |
-  | A | csl_lq | port | 1 | -14.0 | the operation field of a dispatch slot into the allocation's `ready_q` |
-  | A | csl_pred | port | 10 | -0.6 | the same field into the predictors' `lq_trace` |
-  | B | csl_lq | csl_lq | 254 | -179.0 | the E3 LQ id into an entry's `tag_q`, and into `granule_q` (-151.8) |
-  | B | csl_pred | port | 18 | -60.5 | the operation field of a dispatch slot into `lq_trace` |
-  | B | csl_amo | port | 3 | -26.1 | the same field into the atomics queue's `record_q` |
-  | B | csl_stb2 | csl_stb2 | 1 | -7.3 | `head_q` into the output register's `payload_q` |
+  | A | csl_pred | csl_pred | 4 | -31.9 | the LQ head of the predictors' trace into `retire_q` |
+  | B | csl_dtlb | port | 2 | -75.2 | the walker answer `ptw_rsp_i` into the DTLB's `valid_q` |
 
-  The total negative slack is -0.4 ns (A) and -13.0 ns (B). The run of
-  commit 3994e31, before the failed check of a load was made to win over a
-  fault of the same cycle in the LQ entry, left 59 endpoints on A (worst
-  -60.6 ps, the check follower's LQ id into the redispatch request register)
-  and 90 on B (worst -117.3 ps, `l2_req_ready_i` into the probe search's
-  `older_line_q`), and a second run of that commit gave the same figures.
-  That change does not touch the matches of the E3 results and check answers
-  that select the writes of `tag_q` and `granule_q`, so the B figures moved
-  with the synthesis of the new RTL, and the same RTL gives the same
-  figures. The run of commit d9f280f, before the mends of the pair copy, the
-  atomics walk fault, the range check and the check of missed loads, left
-  200 endpoints on A (worst -159.2 ps, into an LQ entry's `state_q`) and 130
-  on B (worst -238.8 ps, the DTLB answer of an E3 store into STB2's part
-  state). A run of commit a65c37a, whose RTL differs from that of d9f280f
-  only by one AND term of the slice readiness, left 66 endpoints on A (worst
-  -72.9 ps, the MSHR's READ selection from the atomics head record; -61.6 ps
-  from `l2_req_ready_i` into the probe search; -44.0 ps into the LQ replay
-  offer) and 310 on B (worst -99.3 ps into `granule_q`), so which paths miss
-  changes from one version of the RTL to the next by more than 100 ps.
-
-  Two rounds of redesign moved work across registers in the LQ replay
-  pick (one-hot offer register, µop read in the offer cycle, replay banks
-  and the second granule's carry kept in each entry), the STB2 replay pick
-  (two cycles, oldest waiting part of each group registered, which adds one
-  cycle to a store replay), the issue readiness of the address slices
-  (registers only, with room set aside for the slices that may accept a µop
-  unseen, 6-entry queues in variant A), the LQ completion (decided a cycle
-  earlier from the check follower), the LQ failed-check redispatch, the
-  LQ entry state update (the replay grant applied last), the bank slot
-  path (each bank's own map copy, a registered write-buffer job), the STB2
-  completion pick and flush, the DTLB's translation settings (registered,
-  see the Interface page), the address add and the store-set table read.
-  The whole block went from 2,941 endpoints below zero, -364 ps and a
-  122 ps miss by the estimate (A) and 2,700 endpoints and -438 ps (B) to
-  the figures of commit d9f280f. The paths left are the third set that the
-  runs showed, each new one appearing as the worse ones were removed.
+  The total negative slack is -0.07 ns (A) and -0.09 ns (B). Which paths
+  miss changes from one version of the RTL to the next by 100 ps or more,
+  so a small change elsewhere can bring other paths below zero. The paths
+  that missed in earlier versions were retimed in the RTL (see the Design
+  page), and no constraint was relaxed. `tools/synth_runs.rst` records the
+  runs.
 - The pair copy rule adds a path between units: STB2's registered valid,
   committed and wrap bits through a 112-way selection by the SQ id of the
   copy in E2 (in `csl_lsu`) into the STB1 write of each upper bank. The
@@ -494,6 +460,19 @@ their test module, `formal/run_task.py` or the mutant table.
   copies (a hidden offer after a fence, a woken load not outranking the
   offer, an armed completion ignoring the flush) were caught only by the
   design's own assertions.
+- Fourteen deliberately wrong copies of the LQ result match and the probe
+  search retiming were run against the LQ unit testbench, the result and
+  search tests of `replay_tests.py` and `atomic_tests.py` and seven older
+  top-level tests, one seed each. Six were caught at the ports or by the
+  unit model, and a halted entry taking a result was caught only by the
+  assertion `a_result_taken`. Not caught: an entry match without the wrap
+  compare or without the entry's valid bit, the probe search's line record
+  taking a result for a halted load or without the wrap compare,
+  `older_any_q` loaded only outside a search (no test runs two searches in
+  consecutive cycles with TSO loads open), and two changes of the LSU's
+  search line that are equivalent under today's atomics unit. The wrap and
+  valid terms are kept so that the match equals the one it replaced; no
+  test builds a result for a free or reused entry.
 - A load held behind an unaccepted redispatch request is not put ahead of
   it when it is older, so a failed check is presented from cycle 7 only
   while the request register is free (as the Design page states).
@@ -660,13 +639,14 @@ their test module, `formal/run_task.py` or the mutant table.
   each unit) against the 2,450 ps that the clock leaves after its
   uncertainty. Only the whole-block synthesis times these paths (see the 400
   MHz line above for the full-size runs). The reduced whole block of variant
-  A (`make synth SYNTH_CONFIG=layout`, 754,816 cells, RTL of commit 041fd1f)
-  leaves 30 endpoints from `l2_req_ready_i` into the LQ probe search's
-  `older_line_q` below zero (worst -267.0 ps), 62 from the operation field
-  of a dispatch slot into the predictors' `lq_trace` (worst -82.2 ps) and 8
-  inside the LQ, from an entry's `halted_q` into the replay offer register
-  (worst -61.3 ps). csl_pred, csl_stb2 and csl_lq were laid out only at the
-  reduced configuration.
+  A (`make synth SYNTH_CONFIG=layout`, 756,265 cells, RTL of commit 54428e5)
+  leaves 146 endpoints below zero, total -6.0 ns: 89 from the operation
+  field of a dispatch slot into the predictors' `lq_trace` (worst -146.2
+  ps), 18 from the same field into LQ entries' `cause_q` (-69.0 ps), 8 from
+  the LQ's E3 record into an entry's `value_q` (-69.3 ps), 13 from the DTLB
+  answer into STB2's part state (-66.4 ps) and 18 from the LQ check
+  follower into the atomics queue's records (-60.2 ps). csl_pred, csl_stb2
+  and csl_lq were laid out only at the reduced configuration.
 - The layout margins are thin: csl_dbank meets setup at the slow corner by
   3.9 ps on variant B, and only with the 50 ps setup repair margin, and
   hold at the fast corner is met by 0.5 ps in csl_stb2 (B) and 3.7 ps in
@@ -690,4 +670,4 @@ their test module, `formal/run_task.py` or the mutant table.
   macro model turns an unknown enable, write enable or address into unknown
   read data and unknown array words. Both tests (`reset_from_x` and
   `single_loads_and_stores`) passed on the reduced netlist of the RTL of
-  commit 041fd1f.
+  commit 54428e5.
