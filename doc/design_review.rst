@@ -15,7 +15,8 @@ by a directed test written from the Interface and Design pages. Rows 31 to
 37 come from a review of the third round (the flush paths of the LQ, its
 failed-check redispatch, and the drain's progress with split stores), made
 in the same way. Rows 38 and 45 are faults reproduced at the ports of
-``csl_lsu`` after the units were laid out. Every fix is part of the
+``csl_lsu`` after the units were laid out, and row 46 was found by a
+directed test written from the Interface page. Every fix is part of the
 Design and Interface pages.
 
 Tests named below are directed top-level tests in ``dv/tb`` and unit tests
@@ -625,3 +626,14 @@ row whose feature is not in this release says so.
      - run: ``split_check_walk_fault`` and ``split_check_fill_error`` fail
        before the fix on both variants and pass after it, as do the LQ unit
        cases. The other top-level tests pass before and after it
+   * - 46
+     - A successful SC without ``aq`` holds probe searches like an acquire
+       until it completes. A PROBE judged while the SC waits for its WRITE,
+       or in the cycle of its completion, squashes the younger performed
+       loads of its line, where the Interface page counts only a FENCE, an
+       AMO and an LR, SC or AMO with ``aq`` set as such a hold.
+     - Lost figure (a squashed load is dispatched again)
+     - Not made. Either the Interface page names the SC as a hold, or the
+       hold of a successful SC is limited to its own search.
+     - ``probe_beside_pending_sc`` in ``dv/tb/atomic_tests.py``
+     - open: the test fails on both variants and is a known failure
