@@ -211,26 +211,31 @@ the machine, and `.ci/run` fails when one is missing.
 CI must finish within 100 minutes on a machine of two cores and aims at 30
 minutes on eight.
 
-A clean run of `.ci/run` of commit d16e262, the last commit that changes
-RTL or tests (fresh clone, empty home folder, a fresh Python environment
-into which the script installed the PyPI packages), on all eight cores of
-an otherwise idle machine, took 20 minutes from start to end (`make ci`
-1,191 s) and ended `520 passed, 0 failed, 2 skipped` (the two skipped runs
-are the expected failures of `reroute_bound`). Its pytest session counted
-6,055 CPU seconds with a two-core estimate of 3,938 s (66 minutes, the sum
-over two plus the longest test). Mutants: 70 of 70 rows, 66 killed, 4
-proved, none waived or surviving. Coverage: 99.6% of lines (4,022 of
-4,039) and 98.6% of branches (1,529 of 1,550). One cover bin was not hit,
-`r0=1 r1=1` of `top.litmus.SB.tso`, which the run of commit d9f280f hit.
+A clean run of `.ci/run` of commit 35d72da (fresh clone, empty home
+folder, a fresh Python environment into which the script installed the
+PyPI packages), on all eight cores of an otherwise idle machine without a
+compiler cache, took 36 minutes from start to end (`make ci` 2,141 s) and
+ended `535 passed, 0 failed, 3 skipped` (the three skipped runs are the
+expected failures of `reroute_bound` on both variants and of
+`probe_beside_pending_sc`). Its pytest session counted 11,399 CPU seconds,
+of which the Verilator builds of the two variants took about 3,000, with a
+two-core estimate of 7,140 s (the sum over two plus the longest test).
+Mutants: 70 of 70 rows, 66 killed, 4 proved, none waived or surviving.
+Coverage: 99.6% of lines (4,062 of 4,079) and 98.6% of branches (1,532 of
+1,553). One cover bin was not hit, `r0=1 r1=1` of `top.litmus.SB.tso`,
+which the run of commit d9f280f hit. The run misses the aim of 30 minutes
+on eight cores.
 
-A clean run of `.ci/run` of commit 86b22c4, whose tests differ from those
-of d16e262 only in two tasks that the LQ unit testbench now shares between
-its lone-load cases, restricted to two cores (`taskset -c 0,1`, so that
-`nproc` gives 2) on an otherwise idle machine, took 56 minutes from start
-to end (`make ci` 3,363 s) and ended `520 passed, 0 failed, 2 skipped`.
-Its pytest session counted 6,349 CPU seconds, with the same mutant,
-coverage and cover-bin results. This meets the limit of 100 minutes on
-two cores.
+A clean run of commit 7bba37c, whose tests differ from those of 35d72da
+only in the start order taken from that run, restricted to two cores
+(`taskset -c 0,1`, so that `nproc` gives 2) on the same otherwise idle
+machine, took 98.5 minutes from start to end (`make ci` 5,884 s) and ended
+`535 passed, 0 failed, 3 skipped`, with the same mutant, coverage and
+cover-bin results and 11,319 CPU seconds in the pytest session. This meets
+the limit of 100 minutes on two cores by 1.5 minutes only (see Known
+issues). The clean runs of commit d16e262 (8 cores, 20 minutes, 6,055 CPU
+seconds) and 86b22c4 (2 cores, 56 minutes, 6,349 CPU seconds) ran on a
+machine on which the Verilator builds took far less time.
 The runs below are of older commits.
 
 A clean run of `.ci/run` (fresh clone, empty home folder, a fresh Python
@@ -284,7 +289,7 @@ the tests and cover points.
 Every figure below names the make target that measured it. Targets are the
 requirements' figures. The test figures come from the clean CI run of commit
 c1b270d where a row names no other run. Every test that measures them passed
-again in the clean runs of commits 8c4a363, fb9f332 and 86b22c4.
+again in the clean runs of commits 8c4a363, fb9f332, 86b22c4 and 35d72da.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -294,8 +299,8 @@ again in the clean runs of commits 8c4a363, fb9f332 and 86b22c4.
 | Sustained loads on a conflict-free stream, variant B, two a pair | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`pair_sustained_loads`) |
 | Sustained loads on a conflict-free stream, variant B, bank of the pair chosen at issue | 4 a cycle | 4.000 a cycle (1,600 loads in 400 cycles) | `make test` (`sustained_loads`) |
 | STB2 check after the bank access | at most 4 cycles | 4 cycles (400 of 400 loads) | `make test` (`check_latency`) |
-| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,324 loads (stream seed 47, clean CI runs of commits fb9f332 and 86b22c4); every miss is printed | `make test` (`stb1_coverage`) |
-| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.9% of 1,206 loads (stream seed 47, clean CI runs of commits fb9f332 and 86b22c4); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, reuse distance up to 24 cycles | at least 98% | 100.0% of 1,324 loads (stream seed 47, clean CI runs of commits fb9f332, 86b22c4 and 35d72da); every miss is printed | `make test` (`stb1_coverage`) |
+| STB1 service of loads that need forwarding, variant B, reuse distance up to 24 cycles | at least 98% | 99.9% of 1,206 loads (stream seed 47, clean CI runs of commits fb9f332, 86b22c4 and 35d72da); every miss is printed | `make test` (`stb1_coverage`) |
 | Mode or bypass switch after older stores are acknowledged, or after the last flush that moves the switch point back | within 32 cycles | at most 4 cycles over 48 switches (`tso_switch_invalidation`) and 3 over 12 (`switch_time`, both variants, where redispatch flushes moved the point back); the ctl unit test and `spike_misaligned_fencing` figures (at most 5 over 80 switches, at most 4 over 8) come from the run of commit f6e4f4d | `make test` |
 | Bank fence with all 16 MSHRs busy, 20-cycle L2 | 3,000 cycles | at most 82 cycles (variant A) and 88 (variant B) over 8 fences, both directions, 16 READs in flight at each write | `make test` (`fence_time`) |
 | Load-to-use latency with SSBD on, isolated hits | 4 cycles | 4 cycles (48 of 48 loads), and 4 with SSBD off | `make test` (`ssbd_latency`) |
@@ -303,11 +308,11 @@ again in the clean runs of commits 8c4a363, fb9f332 and 86b22c4.
 | Bank prediction accuracy, one load PC with a fixed bank | none | 91.0% (182 of 200) | `make test` (`predicted_fixed_bank`) |
 | Bank prediction accuracy and loads a cycle, a loop of six fixed PCs over arrays | none | 16.9% (837 of 4,948), 0.810 loads a cycle | `make test` (`predicted_loop`) |
 | Bank prediction accuracy and loads a cycle, the generated forwarding stream | none | 23.5% (3,048 of 12,989), 0.552 loads a cycle; 49.5% (4,421 of 8,936) and 0.908 on variant B | `make test` (`predicted_stream`) |
-| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,313 loads (seed 51, clean CI runs of commits fb9f332 and 86b22c4); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
+| STB1 service with the NFS and store-set predictions followed, generated stream | at least 98% | 100.0% of 1,313 loads (seed 51, clean CI runs of commits fb9f332, 86b22c4 and 35d72da); no store was predicted NFS | `make test` (`stb1_coverage_nfs`) |
 | Committed stores waiting for write-buffer credit, sixteen stores to distinct lines of one bank a round | none | 132 cycles (variant A) and 111 (variant B), every load of the waiting stores' bytes correct | `make test` (`wb_credit_near_full`) |
 | Back-to-back dispatch into a nearly full STB2 and LQ | no group over 112 stores or 160 loads | peaks of exactly 112 stores and 160 loads, 914 (A) and 1,075 (B) groups accepted, every id as the core model expects | `make test` (`dispatch_near_full`) |
-| Line coverage of the RTL, unit and top-level tests, clean CI run of commit 86b22c4 | 90% | 99.6% (4,022 of 4,039 lines) | `make coverage` |
-| Branch coverage of the RTL, unit and top-level tests, clean CI run of commit 86b22c4 | 90% | 98.6% (1,529 of 1,550 arms) | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests, clean CI run of commit 35d72da | 90% | 99.6% (4,062 of 4,079 lines) | `make coverage` |
+| Branch coverage of the RTL, unit and top-level tests, clean CI run of commit 35d72da | 90% | 98.6% (1,532 of 1,553 arms) | `make coverage` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant B | no negative slack | 1,838,213 cells (207,288 registers), area 301,094 µm², the layout estimate met with 6 ps to spare, 2 endpoints below zero, worst -75.2 ps, total -0.09 ns (RTL of commit 54428e5; see Known issues) | `make synth SYNTH_VARIANT=b` |
 | Synthesis of the whole block at 400 MHz, ASAP7 slow corner, variant A | no negative slack | 2,028,860 cells (218,594 registers), area 323,167 µm², the layout estimate met with 6 ps to spare, 4 endpoints below zero, worst -31.9 ps, total -0.07 ns (RTL of commit 54428e5; see Known issues) | `make synth` |
 
@@ -541,6 +546,10 @@ their test module, `formal/run_task.py` or the mutant table.
   Interface page counts only a FENCE, an AMO and an LR, SC or AMO with `aq`
   set as such a hold, and spares these loads. Only time is lost, because a
   squashed load is dispatched again.
+- On a machine without a compiler cache the two-core CI run takes 98.5
+  minutes, close to the limit of 100. About 3,000 of its 11,300 CPU
+  seconds are the two Verilator builds of the top level, and the
+  equivalence proof of mutant 50 took 462 s where an earlier run took 48 s.
 - `release_tests.alias_progress` checks each completion against a bound
   taken from the latest event the load could have waited for, which is
   weaker than the design's bound. If the core never issues an older load of
