@@ -297,10 +297,13 @@ module csl_lq_redispatch
       grant
   ) && (any_cause == |grant) && (pick == grant_info) && ((grant & retire_now) == '0));
 
+  // Skip a slice whose follower registers are still unknown, before its
+  // first check, where four-state simulation leaves both sides unknown
   for (genvar b = 0; b < SLICES; b++) begin : g_split_check
     a_older_split :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        older_cause[b] == |(cause_i & ~retire_now & g_fail[b].older));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        fail_i[b].lq_id
+    ) |-> older_cause[b] == |(cause_i & ~retire_now & g_fail[b].older));
   end
 
   a_fail_skip :
