@@ -396,7 +396,8 @@ in ps, and every routed netlist below was proved equal to its RTL.
 The csl_lq and csl_mshr rows come from the RTL of commit 54428e5, the
 csl_amo row from that of commit a09dfda and every other row from that of
 commit 3994e31. The RTL of each unit is unchanged between the commit of its
-row and 54428e5, and later commits leave the RTL unchanged. Each unit was
+row and 54428e5, and later commits change only a simulation assertion of
+the LQ redispatch unit, which synthesis does not read. Each unit was
 laid out on its own with the script that `make pnr` calls (`tools/pnr.sh`),
 at most two runs at a time on four cores each. The whole list has not been
 run as one command.
@@ -430,7 +431,8 @@ their test module, `formal/run_task.py` or the mutant table.
 - 400 MHz is missed at a few endpoints of the whole block on both
   variants, although the layout estimate meets the clock on both. `make
   synth` and `make synth SYNTH_VARIANT=b` of the RTL of commit 54428e5,
-  which later commits leave unchanged, leave these endpoints below zero
+  whose synthesized logic later commits leave unchanged, leave these
+  endpoints below zero
   (grouped by `tools/endpoints.py`):
 
   | Variant | Ending unit | Starting unit | Endpoints | Worst (ps) | Worst path |
