@@ -1916,14 +1916,21 @@ def offered_write(harness, line):
     return request.op == L2_WRITE and request.line == line // LINE_BYTES
 
 
-async def settle_round(harness, phase, what):
+async def settle_round(harness, phase, what, hook=None):
+    """Run a round to its end and check memory, with hook called every cycle until then."""
+    if hook:
+        harness.env.cycle_hooks.append(hook)
     try:
-        await until(harness, phase.done, 20000, what)
-    except AssertionError:
-        dump_head(harness)
-        raise
-    await drained(harness)
-    harness.check_memory()
+        try:
+            await until(harness, phase.done, 20000, what)
+        except AssertionError:
+            dump_head(harness)
+            raise
+        await drained(harness)
+        harness.check_memory()
+    finally:
+        if hook:
+            harness.env.cycle_hooks.remove(hook)
 
 
 async def start_rounds(dut, name):
@@ -2099,9 +2106,7 @@ async def probe_and_sc_search_same_cycle(dut):
             if "write" in state and now >= state["write"] + 12 and plan[2] == HELD:
                 plan[2] = now
 
-        harness.env.cycle_hooks.append(steps)
-        await settle_round(harness, phase, f"round {index}")
-        harness.env.cycle_hooks.remove(steps)
+        await settle_round(harness, phase, f"round {index}", steps)
         l2.hold_requests = False
 
         label = f"round {index} (skew {skew})"
@@ -2208,9 +2213,7 @@ async def probe_back_to_back(dut):
                 l2.hold_response = None
                 l2.release_responses()
 
-        harness.env.cycle_hooks.append(steps)
-        await settle_round(harness, phase, f"round {index}")
-        harness.env.cycle_hooks.remove(steps)
+        await settle_round(harness, phase, f"round {index}", steps)
         l2.hold_response = None
 
         label = f"round {index} ({'untranslated' if untranslated else 'known'} load in front)"
@@ -2311,9 +2314,7 @@ async def withheld_ack_probe(dut):
             if "write" in state and now >= state["write"] + 20 and plan[3] == HELD:
                 plan[3] = now
 
-        harness.env.cycle_hooks.append(steps)
-        await settle_round(harness, phase, f"round {index}")
-        harness.env.cycle_hooks.remove(steps)
+        await settle_round(harness, phase, f"round {index}", steps)
         l2.hold_requests = False
 
         label = f"round {index} (wait {wait})"
@@ -2418,9 +2419,7 @@ async def probe_beside_pending_sc(dut):
             if "write" in state and now >= state["write"] - 1:
                 l2.hold_requests = False
 
-        harness.env.cycle_hooks.append(steps)
-        await settle_round(harness, phase, f"round {index}")
-        harness.env.cycle_hooks.remove(steps)
+        await settle_round(harness, phase, f"round {index}", steps)
         l2.hold_requests = False
 
         label = f"round {index} ({kind} line, {'aq' if acquire else 'no aq'}, {'skew' if kind == 'other' else 'wait'} {skew})"
